@@ -1,0 +1,30 @@
+// Staged line offered to one sub-channel's admission arbiter
+
+interface mdc_admit_if;
+  import mdc_pkg::*;
+
+  logic valid;
+  line_req_t line;
+  logic [LINE_W-1:0] wdata;
+  logic [LINE_MASK_W-1:0] wmask;
+  logic grant;
+  logic [NUM_RANKS-1:0][NUM_BG-1:0] bg_block;
+
+  modport src(
+      output valid,
+      output line,
+      output wdata,
+      output wmask,
+      input grant,
+      input bg_block
+  );
+
+  modport dst(
+      input valid,
+      input line,
+      input wdata,
+      input wmask,
+      output grant,
+      output bg_block
+  );
+endinterface

@@ -1,0 +1,26 @@
+rtl/mdc_pkg.sv
+rtl/regs/mdc_reg_pkg.sv
+rtl/if/mdc_map_if.sv
+rtl/if/mdc_admit_if.sv
+rtl/if/mdc_rdret_if.sv
+rtl/if/mdc_issue_if.sv
+rtl/if/mdc_wdb_if.sv
+rtl/if/mdc_dpath_if.sv
+rtl/if/mdc_timing_if.sv
+rtl/if/mdc_refresh_if.sv
+rtl/common/mdc_reset_sync.sv
+rtl/common/mdc_ram_1p.sv
+rtl/regs/mdc_regs.sv
+rtl/map/mdc_addr_map.sv
+rtl/port/mdc_axi_port.sv
+rtl/subch/mdc_admit.sv
+rtl/subch/mdc_txq.sv
+rtl/subch/mdc_sched.sv
+rtl/subch/mdc_timing.sv
+rtl/subch/mdc_refresh.sv
+rtl/subch/mdc_wdb.sv
+rtl/subch/mdc_ecc_enc.sv
+rtl/subch/mdc_ecc_dec.sv
+rtl/subch/mdc_dfi_subch.sv
+rtl/subch/mdc_subch.sv
+rtl/mdc_top.sv

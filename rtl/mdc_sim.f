@@ -1,0 +1,2 @@
+-f rtl/mdc.f
+rtl/models/fakeram7_64x256.sv
