@@ -1,0 +1,68 @@
+# Mordent-DMC build and test targets
+
+SHELL := /bin/bash
+BUILD := build
+include tools/flow.mk
+
+TOP_TESTS := $(patsubst dv/tests/%.py,%,$(wildcard dv/tests/test_top_*.py))
+UNIT_TESTS := $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/test_*.py)))
+
+.PHONY: all lint lint-verilator lint-slang elab test test-python test-unit test-top regs-check \
+	perf perf-tile perf-random perf-latency model clean
+
+all: lint elab test
+
+# Lint every shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: verilator -Wall on rtl/mdc_sim.f"
+	verilator --lint-only -Wall --top-module mdc_top -f rtl/mdc_sim.f rtl/sva/*.sv
+
+lint-slang:
+	@echo "lint: slang on rtl/mdc_sim.f"
+	slang --top mdc_top -f rtl/mdc_sim.f rtl/sva/*.sv
+
+# Elaborate for synthesis with the chip rules
+elab:
+	@echo "elab: latches, loops, undriven and multiply driven nets"
+	$(ELAB_CMD)
+
+# Self-checking tests
+test: regs-check test-python test-unit test-top
+
+regs-check:
+	@echo "test: generated register files are current"
+	python3 scripts/gen_regs.py --check
+
+test-python:
+	@echo "test: reference and model self-tests"
+	python3 -m pytest -q dv/tests/test_ref_*.py dv/tests/test_model_*.py
+
+test-unit:
+	@set -e; for unit in $(UNIT_TESTS); do \
+	  echo "test: unit $$unit"; \
+	  $(MAKE) --no-print-directory unit-$$unit; \
+	done
+
+unit-%:
+	$(SIM_RUN) tb_$* test_$* $(BUILD)/unit/$* dv/unit/$*/files.f
+
+test-top:
+	@set -e; for test in $(TOP_TESTS); do \
+	  echo "test: top $$test"; \
+	  $(SIM_RUN) mdc_top $$test $(BUILD)/top/$$test rtl/mdc_sim.f; \
+	done
+
+# Stated targets, each measured by its own run
+perf: perf-latency perf-random perf-tile
+
+perf-tile perf-random perf-latency:
+	COCOTB_TESTCASE=$(subst -,_,$@) $(SIM_RUN) mdc_top test_perf $(BUILD)/$@ rtl/mdc_sim.f
+
+# Protocol models, outside CI
+model:
+	bash dv/model/run.sh
+
+clean:
+	rm -rf $(BUILD)

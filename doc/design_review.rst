@@ -1,0 +1,142 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written by reviewers who had
+only the requirements and the plan. They worked concrete cases through it and
+reported each fault with its failing case. A second review of the plan added
+cases R-1 to R-6. The table keeps every case, its severity, the fix and the test
+or run that covers it. A test named here as planned does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - The pickers issue from stage-one bits that miss the commands of the last
+       two cycles: a second activate in one rank 4 tCK after the first, an
+       activate to a bank just opened, a read right after a forced precharge, a
+       fifth activate inside tFAW. The first stage-two select was also too deep
+       for 1.667 ns.
+     - Protocol violation, corruption
+     - One-hot bank, bank group and rank per entry with a broadcast row-hit bit;
+       oldest per class in parallel; stage two masks the blind cycles and counts
+       their activates; timing ready bits look two cycles ahead; no column issue
+       in the cycle after one; the issue-point checker rechecks every rule.
+     - Device model rule checks in every top-level test; timing checker
+       assertions; ``dv/unit/timing``
+   * - DR-2
+     - Both sub-channels finish a line for one port in the same cycle and both
+       write the port's one-port reorder buffer, so a half-line is lost.
+     - Corruption or hang
+     - Reorder buffer banked by sub-channel, slot taken after mapping,
+       whole-line access, R holding register, one-line skid.
+     - Scoreboard in the random top-level test; reorder-buffer write assertion
+       in the port checker
+   * - DR-3
+     - A write is freed at its acknowledgement before its burst is read out of
+       the write data buffer; the index is reused and the old write sends the
+       new data with valid check symbols.
+     - Silent corruption
+     - A write is freed at the later of acknowledgement and read-out.
+     - Planned: write stream with immediate index reuse; queue model
+   * - DR-4
+     - Reads are held by a refresh, dependent writes reach the high watermark,
+       and the write batch can neither issue nor end.
+     - Hang
+     - Watermarks count only issuable writes; a batch ends when none can issue;
+       batches are bounded; waited-on entries inherit priority.
+     - Completion watchdog in every top-level test; planned directed case
+   * - DR-5
+     - The replay window was cut at whole cycles and at the cycle ALERT was
+       seen, so a good command runs twice or a command issued during the stop is
+       lost.
+     - Duplicated or lost command
+     - ALERT sampled per phase; acknowledgement after L plus the stop depth;
+       the window is every command at or after the bad phase.
+     - ``dv/model/replay.m``; replay not built
+   * - DR-6
+     - Nine partial writes in one sub-channel during a read batch, with eight
+       merge-buffer lines, leave the ninth old line without a home.
+     - Silent corruption
+     - A merge line is taken when the read is picked, the read is eligible only
+       while a line is free, released with the entry; a full merge buffer
+       starts a write batch.
+     - Partial writes in the random top-level test; planned 48-byte by 18-row
+       block
+   * - DR-7
+     - Three ports read one line; the first entry is freed as the second is
+       admitted; the third takes the freed index and the two wait on each other.
+     - Hang
+     - Entries being freed take no part in the compare, a freed index stays out
+       of the free list for one cycle, frees are broadcast.
+     - ``dv/model/queue.m``; three-port same-line test
+   * - DR-8
+     - The idle read latency summed to 20 to 22 cycles.
+     - Target missed
+     - Bypass of an empty AR queue, activate candidates from the first
+       admission stage, first R beat from the decoder register.
+     - ``make perf-latency``
+   * - DR-9
+     - Write-to-read turnarounds cost 8.6 percent, not under five.
+     - Target at risk
+     - The budget counts 8.6 percent; the first read after a write batch
+       prefers another bank group.
+     - ``make perf-random``
+   * - DR-10
+     - Refresh debt was cleared on self-refresh exit, so seven refreshes were
+       outstanding against a limit of four.
+     - Refresh requirement broken
+     - Debt is carried through self-refresh and the interval counter pauses.
+     - Power states not built
+   * - R-1
+     - A tiled region 192 lines long with 8 by 8 tiles and a pitch of 3 tiles
+       passes every stated check, yet maps a line onto the first line after the
+       region.
+     - Silent corruption
+     - A tiled region's base and size must also be multiples of ``2^P2`` lines,
+       where ``P2`` is one more than the highest index bit holding a bit of the
+       position inside the tile.
+     - Register block refuses it; ``dv/tests/test_ref_mapping.py``; mapper
+       unit test
+   * - R-2
+     - A two-line read whose first line has been sent on R waits forever for a
+       reorder-buffer slot held by older lines of another ID that cannot return
+       ahead of it.
+     - Hang
+     - The mapper keeps lines in order (six stages on both paths), slots are
+       taken in AR order, and a burst starts on R only when all its lines hold
+       slots. The linear idle-latency budget grows by three cycles to 16.
+     - Port checker assertion; ``make perf-latency``
+   * - R-3
+     - A lone write, and a read that depends on it, starve while other ports
+       keep reads waiting, because only reads could end a read batch.
+     - Completion bound broken
+     - After the minimum batch, an issuable write past the age cap or waited on
+       starts a write batch; only hazard-free reads count as waiting.
+     - Completion watchdog; planned directed case
+   * - R-4
+     - Ordinary refreshes lower the rolling activation counter, so a row can
+       receive more activates than the second threshold between two
+       refresh-management events.
+     - Hammer invariant broken
+     - The counter is lowered only by refresh management of its bank.
+     - Row-hammer manager not built; rule in the specification
+   * - R-5
+     - Two urgent ports keep both queues full, and another port's staged line
+       waits as long as the urgency lasts.
+     - Completion bound broken
+     - Staged lines have an age cap too; a line past it is admitted ahead of
+       urgent lines.
+     - Planned directed case with two urgent ports
+   * - R-6
+     - After a failed replay the block stops issuing, and every accepted request
+       waits forever.
+     - Hang
+     - In the failed state, every outstanding and new read and every write owed
+       a B completes with SLVERR, in per-ID order, until reset.
+     - Replay not built; rule in the specification
