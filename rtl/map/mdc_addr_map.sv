@@ -1,0 +1,313 @@
+// Address mapper
+
+module mdc_addr_map
+  import mdc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // The row count is used by the port's capacity check, not here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input map_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    mdc_map_if.mapper map
+);
+
+  localparam int TAG_W = map.TAG_W;
+  localparam int RECIP_HALF_W = RECIP_W / 2;
+  localparam int PRODUCT_HALF_W = REGION_SIZE_W + RECIP_HALF_W;
+  localparam int PRODUCT_W = REGION_SIZE_W + RECIP_W;
+  localparam int TILE_SHIFT_W = TILE_LOG_W + 1;
+  localparam int INTRA_W = (1 << TILE_LOG_W) - 1;
+  localparam int Y_LOW_W = IDX_COL_LSB;
+
+  // Stage valids and the output register
+  logic advance;
+  logic s1_valid;
+  logic s2_valid;
+  logic s3_valid;
+  logic s4_valid;
+  logic s5_valid;
+  logic rsp_valid_q;
+
+  // Region match stage
+  logic [NUM_REGIONS-1:0][LINE_ADDR_W:0] region_offset;
+  logic [NUM_REGIONS-1:0][LINE_ADDR_W+1:0] region_excess;
+  logic [NUM_REGIONS-1:0] region_hit;
+  logic match_hit;
+  logic [REGION_W-1:0] match_region;
+  logic [TAG_W-1:0] s1_tag;
+  logic [LINE_ADDR_W-1:0] s1_line;
+  logic [REGION_W-1:0] s1_region;
+  logic s1_tiled;
+  logic [REGION_SIZE_W-1:0] s1_offset;
+
+  // Reciprocal multiply stages, giving the frame row
+  logic [RECIP_W-1:0] s1_recip;
+  // The low product bits are the fraction and are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PRODUCT_W-1:0] product_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [TAG_W-1:0] s2_tag;
+  logic [LINE_ADDR_W-1:0] s2_line;
+  logic [REGION_W-1:0] s2_region;
+  logic s2_tiled;
+  logic [PITCH_W-1:0] s2_offset_low;
+  logic [PRODUCT_HALF_W-1:0] s2_product_low;
+  logic [PRODUCT_HALF_W-1:0] s2_product_high;
+  logic [TAG_W-1:0] s3_tag;
+  logic [LINE_ADDR_W-1:0] s3_line;
+  logic [REGION_W-1:0] s3_region;
+  logic s3_tiled;
+  logic [PITCH_W-1:0] s3_offset_low;
+  logic [REGION_SIZE_W-1:0] s3_frame_y;
+
+  // Frame column stage, with the first tile of the tile row
+  logic [PITCH_W-1:0] s3_pitch;
+  logic [TILE_LOG_W-1:0] s3_tile_w;
+  logic [TILE_LOG_W-1:0] s3_tile_h;
+  logic [REGION_SIZE_W-1:0] tile_y;
+  logic [PITCH_W-1:0] tiles_per_row;
+  logic [PITCH_W-1:0] y_times_pitch;
+  logic [TAG_W-1:0] s4_tag;
+  logic [LINE_ADDR_W-1:0] s4_line;
+  logic [REGION_W-1:0] s4_region;
+  logic s4_tiled;
+  logic [PITCH_W-1:0] s4_frame_x;
+  logic [REGION_SIZE_W-1:0] s4_row_first_tile;
+  logic [INTRA_W-1:0] s4_y_in_tile;
+
+  // Tile number stage, with the region base added
+  logic [LINE_ADDR_W-1:0] s4_base;
+  logic [TILE_LOG_W-1:0] s4_tile_w;
+  logic [TILE_LOG_W-1:0] s4_tile_h;
+  logic [TILE_SHIFT_W-1:0] s4_tile_shift;
+  logic [TAG_W-1:0] s5_tag;
+  logic [LINE_ADDR_W-1:0] s5_line;
+  logic [REGION_W-1:0] s5_region;
+  logic s5_tiled;
+  logic [LINE_ADDR_W-1:0] s5_tile;
+  logic [INTRA_W-1:0] s5_y_in_tile;
+  logic [INTRA_W-1:0] s5_x_in_tile;
+
+  // Placement, field cut and fold stage
+  logic [TILE_LOG_W-1:0] tile_w;
+  logic [TILE_LOG_W-1:0] tile_h;
+  logic [TILE_SHIFT_W-1:0] tile_shift;
+  logic [TILE_SHIFT_W-1:0] split;
+  logic [LINE_ADDR_W-1:0] tile_high;
+  logic [LINE_ADDR_W-1:0] tile_low;
+  logic [LINE_ADDR_W-1:0] placed;
+  // Index bits above the largest row are beyond the capacity, which the port refuses.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LINE_ADDR_W-1:0] line_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RANK_W-1:0] cut_rank;
+  logic [ROW_W-1:0] cut_row;
+  logic [FOLD_SRC_W-1:0] fold_source;
+  logic [NUM_FOLD_OUT-1:0] fold_bit;
+  dram_loc_t mapped;
+  logic [TAG_W-1:0] rsp_tag_q;
+  dram_loc_t rsp_loc_q;
+  logic rsp_tiled_q;
+  logic [REGION_W-1:0] rsp_region_q;
+
+  // Stall the whole pipeline on a held response
+  assign advance = !(rsp_valid_q && !map.rsp_ready);
+  assign map.req_ready = advance;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
+      s4_valid <= 1'b0;
+      s5_valid <= 1'b0;
+      rsp_valid_q <= 1'b0;
+    end else if (advance) begin
+      s1_valid <= map.req_valid;
+      s2_valid <= s1_valid;
+      s3_valid <= s2_valid;
+      s4_valid <= s3_valid;
+      s5_valid <= s4_valid;
+      rsp_valid_q <= s5_valid;
+    end
+  end
+
+  // Compare the line with every region
+  always_comb begin
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      region_offset[r] = {1'b0, map.req_addr} - {1'b0, cfg.region[r].base};
+      region_excess[r] = {2'b0, map.req_addr} - {2'b0, cfg.region[r].base}
+          - (LINE_ADDR_W + 2)'(cfg.region[r].size);
+      region_hit[r] = cfg.region[r].enable && !region_offset[r][LINE_ADDR_W]
+          && region_excess[r][LINE_ADDR_W+1];
+    end
+  end
+
+  // Pick the lowest matching region
+  always_comb begin
+    match_hit = 1'b0;
+    match_region = '0;
+    for (int r = NUM_REGIONS - 1; r >= 0; r--) begin
+      if (region_hit[r]) begin
+        match_hit = 1'b1;
+        match_region = REGION_W'(r);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s1_tag <= map.req_tag;
+      s1_line <= map.req_addr;
+      s1_region <= match_region;
+      s1_tiled <= match_hit && cfg.region[match_region].tiled;
+      s1_offset <= region_offset[match_region][REGION_SIZE_W-1:0];
+    end
+  end
+
+  // Multiply the offset by the reciprocal in two halves
+  assign s1_recip = cfg.region[s1_region].recip;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s2_tag <= s1_tag;
+      s2_line <= s1_line;
+      s2_region <= s1_region;
+      s2_tiled <= s1_tiled;
+      s2_offset_low <= s1_offset[PITCH_W-1:0];
+      s2_product_low <= PRODUCT_HALF_W'(s1_offset) * PRODUCT_HALF_W'(s1_recip[RECIP_HALF_W-1:0]);
+      s2_product_high <= PRODUCT_HALF_W'(s1_offset)
+          * PRODUCT_HALF_W'(s1_recip[RECIP_W-1:RECIP_HALF_W]);
+    end
+  end
+
+  // Add the halves and keep the frame row
+  assign product_sum = PRODUCT_W'(s2_product_low) + (PRODUCT_W'(s2_product_high) << RECIP_HALF_W);
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s3_tag <= s2_tag;
+      s3_line <= s2_line;
+      s3_region <= s2_region;
+      s3_tiled <= s2_tiled;
+      s3_offset_low <= s2_offset_low;
+      s3_frame_y <= product_sum[RECIP_SHIFT+:REGION_SIZE_W];
+    end
+  end
+
+  // Recover x from the low bits only, because x is below the pitch
+  assign s3_pitch = cfg.region[s3_region].pitch;
+  assign s3_tile_w = cfg.region[s3_region].tile_w_log2;
+  assign s3_tile_h = cfg.region[s3_region].tile_h_log2;
+  assign y_times_pitch = s3_frame_y[PITCH_W-1:0] * s3_pitch;
+  assign tile_y = s3_frame_y >> s3_tile_h;
+  assign tiles_per_row = s3_pitch >> s3_tile_w;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s4_tag <= s3_tag;
+      s4_line <= s3_line;
+      s4_region <= s3_region;
+      s4_tiled <= s3_tiled;
+      s4_frame_x <= s3_offset_low - y_times_pitch;
+      s4_row_first_tile <= REGION_SIZE_W'(tile_y * REGION_SIZE_W'(tiles_per_row));
+      s4_y_in_tile <= s3_frame_y[INTRA_W-1:0] & ~({INTRA_W{1'b1}} << s3_tile_h);
+    end
+  end
+
+  // Add the tile column and the region base in one sum
+  // The base is a multiple of the placed tile block, so its shifted copy
+  // leaves the tile bits below the block boundary untouched.
+  assign s4_base = cfg.region[s4_region].base;
+  assign s4_tile_w = cfg.region[s4_region].tile_w_log2;
+  assign s4_tile_h = cfg.region[s4_region].tile_h_log2;
+  assign s4_tile_shift = TILE_SHIFT_W'(s4_tile_w) + TILE_SHIFT_W'(s4_tile_h);
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s5_tag <= s4_tag;
+      s5_line <= s4_line;
+      s5_region <= s4_region;
+      s5_tiled <= s4_tiled;
+      s5_tile <= LINE_ADDR_W'(s4_row_first_tile) + LINE_ADDR_W'(s4_frame_x >> s4_tile_w)
+          + (s4_base >> s4_tile_shift);
+      s5_y_in_tile <= s4_y_in_tile;
+      s5_x_in_tile <= s4_frame_x[INTRA_W-1:0] & ~({INTRA_W{1'b1}} << s4_tile_w);
+    end
+  end
+
+  // Find the top of the placed block
+  assign tile_w = cfg.region[s5_region].tile_w_log2;
+  assign tile_h = cfg.region[s5_region].tile_h_log2;
+  assign tile_shift = TILE_SHIFT_W'(tile_w) + TILE_SHIFT_W'(tile_h);
+
+  always_comb begin
+    if (tile_h > TILE_LOG_W'(Y_LOW_W)) begin
+      split = tile_shift;
+    end else if (tile_w != '0) begin
+      split = TILE_SHIFT_W'(Y_LOW_W) + TILE_SHIFT_W'(tile_w);
+    end else begin
+      split = TILE_SHIFT_W'(tile_h);
+    end
+  end
+
+  // Place y, x and the tile number
+  always_comb begin
+    tile_high = (s5_tile << tile_shift) & ({LINE_ADDR_W{1'b1}} << split);
+    tile_low  = '0;
+    if (tile_w != '0 && tile_h < TILE_LOG_W'(Y_LOW_W)) begin
+      tile_low = (s5_tile << tile_h) & LINE_ADDR_W'({Y_LOW_W{1'b1}}) & ({LINE_ADDR_W{1'b1}} << tile_h);
+    end
+    placed = tile_high | tile_low | LINE_ADDR_W'(s5_y_in_tile[Y_LOW_W-1:0])
+        | (LINE_ADDR_W'(s5_x_in_tile) << Y_LOW_W)
+        | (LINE_ADDR_W'(s5_y_in_tile >> Y_LOW_W) << (TILE_SHIFT_W'(Y_LOW_W) + TILE_SHIFT_W'(tile_w)));
+  end
+
+  assign line_index = s5_tiled ? placed : s5_line;
+
+  // Cut the line index into fields
+  always_comb begin
+    if (cfg.two_ranks) begin
+      cut_rank = line_index[IDX_RANK_LSB+:RANK_W];
+      cut_row  = line_index[IDX_RANK_LSB+RANK_W+:ROW_W];
+    end else begin
+      cut_rank = '0;
+      cut_row  = line_index[IDX_RANK_LSB+:ROW_W];
+    end
+  end
+
+  // Fold rank and row into subch, bank group and bank
+  assign fold_source = {cut_rank, cut_row};
+
+  always_comb begin
+    for (int k = 0; k < NUM_FOLD_OUT; k++) begin
+      fold_bit[k] = ^(cfg.fold_mask[k] & fold_source);
+    end
+  end
+
+  always_comb begin
+    mapped.subch = line_index[IDX_SUBCH_LSB+:SUBCH_SEL_W] ^ fold_bit[0+:SUBCH_SEL_W];
+    mapped.bg = line_index[IDX_BG_LSB+:BG_W] ^ fold_bit[SUBCH_SEL_W+:BG_W];
+    mapped.bank = line_index[IDX_BANK_LSB+:BANK_W] ^ fold_bit[SUBCH_SEL_W+BG_W+:BANK_W];
+    mapped.col = line_index[IDX_COL_LSB+:COL_W];
+    mapped.rank = cut_rank;
+    mapped.row = cut_row;
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      rsp_tag_q <= s5_tag;
+      rsp_loc_q <= mapped;
+      rsp_tiled_q <= s5_tiled;
+      rsp_region_q <= s5_region;
+    end
+  end
+
+  assign map.rsp_valid = rsp_valid_q;
+  assign map.rsp_tag = rsp_tag_q;
+  assign map.rsp_loc = rsp_loc_q;
+  assign map.rsp_tiled = rsp_tiled_q;
+  assign map.rsp_region = rsp_region_q;
+
+endmodule

@@ -1,0 +1,735 @@
+// APB register block
+
+module mdc_regs
+  import mdc_pkg::*;
+  import mdc_reg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 slave
+    input logic [15:0] paddr,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [31:0] pwdata,
+    input logic [3:0] pstrb,
+    // Protection attributes do not restrict any register.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [31:0] prdata,
+    output logic pready,
+    output logic pslverr,
+
+    // Configuration of the units
+    output map_cfg_t map_cfg,
+    output sched_cfg_t sched_cfg,
+    output timing_cyc_t tcyc,
+
+    // DFI control and block status
+    output logic dfi_init_start,
+    output logic dfi_reset_n,
+    input  logic dfi_init_complete,
+    input  logic idle,
+
+    // Interrupts
+    input logic [7:0] int_set,
+    output logic irq
+);
+
+  localparam int DATA_W = 32;
+  localparam int STRB_W = DATA_W / 8;
+  localparam int NUM_INTERRUPTS = 8;
+  localparam int WORD_SHIFT = 2;
+  localparam int TIMING_COUNT = ((int'(ADDR_T_CKSRE) - int'(ADDR_T_CL)) >> WORD_SHIFT) + 1;
+  localparam int REGION_STRIDE = int'(ADDR_REGION1_BASE_LO) - int'(ADDR_REGION0_BASE_LO);
+  localparam int NUM_FOLD = NUM_FOLD_OUT;
+  localparam int BASE_LOW_W = 26;
+  localparam int BASE_HIGH_W = LINE_ADDR_W - BASE_LOW_W;
+  localparam int WEIGHT_W = 8;
+  localparam int ROW_BITS_W = 5;
+  localparam int AGE_W = 16;
+  localparam int WATERMARK_W = QIDX_W + 1;
+  localparam int BATCH_W = 8;
+  localparam int BATCH_CYCLES_W = 12;
+  localparam int REFRESH_COUNT_W = 4;
+
+  // Register layouts
+  typedef struct packed {
+    logic [28:0] reserved;
+    logic dram_reset_n;
+    logic init_start;
+    logic enable;
+  } ctrl_reg_t;
+
+  typedef struct packed {
+    logic [27:0] reserved;
+    logic idle;
+    logic div_busy;
+    logic running;
+    logic init_complete;
+  } status_reg_t;
+
+  typedef struct packed {
+    logic [23:0] reserved;
+    logic [NUM_INTERRUPTS-1:0] events;
+  } interrupt_reg_t;
+
+  typedef struct packed {
+    logic [18:0] reserved_high;
+    logic [ROW_BITS_W-1:0] row_bits;
+    logic [6:0] reserved_low;
+    logic two_ranks;
+  } geometry_reg_t;
+
+  typedef struct packed {
+    logic [AGE_W-1:0] age_cap;
+    logic [14:0] reserved;
+    logic auto_precharge;
+  } sched_reg_t;
+
+  typedef struct packed {
+    logic [7:0] reserved_high;
+    logic [BATCH_W-1:0] batch_min;
+    logic reserved_mid;
+    logic [WATERMARK_W-1:0] wr_low;
+    logic reserved_low;
+    logic [WATERMARK_W-1:0] wr_high;
+  } batch_reg_t;
+
+  typedef struct packed {
+    logic [3:0] reserved;
+    logic [BATCH_CYCLES_W-1:0] cycles_max;
+    logic [BATCH_W-1:0] wr_max;
+    logic [BATCH_W-1:0] rd_max;
+  } batch_limit_reg_t;
+
+  typedef struct packed {
+    logic [24:0] reserved;
+    logic [WATERMARK_W-1:0] occ_cap;
+  } admit_reg_t;
+
+  typedef struct packed {logic [NUM_PORTS-1:0][WEIGHT_W-1:0] weight;} port_weight_reg_t;
+
+  typedef struct packed {
+    logic [19:0] reserved_high;
+    logic [REFRESH_COUNT_W-1:0] pullin_max;
+    logic [REFRESH_COUNT_W-1:0] postpone_max;
+    logic [1:0] reserved_low;
+    logic same_bank;
+    logic enable;
+  } refresh_reg_t;
+
+  typedef struct packed {
+    logic [15:0] reserved;
+    logic [TCK_W-1:0] value;
+  } timing_reg_t;
+
+  typedef struct packed {
+    logic [BASE_LOW_W-1:0] addr;
+    logic [LINE_OFFSET_W-1:0] reserved;
+  } base_low_reg_t;
+
+  typedef struct packed {
+    logic [23:0] reserved;
+    logic [BASE_HIGH_W-1:0] addr;
+  } base_high_reg_t;
+
+  typedef struct packed {
+    logic [5:0] reserved;
+    logic [REGION_SIZE_W-1:0] lines;
+  } size_reg_t;
+
+  typedef struct packed {
+    logic [4:0] reserved_top;
+    logic [PITCH_W-1:0] pitch;
+    logic [4:0] reserved_high;
+    logic [TILE_LOG_W-1:0] tile_h_log2;
+    logic reserved_mid;
+    logic [TILE_LOG_W-1:0] tile_w_log2;
+    logic [1:0] reserved_low;
+    logic tiled;
+    logic enable;
+  } region_cfg_reg_t;
+
+  typedef struct packed {
+    logic [29:0] reserved;
+    logic cfg_err;
+    logic ready;
+  } region_status_reg_t;
+
+  typedef struct packed {
+    logic [12:0] reserved;
+    logic [FOLD_SRC_W-1:0] mask;
+  } fold_reg_t;
+
+  // Stored fields
+  logic ctrl_enable;
+  logic ctrl_init_start;
+  logic ctrl_dram_reset_n;
+  logic [NUM_INTERRUPTS-1:0] int_status;
+  logic [NUM_INTERRUPTS-1:0] int_enable;
+  logic two_ranks;
+  logic [ROW_BITS_W-1:0] row_bits;
+  logic auto_precharge;
+  logic [AGE_W-1:0] age_cap;
+  logic [WATERMARK_W-1:0] wr_high;
+  logic [WATERMARK_W-1:0] wr_low;
+  logic [BATCH_W-1:0] batch_min;
+  logic [BATCH_W-1:0] rd_batch_max;
+  logic [BATCH_W-1:0] wr_batch_max;
+  logic [BATCH_CYCLES_W-1:0] batch_cycles_max;
+  logic [WATERMARK_W-1:0] occ_cap;
+  logic [NUM_PORTS-1:0][WEIGHT_W-1:0] port_weight;
+  logic refresh_enable;
+  logic refresh_same_bank;
+  logic [REFRESH_COUNT_W-1:0] ref_postpone_max;
+  logic [REFRESH_COUNT_W-1:0] ref_pullin_max;
+  logic [TIMING_COUNT-1:0][TCK_W-1:0] timing_tck;
+  logic [NUM_REGIONS-1:0][BASE_LOW_W-1:0] region_base_low;
+  logic [NUM_REGIONS-1:0][BASE_HIGH_W-1:0] region_base_high;
+  logic [NUM_REGIONS-1:0][REGION_SIZE_W-1:0] region_size;
+  logic [NUM_REGIONS-1:0] region_enable;
+  logic [NUM_REGIONS-1:0] region_tiled;
+  logic [NUM_REGIONS-1:0][TILE_LOG_W-1:0] region_tile_w;
+  logic [NUM_REGIONS-1:0][TILE_LOG_W-1:0] region_tile_h;
+  logic [NUM_REGIONS-1:0][PITCH_W-1:0] region_pitch;
+  logic [NUM_FOLD-1:0][FOLD_SRC_W-1:0] fold_mask;
+
+  // Address decode
+  logic sel_ctrl;
+  logic sel_status;
+  logic sel_int_status;
+  logic sel_int_enable;
+  logic sel_geometry;
+  logic sel_sched;
+  logic sel_batch;
+  logic sel_batch_limit;
+  logic sel_admit;
+  logic sel_port_weight;
+  logic sel_refresh;
+  logic [TIMING_COUNT-1:0] sel_timing;
+  logic [NUM_REGIONS-1:0] sel_base_low;
+  logic [NUM_REGIONS-1:0] sel_base_high;
+  logic [NUM_REGIONS-1:0] sel_size;
+  logic [NUM_REGIONS-1:0] sel_region_cfg;
+  logic [NUM_REGIONS-1:0] sel_region_status;
+  logic [NUM_FOLD-1:0] sel_fold;
+  logic addr_mapped;
+  logic addr_static;
+  logic [DATA_W-1:0] read_word;
+
+  // Transfer state
+  logic ready_q;
+  logic mapped_q;
+  logic static_q;
+  logic ctrl_q;
+  logic [DATA_W-1:0] held_word;
+  logic access;
+  logic enable_request;
+  logic write_commit;
+  logic [DATA_W-1:0] byte_mask;
+  logic [DATA_W-1:0] write_word;
+
+  // Written word seen through each layout, reserved bits are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctrl_reg_t write_ctrl;
+  interrupt_reg_t write_interrupt;
+  geometry_reg_t write_geometry;
+  sched_reg_t write_sched;
+  batch_reg_t write_batch;
+  batch_limit_reg_t write_batch_limit;
+  admit_reg_t write_admit;
+  refresh_reg_t write_refresh;
+  timing_reg_t write_timing;
+  base_low_reg_t write_base_low;
+  base_high_reg_t write_base_high;
+  size_reg_t write_size;
+  region_cfg_reg_t write_region_cfg;
+  fold_reg_t write_fold;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Region checker
+  logic [NUM_REGIONS-1:0] check_request;
+  logic [NUM_REGIONS-1:0] region_ready;
+  logic [NUM_REGIONS-1:0] region_accepted;
+  logic [NUM_REGIONS-1:0] region_cfg_err;
+  logic [NUM_REGIONS-1:0][RECIP_W-1:0] region_recip;
+  logic [NUM_REGIONS-1:0][LINE_ADDR_W-1:0] region_base;
+  logic div_busy;
+  logic region_refused;
+  logic running;
+
+  function automatic int timing_slot(input logic [15:0] address);
+    return (int'(address) - int'(ADDR_T_CL)) >> WORD_SHIFT;
+  endfunction
+
+  function automatic logic [15:0] region_address(input logic [15:0] first, input int region);
+    return first + 16'(region * REGION_STRIDE);
+  endfunction
+
+  // Decode the address
+  always_comb begin
+    sel_ctrl = paddr == ADDR_CTRL;
+    sel_status = paddr == ADDR_STATUS;
+    sel_int_status = paddr == ADDR_INT_STATUS;
+    sel_int_enable = paddr == ADDR_INT_ENABLE;
+    sel_geometry = paddr == ADDR_GEOMETRY;
+    sel_sched = paddr == ADDR_SCHED;
+    sel_batch = paddr == ADDR_BATCH;
+    sel_batch_limit = paddr == ADDR_BATCH_LIMIT;
+    sel_admit = paddr == ADDR_ADMIT;
+    sel_port_weight = paddr == ADDR_PORT_WEIGHT;
+    sel_refresh = paddr == ADDR_REFRESH;
+    for (int i = 0; i < TIMING_COUNT; i++) begin
+      sel_timing[i] = paddr == ADDR_T_CL + 16'(i << WORD_SHIFT);
+    end
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      sel_base_low[r] = paddr == region_address(ADDR_REGION0_BASE_LO, r);
+      sel_base_high[r] = paddr == region_address(ADDR_REGION0_BASE_HI, r);
+      sel_size[r] = paddr == region_address(ADDR_REGION0_SIZE, r);
+      sel_region_cfg[r] = paddr == region_address(ADDR_REGION0_CFG, r);
+      sel_region_status[r] = paddr == region_address(ADDR_REGION0_STATUS, r);
+    end
+    for (int k = 0; k < NUM_FOLD; k++) begin
+      sel_fold[k] = paddr == ADDR_FOLD_SUBCH + 16'(k << WORD_SHIFT);
+    end
+  end
+
+  assign addr_static = sel_geometry || sel_refresh || sel_timing != '0 || sel_base_low != '0
+      || sel_base_high != '0 || sel_size != '0 || sel_region_cfg != '0 || sel_fold != '0;
+  assign addr_mapped = addr_static || sel_ctrl || sel_status || sel_int_status || sel_int_enable
+      || sel_sched || sel_batch || sel_batch_limit || sel_admit || sel_port_weight
+      || sel_region_status != '0;
+
+  // Assemble the addressed word
+  always_comb begin
+    ctrl_reg_t ctrl_word;
+    status_reg_t status_word;
+    interrupt_reg_t int_status_word;
+    interrupt_reg_t int_enable_word;
+    geometry_reg_t geometry_word;
+    sched_reg_t sched_word;
+    batch_reg_t batch_word;
+    batch_limit_reg_t batch_limit_word;
+    admit_reg_t admit_word;
+    port_weight_reg_t port_weight_word;
+    refresh_reg_t refresh_word;
+    timing_reg_t timing_word;
+    base_low_reg_t base_low_word;
+    base_high_reg_t base_high_word;
+    size_reg_t size_word;
+    region_cfg_reg_t region_cfg_word;
+    region_status_reg_t region_status_word;
+    fold_reg_t fold_word;
+
+    ctrl_word = '0;
+    ctrl_word.enable = ctrl_enable;
+    ctrl_word.init_start = ctrl_init_start;
+    ctrl_word.dram_reset_n = ctrl_dram_reset_n;
+    status_word = '0;
+    status_word.init_complete = dfi_init_complete;
+    status_word.running = running;
+    status_word.div_busy = div_busy;
+    status_word.idle = idle;
+    int_status_word = '0;
+    int_status_word.events = int_status;
+    int_enable_word = '0;
+    int_enable_word.events = int_enable;
+    geometry_word = '0;
+    geometry_word.two_ranks = two_ranks;
+    geometry_word.row_bits = row_bits;
+    sched_word = '0;
+    sched_word.auto_precharge = auto_precharge;
+    sched_word.age_cap = age_cap;
+    batch_word = '0;
+    batch_word.wr_high = wr_high;
+    batch_word.wr_low = wr_low;
+    batch_word.batch_min = batch_min;
+    batch_limit_word = '0;
+    batch_limit_word.rd_max = rd_batch_max;
+    batch_limit_word.wr_max = wr_batch_max;
+    batch_limit_word.cycles_max = batch_cycles_max;
+    admit_word = '0;
+    admit_word.occ_cap = occ_cap;
+    port_weight_word.weight = port_weight;
+    refresh_word = '0;
+    refresh_word.enable = refresh_enable;
+    refresh_word.same_bank = refresh_same_bank;
+    refresh_word.postpone_max = ref_postpone_max;
+    refresh_word.pullin_max = ref_pullin_max;
+
+    read_word = '0;
+    if (sel_ctrl) read_word |= ctrl_word;
+    if (sel_status) read_word |= status_word;
+    if (sel_int_status) read_word |= int_status_word;
+    if (sel_int_enable) read_word |= int_enable_word;
+    if (sel_geometry) read_word |= geometry_word;
+    if (sel_sched) read_word |= sched_word;
+    if (sel_batch) read_word |= batch_word;
+    if (sel_batch_limit) read_word |= batch_limit_word;
+    if (sel_admit) read_word |= admit_word;
+    if (sel_port_weight) read_word |= port_weight_word;
+    if (sel_refresh) read_word |= refresh_word;
+    for (int i = 0; i < TIMING_COUNT; i++) begin
+      timing_word = '0;
+      timing_word.value = timing_tck[i];
+      if (sel_timing[i]) read_word |= timing_word;
+    end
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      base_low_word = '0;
+      base_low_word.addr = region_base_low[r];
+      base_high_word = '0;
+      base_high_word.addr = region_base_high[r];
+      size_word = '0;
+      size_word.lines = region_size[r];
+      region_cfg_word = '0;
+      region_cfg_word.enable = region_enable[r];
+      region_cfg_word.tiled = region_tiled[r];
+      region_cfg_word.tile_w_log2 = region_tile_w[r];
+      region_cfg_word.tile_h_log2 = region_tile_h[r];
+      region_cfg_word.pitch = region_pitch[r];
+      region_status_word = '0;
+      region_status_word.ready = region_ready[r];
+      region_status_word.cfg_err = region_cfg_err[r];
+      if (sel_base_low[r]) read_word |= base_low_word;
+      if (sel_base_high[r]) read_word |= base_high_word;
+      if (sel_size[r]) read_word |= size_word;
+      if (sel_region_cfg[r]) read_word |= region_cfg_word;
+      if (sel_region_status[r]) read_word |= region_status_word;
+    end
+    for (int k = 0; k < NUM_FOLD; k++) begin
+      fold_word = '0;
+      fold_word.mask = fold_mask[k];
+      if (sel_fold[k]) read_word |= fold_word;
+    end
+  end
+
+  // Capture read data and decode during the setup phase
+  // Registering here keeps the APB outputs off the address decode. Fields
+  // that software writes cannot change between setup and access.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+      mapped_q <= 1'b0;
+      static_q <= 1'b0;
+      ctrl_q <= 1'b0;
+      held_word <= '0;
+    end else begin
+      ready_q <= 1'b1;
+      if (psel && !(penable && ready_q)) begin
+        mapped_q <= addr_mapped;
+        static_q <= addr_static;
+        ctrl_q <= sel_ctrl;
+        held_word <= read_word;
+      end
+    end
+  end
+
+  assign pready = ready_q;
+  assign prdata = held_word;
+
+  // Refuse bad accesses with no effect
+  assign access = psel && penable && ready_q;
+  assign enable_request = write_ctrl.enable;
+
+  always_comb begin
+    pslverr = 1'b0;
+    if (access) begin
+      if (!mapped_q) pslverr = 1'b1;
+      if (pwrite && static_q && ctrl_enable) pslverr = 1'b1;
+      if (pwrite && ctrl_q && enable_request && div_busy) pslverr = 1'b1;
+    end
+  end
+
+  // Merge written bytes into the held word
+  always_comb begin
+    for (int b = 0; b < STRB_W; b++) begin
+      byte_mask[b*8+:8] = {8{pstrb[b]}};
+    end
+  end
+
+  assign write_word = (pwdata & byte_mask) | (held_word & ~byte_mask);
+  assign write_ctrl = write_word;
+  assign write_interrupt = write_word;
+  assign write_geometry = write_word;
+  assign write_sched = write_word;
+  assign write_batch = write_word;
+  assign write_batch_limit = write_word;
+  assign write_admit = write_word;
+  assign write_refresh = write_word;
+  assign write_timing = write_word;
+  assign write_base_low = write_word;
+  assign write_base_high = write_word;
+  assign write_size = write_word;
+  assign write_region_cfg = write_word;
+  assign write_fold = write_word;
+  assign write_commit = access && pwrite && !pslverr;
+
+  // Control, interrupts and policy registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_enable <= RESET_CTRL_ENABLE;
+      ctrl_init_start <= RESET_CTRL_INIT_START;
+      ctrl_dram_reset_n <= RESET_CTRL_DRAM_RESET_N;
+      int_status <= NUM_INTERRUPTS'(RESET_INT_STATUS);
+      int_enable <= NUM_INTERRUPTS'(RESET_INT_ENABLE);
+      two_ranks <= RESET_GEOMETRY_TWO_RANKS;
+      row_bits <= RESET_GEOMETRY_ROW_BITS;
+      auto_precharge <= RESET_SCHED_AUTO_PRECHARGE;
+      age_cap <= RESET_SCHED_AGE_CAP;
+      wr_high <= RESET_BATCH_WR_HIGH;
+      wr_low <= RESET_BATCH_WR_LOW;
+      batch_min <= RESET_BATCH_BATCH_MIN;
+      rd_batch_max <= RESET_BATCH_LIMIT_RD_MAX;
+      wr_batch_max <= RESET_BATCH_LIMIT_WR_MAX;
+      batch_cycles_max <= RESET_BATCH_LIMIT_CYCLES_MAX;
+      occ_cap <= RESET_ADMIT_OCC_CAP;
+      port_weight <= RESET_PORT_WEIGHT;
+      refresh_enable <= RESET_REFRESH_ENABLE;
+      refresh_same_bank <= RESET_REFRESH_SAME_BANK;
+      ref_postpone_max <= RESET_REFRESH_POSTPONE_MAX;
+      ref_pullin_max <= RESET_REFRESH_PULLIN_MAX;
+    end else begin
+      if (write_commit && sel_ctrl) begin
+        ctrl_enable <= write_ctrl.enable;
+        ctrl_init_start <= write_ctrl.init_start;
+        ctrl_dram_reset_n <= write_ctrl.dram_reset_n;
+      end
+      if (write_commit && sel_int_enable) begin
+        int_enable <= write_interrupt.events;
+      end
+      if (write_commit && sel_geometry) begin
+        two_ranks <= write_geometry.two_ranks;
+        row_bits  <= write_geometry.row_bits;
+      end
+      if (write_commit && sel_sched) begin
+        auto_precharge <= write_sched.auto_precharge;
+        age_cap <= write_sched.age_cap;
+      end
+      if (write_commit && sel_batch) begin
+        wr_high <= write_batch.wr_high;
+        wr_low <= write_batch.wr_low;
+        batch_min <= write_batch.batch_min;
+      end
+      if (write_commit && sel_batch_limit) begin
+        rd_batch_max <= write_batch_limit.rd_max;
+        wr_batch_max <= write_batch_limit.wr_max;
+        batch_cycles_max <= write_batch_limit.cycles_max;
+      end
+      if (write_commit && sel_admit) begin
+        occ_cap <= write_admit.occ_cap;
+      end
+      if (write_commit && sel_port_weight) begin
+        port_weight <= write_word;
+      end
+      if (write_commit && sel_refresh) begin
+        refresh_enable <= write_refresh.enable;
+        refresh_same_bank <= write_refresh.same_bank;
+        ref_postpone_max <= write_refresh.postpone_max;
+        ref_pullin_max <= write_refresh.pullin_max;
+      end
+
+      // Clear on write one, but let a new event win
+      begin
+        logic [NUM_INTERRUPTS-1:0] clear;
+        logic [NUM_INTERRUPTS-1:0] set;
+        clear = (write_commit && sel_int_status) ? NUM_INTERRUPTS'(pwdata & byte_mask) : '0;
+        set = int_set;
+        set[0] = set[0] || region_refused;
+        int_status <= (int_status & ~clear) | set;
+      end
+    end
+  end
+
+  // DDR5 timing registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timing_tck[timing_slot(ADDR_T_CL)] <= RESET_T_CL_VALUE;
+      timing_tck[timing_slot(ADDR_T_CWL)] <= RESET_T_CWL_VALUE;
+      timing_tck[timing_slot(ADDR_T_RCD)] <= RESET_T_RCD_VALUE;
+      timing_tck[timing_slot(ADDR_T_RP)] <= RESET_T_RP_VALUE;
+      timing_tck[timing_slot(ADDR_T_RAS)] <= RESET_T_RAS_VALUE;
+      timing_tck[timing_slot(ADDR_T_RC)] <= RESET_T_RC_VALUE;
+      timing_tck[timing_slot(ADDR_T_RRD_S)] <= RESET_T_RRD_S_VALUE;
+      timing_tck[timing_slot(ADDR_T_RRD_L)] <= RESET_T_RRD_L_VALUE;
+      timing_tck[timing_slot(ADDR_T_FAW)] <= RESET_T_FAW_VALUE;
+      timing_tck[timing_slot(ADDR_T_CCD_S)] <= RESET_T_CCD_S_VALUE;
+      timing_tck[timing_slot(ADDR_T_CCD_L)] <= RESET_T_CCD_L_VALUE;
+      timing_tck[timing_slot(ADDR_T_CCD_L_WR)] <= RESET_T_CCD_L_WR_VALUE;
+      timing_tck[timing_slot(ADDR_T_RDWR)] <= RESET_T_RDWR_VALUE;
+      timing_tck[timing_slot(ADDR_T_WTR_S)] <= RESET_T_WTR_S_VALUE;
+      timing_tck[timing_slot(ADDR_T_WTR_L)] <= RESET_T_WTR_L_VALUE;
+      timing_tck[timing_slot(ADDR_T_RTP)] <= RESET_T_RTP_VALUE;
+      timing_tck[timing_slot(ADDR_T_WR)] <= RESET_T_WR_VALUE;
+      timing_tck[timing_slot(ADDR_T_RTRS)] <= RESET_T_RTRS_VALUE;
+      timing_tck[timing_slot(ADDR_T_RFC)] <= RESET_T_RFC_VALUE;
+      timing_tck[timing_slot(ADDR_T_RFCSB)] <= RESET_T_RFCSB_VALUE;
+      timing_tck[timing_slot(ADDR_T_RFM)] <= RESET_T_RFM_VALUE;
+      timing_tck[timing_slot(ADDR_T_RFMSB)] <= RESET_T_RFMSB_VALUE;
+      timing_tck[timing_slot(ADDR_T_REFI)] <= RESET_T_REFI_VALUE;
+      timing_tck[timing_slot(ADDR_T_MRD)] <= RESET_T_MRD_VALUE;
+      timing_tck[timing_slot(ADDR_T_XP)] <= RESET_T_XP_VALUE;
+      timing_tck[timing_slot(ADDR_T_XS)] <= RESET_T_XS_VALUE;
+      timing_tck[timing_slot(ADDR_T_PD)] <= RESET_T_PD_VALUE;
+      timing_tck[timing_slot(ADDR_T_CKSRE)] <= RESET_T_CKSRE_VALUE;
+    end else begin
+      for (int i = 0; i < TIMING_COUNT; i++) begin
+        if (write_commit && sel_timing[i]) begin
+          timing_tck[i] <= write_timing.value;
+        end
+      end
+    end
+  end
+
+  // Region and fold registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        region_base_low[r] <= RESET_REGION0_BASE_LO_ADDR;
+        region_base_high[r] <= RESET_REGION0_BASE_HI_ADDR;
+        region_size[r] <= RESET_REGION0_SIZE_LINES;
+        region_enable[r] <= RESET_REGION0_CFG_ENABLE;
+        region_tiled[r] <= RESET_REGION0_CFG_TILED;
+        region_tile_w[r] <= RESET_REGION0_CFG_TILE_W_LOG2;
+        region_tile_h[r] <= RESET_REGION0_CFG_TILE_H_LOG2;
+        region_pitch[r] <= RESET_REGION0_CFG_PITCH;
+      end
+      fold_mask[0] <= RESET_FOLD_SUBCH_MASK;
+      fold_mask[1] <= RESET_FOLD_BG0_MASK;
+      fold_mask[2] <= RESET_FOLD_BG1_MASK;
+      fold_mask[3] <= RESET_FOLD_BG2_MASK;
+      fold_mask[4] <= RESET_FOLD_BANK0_MASK;
+      fold_mask[5] <= RESET_FOLD_BANK1_MASK;
+    end else begin
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        if (write_commit && sel_base_low[r]) begin
+          region_base_low[r] <= write_base_low.addr;
+        end
+        if (write_commit && sel_base_high[r]) begin
+          region_base_high[r] <= write_base_high.addr;
+        end
+        if (write_commit && sel_size[r]) begin
+          region_size[r] <= write_size.lines;
+        end
+        if (write_commit && sel_region_cfg[r]) begin
+          region_enable[r] <= write_region_cfg.enable;
+          region_tiled[r]  <= write_region_cfg.tiled;
+          region_tile_w[r] <= write_region_cfg.tile_w_log2;
+          region_tile_h[r] <= write_region_cfg.tile_h_log2;
+          region_pitch[r]  <= write_region_cfg.pitch;
+        end
+      end
+      for (int k = 0; k < NUM_FOLD; k++) begin
+        if (write_commit && sel_fold[k]) begin
+          fold_mask[k] <= write_fold.mask;
+        end
+      end
+    end
+  end
+
+  // Check a region when its mode is written
+  always_comb begin
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      check_request[r] = write_commit && sel_region_cfg[r];
+      region_base[r]   = {region_base_high[r], region_base_low[r]};
+    end
+  end
+
+  mdc_regs_region_check u_region_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .check_request(check_request),
+      .enable(region_enable),
+      .tiled(region_tiled),
+      .base(region_base),
+      .size(region_size),
+      .tile_w_log2(region_tile_w),
+      .tile_h_log2(region_tile_h),
+      .pitch(region_pitch),
+      .ready(region_ready),
+      .accepted(region_accepted),
+      .cfg_err(region_cfg_err),
+      .recip(region_recip),
+      .busy(div_busy),
+      .refused(region_refused)
+  );
+
+  mdc_regs_timing u_timing (
+      .clk(clk),
+      .rst_n(rst_n),
+      .t_cl(timing_tck[timing_slot(ADDR_T_CL)]),
+      .t_cwl(timing_tck[timing_slot(ADDR_T_CWL)]),
+      .t_rcd(timing_tck[timing_slot(ADDR_T_RCD)]),
+      .t_rp(timing_tck[timing_slot(ADDR_T_RP)]),
+      .t_ras(timing_tck[timing_slot(ADDR_T_RAS)]),
+      .t_rc(timing_tck[timing_slot(ADDR_T_RC)]),
+      .t_rrd_s(timing_tck[timing_slot(ADDR_T_RRD_S)]),
+      .t_rrd_l(timing_tck[timing_slot(ADDR_T_RRD_L)]),
+      .t_faw(timing_tck[timing_slot(ADDR_T_FAW)]),
+      .t_ccd_s(timing_tck[timing_slot(ADDR_T_CCD_S)]),
+      .t_ccd_l(timing_tck[timing_slot(ADDR_T_CCD_L)]),
+      .t_ccd_l_wr(timing_tck[timing_slot(ADDR_T_CCD_L_WR)]),
+      .t_rdwr(timing_tck[timing_slot(ADDR_T_RDWR)]),
+      .t_wtr_s(timing_tck[timing_slot(ADDR_T_WTR_S)]),
+      .t_wtr_l(timing_tck[timing_slot(ADDR_T_WTR_L)]),
+      .t_rtp(timing_tck[timing_slot(ADDR_T_RTP)]),
+      .t_wr(timing_tck[timing_slot(ADDR_T_WR)]),
+      .t_rtrs(timing_tck[timing_slot(ADDR_T_RTRS)]),
+      .t_rfc(timing_tck[timing_slot(ADDR_T_RFC)]),
+      .t_rfcsb(timing_tck[timing_slot(ADDR_T_RFCSB)]),
+      .t_rfm(timing_tck[timing_slot(ADDR_T_RFM)]),
+      .t_rfmsb(timing_tck[timing_slot(ADDR_T_RFMSB)]),
+      .t_refi(timing_tck[timing_slot(ADDR_T_REFI)]),
+      .t_mrd(timing_tck[timing_slot(ADDR_T_MRD)]),
+      .t_xp(timing_tck[timing_slot(ADDR_T_XP)]),
+      .t_xs(timing_tck[timing_slot(ADDR_T_XS)]),
+      .t_pd(timing_tck[timing_slot(ADDR_T_PD)]),
+      .t_cksre(timing_tck[timing_slot(ADDR_T_CKSRE)]),
+      .tcyc(tcyc)
+  );
+
+  // Drive the configuration outputs
+  assign running = ctrl_enable && dfi_init_complete;
+
+  always_comb begin
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      map_cfg.region[r].enable = region_enable[r] && region_accepted[r] && region_ready[r];
+      map_cfg.region[r].tiled = region_tiled[r];
+      map_cfg.region[r].base = region_base[r];
+      map_cfg.region[r].size = region_size[r];
+      map_cfg.region[r].tile_w_log2 = region_tile_w[r];
+      map_cfg.region[r].tile_h_log2 = region_tile_h[r];
+      map_cfg.region[r].pitch = region_pitch[r];
+      map_cfg.region[r].recip = region_recip[r];
+    end
+    map_cfg.fold_mask = fold_mask;
+    map_cfg.two_ranks = two_ranks;
+    map_cfg.row_bits  = row_bits;
+  end
+
+  always_comb begin
+    sched_cfg.enable = running;
+    sched_cfg.two_ranks = two_ranks;
+    sched_cfg.auto_precharge = auto_precharge;
+    sched_cfg.age_cap = age_cap;
+    sched_cfg.wr_high = wr_high;
+    sched_cfg.wr_low = wr_low;
+    sched_cfg.rd_batch_max = rd_batch_max;
+    sched_cfg.wr_batch_max = wr_batch_max;
+    sched_cfg.batch_min = batch_min;
+    sched_cfg.batch_cycles_max = batch_cycles_max;
+    sched_cfg.occ_cap = occ_cap;
+    sched_cfg.port_weight = port_weight;
+    sched_cfg.refresh_enable = refresh_enable;
+    sched_cfg.refresh_same_bank = refresh_same_bank;
+    sched_cfg.ref_postpone_max = ref_postpone_max;
+    sched_cfg.ref_pullin_max = ref_pullin_max;
+  end
+
+  assign dfi_init_start = ctrl_init_start;
+  assign dfi_reset_n = ctrl_dram_reset_n;
+  assign irq = (int_status & int_enable) != '0;
+
+endmodule

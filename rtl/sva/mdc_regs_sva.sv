@@ -1,0 +1,144 @@
+// Register block checker
+
+module mdc_regs_sva
+  import mdc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic pready,
+    input logic pslverr,
+    input logic [31:0] prdata,
+    input logic static_q,
+    input logic mapped_q,
+    input logic ctrl_enable,
+    input logic div_busy,
+    input logic dfi_init_complete,
+    input logic [7:0] int_status,
+    input logic [7:0] int_enable,
+    input logic irq,
+    input logic [NUM_REGIONS-1:0] region_ready,
+    input logic [NUM_REGIONS-1:0] region_accepted,
+    input map_cfg_t map_cfg,
+    input logic sched_enable
+);
+
+  // A check takes about 42 cycles, and every region can be queued at once.
+  localparam int BUSY_BOUND = NUM_REGIONS * 48;
+  localparam int BUSY_W = $clog2(BUSY_BOUND + 1);
+  localparam int PRODUCT_W = RECIP_W + PITCH_W;
+
+  logic [BUSY_W-1:0] busy_cycles_q;
+
+  // Count cycles of one busy stretch
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_cycles_q <= '0;
+    end else if (!div_busy) begin
+      busy_cycles_q <= '0;
+    end else if (busy_cycles_q != '1) begin
+      busy_cycles_q <= busy_cycles_q + 1'b1;
+    end
+  end
+
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !pready)
+  else $error("pready high in reset");
+
+  a_no_wait_states :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && $past(rst_n) |-> pready)
+  else $error("access phase with pready low");
+
+  a_error_in_access_only :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable)
+  else $error("pslverr outside an access phase");
+
+  a_unmapped_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && pready && !mapped_q |-> pslverr && prdata == '0)
+  else $error("unmapped access not refused");
+
+  a_static_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && pready && pwrite && static_q && ctrl_enable |-> pslverr)
+  else $error("static write accepted while enabled");
+
+  a_map_stable_while_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_enable && $past(
+      ctrl_enable
+  ) |-> $stable(
+      map_cfg
+  ))
+  else $error("mapping changed while enabled");
+
+  a_no_check_while_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_enable |-> !div_busy)
+  else $error("region check running while enabled");
+
+  a_check_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_cycles_q < BUSY_W'(BUSY_BOUND))
+  else $error("region checks busy for %0d cycles", busy_cycles_q);
+
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == ((int_status & int_enable) != '0))
+  else $error("irq does not match the enabled status bits");
+
+  a_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_enable == (ctrl_enable && dfi_init_complete))
+  else $error("scheduling enable does not match CTRL.ENABLE and init complete");
+
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_region
+    logic enable;
+    logic tiled;
+    logic [PITCH_W-1:0] pitch;
+    logic [RECIP_W-1:0] recip;
+    logic [PRODUCT_W-1:0] reach;
+    logic [PRODUCT_W-1:0] short_reach;
+
+    assign enable = map_cfg.region[r].enable;
+    assign tiled = map_cfg.region[r].tiled;
+    assign pitch = map_cfg.region[r].pitch;
+    assign recip = map_cfg.region[r].recip;
+    assign reach = PRODUCT_W'(recip) * PRODUCT_W'(pitch);
+    assign short_reach = PRODUCT_W'(recip - 1'b1) * PRODUCT_W'(pitch);
+
+    a_enable_checked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        enable |-> region_ready[r] && region_accepted[r])
+    else $error("region %0d enabled without an accepted check", r);
+
+    // The reciprocal is the smallest value whose product with the pitch reaches 2^37.
+    a_reciprocal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        enable && tiled |->
+        reach >= (PRODUCT_W'(1) << RECIP_SHIFT) && short_reach < (PRODUCT_W'(1) << RECIP_SHIFT))
+    else $error("region %0d reciprocal %0h wrong for pitch %0d", r, recip, pitch);
+  end
+
+endmodule
+
+bind mdc_regs mdc_regs_sva u_regs_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pready(pready),
+    .pslverr(pslverr),
+    .prdata(prdata),
+    .static_q(static_q),
+    .mapped_q(mapped_q),
+    .ctrl_enable(ctrl_enable),
+    .div_busy(div_busy),
+    .dfi_init_complete(dfi_init_complete),
+    .int_status(int_status),
+    .int_enable(int_enable),
+    .irq(irq),
+    .region_ready(region_ready),
+    .region_accepted(region_accepted),
+    .map_cfg(map_cfg),
+    .sched_enable(sched_cfg.enable)
+);
