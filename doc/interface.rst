@@ -348,9 +348,13 @@ region maps onto exactly its own lines. Without the ``2^P2`` check, a tile
 would map its line at x = 20, y = 0 onto line 192, the first line after the
 region.
 
-While a tiled region's pitch reciprocal is computed (up to 64 cycles after the
-``CFG`` write), ``REGIONn_STATUS.READY`` and ``STATUS.DIV_BUSY`` show it, and a
-write that sets ``CTRL.ENABLE`` is refused.
+Only a write to ``REGIONn_CFG`` checks a region, so you must write its base and
+size first and its ``CFG`` last. The check and the pitch reciprocal take 41
+cycles per region, and checks of several regions run one after another. While
+a check runs, ``REGIONn_STATUS.READY`` is 0 and ``STATUS.DIV_BUSY`` is 1, and a
+write that sets ``CTRL.ENABLE`` is refused. When the check ends, ``READY``
+returns to 1 and ``CFG_ERR`` gives the result. A line in no region reports
+region 0 as linear.
 
 Field cut
 ~~~~~~~~~
@@ -689,8 +693,9 @@ order, until reset.
 Registers
 ---------
 
-The register map is generated from the register description; see
-``doc/registers.rst`` for every register, field, reset value and access.
+The register reference (chapter Registers of this user guide) lists every
+register, field, reset value and access. It is generated from the register
+description.
 
 * Registers marked static (timing, geometry, refresh, region and fold) can be
   written only while ``CTRL.ENABLE`` is 0. A write to them while it is 1 is
@@ -698,7 +703,10 @@ The register map is generated from the register description; see
 * An access to an unmapped address is refused with ``PSLVERR``. A read returns
   0.
 * A write that sets ``CTRL.ENABLE`` while ``STATUS.DIV_BUSY`` is 1 is refused.
+* An address that is not a multiple of 4 is unmapped.
 * Writes honour ``pstrb``. ``INT_STATUS`` bits are cleared by writing 1.
+* A converted timing value that does not fit its 10-bit cycle field is clamped
+  to 1023 cycles.
 
 Meeting points
 --------------
