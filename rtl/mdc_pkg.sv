@@ -101,6 +101,10 @@ package mdc_pkg;
   localparam int REFI_W = 14;
   localparam int TCK_W = 16;
 
+  // Row-hammer counter widths
+  localparam int RAA_W = 10;
+  localparam int HAMMER_W = 16;
+
   // AXI responses
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_EXOKAY = 2'b01;
@@ -272,6 +276,11 @@ package mdc_pkg;
     logic refresh_same_bank;
     logic [3:0] ref_postpone_max;
     logic [3:0] ref_pullin_max;
+    logic [RAA_W-1:0] raa_manage;
+    logic [RAA_W-1:0] raa_block;
+    logic [RAA_W-1:0] raa_decrement;
+    logic [HAMMER_W-1:0] hammer_sub_cycles;
+    logic [HAMMER_W-1:0] hammer_limit;
   } sched_cfg_t;
 
 endpackage

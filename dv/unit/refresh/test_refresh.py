@@ -1,0 +1,301 @@
+"""Unit tests of the refresh debt and the row-hammer management of the refresh manager."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+CLOCK_PS = 1666
+NUM_RANKS = 2
+
+NUM_BG = 8
+NUM_BANK = 4
+BANKS_PER_RANK = NUM_BG * NUM_BANK
+RAA_MAX = (1 << 10) - 1
+
+# Command kinds as coded on the DFI command interface
+ACT = 1
+REFAB = 7
+RFMAB = 9
+RFMSB = 10
+SRE = 14
+SRX = 15
+
+
+class HammerModel:
+    """Activates per bank since management, less the decrement, and per bank group per sub-window."""
+
+    def __init__(self):
+        self.raa = [[0] * BANKS_PER_RANK for _ in range(NUM_RANKS)]
+        self.active_cycles = 0
+        self.window = 0
+        self.acts = {}
+        self.outputs = (0, 0, 0)
+
+    def cycle(self, config, kind, rank, bg, bank):
+        manage, block, decrement = config["raa_manage"], config["raa_block"], config["raa_decrement"]
+        sub, limit = config["hammer_sub_cycles"], config["hammer_limit"]
+        active = bool(config["enable"] and sub and limit)
+        if active:
+            if (self.active_cycles + 1) % sub == 0:
+                self.window += 1
+            self.active_cycles += 1
+        else:
+            self.active_cycles = 0
+        if kind == ACT:
+            index = bg * NUM_BANK + bank
+            self.raa[rank][index] = min(self.raa[rank][index] + 1, RAA_MAX)
+            key = (rank, bg, self.window)
+            self.acts[key] = self.acts.get(key, 0) + 1
+        elif kind in (RFMAB, RFMSB):
+            for index in range(BANKS_PER_RANK):
+                if kind == RFMAB or index % NUM_BANK == bank:
+                    self.raa[rank][index] = max(self.raa[rank][index] - decrement, 0)
+        request = blocked = group_blocked = 0
+        for r in range(NUM_RANKS):
+            for index in range(BANKS_PER_RANK):
+                bit = r * BANKS_PER_RANK + index
+                request |= (manage != 0 and self.raa[r][index] >= manage) << bit
+                blocked |= (block != 0 and self.raa[r][index] >= block) << bit
+            for g in range(NUM_BG):
+                recent = sum(self.acts.get((r, g, w), 0) for w in range(self.window - 8, self.window + 1))
+                group_blocked |= (active and recent >= limit) << (r * NUM_BG + g)
+        self.outputs = (request, blocked, group_blocked)
+
+
+class RefreshModel:
+    """Debt per rank: one refresh owed per completed interval of running cycles."""
+
+    def __init__(self):
+        self.debt = [0] * NUM_RANKS
+        self.self_refresh = [False] * NUM_RANKS
+        self.running_cycles = 0
+        self.outputs = (0, 0, 0)
+
+    def cycle(self, run, refi, postpone, pullin, kind, rank):
+        tick = run and refi > 0 and (self.running_cycles + 1) % refi == 0
+        self.running_cycles = self.running_cycles + 1 if run else 0
+        for r in range(NUM_RANKS):
+            if tick and not self.self_refresh[r]:
+                self.debt[r] += 1
+            if kind == REFAB and rank == r:
+                self.debt[r] -= 1
+        if kind in (SRE, SRX):
+            self.self_refresh[rank] = kind == SRE
+        due = pull = force = 0
+        for r in range(NUM_RANKS):
+            if run:
+                due |= (self.debt[r] >= 1) << r
+                pull |= (self.debt[r] > -pullin) << r
+                force |= (self.debt[r] >= postpone) << r
+        self.outputs = (due, pull, force)
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = RefreshModel()
+        self.hammer = HammerModel()
+        self.config = {
+            "enable": 0,
+            "refresh_enable": 1,
+            "postpone_max": 4,
+            "pullin_max": 2,
+            "refi": 10,
+            "raa_manage": 0,
+            "raa_block": 0,
+            "raa_decrement": 0,
+            "hammer_sub_cycles": 0,
+            "hammer_limit": 0,
+        }
+        self.hammer_outputs = (0, 0, 0)
+        self.last_act = {}
+        self.cycle = 0
+        self.refreshes = [0] * NUM_RANKS
+
+    async def start(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        self.apply()
+        self.drive(None, 0)
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+
+    def apply(self):
+        for name, value in self.config.items():
+            getattr(self.dut, name).value = value
+
+    def drive(self, kind, rank, bg=0, bank=0):
+        self.dut.row_valid.value = int(kind is not None)
+        self.dut.row_kind.value = kind or 0
+        self.dut.row_rank.value = rank
+        self.dut.row_bg.value = bg
+        self.dut.row_bank.value = bank
+
+    def outputs(self):
+        dut = self.dut
+        return int(dut.ref_due.value), int(dut.ref_pullin.value), int(dut.ref_force.value)
+
+    def hammer_state(self):
+        dut = self.dut
+        return int(dut.rfm_req.value), int(dut.bank_act_block.value), int(dut.bg_act_block.value)
+
+    async def step(self, kind=None, rank=0, bg=0, bank=0):
+        await FallingEdge(self.dut.clk)
+        got = self.outputs()
+        if got != self.model.outputs:
+            raise AssertionError(f"cycle {self.cycle}: due, pullin, force {got}, model says {self.model.outputs}")
+        self.hammer_outputs = self.hammer_state()
+        for name, value, expected in zip(("rfm_req", "bank_act_block", "bg_act_block"),
+                                         self.hammer_outputs, self.hammer.outputs):
+            if value != expected:
+                raise AssertionError(f"cycle {self.cycle}: {name} is {value:#x}, model says {expected:#x}")
+        self.apply()
+        self.drive(kind, rank, bg, bank)
+        config = self.config
+        run = config["enable"] and config["refresh_enable"]
+        self.model.cycle(run, config["refi"], config["postpone_max"], config["pullin_max"], kind, rank)
+        self.hammer.cycle(config, kind, rank, bg, bank)
+        if kind == REFAB:
+            self.refreshes[rank] += 1
+        self.cycle += 1
+        return got
+
+
+@cocotb.test()
+async def test_directed_debt(dut):
+    """Debt grows every interval, forces at the postponement limit and stops at the pull-in limit."""
+    bench = Bench(dut, seed=1)
+    await bench.start()
+    bench.config.update(enable=1, refi=10, postpone_max=3, pullin_max=2)
+    rises = {}
+    for cycle in range(40):
+        due, _, force = await bench.step()
+        for name, value in (("due", due), ("force", force)):
+            if value & 1 and name not in rises:
+                rises[name] = cycle
+    dut._log.info("rank 0 due in cycle %s, forced in cycle %s", rises.get("due"), rises.get("force"))
+    # The outputs of cycle c show the debt after cycle c - 1, so the first
+    # interval (cycles 0 to 9) shows in cycle 10 and the third in cycle 30.
+    assert rises == {"due": 10, "force": 30}, rises
+    # Four intervals are owed by now, so six refreshes reach the pull-in limit of two.
+    for _ in range(6):
+        await bench.step(REFAB, 0)
+    due, pullin, _ = await bench.step()
+    dut._log.info("after six refreshes: due %d, pull-in %d", due, pullin)
+    assert (due & 1, pullin & 1) == (0, 0), (due, pullin)
+    assert bench.model.debt[0] == -2
+
+
+@cocotb.test()
+async def test_random_policy(dut):
+    """A scheduler stand-in refreshes early, late and on force, with self-refresh and disables."""
+    bench = Bench(dut, seed=2)
+    await bench.start()
+    rng = bench.rng
+    for round_index, refi in enumerate((4, 7, 25)):
+        # Change the interval only while disabled, as the registers allow.
+        bench.config.update(enable=0, refi=refi, postpone_max=rng.randint(1, 8), pullin_max=rng.randint(0, 8))
+        got = await bench.step()
+        bench.config["enable"] = 1
+        in_self_refresh = [False] * NUM_RANKS
+        for _ in range(1500):
+            if rng.random() < 0.005:
+                bench.config["enable"] ^= 1
+            kind, rank = None, rng.randrange(NUM_RANKS)
+            due, pullin, force = got
+            # Serve a forced rank first, as the scheduler must.
+            forced = [r for r in range(NUM_RANKS) if force >> r & 1 and not in_self_refresh[r]]
+            if forced:
+                rank = forced[0]
+            if in_self_refresh[rank]:
+                if rng.random() < 0.05:
+                    kind, in_self_refresh[rank] = SRX, False
+            elif force >> rank & 1 or (due >> rank & 1 and rng.random() < 0.1):
+                kind = REFAB
+            elif pullin >> rank & 1 and rng.random() < 0.05:
+                kind = REFAB
+            elif rng.random() < 0.003:
+                kind, in_self_refresh[rank] = SRE, True
+            got = await bench.step(kind, rank)
+        dut._log.info(
+            "round %d (refi %d): cycle %d, refreshes %s, debt %s",
+            round_index,
+            refi,
+            bench.cycle,
+            bench.refreshes,
+            bench.model.debt,
+        )
+
+
+@cocotb.test()
+async def test_directed_hammer(dut):
+    """Activates raise the management request, then the block, and management lowers both."""
+    bench = Bench(dut, seed=3)
+    await bench.start()
+    bench.config.update(enable=1, refresh_enable=0, raa_manage=4, raa_block=6, raa_decrement=3)
+    bit = 1 * BANKS_PER_RANK + 5 * NUM_BANK + 2
+    seen = []
+    for _ in range(6):
+        await bench.step(ACT, 1, 5, 2)
+        for _ in range(3):
+            await bench.step()
+        request, blocked, _ = bench.hammer_outputs
+        seen.append((request >> bit & 1, blocked >> bit & 1))
+    dut._log.info("request and block after each activate: %s", seen)
+    assert seen == [(0, 0), (0, 0), (0, 0), (1, 0), (1, 0), (1, 1)], seen
+    dut._log.info("same-bank management of bank 2 in rank 1")
+    await bench.step(RFMSB, 1, 0, 2)
+    await bench.step()
+    request, blocked, _ = bench.hammer_outputs
+    assert (request >> bit & 1, blocked >> bit & 1) == (0, 0)
+    assert bench.hammer.raa[1][5 * NUM_BANK + 2] == 3
+
+
+@cocotb.test()
+async def test_random_hammer(dut):
+    """A stand-in scheduler hammers a few banks, honours the blocks and answers management requests."""
+    bench = Bench(dut, seed=4)
+    await bench.start()
+    rng = bench.rng
+    for round_index, (sub, limit) in enumerate(((6, 20), (16, 40), (3, 9))):
+        bench.config.update(
+            enable=0,
+            refresh_enable=0,
+            raa_manage=rng.randint(4, 12),
+            raa_decrement=rng.randint(2, 8),
+            hammer_sub_cycles=sub,
+            hammer_limit=limit,
+        )
+        bench.config["raa_block"] = bench.config["raa_manage"] + rng.randint(1, 6)
+        await bench.step()
+        bench.config["enable"] = 1
+        issued = {"act": 0, "rfm": 0, "bank_blocked": 0, "group_blocked": 0}
+        for _ in range(2000):
+            request, blocked, group_blocked = bench.hammer_outputs
+            kind, rank, bg, bank = None, rng.randrange(NUM_RANKS), rng.randrange(3), rng.randrange(2)
+            index = bg * NUM_BANK + bank
+            # Activates to one bank group come at least three cycles apart, as tRRD_L makes them.
+            if request and rng.random() < 0.2:
+                bit = request.bit_length() - 1
+                rank, index = divmod(bit, BANKS_PER_RANK)
+                kind = rng.choice((RFMAB, RFMSB))
+                bg, bank = divmod(index, NUM_BANK)
+                issued["rfm"] += 1
+            elif rng.random() < 0.6:
+                if blocked >> (rank * BANKS_PER_RANK + index) & 1:
+                    issued["bank_blocked"] += 1
+                elif group_blocked >> (rank * NUM_BG + bg) & 1:
+                    issued["group_blocked"] += 1
+                elif bench.cycle - bench.last_act.get((rank, bg), -10) >= 3:
+                    kind = ACT
+                    bench.last_act[(rank, bg)] = bench.cycle
+                    issued["act"] += 1
+            await bench.step(kind, rank, bg, bank)
+        dut._log.info("round %d (sub-window %d, limit %d): %s", round_index, sub, limit, issued)
+        assert issued["act"] > 200 and issued["rfm"] > 10, issued

@@ -1,0 +1,165 @@
+// Refresh and row-hammer manager
+
+module mdc_refresh
+  import mdc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // Only the enables, the refresh limits and the hammer thresholds are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sched_cfg_t cfg,
+    input timing_cyc_t tcyc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    mdc_issue_if.dst issue,
+    mdc_refresh_if.manager req
+);
+
+  // Debt spans -PULLIN_MAX to POSTPONE_MAX + 1 with room to saturate
+  localparam int DEBT_W = 6;
+  localparam logic signed [DEBT_W-1:0] DEBT_HIGH = {1'b0, {(DEBT_W - 1) {1'b1}}};
+  localparam logic signed [DEBT_W-1:0] DEBT_LOW = {1'b1, {(DEBT_W - 1) {1'b0}}};
+
+  logic run;
+  logic [REFI_W-1:0] interval_q;
+  logic tick;
+  logic row_refab;
+  logic row_act;
+  logic row_rfmab;
+  logic row_rfmsb;
+  logic row_sre;
+  logic row_srx;
+  logic [NUM_RANKS-1:0] row_rank_hit;
+  logic [NUM_RANKS-1:0][NUM_BG-1:0] bg_act;
+  logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_act;
+  logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_manage;
+  logic [NUM_RANKS-1:0] self_refresh_q;
+  logic signed [DEBT_W-1:0] postpone_limit;
+  logic signed [DEBT_W-1:0] pullin_limit;
+  logic signed [DEBT_W-1:0] debt_q[NUM_RANKS];
+  logic signed [DEBT_W-1:0] debt_d[NUM_RANKS];
+
+  assign run = cfg.enable && cfg.refresh_enable;
+  assign postpone_limit = DEBT_W'(cfg.ref_postpone_max);
+  assign pullin_limit = -DEBT_W'(cfg.ref_pullin_max);
+
+  // Count one refresh interval
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      interval_q <= '0;
+    end else if (!run || (interval_q <= REFI_W'(1))) begin
+      interval_q <= tcyc.refi;
+    end else begin
+      interval_q <= interval_q - 1'b1;
+    end
+  end
+
+  assign tick = run && (interval_q == REFI_W'(1));
+
+  // Decode refresh, refresh management and self-refresh commands
+  always_comb begin
+    row_refab = issue.row_valid && (issue.row_cmd.kind == CMD_REFAB);
+    row_act   = issue.row_valid && (issue.row_cmd.kind == CMD_ACT);
+    row_rfmab = issue.row_valid && (issue.row_cmd.kind == CMD_RFMAB);
+    row_rfmsb = issue.row_valid && (issue.row_cmd.kind == CMD_RFMSB);
+    row_sre   = issue.row_valid && (issue.row_cmd.kind == CMD_SRE);
+    row_srx   = issue.row_valid && (issue.row_cmd.kind == CMD_SRX);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      row_rank_hit[r] = (issue.row_cmd.rank == RANK_W'(r));
+    end
+  end
+
+  // Track ranks in self-refresh, which owe nothing while there
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      self_refresh_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (row_sre && row_rank_hit[r]) begin
+          self_refresh_q[r] <= 1'b1;
+        end else if (row_srx && row_rank_hit[r]) begin
+          self_refresh_q[r] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Add owed intervals and take off issued refreshes
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      logic grow;
+      logic shrink;
+      grow = tick && !self_refresh_q[r];
+      shrink = row_refab && row_rank_hit[r];
+      debt_d[r] = debt_q[r];
+      if (grow && !shrink && (debt_q[r] != DEBT_HIGH)) begin
+        debt_d[r] = debt_q[r] + 1'b1;
+      end else if (shrink && !grow && (debt_q[r] != DEBT_LOW)) begin
+        debt_d[r] = debt_q[r] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        debt_q[r] <= '0;
+      end
+    end else begin
+      debt_q <= debt_d;
+    end
+  end
+
+  // Register the requests from the new debt
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req.ref_due <= '0;
+      req.ref_pullin <= '0;
+      req.ref_force <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        req.ref_due[r] <= run && (debt_d[r] >= DEBT_W'(1));
+        req.ref_pullin[r] <= run && (debt_d[r] > pullin_limit);
+        req.ref_force[r] <= run && (debt_d[r] >= postpone_limit);
+      end
+    end
+  end
+
+  // Decode activates and refresh management per bank
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int g = 0; g < NUM_BG; g++) begin
+        bg_act[r][g] = row_act && row_rank_hit[r] && (issue.row_cmd.bg == BG_W'(g));
+        for (int b = 0; b < NUM_BANK; b++) begin
+          bank_act[r][g*NUM_BANK+b] = bg_act[r][g] && (issue.row_cmd.bank == BANK_W'(b));
+          bank_manage[r][g*NUM_BANK+b] = row_rank_hit[r]
+              && (row_rfmab || (row_rfmsb && (issue.row_cmd.bank == BANK_W'(b))));
+        end
+      end
+    end
+  end
+
+  // Count activates per bank
+  mdc_refresh_raa u_raa (
+      .clk(clk),
+      .rst_n(rst_n),
+      .manage_threshold(cfg.raa_manage),
+      .block_threshold(cfg.raa_block),
+      .decrement(cfg.raa_decrement),
+      .act(bank_act),
+      .manage(bank_manage),
+      .rfm_req(req.rfm_req),
+      .act_block(req.bank_act_block)
+  );
+
+  // Limit the activate rate per bank group
+  mdc_refresh_limiter u_limiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run(cfg.enable),
+      .sub_cycles(cfg.hammer_sub_cycles),
+      .limit(cfg.hammer_limit),
+      .act(bg_act),
+      .act_block(req.bg_act_block)
+  );
+
+endmodule

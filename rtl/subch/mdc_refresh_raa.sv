@@ -1,0 +1,59 @@
+// Rolling activation counters
+
+module mdc_refresh_raa
+  import mdc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [RAA_W-1:0] manage_threshold,
+    input logic [RAA_W-1:0] block_threshold,
+    input logic [RAA_W-1:0] decrement,
+    input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] act,
+    input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] manage,
+    output logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] rfm_req,
+    output logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] act_block
+);
+
+  localparam logic [RAA_W-1:0] COUNT_MAX = '1;
+
+  logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][RAA_W-1:0] count_q;
+  logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][RAA_W-1:0] count_d;
+
+  // Count activates and take off the decrement at management
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int i = 0; i < BANKS_PER_RANK; i++) begin
+        count_d[r][i] = count_q[r][i];
+        if (act[r][i] && (count_q[r][i] != COUNT_MAX)) begin
+          count_d[r][i] = count_q[r][i] + 1'b1;
+        end else if (manage[r][i]) begin
+          count_d[r][i] = (count_q[r][i] > decrement) ? count_q[r][i] - decrement : '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_d;
+    end
+  end
+
+  // Compare with the thresholds; zero turns a threshold off
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rfm_req   <= '0;
+      act_block <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int i = 0; i < BANKS_PER_RANK; i++) begin
+          rfm_req[r][i]   <= (manage_threshold != '0) && (count_d[r][i] >= manage_threshold);
+          act_block[r][i] <= (block_threshold != '0) && (count_d[r][i] >= block_threshold);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,117 @@
+// Refresh debt checker
+
+module mdc_refresh_sva
+  import mdc_pkg::*;
+#(
+    parameter int DEBT_W = 6,
+    parameter int SUM_W  = HAMMER_W + 4
+) (
+    input logic clk,
+    input logic rst_n,
+    // Only the refresh limits and the hammer thresholds are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sched_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic signed [DEBT_W-1:0] debt[NUM_RANKS],
+    input logic [NUM_RANKS-1:0] ref_due,
+    input logic [NUM_RANKS-1:0] ref_force,
+    input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_act,
+    input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_manage,
+    input logic [NUM_RANKS-1:0][NUM_BG-1:0] bg_act,
+    input logic limiter_active,
+    input logic [NUM_RANKS-1:0][NUM_BG-1:0][SUM_W-1:0] limiter_sum
+);
+
+  localparam int SHADOW_W = 16;
+
+  // Activates of each bank since its last refresh management
+  logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][SHADOW_W-1:0] since_manage_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_manage_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int i = 0; i < BANKS_PER_RANK; i++) begin
+          if (bank_manage[r][i]) begin
+            since_manage_q[r][i] <= '0;
+          end else if (bank_act[r][i] && (since_manage_q[r][i] != '1)) begin
+            since_manage_q[r][i] <= since_manage_q[r][i] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank_hammer
+    for (genvar i = 0; i < BANKS_PER_RANK; i++) begin : g_bank
+      a_hammer_bound :
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+          (cfg.raa_block != '0) |-> since_manage_q[r][i] <= SHADOW_W'(cfg.raa_block))
+      else
+        $error(
+            "rank %0d bank %0d took %0d activates since refresh management",
+            r,
+            i,
+            $sampled(
+                since_manage_q[r][i]
+            )
+        );
+    end
+
+    for (genvar g = 0; g < NUM_BG; g++) begin : g_bg
+      a_rate_limit :
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+          limiter_active && bg_act[r][g] |-> limiter_sum[r][g] < SUM_W'(cfg.hammer_limit))
+      else
+        $error(
+            "rank %0d bank group %0d activated after %0d activates in the window",
+            r,
+            g,
+            $sampled(
+                limiter_sum[r][g]
+            )
+        );
+    end
+  end
+
+  logic signed [DEBT_W:0] postpone_bound;
+  logic signed [DEBT_W:0] pullin_bound;
+
+  assign postpone_bound = (DEBT_W + 1)'(cfg.ref_postpone_max) + 1'sb1;
+  assign pullin_bound   = -(DEBT_W + 1)'(cfg.ref_pullin_max);
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+    a_debt_postponed :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        (DEBT_W + 1)'(debt[r]) <= postpone_bound)
+    else $error("rank %0d owes %0d refreshes, more than %0d", r, $sampled(debt[r]), postpone_bound);
+
+    a_debt_pulled_in :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        (DEBT_W + 1)'(debt[r]) >= pullin_bound)
+    else $error("rank %0d is %0d refreshes ahead, more than allowed", r, -$sampled(debt[r]));
+
+    a_force_is_due :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        ref_force[r] && (cfg.ref_postpone_max != '0) |-> ref_due[r])
+    else $error("rank %0d forces a refresh it does not owe", r);
+  end
+
+endmodule
+
+bind mdc_refresh mdc_refresh_sva #(
+    .DEBT_W(DEBT_W)
+) u_refresh_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .debt(debt_q),
+    .ref_due(req.ref_due),
+    .ref_force(req.ref_force),
+    .bank_act(bank_act),
+    .bank_manage(bank_manage),
+    .bg_act(bg_act),
+    .limiter_active(u_limiter.active),
+    .limiter_sum(u_limiter.sum_q)
+);
