@@ -665,4 +665,30 @@
 #define MDC_FOLD_BANK1_MASK_SHIFT 0u
 #define MDC_FOLD_BANK1_MASK_MASK 0x0007ffffu
 
+/* Rolling activation count thresholds per bank, static */
+#define MDC_RAA_OFFSET 0x0400u
+#define MDC_RAA_RESET 0x00000000u
+#define MDC_RAA_MANAGE_SHIFT 0u
+#define MDC_RAA_MANAGE_MASK 0x000003ffu
+#define MDC_RAA_BLOCK_SHIFT 16u
+#define MDC_RAA_BLOCK_MASK 0x03ff0000u
+
+/* Count taken off a bank at each refresh management, static */
+#define MDC_RAA_DECREMENT_OFFSET 0x0404u
+#define MDC_RAA_DECREMENT_RESET 0x00000000u
+#define MDC_RAA_DECREMENT_VALUE_SHIFT 0u
+#define MDC_RAA_DECREMENT_VALUE_MASK 0x000003ffu
+
+/* Sub-window of the bank-group activate limiter, in controller cycles, static */
+#define MDC_HAMMER_WINDOW_OFFSET 0x0408u
+#define MDC_HAMMER_WINDOW_RESET 0x00000000u
+#define MDC_HAMMER_WINDOW_SUB_CYCLES_SHIFT 0u
+#define MDC_HAMMER_WINDOW_SUB_CYCLES_MASK 0x0000ffffu
+
+/* Activates per bank group in the current and the last eight sub-windows, static */
+#define MDC_HAMMER_LIMIT_OFFSET 0x040cu
+#define MDC_HAMMER_LIMIT_RESET 0x00000000u
+#define MDC_HAMMER_LIMIT_ACTS_SHIFT 0u
+#define MDC_HAMMER_LIMIT_ACTS_MASK 0x0000ffffu
+
 #endif /* MDC_REGS_H */

@@ -502,6 +502,27 @@ package mdc_reg_pkg;
   localparam logic [31:0] RESET_FOLD_BANK1 = 32'h00000000;
   localparam logic [18:0] RESET_FOLD_BANK1_MASK = 19'd0;
 
+  // Rolling activation count thresholds per bank
+  localparam logic [15:0] ADDR_RAA = 16'h0400;
+  localparam logic [31:0] RESET_RAA = 32'h00000000;
+  localparam logic [9:0] RESET_RAA_MANAGE = 10'd0;
+  localparam logic [9:0] RESET_RAA_BLOCK = 10'd0;
+
+  // Count taken off a bank at each refresh management
+  localparam logic [15:0] ADDR_RAA_DECREMENT = 16'h0404;
+  localparam logic [31:0] RESET_RAA_DECREMENT = 32'h00000000;
+  localparam logic [9:0] RESET_RAA_DECREMENT_VALUE = 10'd0;
+
+  // Sub-window of the bank-group activate limiter, in controller cycles
+  localparam logic [15:0] ADDR_HAMMER_WINDOW = 16'h0408;
+  localparam logic [31:0] RESET_HAMMER_WINDOW = 32'h00000000;
+  localparam logic [15:0] RESET_HAMMER_WINDOW_SUB_CYCLES = 16'd0;
+
+  // Activates per bank group in the current and the last eight sub-windows
+  localparam logic [15:0] ADDR_HAMMER_LIMIT = 16'h040c;
+  localparam logic [31:0] RESET_HAMMER_LIMIT = 32'h00000000;
+  localparam logic [15:0] RESET_HAMMER_LIMIT_ACTS = 16'd0;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -164,6 +164,23 @@ module mdc_regs
     logic [FOLD_SRC_W-1:0] mask;
   } fold_reg_t;
 
+  typedef struct packed {
+    logic [5:0] reserved_high;
+    logic [RAA_W-1:0] block;
+    logic [5:0] reserved_low;
+    logic [RAA_W-1:0] manage;
+  } raa_reg_t;
+
+  typedef struct packed {
+    logic [21:0] reserved;
+    logic [RAA_W-1:0] value;
+  } raa_decrement_reg_t;
+
+  typedef struct packed {
+    logic [15:0] reserved;
+    logic [HAMMER_W-1:0] value;
+  } hammer_reg_t;
+
   // Stored fields
   logic ctrl_enable;
   logic ctrl_init_start;
@@ -196,6 +213,11 @@ module mdc_regs
   logic [NUM_REGIONS-1:0][TILE_LOG_W-1:0] region_tile_h;
   logic [NUM_REGIONS-1:0][PITCH_W-1:0] region_pitch;
   logic [NUM_FOLD-1:0][FOLD_SRC_W-1:0] fold_mask;
+  logic [RAA_W-1:0] raa_manage;
+  logic [RAA_W-1:0] raa_block;
+  logic [RAA_W-1:0] raa_decrement;
+  logic [HAMMER_W-1:0] hammer_sub_cycles;
+  logic [HAMMER_W-1:0] hammer_limit;
 
   // Address decode
   logic sel_ctrl;
@@ -216,6 +238,10 @@ module mdc_regs
   logic [NUM_REGIONS-1:0] sel_region_cfg;
   logic [NUM_REGIONS-1:0] sel_region_status;
   logic [NUM_FOLD-1:0] sel_fold;
+  logic sel_raa;
+  logic sel_raa_decrement;
+  logic sel_hammer_window;
+  logic sel_hammer_limit;
   logic addr_mapped;
   logic addr_static;
   logic [DATA_W-1:0] read_word;
@@ -248,6 +274,9 @@ module mdc_regs
   size_reg_t write_size;
   region_cfg_reg_t write_region_cfg;
   fold_reg_t write_fold;
+  raa_reg_t write_raa;
+  raa_decrement_reg_t write_raa_decrement;
+  hammer_reg_t write_hammer;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Region checker
@@ -295,10 +324,15 @@ module mdc_regs
     for (int k = 0; k < NUM_FOLD; k++) begin
       sel_fold[k] = paddr == ADDR_FOLD_SUBCH + 16'(k << WORD_SHIFT);
     end
+    sel_raa = paddr == ADDR_RAA;
+    sel_raa_decrement = paddr == ADDR_RAA_DECREMENT;
+    sel_hammer_window = paddr == ADDR_HAMMER_WINDOW;
+    sel_hammer_limit = paddr == ADDR_HAMMER_LIMIT;
   end
 
   assign addr_static = sel_geometry || sel_refresh || sel_timing != '0 || sel_base_low != '0
-      || sel_base_high != '0 || sel_size != '0 || sel_region_cfg != '0 || sel_fold != '0;
+      || sel_base_high != '0 || sel_size != '0 || sel_region_cfg != '0 || sel_fold != '0
+      || sel_raa || sel_raa_decrement || sel_hammer_window || sel_hammer_limit;
   assign addr_mapped = addr_static || sel_ctrl || sel_status || sel_int_status || sel_int_enable
       || sel_sched || sel_batch || sel_batch_limit || sel_admit || sel_port_weight
       || sel_region_status != '0;
@@ -323,6 +357,10 @@ module mdc_regs
     region_cfg_reg_t region_cfg_word;
     region_status_reg_t region_status_word;
     fold_reg_t fold_word;
+    raa_reg_t raa_word;
+    raa_decrement_reg_t raa_decrement_word;
+    hammer_reg_t hammer_window_word;
+    hammer_reg_t hammer_limit_word;
 
     ctrl_word = '0;
     ctrl_word.enable = ctrl_enable;
@@ -359,6 +397,15 @@ module mdc_regs
     refresh_word.same_bank = refresh_same_bank;
     refresh_word.postpone_max = ref_postpone_max;
     refresh_word.pullin_max = ref_pullin_max;
+    raa_word = '0;
+    raa_word.manage = raa_manage;
+    raa_word.block = raa_block;
+    raa_decrement_word = '0;
+    raa_decrement_word.value = raa_decrement;
+    hammer_window_word = '0;
+    hammer_window_word.value = hammer_sub_cycles;
+    hammer_limit_word = '0;
+    hammer_limit_word.value = hammer_limit;
 
     read_word = '0;
     if (sel_ctrl) read_word |= ctrl_word;
@@ -372,6 +419,10 @@ module mdc_regs
     if (sel_admit) read_word |= admit_word;
     if (sel_port_weight) read_word |= port_weight_word;
     if (sel_refresh) read_word |= refresh_word;
+    if (sel_raa) read_word |= raa_word;
+    if (sel_raa_decrement) read_word |= raa_decrement_word;
+    if (sel_hammer_window) read_word |= hammer_window_word;
+    if (sel_hammer_limit) read_word |= hammer_limit_word;
     for (int i = 0; i < TIMING_COUNT; i++) begin
       timing_word = '0;
       timing_word.value = timing_tck[i];
@@ -465,6 +516,9 @@ module mdc_regs
   assign write_size = write_word;
   assign write_region_cfg = write_word;
   assign write_fold = write_word;
+  assign write_raa = write_word;
+  assign write_raa_decrement = write_word;
+  assign write_hammer = write_word;
   assign write_commit = access && pwrite && !pslverr;
 
   // Control, interrupts and policy registers
@@ -491,6 +545,11 @@ module mdc_regs
       refresh_same_bank <= RESET_REFRESH_SAME_BANK;
       ref_postpone_max <= RESET_REFRESH_POSTPONE_MAX;
       ref_pullin_max <= RESET_REFRESH_PULLIN_MAX;
+      raa_manage <= RESET_RAA_MANAGE;
+      raa_block <= RESET_RAA_BLOCK;
+      raa_decrement <= RESET_RAA_DECREMENT_VALUE;
+      hammer_sub_cycles <= RESET_HAMMER_WINDOW_SUB_CYCLES;
+      hammer_limit <= RESET_HAMMER_LIMIT_ACTS;
     end else begin
       if (write_commit && sel_ctrl) begin
         ctrl_enable <= write_ctrl.enable;
@@ -529,6 +588,19 @@ module mdc_regs
         refresh_same_bank <= write_refresh.same_bank;
         ref_postpone_max <= write_refresh.postpone_max;
         ref_pullin_max <= write_refresh.pullin_max;
+      end
+      if (write_commit && sel_raa) begin
+        raa_manage <= write_raa.manage;
+        raa_block  <= write_raa.block;
+      end
+      if (write_commit && sel_raa_decrement) begin
+        raa_decrement <= write_raa_decrement.value;
+      end
+      if (write_commit && sel_hammer_window) begin
+        hammer_sub_cycles <= write_hammer.value;
+      end
+      if (write_commit && sel_hammer_limit) begin
+        hammer_limit <= write_hammer.value;
       end
 
       // Clear on write one, but let a new event win
@@ -726,6 +798,11 @@ module mdc_regs
     sched_cfg.refresh_same_bank = refresh_same_bank;
     sched_cfg.ref_postpone_max = ref_postpone_max;
     sched_cfg.ref_pullin_max = ref_pullin_max;
+    sched_cfg.raa_manage = raa_manage;
+    sched_cfg.raa_block = raa_block;
+    sched_cfg.raa_decrement = raa_decrement;
+    sched_cfg.hammer_sub_cycles = hammer_sub_cycles;
+    sched_cfg.hammer_limit = hammer_limit;
   end
 
   assign dfi_init_start = ctrl_init_start;
