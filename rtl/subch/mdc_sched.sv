@@ -1,0 +1,435 @@
+// Sub-channel command scheduler
+
+module mdc_sched
+  import mdc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // The admission and refresh fields are used elsewhere.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sched_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    mdc_timing_if.sched timing,
+    mdc_refresh_if.sched refresh,
+    mdc_issue_if.src issue,
+    mdc_qsched_if.sched queue
+);
+
+  localparam int NUM_GROUPS = NUM_RANKS * NUM_BG;
+  localparam int BANK_IN_RANK_W = BG_W + BANK_W;
+  localparam int BATCH_W = 8;
+  localparam int CYCLE_W = $bits(cfg.batch_cycles_max);
+  localparam int REFRESH_HOLD = 4;
+
+  typedef enum logic {
+    MODE_READ,
+    MODE_WRITE
+  } batch_mode_e;
+
+  // Command register
+  logic col_valid_q;
+  dfi_cmd_t col_cmd_q;
+  col_tag_t col_tag_q;
+  logic row_valid_q;
+  dfi_cmd_t row_cmd_q;
+
+  // Batching
+  batch_mode_e mode_q;
+  logic [BATCH_W-1:0] batch_cmds_q;
+  logic [CYCLE_W-1:0] batch_cycles_q;
+  logic switch_mode;
+  logic [NUM_GROUPS-1:0] last_group_q;
+
+  // Per-bank stage one eligibility
+  logic run;
+  logic write_mode;
+  logic [NUM_BANKS_TOTAL-1:0] bank_col_ok;
+  logic [NUM_BANKS_TOTAL-1:0] bank_act_ok;
+  logic [NUM_BANKS_TOTAL-1:0] bank_row_ok;
+  logic [NUM_BANKS_TOTAL-1:0] bank_auto_pre;
+
+  // Refresh
+  logic [NUM_RANKS-1:0][REFRESH_HOLD-1:0] refreshed_q;
+  logic [NUM_RANKS-1:0] drain_q;
+  logic drain_start_q;
+  logic [NUM_RANKS-1:0] refresh_wanted;
+  logic [NUM_RANKS-1:0] preab_q;
+  logic [NUM_RANKS-1:0] refab_q;
+  logic [NUM_RANKS-1:0] forced_q;
+
+  // Admitted line as an early activate
+  logic new_act_q;
+  logic [NUM_BANKS_TOTAL-1:0] new_bank_hot_q;
+  logic [RANK_W-1:0] new_rank_q;
+  logic [BG_W-1:0] new_bg_q;
+  logic [BANK_W-1:0] new_bank_q;
+  logic [ROW_W-1:0] new_row_q;
+
+  // Command now issuing
+  logic [BANK_ID_W-1:0] issued_col_bank;
+  logic [BANK_ID_W-1:0] issued_row_bank;
+  logic issued_act;
+  logic issued_pre;
+  logic issued_all_bank;
+  logic [NUM_BANKS_TOTAL-1:0] issued_closing_banks;
+  logic [NUM_RANKS-1:0] issued_act_ranks;
+  logic [NUM_RANKS-1:0] issued_all_bank_ranks;
+  logic [NUM_BANKS_TOTAL-1:0] issued_banks;
+  logic [NUM_RANKS-1:0] issued_ranks;
+
+  // Picks
+  logic col_pick_valid;
+  logic [QDEPTH-1:0] col_pick;
+  logic col_pick_auto_pre;
+  logic row_pick_valid;
+  logic [QDEPTH-1:0] row_pick;
+  logic row_pick_act;
+
+  // Next command register
+  logic col_valid_d;
+  dfi_cmd_t col_cmd_d;
+  col_tag_t col_tag_d;
+  logic row_valid_d;
+  dfi_cmd_t row_cmd_d;
+
+  assign run = cfg.enable;
+  assign write_mode = mode_q == MODE_WRITE;
+
+  // Decode the command now issuing
+  always_comb begin
+    issued_col_bank = {col_cmd_q.rank, col_cmd_q.bg, col_cmd_q.bank};
+    issued_row_bank = {row_cmd_q.rank, row_cmd_q.bg, row_cmd_q.bank};
+    issued_act = row_valid_q && row_cmd_q.kind == CMD_ACT;
+    issued_pre = row_valid_q && row_cmd_q.kind == CMD_PRE;
+    issued_all_bank = row_valid_q && (row_cmd_q.kind == CMD_PREAB || row_cmd_q.kind == CMD_REFAB);
+    issued_act_ranks = '0;
+    issued_all_bank_ranks = '0;
+    issued_ranks = '0;
+    issued_banks = '0;
+    issued_closing_banks = '0;
+    if (issued_act) begin
+      issued_act_ranks[row_cmd_q.rank] = 1'b1;
+    end
+    if (issued_all_bank) begin
+      issued_all_bank_ranks[row_cmd_q.rank] = 1'b1;
+    end
+    if (row_valid_q) begin
+      issued_ranks[row_cmd_q.rank] = 1'b1;
+    end
+    if (col_valid_q) begin
+      issued_ranks[col_cmd_q.rank]  = 1'b1;
+      issued_banks[issued_col_bank] = 1'b1;
+    end
+    if (issued_pre) begin
+      issued_banks[issued_row_bank] = 1'b1;
+      issued_closing_banks[issued_row_bank] = 1'b1;
+    end
+    for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
+      if (issued_all_bank_ranks[bank>>BANK_IN_RANK_W]) begin
+        issued_closing_banks[bank] = 1'b1;
+      end
+    end
+  end
+
+  // Stage one: combine timing, blind-cycle and refresh limits per bank
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
+      int   rank;
+      int   group;
+      int   in_rank;
+      logic timing_col;
+      logic timing_act;
+      logic col_spaced;
+      logic col_blocked;
+      logic act_blocked;
+      logic pre_blocked;
+      logic pre_ok;
+      logic force_pre;
+      rank = bank >> BANK_IN_RANK_W;
+      in_rank = bank & (BANKS_PER_RANK - 1);
+      group = in_rank >> BANK_W;
+      timing_col = write_mode ?
+          timing.bank_wr_ok[rank][in_rank] && timing.bg_wr_ok[rank][group] && timing.rank_wr_ok[rank]
+          : timing.bank_rd_ok[rank][in_rank] && timing.bg_rd_ok[rank][group]
+          && timing.rank_rd_ok[rank];
+      timing_act = timing.bank_act_ok[rank][in_rank] && timing.bg_act_ok[rank][group]
+          && timing.rank_act_ok[rank] && !refresh.bank_act_block[rank][in_rank]
+          && !refresh.bg_act_block[rank][group];
+
+      // Allow a column two cycles after another only in the same direction and rank, other group
+      col_spaced = col_cmd_q.kind == (write_mode ? CMD_WR : CMD_RD)
+          && int'(col_cmd_q.rank) == rank && int'(col_cmd_q.bg) != group;
+      col_blocked = (col_valid_q && !col_spaced) || issued_closing_banks[bank];
+      // Keep activates of one rank three cycles apart, because tRRD_S is not visible here
+      act_blocked = issued_act_ranks[rank] || issued_all_bank_ranks[rank]
+          || (issued_pre && int'(issued_row_bank) == bank);
+      pre_blocked = issued_banks[bank] || issued_all_bank_ranks[rank]
+          || (issued_act && int'(issued_row_bank) == bank);
+
+      force_pre = write_mode ? queue.bank_force_write[bank] : queue.bank_force_read[bank];
+      bank_col_ok[bank] = run && timing_col && !col_blocked && !drain_q[rank] && !force_pre;
+      bank_act_ok[bank] = run && timing_act && !act_blocked && !drain_q[rank];
+      // Only hits of the current direction keep a row open, so a batch is never held by the other
+      pre_ok = run && timing.bank_pre_ok[rank][in_rank] && !pre_blocked
+          && (!(write_mode ? queue.bank_write_hits[bank] : queue.bank_read_hits[bank])
+          || force_pre);
+      bank_row_ok[bank] = queue.bank_is_open[bank] ? pre_ok : bank_act_ok[bank];
+      bank_auto_pre[bank] = cfg.auto_precharge && !queue.bank_hit_shared[bank];
+    end
+  end
+
+  // Stage one: refresh candidates per rank
+  // Requests are ignored for a few cycles after a refresh, because the refresh manager
+  // lowers them only after it has seen the command.
+  always_comb begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      refresh_wanted[rank] = refreshed_q[rank] == '0 && (drain_q[rank]
+          || ((refresh.ref_due[rank] || refresh.ref_pullin[rank]) && queue.rank_idle[rank]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refreshed_q <= '0;
+    end else begin
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        refreshed_q[rank] <= {
+          refreshed_q[rank][REFRESH_HOLD-2:0],
+          row_valid_q && row_cmd_q.kind == CMD_REFAB && int'(row_cmd_q.rank) == rank
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_q <= '0;
+      drain_start_q <= 1'b0;
+      preab_q <= '0;
+      refab_q <= '0;
+      forced_q <= '0;
+    end else begin
+      drain_q <= refresh.ref_force;
+      drain_start_q <= (refresh.ref_force & ~drain_q) != '0;
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        logic any_open;
+        logic all_pre_ok;
+        // Wait for every bank, because a bank closed by auto-precharge may still be recovering
+        any_open   = queue.bank_is_open[rank*BANKS_PER_RANK+:BANKS_PER_RANK] != '0;
+        all_pre_ok = timing.bank_pre_ok[rank] == '1;
+        preab_q[rank] <= run && refresh_wanted[rank] && any_open && all_pre_ok
+            && !issued_ranks[rank];
+        refab_q[rank] <= run && refresh_wanted[rank] && !any_open && timing.rank_ref_ok[rank]
+            && !issued_ranks[rank];
+        forced_q[rank] <= drain_q[rank];
+      end
+    end
+  end
+
+  // Stage one: the line in admission may take an activate at once
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      new_act_q <= 1'b0;
+      new_bank_hot_q <= '0;
+      new_rank_q <= '0;
+      new_bg_q <= '0;
+      new_bank_q <= '0;
+      new_row_q <= '0;
+    end else begin
+      new_act_q <= queue.new_valid && (queue.new_bank_hot & queue.bank_is_open) == '0
+          && (queue.new_bank_hot & bank_act_ok) != '0;
+      new_bank_hot_q <= queue.new_bank_hot;
+      new_rank_q <= queue.new_rank;
+      new_bg_q <= queue.new_bg;
+      new_bank_q <= queue.new_bank;
+      new_row_q <= queue.new_row;
+    end
+  end
+
+  // Column and row pickers
+  mdc_sched_col u_col (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue(queue),
+      .write_mode(write_mode),
+      .bank_col_ok(bank_col_ok),
+      .bank_auto_pre(bank_auto_pre),
+      .last_group(last_group_q),
+      .issued_col(col_valid_q),
+      .issued_row_banks(issued_closing_banks),
+      .run(run),
+      .pick_valid(col_pick_valid),
+      .pick(col_pick),
+      .pick_auto_pre(col_pick_auto_pre)
+  );
+
+  mdc_sched_row u_row (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue(queue),
+      .write_mode(write_mode),
+      .bank_row_ok(bank_row_ok),
+      .issued_act_ranks(issued_act_ranks),
+      .issued_all_bank_ranks(issued_all_bank_ranks),
+      .issued_banks(issued_banks),
+      .pick_valid(row_pick_valid),
+      .pick(row_pick),
+      .pick_act(row_pick_act)
+  );
+
+  // Stage two: mux the column command fields
+  always_comb begin
+    logic [$bits(tag_kind_e)-1:0] tag_bits;
+    tag_kind_e tag_kind;
+    col_cmd_d = '0;
+    col_tag_d = '0;
+    tag_bits  = '0;
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      if (col_pick[entry]) begin
+        tag_bits = tag_bits | queue.tag_kind[entry];
+        col_cmd_d.rank = col_cmd_d.rank | queue.rank[entry];
+        col_cmd_d.bg = col_cmd_d.bg | queue.bg[entry];
+        col_cmd_d.bank = col_cmd_d.bank | queue.bank[entry];
+        col_cmd_d.row = col_cmd_d.row | queue.row[entry];
+        col_cmd_d.col = col_cmd_d.col | (DFI_COL_W'(queue.col[entry]) << COL_SHIFT);
+        col_tag_d.qidx = col_tag_d.qidx | QIDX_W'(entry);
+        col_tag_d.port = col_tag_d.port | queue.port[entry];
+        col_tag_d.slot = col_tag_d.slot | queue.slot[entry];
+        col_tag_d.merge = col_tag_d.merge | queue.merge[entry];
+        col_tag_d.merge_idx = col_tag_d.merge_idx | queue.merge_idx[entry];
+      end
+    end
+    tag_kind = tag_kind_e'(tag_bits);
+    col_cmd_d.kind = tag_kind == TAG_WRITE ? CMD_WR : CMD_RD;
+    col_cmd_d.ap = col_pick_auto_pre;
+    col_tag_d.kind = tag_kind;
+    if (tag_kind == TAG_RMW_READ) begin
+      col_tag_d.merge = 1'b1;
+      col_tag_d.merge_idx = queue.merge_free_idx;
+    end
+    col_valid_d = col_pick_valid;
+  end
+
+  // Stage two: choose the row command
+  always_comb begin
+    logic forced_any;
+    logic spare_any;
+    logic [NUM_RANKS-1:0] refresh_ok;
+    row_cmd_d   = '0;
+    row_valid_d = 1'b0;
+    forced_any  = 1'b0;
+    spare_any   = 1'b0;
+    refresh_ok  = (preab_q | refab_q) & ~issued_ranks;
+    for (int rank = NUM_RANKS - 1; rank >= 0; rank--) begin
+      if (refresh_ok[rank] && forced_q[rank]) begin
+        forced_any = 1'b1;
+        row_cmd_d.rank = RANK_W'(rank);
+        row_cmd_d.kind = preab_q[rank] ? CMD_PREAB : CMD_REFAB;
+      end
+    end
+    if (forced_any) begin
+      row_valid_d = 1'b1;
+    end else if (row_pick_valid) begin
+      row_valid_d = 1'b1;
+      row_cmd_d.kind = row_pick_act ? CMD_ACT : CMD_PRE;
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        if (row_pick[entry]) begin
+          row_cmd_d.rank = row_cmd_d.rank | queue.rank[entry];
+          row_cmd_d.bg   = row_cmd_d.bg | queue.bg[entry];
+          row_cmd_d.bank = row_cmd_d.bank | queue.bank[entry];
+          row_cmd_d.row  = row_cmd_d.row | queue.row[entry];
+        end
+      end
+      if (!row_pick_act) begin
+        row_cmd_d.row = '0;
+      end
+    end else if (new_act_q && !issued_act_ranks[new_rank_q] && !issued_all_bank_ranks[new_rank_q]
+                 && (new_bank_hot_q & issued_banks) == '0) begin
+      row_valid_d = 1'b1;
+      row_cmd_d.kind = CMD_ACT;
+      row_cmd_d.rank = new_rank_q;
+      row_cmd_d.bg = new_bg_q;
+      row_cmd_d.bank = new_bank_q;
+      row_cmd_d.row = new_row_q;
+    end else begin
+      for (int rank = NUM_RANKS - 1; rank >= 0; rank--) begin
+        if (refresh_ok[rank]) begin
+          spare_any = 1'b1;
+          row_cmd_d.rank = RANK_W'(rank);
+          row_cmd_d.kind = preab_q[rank] ? CMD_PREAB : CMD_REFAB;
+        end
+      end
+      row_valid_d = spare_any;
+    end
+    row_valid_d = row_valid_d && run;
+  end
+
+  // Load the command register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      col_valid_q <= 1'b0;
+      col_cmd_q <= '0;
+      col_tag_q <= '0;
+      row_valid_q <= 1'b0;
+      row_cmd_q <= '0;
+      last_group_q <= '0;
+    end else begin
+      col_valid_q <= col_valid_d;
+      row_valid_q <= row_valid_d;
+      if (col_valid_d) begin
+        col_cmd_q <= col_cmd_d;
+        col_tag_q <= col_tag_d;
+        last_group_q <= NUM_GROUPS'(1) << {col_cmd_d.rank, col_cmd_d.bg};
+      end
+      if (row_valid_d) begin
+        row_cmd_q <= row_cmd_d;
+      end
+    end
+  end
+
+  assign issue.col_valid = col_valid_q;
+  assign issue.col_cmd   = col_cmd_q;
+  assign issue.col_tag   = col_tag_q;
+  assign issue.row_valid = row_valid_q;
+  assign issue.row_cmd   = row_cmd_q;
+
+  // Switch between read and write batches
+  always_comb begin
+    logic write_count_zero;
+    logic batch_min_done;
+    logic cycles_done;
+    write_count_zero = queue.write_ready_count == '0;
+    batch_min_done = batch_cmds_q >= cfg.batch_min;
+    cycles_done = batch_cycles_q >= cfg.batch_cycles_max;
+    if (mode_q == MODE_READ) begin
+      switch_mode = !write_count_zero && (queue.write_ready_count >= cfg.wr_high
+          || !queue.read_waiting || queue.merge_pressing
+          || (batch_min_done && queue.write_pressing)
+          || batch_cmds_q >= cfg.rd_batch_max || cycles_done);
+    end else begin
+      switch_mode = write_count_zero || (queue.read_waiting && (
+          queue.write_ready_count <= cfg.wr_low || batch_cmds_q >= cfg.wr_batch_max
+          || cycles_done || (batch_min_done && queue.read_pressing) || drain_start_q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_q <= MODE_READ;
+      batch_cmds_q <= '0;
+      batch_cycles_q <= '0;
+    end else if (switch_mode) begin
+      mode_q <= mode_q == MODE_READ ? MODE_WRITE : MODE_READ;
+      batch_cmds_q <= '0;
+      batch_cycles_q <= '0;
+    end else begin
+      if (col_valid_q && batch_cmds_q != '1) begin
+        batch_cmds_q <= batch_cmds_q + BATCH_W'(1);
+      end
+      if (batch_cycles_q != '1) begin
+        batch_cycles_q <= batch_cycles_q + CYCLE_W'(1);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,100 @@
+// Column command picker
+
+module mdc_sched_col
+  import mdc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    mdc_qsched_if.sched queue,
+
+    // Stage one inputs
+    input logic write_mode,
+    input logic [NUM_BANKS_TOTAL-1:0] bank_col_ok,
+    input logic [NUM_BANKS_TOTAL-1:0] bank_auto_pre,
+    input logic [NUM_RANKS*NUM_BG-1:0] last_group,
+
+    // Commands issued this cycle
+    input logic issued_col,
+    input logic [NUM_BANKS_TOTAL-1:0] issued_row_banks,
+    input logic run,
+
+    output logic pick_valid,
+    output logic [QDEPTH-1:0] pick,
+    output logic pick_auto_pre
+);
+
+  typedef enum logic [1:0] {
+    CLASS_STARVED,
+    CLASS_URGENT,
+    CLASS_OTHER_GROUP,
+    CLASS_ANY
+  } col_class_e;
+
+  localparam int NUM_CLASSES = 4;
+
+  logic [NUM_CLASSES-1:0][QDEPTH-1:0] class_d;
+  logic [NUM_CLASSES-1:0][QDEPTH-1:0] class_q;
+  logic [QDEPTH-1:0] auto_pre_d;
+  logic [QDEPTH-1:0] auto_pre_q;
+  logic [QDEPTH-1:0] drop;
+  logic [NUM_CLASSES-1:0][QDEPTH-1:0] oldest;
+  logic [NUM_CLASSES-1:0] class_any;
+
+  // Stage one: register eligibility and class of each entry
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      logic pending;
+      logic eligible;
+      pending = write_mode ? queue.col_write[entry] : queue.col_read[entry];
+      eligible = pending && queue.hazard_clear[entry] && queue.row_hit[entry]
+          && (queue.bank_hot[entry] & bank_col_ok) != '0
+          && (!queue.rmw_read[entry] || queue.merge_free);
+      class_d[CLASS_STARVED][entry] = eligible && queue.starved[entry];
+      class_d[CLASS_URGENT][entry] = eligible && queue.urgent[entry];
+      class_d[CLASS_OTHER_GROUP][entry] = eligible && (queue.group_hot[entry] & last_group) == '0;
+      class_d[CLASS_ANY][entry] = eligible;
+      auto_pre_d[entry] = (queue.bank_hot[entry] & bank_auto_pre) != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      class_q <= '0;
+      auto_pre_q <= '0;
+    end else begin
+      class_q <= class_d;
+      auto_pre_q <= auto_pre_d;
+    end
+  end
+
+  // Stage two: drop banks closed by the command now issuing
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      drop[entry] = (queue.bank_hot[entry] & issued_row_banks) != '0
+          || (queue.rmw_read[entry] && !queue.merge_free);
+    end
+  end
+
+  // Pick the oldest of each class in parallel
+  for (genvar class_idx = 0; class_idx < NUM_CLASSES; class_idx++) begin : g_class
+    mdc_sched_oldest u_oldest (
+        .candidate(class_q[class_idx] & ~drop),
+        .older(queue.older),
+        .oldest(oldest[class_idx]),
+        .any(class_any[class_idx])
+    );
+  end
+
+  // Take the best class
+  always_comb begin
+    pick = '0;
+    for (int class_idx = NUM_CLASSES - 1; class_idx >= 0; class_idx--) begin
+      if (class_any[class_idx]) begin
+        pick = oldest[class_idx];
+      end
+    end
+    pick_valid = class_any != '0 && !issued_col && run;
+    pick_auto_pre = (pick & auto_pre_q) != '0;
+  end
+
+endmodule

@@ -1,0 +1,539 @@
+// Sub-channel transaction queue
+
+module mdc_txq
+  import mdc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // Only the age cap and the occupancy cap are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sched_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    mdc_wdb_if.admit wdb,
+    mdc_issue_if.dst issue,
+    mdc_dpath_if.dst dpath,
+    input logic wr_ack_valid,
+    input logic [QIDX_W-1:0] wr_ack_qidx,
+    output logic idle,
+    output logic [NUM_RANKS-1:0] rank_idle,
+    mdc_qadmit_if.queue admit,
+    mdc_qsched_if.queue sched
+);
+
+  localparam int NUM_GROUPS = NUM_RANKS * NUM_BG;
+  localparam int GROUP_W = RANK_W + BG_W;
+  localparam int COUNT_W = QIDX_W + 1;
+  localparam int LINE_KEY_W = RANK_W + BG_W + BANK_W + ROW_W + COL_W;
+
+  typedef enum logic [1:0] {
+    ENTRY_READ_WAIT,
+    ENTRY_READ_ISSUED,
+    ENTRY_WRITE_WAIT,
+    ENTRY_WRITE_ISSUED
+  } entry_state_e;
+
+  // Entry registers
+  logic [QDEPTH-1:0] valid_q;
+  entry_state_e [QDEPTH-1:0] state_q;
+  line_kind_e [QDEPTH-1:0] kind_q;
+  logic [QDEPTH-1:0] merge_q;
+  logic [QDEPTH-1:0][MERGE_IDX_W-1:0] merge_idx_q;
+  logic [QDEPTH-1:0][PORT_W-1:0] port_q;
+  logic [QDEPTH-1:0][ROB_IDX_W-1:0] slot_q;
+  logic [QDEPTH-1:0] urgent_q;
+  dram_loc_t [QDEPTH-1:0] loc_q;
+  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot_q;
+  logic [QDEPTH-1:0][NUM_GROUPS-1:0] group_hot_q;
+  logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_hot_q;
+  logic [QDEPTH-1:0] ack_seen_q;
+  logic [QDEPTH-1:0] out_seen_q;
+
+  // Next entry state
+  logic [QDEPTH-1:0] valid_d;
+  entry_state_e [QDEPTH-1:0] state_d;
+  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot_d;
+  logic [NUM_RANKS-1:0][QDEPTH-1:0] rank_members_d;
+  logic [QDEPTH-1:0] col_pending;
+  logic [QDEPTH-1:0] col_read_d;
+  logic [QDEPTH-1:0] col_write_d;
+
+  // Free list and occupancy
+  logic [QDEPTH-1:0] free_q;
+  logic [QDEPTH-1:0] free_hold_q;
+  logic [QDEPTH-1:0] free_d;
+  logic alloc_valid_q;
+  logic [QIDX_W-1:0] alloc_idx_q;
+  logic [NUM_GROUPS-1:0][COUNT_W-1:0] group_count_q;
+  logic [NUM_GROUPS-1:0][COUNT_W-1:0] group_count_d;
+  logic [NUM_GROUPS-1:0] group_full_q;
+
+  // Admission
+  logic admit_valid;
+  logic [QIDX_W-1:0] admit_idx;
+  dram_loc_t admit_loc;
+  logic [BANK_ID_W-1:0] admit_bank_id;
+  logic [GROUP_W-1:0] admit_group;
+  logic admit_write_data;
+  logic [LINE_KEY_W-1:0] admit_key;
+
+  // Frees and events
+  logic [QDEPTH-1:0] issue_now;
+  logic [QDEPTH-1:0] verdict_now;
+  logic [QDEPTH-1:0] ack_now;
+  logic [QDEPTH-1:0] out_now;
+  logic [QDEPTH-1:0] write_free;
+  logic [QDEPTH-1:0] read_free;
+  logic [QDEPTH-1:0] free_now;
+
+  // Merge buffer lines
+  logic [MERGE_DEPTH-1:0] merge_busy_q;
+  logic [MERGE_DEPTH-1:0] merge_busy_d;
+  logic merge_free_q;
+  logic [MERGE_IDX_W-1:0] merge_free_idx_q;
+
+  // Submodule results
+  logic [QDEPTH-1:0][QDEPTH-1:0] older;
+  logic [QDEPTH-1:0] age_starved;
+  logic [QDEPTH-1:0] hazard_clear;
+  logic [QDEPTH-1:0] waited_on;
+  logic [QDEPTH-1:0] starved;
+  logic [QDEPTH-1:0] row_hit;
+  logic [QDEPTH-1:0] entry_bank_open;
+  logic [QDEPTH-1:0][BANK_ID_W-1:0] entry_bank_id;
+  logic [QDEPTH-1:0][ROW_W-1:0] entry_row;
+  logic [QDEPTH-1:0][LINE_KEY_W-1:0] entry_key;
+
+  // Batching summaries
+  logic [QDEPTH-1:0] read_ready;
+  logic [QDEPTH-1:0] write_ready;
+  logic [QDEPTH-1:0] rmw_waiting;
+  logic [QDEPTH-1:0] merge_writes;
+  logic [COUNT_W-1:0] write_ready_count_d;
+  logic [COUNT_W-1:0] write_ready_count_q;
+  logic read_waiting_q;
+  logic read_pressing_q;
+  logic write_pressing_q;
+  logic merge_pressing_q;
+  logic idle_q;
+  logic [NUM_RANKS-1:0] rank_idle_q;
+
+  // Find the lowest set bit
+  function automatic logic [QIDX_W-1:0] lowest_set(input logic [QDEPTH-1:0] bits);
+    lowest_set = '0;
+    for (int entry = QDEPTH - 1; entry >= 0; entry--) begin
+      if (bits[entry]) begin
+        lowest_set = QIDX_W'(entry);
+      end
+    end
+  endfunction
+
+  // Count set bits with an adder tree
+  function automatic logic [COUNT_W-1:0] count_ones(input logic [QDEPTH-1:0] bits);
+    logic [QDEPTH-1:0][COUNT_W-1:0] sums;
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      sums[entry] = COUNT_W'(bits[entry]);
+    end
+    for (int level = 0; level < QIDX_W; level++) begin
+      for (int node = 0; node < (QDEPTH >> (level + 1)); node++) begin
+        sums[node] = sums[2*node] + sums[2*node+1];
+      end
+    end
+    count_ones = sums[0];
+  endfunction
+
+  // Decode the admitted line
+  always_comb begin
+    admit_valid = admit.valid;
+    admit_idx = admit.qidx;
+    admit_loc = admit.line.loc;
+    admit_bank_id = {admit_loc.rank, admit_loc.bg, admit_loc.bank};
+    admit_group = {admit_loc.rank, admit_loc.bg};
+    admit_key = {admit_loc.rank, admit_loc.bg, admit_loc.bank, admit_loc.row, admit_loc.col};
+    admit_write_data = admit.line.kind == LINE_WRITE || admit.line.kind == LINE_RMW;
+  end
+
+  // Write admitted data into the write data buffer
+  assign wdb.adm_valid = admit_valid && admit_write_data;
+  assign wdb.adm_idx   = admit_idx;
+  assign wdb.adm_data  = admit.wdata;
+  assign wdb.adm_mask  = admit.wmask;
+
+  // Decode per-entry events
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      issue_now[entry] = issue.col_valid && issue.col_tag.qidx == QIDX_W'(entry);
+      verdict_now[entry] = dpath.dec_valid && dpath.dec_tag.qidx == QIDX_W'(entry);
+      ack_now[entry] = wr_ack_valid && wr_ack_qidx == QIDX_W'(entry);
+      out_now[entry] = dpath.wr_out_valid && dpath.wr_out_qidx == QIDX_W'(entry);
+    end
+  end
+
+  // Free reads at their verdict and writes at the later of ack and read-out
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      read_free[entry] = valid_q[entry] && verdict_now[entry] && dpath.dec_tag.kind != TAG_RMW_READ;
+      write_free[entry] = valid_q[entry] && (ack_now[entry] || out_now[entry])
+          && (ack_seen_q[entry] || ack_now[entry]) && (out_seen_q[entry] || out_now[entry]);
+    end
+    free_now = read_free | write_free;
+  end
+
+  // Next state of every entry
+  always_comb begin
+    valid_d = valid_q & ~free_now;
+    state_d = state_q;
+    bank_hot_d = bank_hot_q;
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        rank_members_d[rank][entry] = rank_hot_q[entry][rank];
+      end
+    end
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      if (issue_now[entry]) begin
+        state_d[entry] = state_q[entry] == ENTRY_WRITE_WAIT ? ENTRY_WRITE_ISSUED : ENTRY_READ_ISSUED;
+      end
+      if (verdict_now[entry] && dpath.dec_tag.kind == TAG_RMW_READ) begin
+        state_d[entry] = ENTRY_WRITE_WAIT;
+      end
+      if (admit_valid && admit_idx == QIDX_W'(entry)) begin
+        valid_d[entry] = 1'b1;
+        state_d[entry] = admit.line.kind == LINE_WRITE ? ENTRY_WRITE_WAIT : ENTRY_READ_WAIT;
+        bank_hot_d[entry] = NUM_BANKS_TOTAL'(1) << admit_bank_id;
+        for (int rank = 0; rank < NUM_RANKS; rank++) begin
+          rank_members_d[rank][entry] = admit_loc.rank == RANK_W'(rank);
+        end
+      end
+      col_pending[entry] = valid_q[entry]
+          && (state_q[entry] == ENTRY_READ_WAIT || state_q[entry] == ENTRY_WRITE_WAIT);
+      col_read_d[entry] = valid_d[entry] && state_d[entry] == ENTRY_READ_WAIT;
+      col_write_d[entry] = valid_d[entry] && state_d[entry] == ENTRY_WRITE_WAIT;
+    end
+  end
+
+  // Register entry state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      state_q <= {QDEPTH{ENTRY_READ_WAIT}};
+      merge_q <= '0;
+      merge_idx_q <= '0;
+      ack_seen_q <= '0;
+      out_seen_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+      state_q <= state_d;
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        if (admit_valid && admit_idx == QIDX_W'(entry)) begin
+          merge_q[entry] <= 1'b0;
+          ack_seen_q[entry] <= 1'b0;
+          out_seen_q[entry] <= 1'b0;
+        end else begin
+          if (issue_now[entry] && issue.col_tag.kind == TAG_RMW_READ) begin
+            merge_q[entry] <= 1'b1;
+            merge_idx_q[entry] <= issue.col_tag.merge_idx;
+          end
+          if (ack_now[entry]) begin
+            ack_seen_q[entry] <= 1'b1;
+          end
+          if (out_now[entry]) begin
+            out_seen_q[entry] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Store the fields of an admitted line
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kind_q <= {QDEPTH{LINE_READ}};
+      port_q <= '0;
+      slot_q <= '0;
+      urgent_q <= '0;
+      loc_q <= '0;
+      bank_hot_q <= '0;
+      group_hot_q <= '0;
+      rank_hot_q <= '0;
+    end else begin
+      bank_hot_q <= bank_hot_d;
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        if (admit_valid && admit_idx == QIDX_W'(entry)) begin
+          kind_q[entry] <= admit.line.kind;
+          port_q[entry] <= admit.line.port;
+          slot_q[entry] <= admit.line.slot;
+          urgent_q[entry] <= admit.line.urgent;
+          loc_q[entry] <= admit_loc;
+          group_hot_q[entry] <= NUM_GROUPS'(1) << admit_group;
+          rank_hot_q[entry] <= NUM_RANKS'(1) << admit_loc.rank;
+        end
+      end
+    end
+  end
+
+  // Keep a freed index out of the free list for one cycle
+  always_comb begin
+    free_d = free_q | free_hold_q;
+    if (admit.grant) begin
+      free_d[alloc_idx_q] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_q <= '1;
+      free_hold_q <= '0;
+      alloc_valid_q <= 1'b1;
+      alloc_idx_q <= '0;
+    end else begin
+      free_q <= free_d;
+      free_hold_q <= free_now;
+      alloc_valid_q <= free_d != '0;
+      alloc_idx_q <= lowest_set(free_d);
+    end
+  end
+
+  assign admit.free_valid = alloc_valid_q;
+  assign admit.free_idx   = alloc_idx_q;
+  assign admit.wdb_ready  = wdb.adm_ready;
+
+  // Count entries per rank and bank group
+  always_comb begin
+    logic read_channel;
+    logic ack_channel;
+    logic out_channel;
+    read_channel = dpath.dec_valid && read_free[dpath.dec_tag.qidx];
+    ack_channel = wr_ack_valid && write_free[wr_ack_qidx];
+    out_channel = dpath.wr_out_valid && write_free[dpath.wr_out_qidx]
+        && !(ack_channel && wr_ack_qidx == dpath.wr_out_qidx);
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      group_count_d[group] = group_count_q[group];
+      if (read_channel && group_hot_q[dpath.dec_tag.qidx][group]) begin
+        group_count_d[group] = group_count_d[group] - COUNT_W'(1);
+      end
+      if (ack_channel && group_hot_q[wr_ack_qidx][group]) begin
+        group_count_d[group] = group_count_d[group] - COUNT_W'(1);
+      end
+      if (out_channel && group_hot_q[dpath.wr_out_qidx][group]) begin
+        group_count_d[group] = group_count_d[group] - COUNT_W'(1);
+      end
+      if (admit_valid && admit_group == GROUP_W'(group)) begin
+        group_count_d[group] = group_count_d[group] + COUNT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_count_q <= '0;
+      group_full_q  <= '0;
+    end else begin
+      group_count_q <= group_count_d;
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        group_full_q[group] <= group_count_d[group] >= cfg.occ_cap;
+      end
+    end
+  end
+
+  assign admit.bg_full = group_full_q;
+
+  // Hand out and return merge buffer lines
+  always_comb begin
+    merge_busy_d = merge_busy_q;
+    if (issue.col_valid && issue.col_tag.kind == TAG_RMW_READ) begin
+      merge_busy_d[issue.col_tag.merge_idx] = 1'b1;
+    end
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      if (free_now[entry] && merge_q[entry]) begin
+        merge_busy_d[merge_idx_q[entry]] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_busy_q <= '0;
+      merge_free_q <= 1'b0;
+      merge_free_idx_q <= '0;
+    end else begin
+      merge_busy_q <= merge_busy_d;
+      merge_free_q <= merge_busy_d != '1;
+      merge_free_idx_q <= '0;
+      for (int line = MERGE_DEPTH - 1; line >= 0; line--) begin
+        if (!merge_busy_d[line]) begin
+          merge_free_idx_q <= MERGE_IDX_W'(line);
+        end
+      end
+    end
+  end
+
+  // Age and hazard links
+  mdc_txq_age #(
+      .AGE_W($bits(cfg.age_cap))
+  ) u_age (
+      .clk(clk),
+      .rst_n(rst_n),
+      .age_cap(cfg.age_cap),
+      .admit_valid(admit_valid),
+      .admit_idx(admit_idx),
+      .admit_starved(admit.line.starved),
+      .older(older),
+      .starved(age_starved)
+  );
+
+  mdc_txq_link #(
+      .LINE_KEY_W(LINE_KEY_W)
+  ) u_link (
+      .clk(clk),
+      .rst_n(rst_n),
+      .admit_valid(admit_valid),
+      .admit_idx(admit_idx),
+      .admit_key(admit_key),
+      .entry_valid(valid_q),
+      .entry_key(entry_key),
+      .older(older),
+      .free_now(free_now),
+      .hazard_clear(hazard_clear),
+      .waited_on(waited_on)
+  );
+
+  assign starved = age_starved | waited_on;
+
+  // Bank state and row hits
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      entry_bank_id[entry] = {loc_q[entry].rank, loc_q[entry].bg, loc_q[entry].bank};
+      entry_row[entry] = loc_q[entry].row;
+      entry_key[entry] = {
+        loc_q[entry].rank, loc_q[entry].bg, loc_q[entry].bank, loc_q[entry].row, loc_q[entry].col
+      };
+    end
+  end
+
+  mdc_txq_bank u_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .issue(issue),
+      .admit_valid(admit_valid),
+      .admit_idx(admit_idx),
+      .admit_bank_id(admit_bank_id),
+      .admit_row(admit_loc.row),
+      .entry_bank_id(entry_bank_id),
+      .entry_bank_hot(bank_hot_q),
+      .entry_bank_hot_next(bank_hot_d),
+      .entry_row(entry_row),
+      .col_read(sched.col_read),
+      .col_write(sched.col_write),
+      .col_read_next(col_read_d),
+      .col_write_next(col_write_d),
+      .starved(starved),
+      .row_hit(row_hit),
+      .entry_bank_open(entry_bank_open),
+      .bank_is_open(sched.bank_is_open),
+      .bank_read_hits(sched.bank_read_hits),
+      .bank_write_hits(sched.bank_write_hits),
+      .bank_hit_shared(sched.bank_hit_shared),
+      .bank_force_read(sched.bank_force_read),
+      .bank_force_write(sched.bank_force_write)
+  );
+
+  // Summarize issuable work for batching
+  always_comb begin
+    read_ready  = col_pending & hazard_clear;
+    write_ready = col_pending & hazard_clear;
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      read_ready[entry]  = read_ready[entry] && state_q[entry] == ENTRY_READ_WAIT;
+      write_ready[entry] = write_ready[entry] && state_q[entry] == ENTRY_WRITE_WAIT;
+    end
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      rmw_waiting[entry] = read_ready[entry] && kind_q[entry] == LINE_RMW;
+    end
+    merge_writes = write_ready & merge_q;
+    write_ready_count_d = count_ones(write_ready);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ready_count_q <= '0;
+      read_waiting_q <= 1'b0;
+      read_pressing_q <= 1'b0;
+      write_pressing_q <= 1'b0;
+      merge_pressing_q <= 1'b0;
+    end else begin
+      write_ready_count_q <= write_ready_count_d;
+      read_waiting_q <= read_ready != '0;
+      read_pressing_q <= (read_ready & (starved | urgent_q)) != '0;
+      write_pressing_q <= (write_ready & starved) != '0;
+      merge_pressing_q <= !merge_free_q && rmw_waiting != '0 && merge_writes != '0;
+    end
+  end
+
+  // Report idle ranks
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_q <= 1'b1;
+      rank_idle_q <= '1;
+    end else begin
+      idle_q <= valid_d == '0;
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        rank_idle_q[rank] <= (valid_d & rank_members_d[rank]) == '0;
+      end
+    end
+  end
+
+  assign idle = idle_q;
+  assign rank_idle = rank_idle_q;
+
+  // Export entry state to the scheduler
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      sched.col_read[entry] = col_pending[entry] && state_q[entry] == ENTRY_READ_WAIT;
+      sched.col_write[entry] = col_pending[entry] && state_q[entry] == ENTRY_WRITE_WAIT;
+      sched.rmw_read[entry] = sched.col_read[entry] && kind_q[entry] == LINE_RMW;
+      sched.rank[entry] = loc_q[entry].rank;
+      sched.bg[entry] = loc_q[entry].bg;
+      sched.bank[entry] = loc_q[entry].bank;
+      sched.row[entry] = loc_q[entry].row;
+      sched.col[entry] = loc_q[entry].col;
+      if (state_q[entry] == ENTRY_WRITE_WAIT || state_q[entry] == ENTRY_WRITE_ISSUED) begin
+        sched.tag_kind[entry] = TAG_WRITE;
+      end else if (kind_q[entry] == LINE_RMW) begin
+        sched.tag_kind[entry] = TAG_RMW_READ;
+      end else if (kind_q[entry] == LINE_SCRUB) begin
+        sched.tag_kind[entry] = TAG_SCRUB;
+      end else begin
+        sched.tag_kind[entry] = TAG_READ;
+      end
+    end
+  end
+
+  assign sched.hazard_clear = hazard_clear;
+  assign sched.row_hit = row_hit;
+  assign sched.bank_open = entry_bank_open;
+  assign sched.starved = starved;
+  assign sched.urgent = urgent_q;
+  assign sched.bank_hot = bank_hot_q;
+  assign sched.group_hot = group_hot_q;
+  assign sched.rank_hot = rank_hot_q;
+  assign sched.older = older;
+  assign sched.port = port_q;
+  assign sched.slot = slot_q;
+  assign sched.merge = merge_q;
+  assign sched.merge_idx = merge_idx_q;
+  assign sched.write_ready_count = write_ready_count_q;
+  assign sched.read_waiting = read_waiting_q;
+  assign sched.read_pressing = read_pressing_q;
+  assign sched.write_pressing = write_pressing_q;
+  assign sched.merge_pressing = merge_pressing_q;
+  assign sched.merge_free = merge_free_q;
+  assign sched.merge_free_idx = merge_free_idx_q;
+  assign sched.rank_idle = rank_idle_q;
+
+  // Offer the admitted line as an early activate
+  assign sched.new_valid = admit_valid;
+  assign sched.new_bank_hot = NUM_BANKS_TOTAL'(1) << admit_bank_id;
+  assign sched.new_rank = admit_loc.rank;
+  assign sched.new_bg = admit_loc.bg;
+  assign sched.new_bank = admit_loc.bank;
+  assign sched.new_row = admit_loc.row;
+
+endmodule

@@ -1,0 +1,207 @@
+// Queue bank state and row hits
+
+module mdc_txq_bank
+  import mdc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Commands issued this cycle
+    mdc_issue_if.dst issue,
+
+    // Line in its first admission stage
+    input logic admit_valid,
+    input logic [QIDX_W-1:0] admit_idx,
+    input logic [BANK_ID_W-1:0] admit_bank_id,
+    input logic [ROW_W-1:0] admit_row,
+
+    // Queued entries, now and next cycle
+    input logic [QDEPTH-1:0][BANK_ID_W-1:0] entry_bank_id,
+    input logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] entry_bank_hot,
+    input logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] entry_bank_hot_next,
+    input logic [QDEPTH-1:0][ROW_W-1:0] entry_row,
+    input logic [QDEPTH-1:0] col_read,
+    input logic [QDEPTH-1:0] col_write,
+    input logic [QDEPTH-1:0] col_read_next,
+    input logic [QDEPTH-1:0] col_write_next,
+    input logic [QDEPTH-1:0] starved,
+
+    output logic [QDEPTH-1:0] row_hit,
+    output logic [QDEPTH-1:0] entry_bank_open,
+    output logic [NUM_BANKS_TOTAL-1:0] bank_is_open,
+    output logic [NUM_BANKS_TOTAL-1:0] bank_read_hits,
+    output logic [NUM_BANKS_TOTAL-1:0] bank_write_hits,
+    output logic [NUM_BANKS_TOTAL-1:0] bank_hit_shared,
+    output logic [NUM_BANKS_TOTAL-1:0] bank_force_read,
+    output logic [NUM_BANKS_TOTAL-1:0] bank_force_write
+);
+
+  localparam int TREE_LEVELS = $clog2(QDEPTH);
+
+  logic [NUM_BANKS_TOTAL-1:0] open_q;
+  logic [NUM_BANKS_TOTAL-1:0][ROW_W-1:0] open_row_q;
+  logic [QDEPTH-1:0] row_hit_q;
+  logic [QDEPTH-1:0] entry_open_q;
+  logic [NUM_BANKS_TOTAL-1:0] read_hits_q;
+  logic [NUM_BANKS_TOTAL-1:0] write_hits_q;
+  logic [NUM_BANKS_TOTAL-1:0] hit_shared_q;
+  logic [NUM_BANKS_TOTAL-1:0] force_read_q;
+  logic [NUM_BANKS_TOTAL-1:0] force_write_q;
+
+  logic activate;
+  logic [BANK_ID_W-1:0] activate_bank;
+  logic [NUM_BANKS_TOTAL-1:0] close_vec;
+  logic [NUM_BANKS_TOTAL-1:0] open_d;
+  logic [NUM_BANKS_TOTAL-1:0][ROW_W-1:0] open_row_d;
+  logic [QDEPTH-1:0] row_hit_d;
+  logic [QDEPTH-1:0] entry_open_d;
+  logic [NUM_BANKS_TOTAL-1:0] read_hits_d;
+  logic [NUM_BANKS_TOTAL-1:0] write_hits_d;
+  logic [NUM_BANKS_TOTAL-1:0] hit_shared_d;
+  logic [NUM_BANKS_TOTAL-1:0] force_read_d;
+  logic [NUM_BANKS_TOTAL-1:0] force_write_d;
+
+  // Flag whether at least one and at least two bits are set
+  function automatic logic [1:0] count_two(input logic [QDEPTH-1:0] bits);
+    logic [QDEPTH-1:0] any_set;
+    logic [QDEPTH-1:0] two_set;
+    any_set = bits;
+    two_set = '0;
+    for (int level = 0; level < TREE_LEVELS; level++) begin
+      for (int node = 0; node < (QDEPTH >> (level + 1)); node++) begin
+        two_set[node] = two_set[2*node] | two_set[2*node+1] | (any_set[2*node] & any_set[2*node+1]);
+        any_set[node] = any_set[2*node] | any_set[2*node+1];
+      end
+    end
+    count_two = {two_set[0], any_set[0]};
+  endfunction
+
+  // Decode opened and closed banks
+  always_comb begin
+    activate = issue.row_valid && issue.row_cmd.kind == CMD_ACT;
+    activate_bank = {issue.row_cmd.rank, issue.row_cmd.bg, issue.row_cmd.bank};
+    close_vec = '0;
+    if (issue.row_valid && issue.row_cmd.kind == CMD_PRE) begin
+      close_vec[{issue.row_cmd.rank, issue.row_cmd.bg, issue.row_cmd.bank}] = 1'b1;
+    end
+    if (issue.row_valid && issue.row_cmd.kind == CMD_PREAB) begin
+      for (int bank = 0; bank < BANKS_PER_RANK; bank++) begin
+        close_vec[int'(issue.row_cmd.rank)*BANKS_PER_RANK+bank] = 1'b1;
+      end
+    end
+    if (issue.col_valid && issue.col_cmd.ap) begin
+      close_vec[{issue.col_cmd.rank, issue.col_cmd.bg, issue.col_cmd.bank}] = 1'b1;
+    end
+  end
+
+  // Update bank state
+  always_comb begin
+    open_d = open_q & ~close_vec;
+    open_row_d = open_row_q;
+    if (activate) begin
+      open_d[activate_bank] = 1'b1;
+      open_row_d[activate_bank] = issue.row_cmd.row;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q <= '0;
+      open_row_q <= '0;
+    end else begin
+      open_q <= open_d;
+      open_row_q <= open_row_d;
+    end
+  end
+
+  // Follow each entry's bank through the broadcasts
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      row_hit_d[entry] = row_hit_q[entry];
+      entry_open_d[entry] = entry_open_q[entry];
+      if (admit_valid && admit_idx == QIDX_W'(entry)) begin
+        entry_open_d[entry] = open_d[admit_bank_id];
+        row_hit_d[entry] = open_d[admit_bank_id] && open_row_d[admit_bank_id] == admit_row;
+      end else if (activate && entry_bank_id[entry] == activate_bank) begin
+        entry_open_d[entry] = 1'b1;
+        row_hit_d[entry] = entry_row[entry] == issue.row_cmd.row;
+      end else if ((entry_bank_hot[entry] & close_vec) != '0) begin
+        entry_open_d[entry] = 1'b0;
+        row_hit_d[entry] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_hit_q <= '0;
+      entry_open_q <= '0;
+    end else begin
+      row_hit_q <= row_hit_d;
+      entry_open_q <= entry_open_d;
+    end
+  end
+
+  // Summarize waiting hits per bank for next cycle
+  always_comb begin
+    logic [QDEPTH-1:0] members;
+    logic [1:0] read_count;
+    logic [1:0] write_count;
+    for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        members[entry] = entry_bank_hot_next[entry][bank] && row_hit_d[entry];
+      end
+      read_count = count_two(col_read_next & members);
+      write_count = count_two(col_write_next & members);
+      read_hits_d[bank] = read_count[0];
+      write_hits_d[bank] = write_count[0];
+      hit_shared_d[bank] = read_count[1] || write_count[1] || (read_count[0] && write_count[0]);
+    end
+  end
+
+  // Precharge for a starved entry when no starved entry hits the open row
+  always_comb begin
+    logic [QDEPTH-1:0] read_miss;
+    logic [QDEPTH-1:0] write_miss;
+    logic [QDEPTH-1:0] starved_hit;
+    logic [QDEPTH-1:0] members;
+    read_miss   = col_read & starved & entry_open_q & ~row_hit_q;
+    write_miss  = col_write & starved & entry_open_q & ~row_hit_q;
+    starved_hit = (col_read | col_write) & starved & row_hit_q;
+    for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        members[entry] = entry_bank_hot[entry][bank];
+      end
+      force_read_d[bank] = open_q[bank] && (read_miss & members) != '0
+          && (starved_hit & members) == '0;
+      force_write_d[bank] = open_q[bank] && (write_miss & members) != '0
+          && (starved_hit & members) == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_hits_q   <= '0;
+      write_hits_q  <= '0;
+      hit_shared_q  <= '0;
+      force_read_q  <= '0;
+      force_write_q <= '0;
+    end else begin
+      read_hits_q   <= read_hits_d;
+      write_hits_q  <= write_hits_d;
+      hit_shared_q  <= hit_shared_d;
+      force_read_q  <= force_read_d;
+      force_write_q <= force_write_d;
+    end
+  end
+
+  assign row_hit = row_hit_q;
+  assign entry_bank_open = entry_open_q;
+  assign bank_is_open = open_q;
+  assign bank_read_hits = read_hits_q;
+  assign bank_write_hits = write_hits_q;
+  assign bank_hit_shared = hit_shared_q;
+  assign bank_force_read = force_read_q;
+  assign bank_force_write = force_write_q;
+
+endmodule

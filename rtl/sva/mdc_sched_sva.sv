@@ -1,0 +1,130 @@
+// Scheduler issue checks
+
+module mdc_sched_sva
+  import mdc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic col_valid,
+    // Only kinds, ranks and banks are checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dfi_cmd_t col_cmd,
+    input col_tag_t col_tag,
+    input logic row_valid,
+    input dfi_cmd_t row_cmd
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  logic [BANK_ID_W-1:0] col_bank;
+  logic [BANK_ID_W-1:0] row_bank;
+  logic row_act;
+  logic row_pre;
+  logic row_all_bank;
+
+  assign col_bank = {col_cmd.rank, col_cmd.bg, col_cmd.bank};
+  assign row_bank = {row_cmd.rank, row_cmd.bg, row_cmd.bank};
+  assign row_act = row_valid && row_cmd.kind == CMD_ACT;
+  assign row_pre = row_valid && row_cmd.kind == CMD_PRE;
+  assign row_all_bank = row_valid && (row_cmd.kind == CMD_PREAB || row_cmd.kind == CMD_REFAB);
+
+  // Check command kinds
+  assert property (@(posedge clk) disable iff (!rst_n)
+      col_valid |-> (col_cmd.kind == CMD_RD || col_cmd.kind == CMD_WR)
+      && ((col_cmd.kind == CMD_WR) == (col_tag.kind == TAG_WRITE)))
+  else $error("column command of a wrong kind");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid |-> (row_cmd.kind == CMD_ACT || row_cmd.kind == CMD_PRE
+      || row_cmd.kind == CMD_PREAB || row_cmd.kind == CMD_REFAB))
+  else $error("row command of a wrong kind");
+
+  // Check the run bit
+  assert property (@(posedge clk) disable iff (!rst_n) (col_valid || row_valid) |-> $past(enable))
+  else $error("command issued while disabled");
+
+  // Check column spacing
+  assert property (@(posedge clk) disable iff (!rst_n) col_valid |=> !col_valid)
+  else $error("column commands in consecutive cycles");
+
+  assert property (@(posedge clk) disable iff (!rst_n) col_valid && $past(
+      col_valid, 2
+  ) |-> col_cmd.kind == $past(
+      col_cmd.kind, 2
+  ) && col_cmd.rank == $past(
+      col_cmd.rank, 2
+  ) && col_cmd.bg != $past(
+      col_cmd.bg, 2
+  ))
+  else $error("column two cycles after another outside the short same-direction case");
+
+  // Check the commands of one cycle against each other
+  assert property (@(posedge clk) disable iff (!rst_n)
+      col_valid && row_valid |-> !(row_pre && row_bank == col_bank)
+      && !(row_all_bank && row_cmd.rank == col_cmd.rank)
+      && !(row_act && row_bank == col_bank))
+  else $error("row command meets the column command of its cycle");
+
+  // Check activates against the blind cycles
+  for (genvar back = 1; back <= TIMING_LOOKAHEAD; back++) begin : g_blind
+    assert property (@(posedge clk) disable iff (!rst_n) row_act && $past(
+        row_valid, back
+    ) |-> $past(
+        row_cmd.rank, back
+    ) != row_cmd.rank || $past(
+        row_cmd.kind, back
+    ) == CMD_PRE && $past(
+        row_bank, back
+    ) != row_bank)
+    else $error("activate inside the blind window of a command to its rank");
+
+    assert property (@(posedge clk) disable iff (!rst_n) row_pre |-> !($past(
+        col_valid, back
+    ) && $past(
+        col_bank, back
+    ) == row_bank) && !($past(
+        row_valid, back
+    ) && $past(
+        row_cmd.rank, back
+    ) == row_cmd.rank && ($past(
+        row_all_bank, back
+    ) || $past(
+        row_bank, back
+    ) == row_bank)))
+    else $error("precharge inside the blind window of a command to its bank");
+
+    assert property (@(posedge clk) disable iff (!rst_n) col_valid |-> !($past(
+        row_pre, back
+    ) && $past(
+        row_bank, back
+    ) == col_bank) && !($past(
+        row_all_bank, back
+    ) && $past(
+        row_cmd.rank, back
+    ) == col_cmd.rank))
+    else $error("column command right after a precharge of its bank");
+
+    assert property (@(posedge clk) disable iff (!rst_n) row_all_bank |-> !($past(
+        col_valid, back
+    ) && $past(
+        col_cmd.rank, back
+    ) == row_cmd.rank) && !($past(
+        row_valid, back
+    ) && $past(
+        row_cmd.rank, back
+    ) == row_cmd.rank))
+    else $error("all-bank command inside the blind window of a command to its rank");
+  end
+
+endmodule
+
+bind mdc_sched mdc_sched_sva u_sched_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(cfg.enable),
+    .col_valid(col_valid_q),
+    .col_cmd(col_cmd_q),
+    .col_tag(col_tag_q),
+    .row_valid(row_valid_q),
+    .row_cmd(row_cmd_q)
+);

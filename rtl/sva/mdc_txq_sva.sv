@@ -1,0 +1,112 @@
+// Transaction queue checks
+
+module mdc_txq_sva
+  import mdc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic admit_grant,
+    input logic admit_valid,
+    input logic [QIDX_W-1:0] admit_idx,
+    input logic [QDEPTH-1:0] valid,
+    input logic [QDEPTH-1:0] col_pending,
+    input logic [QDEPTH-1:0] free_list,
+    input logic [QDEPTH-1:0] free_hold,
+    input logic [QDEPTH-1:0] free_now,
+    input logic alloc_valid,
+    input logic [QIDX_W-1:0] alloc_idx,
+    input logic issue_col,
+    input logic [QIDX_W-1:0] issue_idx,
+    input logic issue_rmw_read,
+    input logic [MERGE_IDX_W-1:0] issue_merge_idx,
+    input logic verdict,
+    input logic [QIDX_W-1:0] verdict_idx,
+    input logic [MERGE_DEPTH-1:0] merge_busy,
+    input logic [NUM_RANKS*NUM_BG-1:0][QIDX_W:0] group_count,
+    input logic [QDEPTH-1:0][NUM_RANKS*NUM_BG-1:0] group_hot,
+    input logic [QDEPTH-1:0] link_valid,
+    input logic [QDEPTH-1:0][QIDX_W-1:0] link_idx
+);
+
+  // Check the free list
+  assert property (@(posedge clk) disable iff (!rst_n) admit_grant |-> alloc_valid)
+  else $error("grant without a free entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n) admit_valid |-> !valid[admit_idx])
+  else $error("admission into a valid entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_list[alloc_idx])
+  else $error("offered index not on the free list");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ((free_list | free_hold) & valid) == '0)
+  else $error("valid entry on the free list");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (free_now & ~valid) == '0)
+  else $error("free of an entry that is not valid");
+
+  // Check issue and verdict targets
+  assert property (@(posedge clk) disable iff (!rst_n) issue_col |-> col_pending[issue_idx])
+  else $error("column command for an entry with nothing to issue");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict |-> valid[verdict_idx] && !col_pending[verdict_idx])
+  else $error("verdict for an entry without a read in flight");
+
+  // Check merge lines
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_col && issue_rmw_read |-> !merge_busy[issue_merge_idx])
+  else $error("merge line handed out twice");
+
+  // Check occupancy counters
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int group = 0; group < NUM_RANKS * NUM_BG; group++) begin
+        int count;
+        count = 0;
+        for (int entry = 0; entry < QDEPTH; entry++) begin
+          count += int'(valid[entry] && group_hot[entry][group]);
+        end
+        assert (count == int'(group_count[group]))
+        else
+          $error(
+              "occupancy count of group %0d is %0d, %0d entries", group, group_count[group], count
+          );
+      end
+    end
+  end
+
+  // Check hazard links
+  for (genvar entry = 0; entry < QDEPTH; entry++) begin : g_link
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid[entry] && link_valid[entry] |-> valid[link_idx[entry]]
+        && link_idx[entry] != QIDX_W'(entry))
+    else $error("entry %0d waits on a free or its own entry", entry);
+  end
+
+endmodule
+
+bind mdc_txq mdc_txq_sva u_txq_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .admit_grant(admit.grant),
+    .admit_valid(admit_valid),
+    .admit_idx(admit_idx),
+    .valid(valid_q),
+    .col_pending(col_pending),
+    .free_list(free_q),
+    .free_hold(free_hold_q),
+    .free_now(free_now),
+    .alloc_valid(alloc_valid_q),
+    .alloc_idx(alloc_idx_q),
+    .issue_col(issue.col_valid),
+    .issue_idx(issue.col_tag.qidx),
+    .issue_rmw_read(issue.col_tag.kind == TAG_RMW_READ),
+    .issue_merge_idx(issue.col_tag.merge_idx),
+    .verdict(dpath.dec_valid),
+    .verdict_idx(dpath.dec_tag.qidx),
+    .merge_busy(merge_busy_q),
+    .group_count(group_count_q),
+    .group_hot(group_hot_q),
+    .link_valid(u_link.link_valid_q),
+    .link_idx(u_link.link_idx_q)
+);
