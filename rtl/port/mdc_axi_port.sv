@@ -1,0 +1,402 @@
+// AXI4 port front end
+
+module mdc_axi_port
+  import mdc_pkg::*;
+#(
+    parameter int AXI_ID_W   = 8,
+    parameter int PORT_INDEX = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4 slave
+    input logic [AXI_ID_W-1:0] axi_awid,
+    input logic [AXI_ADDR_W-1:0] axi_awaddr,
+    input logic [7:0] axi_awlen,
+    input logic [2:0] axi_awsize,
+    input logic [1:0] axi_awburst,
+    input logic axi_awlock,
+    input logic [3:0] axi_awcache,
+    input logic [2:0] axi_awprot,
+    input logic [3:0] axi_awqos,
+    input logic axi_awvalid,
+    output logic axi_awready,
+    input logic [AXI_DATA_W-1:0] axi_wdata,
+    input logic [AXI_STRB_W-1:0] axi_wstrb,
+    input logic axi_wlast,
+    input logic axi_wvalid,
+    output logic axi_wready,
+    output logic [AXI_ID_W-1:0] axi_bid,
+    output logic [1:0] axi_bresp,
+    output logic axi_bvalid,
+    input logic axi_bready,
+    input logic [AXI_ID_W-1:0] axi_arid,
+    input logic [AXI_ADDR_W-1:0] axi_araddr,
+    input logic [7:0] axi_arlen,
+    input logic [2:0] axi_arsize,
+    input logic [1:0] axi_arburst,
+    input logic axi_arlock,
+    input logic [3:0] axi_arcache,
+    input logic [2:0] axi_arprot,
+    input logic [3:0] axi_arqos,
+    input logic axi_arvalid,
+    output logic axi_arready,
+    output logic [AXI_ID_W-1:0] axi_rid,
+    output logic [AXI_DATA_W-1:0] axi_rdata,
+    output logic [1:0] axi_rresp,
+    output logic axi_rlast,
+    output logic axi_rvalid,
+    input logic axi_rready,
+
+    input logic urgent,
+    input map_cfg_t map_cfg,
+    input sched_cfg_t sched_cfg,
+
+    mdc_map_if.port  map,
+    mdc_admit_if.src admit0,
+    mdc_admit_if.src admit1,
+    mdc_rdret_if.dst rdret0,
+    mdc_rdret_if.dst rdret1,
+
+    output logic idle
+);
+
+  localparam int AR_DEPTH = 4;
+  localparam int WR_BURSTS = 8;
+  localparam int WBUF_DEPTH = 8;
+  localparam int WBUF_IDX_W = $clog2(WBUF_DEPTH);
+  localparam int RD_BURSTS = 32;
+  localparam int SIDE_DEPTH = 8;
+  localparam int TAG_W = 8;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic write;
+    logic [WBUF_IDX_W-1:0] wbuf_index;
+    logic last;
+  } side_entry_t;
+
+  // Exclusives are plain accesses and the cache, protection and QoS attributes are ignored.
+  // The mapper's region and tag outputs, the fold and the queue settings are not used by the port.
+  // WLAST is only checked by the assertions, because the burst length counts the beats.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{
+          axi_awlock,
+          axi_awcache,
+          axi_awprot,
+          axi_awqos,
+          axi_arlock,
+          axi_arcache,
+          axi_arprot,
+          axi_arqos,
+          axi_wlast,
+          map_cfg,
+          sched_cfg,
+          map.rsp_tiled,
+          map.rsp_region,
+          map.rsp_tag
+      };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Read splitter outputs
+  logic read_line_valid;
+  logic [LINE_ADDR_W-1:0] read_line_addr;
+  logic read_line_last;
+  logic read_line_accept;
+  logic burst_push;
+  logic [AXI_ID_W-1:0] burst_id;
+  logic [LINE_OFFSET_W-1:0] burst_offset;
+  logic [2:0] burst_size;
+  logic [7:0] burst_len;
+  logic [1:0] burst_resp;
+  logic burst_room;
+  logic read_accepted;
+  logic read_split_done;
+  logic read_busy;
+
+  // Write side outputs
+  logic write_line_valid;
+  logic [LINE_ADDR_W-1:0] write_line_addr;
+  logic [WBUF_IDX_W-1:0] write_line_index;
+  logic write_line_accept;
+  logic [WBUF_DEPTH-1:0] line_full;
+  logic [NUM_SUBCH-1:0] free_valid;
+  logic [NUM_SUBCH-1:0][WBUF_IDX_W-1:0] free_index;
+  logic [NUM_SUBCH-1:0][LINE_W-1:0] offer_wdata;
+  logic [NUM_SUBCH-1:0][LINE_MASK_W-1:0] offer_wmask;
+  logic write_busy;
+
+  // Mapper traffic
+  logic prefer_write_q;
+  logic choose_write;
+  logic map_fire;
+  logic [TAG_W-1:0] request_tag_q;
+  logic [TAG_W-1:0] response_tag_q;
+  side_entry_t side_in;
+  side_entry_t side_head;
+  logic side_empty;
+  logic side_full;
+  logic rsp_fire;
+  line_kind_e rsp_kind;
+
+  // Staging and reorder buffer
+  logic stage_room;
+  logic stage_busy;
+  logic [NUM_SUBCH-1:0] offer_valid;
+  line_kind_e [NUM_SUBCH-1:0] offer_kind;
+  dram_loc_t [NUM_SUBCH-1:0] offer_loc;
+  logic [NUM_SUBCH-1:0][ROB_IDX_W-1:0] offer_slot;
+  logic [NUM_SUBCH-1:0] offer_starved;
+  logic [NUM_SUBCH-1:0][LINE_ADDR_W-1:0] offer_line_addr;
+  logic [NUM_SUBCH-1:0][WBUF_IDX_W-1:0] offer_wbuf_index;
+  logic [NUM_SUBCH-1:0] grant;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BG-1:0] bg_block;
+  logic [ROB_IDX_W-1:0] alloc_slot;
+  logic [NUM_SUBCH-1:0] bank_room;
+  logic rob_busy;
+  line_req_t [NUM_SUBCH-1:0] offer_line;
+
+  logic [NUM_SUBCH-1:0] rdret_valid;
+  logic [NUM_SUBCH-1:0][PORT_W-1:0] rdret_port;
+  logic [NUM_SUBCH-1:0][ROB_IDX_W-1:0] rdret_slot;
+  logic [NUM_SUBCH-1:0][LINE_W-1:0] rdret_data;
+  logic [NUM_SUBCH-1:0] rdret_error;
+
+  // Split read bursts
+  mdc_port_read_split #(
+      .AXI_ID_W(AXI_ID_W),
+      .AR_DEPTH(AR_DEPTH)
+  ) u_read_split (
+      .clk(clk),
+      .rst_n(rst_n),
+      .axi_arid(axi_arid),
+      .axi_araddr(axi_araddr),
+      .axi_arlen(axi_arlen),
+      .axi_arsize(axi_arsize),
+      .axi_arburst(axi_arburst),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(axi_arready),
+      .two_ranks(map_cfg.two_ranks),
+      .row_bits(map_cfg.row_bits),
+      .line_valid(read_line_valid),
+      .line_addr(read_line_addr),
+      .line_last(read_line_last),
+      .line_accept(read_line_accept),
+      .burst_push(burst_push),
+      .burst_id(burst_id),
+      .burst_offset(burst_offset),
+      .burst_size(burst_size),
+      .burst_len(burst_len),
+      .burst_resp(burst_resp),
+      .burst_room(burst_room),
+      .accepted(read_accepted),
+      .split_done(read_split_done),
+      .busy(read_busy)
+  );
+
+  // Assemble write lines and answer B
+  mdc_port_write #(
+      .AXI_ID_W  (AXI_ID_W),
+      .WR_BURSTS (WR_BURSTS),
+      .WBUF_DEPTH(WBUF_DEPTH)
+  ) u_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .axi_awid(axi_awid),
+      .axi_awaddr(axi_awaddr),
+      .axi_awlen(axi_awlen),
+      .axi_awsize(axi_awsize),
+      .axi_awburst(axi_awburst),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(axi_awready),
+      .axi_wdata(axi_wdata),
+      .axi_wstrb(axi_wstrb),
+      .axi_wvalid(axi_wvalid),
+      .axi_wready(axi_wready),
+      .axi_bid(axi_bid),
+      .axi_bresp(axi_bresp),
+      .axi_bvalid(axi_bvalid),
+      .axi_bready(axi_bready),
+      .two_ranks(map_cfg.two_ranks),
+      .row_bits(map_cfg.row_bits),
+      .read_accepted(read_accepted),
+      .read_split_done(read_split_done),
+      .line_valid(write_line_valid),
+      .line_addr(write_line_addr),
+      .line_index(write_line_index),
+      .line_accept(write_line_accept),
+      .line_full(line_full),
+      .free_valid(free_valid),
+      .free_index(free_index),
+      .read_index(offer_wbuf_index),
+      .read_data(offer_wdata),
+      .read_mask(offer_wmask),
+      .busy(write_busy)
+  );
+
+  // Share the mapper between reads and writes
+  assign choose_write = write_line_valid && (!read_line_valid || prefer_write_q);
+  assign map.req_valid = rst_n && (read_line_valid || write_line_valid) && !side_full;
+  assign map.req_addr = choose_write ? write_line_addr : read_line_addr;
+  assign map.req_tag = request_tag_q;
+  assign map_fire = map.req_valid && map.req_ready;
+  assign read_line_accept = map_fire && !choose_write;
+  assign write_line_accept = map_fire && choose_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_write_q <= 1'b0;
+      request_tag_q  <= '0;
+      response_tag_q <= '0;
+    end else begin
+      if (map_fire) begin
+        prefer_write_q <= !choose_write;
+        request_tag_q  <= request_tag_q + 1'b1;
+      end
+      if (rsp_fire) begin
+        response_tag_q <= response_tag_q + 1'b1;
+      end
+    end
+  end
+
+  // Keep line details beside the mapper
+  assign side_in = '{
+          line_addr: map.req_addr,
+          write: choose_write,
+          wbuf_index: write_line_index,
+          last: read_line_last
+      };
+
+  mdc_port_fifo #(
+      .WIDTH($bits(side_entry_t)),
+      .DEPTH(SIDE_DEPTH)
+  ) u_side (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(map_fire),
+      .push_data(side_in),
+      .pop(rsp_fire),
+      .pop_data(side_head),
+      .empty(side_empty),
+      .full(side_full)
+  );
+
+  // Take a slot and stage the mapped line
+  assign map.rsp_ready = rst_n && stage_room && !side_empty &&
+      (side_head.write || bank_room[map.rsp_loc.subch]);
+  assign rsp_fire = map.rsp_valid && map.rsp_ready;
+
+  always_comb begin
+    if (!side_head.write) begin
+      rsp_kind = LINE_READ;
+    end else if (line_full[side_head.wbuf_index]) begin
+      rsp_kind = LINE_WRITE;
+    end else begin
+      rsp_kind = LINE_RMW;
+    end
+  end
+
+  mdc_port_rob #(
+      .AXI_ID_W  (AXI_ID_W),
+      .PORT_INDEX(PORT_INDEX),
+      .RD_BURSTS (RD_BURSTS)
+  ) u_rob (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(rsp_fire && !side_head.write),
+      .alloc_bank(map.rsp_loc.subch),
+      .alloc_last(side_head.last),
+      .alloc_slot(alloc_slot),
+      .bank_room(bank_room),
+      .burst_push(burst_push),
+      .burst_id(burst_id),
+      .burst_offset(burst_offset),
+      .burst_size(burst_size),
+      .burst_len(burst_len),
+      .burst_resp(burst_resp),
+      .burst_room(burst_room),
+      .rdret_valid(rdret_valid),
+      .rdret_port(rdret_port),
+      .rdret_slot(rdret_slot),
+      .rdret_data(rdret_data),
+      .rdret_error(rdret_error),
+      .axi_rid(axi_rid),
+      .axi_rdata(axi_rdata),
+      .axi_rresp(axi_rresp),
+      .axi_rlast(axi_rlast),
+      .axi_rvalid(axi_rvalid),
+      .axi_rready(axi_rready),
+      .busy(rob_busy)
+  );
+
+  mdc_port_stage #(
+      .WBUF_DEPTH(WBUF_DEPTH)
+  ) u_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .insert_valid(rsp_fire),
+      .insert_kind(rsp_kind),
+      .insert_loc(map.rsp_loc),
+      .insert_slot(alloc_slot),
+      .insert_line_addr(side_head.line_addr),
+      .insert_wbuf_index(side_head.wbuf_index),
+      .room(stage_room),
+      .enable(sched_cfg.enable),
+      .age_cap(sched_cfg.age_cap),
+      .bg_block(bg_block),
+      .offer_valid(offer_valid),
+      .offer_kind(offer_kind),
+      .offer_loc(offer_loc),
+      .offer_slot(offer_slot),
+      .offer_starved(offer_starved),
+      .offer_line_addr(offer_line_addr),
+      .offer_wbuf_index(offer_wbuf_index),
+      .grant(grant),
+      .busy(stage_busy)
+  );
+
+  // Flatten the sub-channel interfaces
+  assign rdret_valid = {rdret1.valid, rdret0.valid};
+  assign rdret_port = {rdret1.port, rdret0.port};
+  assign rdret_slot = {rdret1.slot, rdret0.slot};
+  assign rdret_data = {rdret1.data, rdret0.data};
+  assign rdret_error = {rdret1.error, rdret0.error};
+  assign bg_block = {admit1.bg_block, admit0.bg_block};
+
+  // Offer staged lines for admission
+  always_comb begin
+    for (int subch = 0; subch < NUM_SUBCH; subch++) begin
+      offer_line[subch] = '{
+          kind: offer_kind[subch],
+          loc: offer_loc[subch],
+          port: PORT_W'(PORT_INDEX),
+          slot: offer_slot[subch],
+          urgent: urgent,
+          starved: offer_starved[subch],
+          line_addr: offer_line_addr[subch]
+      };
+    end
+  end
+
+  assign admit0.valid = rst_n && offer_valid[0];
+  assign admit0.line = offer_line[0];
+  assign admit0.wdata = offer_wdata[0];
+  assign admit0.wmask = offer_wmask[0];
+  assign admit1.valid = rst_n && offer_valid[1];
+  assign admit1.line = offer_line[1];
+  assign admit1.wdata = offer_wdata[1];
+  assign admit1.wmask = offer_wmask[1];
+  assign grant = {admit1.grant && admit1.valid, admit0.grant && admit0.valid};
+
+  // Release write lines at admission
+  always_comb begin
+    for (int subch = 0; subch < NUM_SUBCH; subch++) begin
+      free_valid[subch] = grant[subch] && (offer_kind[subch] != LINE_READ);
+      free_index[subch] = offer_wbuf_index[subch];
+    end
+  end
+
+  assign idle = !(read_busy || write_busy || !side_empty || stage_busy || rob_busy);
+
+endmodule

@@ -1,0 +1,182 @@
+// Port staging buffer and admission offers
+
+module mdc_port_stage
+  import mdc_pkg::*;
+#(
+    parameter int WBUF_DEPTH = 8,
+    localparam int WBUF_IDX_W = $clog2(WBUF_DEPTH),
+    localparam int AGE_W = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Mapped lines in
+    input logic insert_valid,
+    input line_kind_e insert_kind,
+    input dram_loc_t insert_loc,
+    input logic [ROB_IDX_W-1:0] insert_slot,
+    input logic [LINE_ADDR_W-1:0] insert_line_addr,
+    input logic [WBUF_IDX_W-1:0] insert_wbuf_index,
+    output logic room,
+
+    // Admission control
+    input logic enable,
+    input logic [AGE_W-1:0] age_cap,
+    input logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][NUM_BG-1:0] bg_block,
+
+    // One offer per sub-channel
+    output logic [NUM_SUBCH-1:0] offer_valid,
+    output line_kind_e [NUM_SUBCH-1:0] offer_kind,
+    output dram_loc_t [NUM_SUBCH-1:0] offer_loc,
+    output logic [NUM_SUBCH-1:0][ROB_IDX_W-1:0] offer_slot,
+    output logic [NUM_SUBCH-1:0] offer_starved,
+    output logic [NUM_SUBCH-1:0][LINE_ADDR_W-1:0] offer_line_addr,
+    output logic [NUM_SUBCH-1:0][WBUF_IDX_W-1:0] offer_wbuf_index,
+    input logic [NUM_SUBCH-1:0] grant,
+
+    output logic busy
+);
+
+  localparam int STAGE_IDX_W = $clog2(STAGE_DEPTH);
+
+  logic [STAGE_DEPTH-1:0] valid_q;
+  line_kind_e kind_q[STAGE_DEPTH];
+  dram_loc_t loc_q[STAGE_DEPTH];
+  logic [ROB_IDX_W-1:0] slot_q[STAGE_DEPTH];
+  logic [LINE_ADDR_W-1:0] line_addr_q[STAGE_DEPTH];
+  logic [WBUF_IDX_W-1:0] wbuf_index_q[STAGE_DEPTH];
+  logic [AGE_W-1:0] age_q[STAGE_DEPTH];
+  // Rank and bank group one-hot, so the block check needs no select
+  logic [NUM_RANKS-1:0][NUM_BG-1:0] group_q[STAGE_DEPTH];
+  // Older staged lines to the same address
+  logic [STAGE_DEPTH-1:0] wait_on_q[STAGE_DEPTH];
+  // Bit j of entry i is set when entry j is older than entry i
+  logic [STAGE_DEPTH-1:0] older_q[STAGE_DEPTH];
+
+  logic [STAGE_IDX_W-1:0] insert_index;
+  logic [NUM_RANKS-1:0][NUM_BG-1:0] insert_group;
+  logic [STAGE_DEPTH-1:0] same_addr;
+  logic [STAGE_DEPTH-1:0] starved;
+  logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] candidate;
+  logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] pick;
+  logic [STAGE_DEPTH-1:0] leave;
+
+  // Find a free entry
+  always_comb begin
+    room = 1'b0;
+    insert_index = '0;
+    for (int index = STAGE_DEPTH - 1; index >= 0; index--) begin
+      if (!valid_q[index]) begin
+        room = 1'b1;
+        insert_index = STAGE_IDX_W'(index);
+      end
+    end
+  end
+
+  // Compare the new line with staged lines
+  always_comb begin
+    for (int index = 0; index < STAGE_DEPTH; index++) begin
+      same_addr[index] = valid_q[index] && !leave[index] && (line_addr_q[index] == insert_line_addr);
+      starved[index] = (age_q[index] > age_cap);
+    end
+  end
+
+  // Decode the bank group of the new line
+  always_comb begin
+    insert_group = '0;
+    insert_group[insert_loc.rank][insert_loc.bg] = 1'b1;
+  end
+
+  // Pick the oldest eligible line per sub-channel
+  always_comb begin
+    for (int subch = 0; subch < NUM_SUBCH; subch++) begin
+      for (int index = 0; index < STAGE_DEPTH; index++) begin
+        candidate[subch][index] = valid_q[index] && enable &&
+            (loc_q[index].subch == SUBCH_SEL_W'(subch)) &&
+            ((group_q[index] & bg_block[subch]) == '0) &&
+            (wait_on_q[index] == '0);
+      end
+      for (int index = 0; index < STAGE_DEPTH; index++) begin
+        pick[subch][index] = candidate[subch][index] && ((candidate[subch] & older_q[index]) == '0);
+      end
+    end
+  end
+
+  // Drive the offers
+  always_comb begin
+    for (int subch = 0; subch < NUM_SUBCH; subch++) begin
+      offer_valid[subch] = |pick[subch];
+      offer_kind[subch] = LINE_READ;
+      offer_loc[subch] = '0;
+      offer_slot[subch] = '0;
+      offer_starved[subch] = 1'b0;
+      offer_line_addr[subch] = '0;
+      offer_wbuf_index[subch] = '0;
+      for (int index = 0; index < STAGE_DEPTH; index++) begin
+        if (pick[subch][index]) begin
+          offer_kind[subch] = kind_q[index];
+          offer_loc[subch] = loc_q[index];
+          offer_slot[subch] = slot_q[index];
+          offer_starved[subch] = starved[index];
+          offer_line_addr[subch] = line_addr_q[index];
+          offer_wbuf_index[subch] = wbuf_index_q[index];
+        end
+      end
+    end
+  end
+
+  // Retire granted lines
+  always_comb begin
+    leave = '0;
+    for (int subch = 0; subch < NUM_SUBCH; subch++) begin
+      if (grant[subch]) begin
+        leave = leave | pick[subch];
+      end
+    end
+  end
+
+  // Update the entries
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      for (int index = 0; index < STAGE_DEPTH; index++) begin
+        kind_q[index] <= LINE_READ;
+        loc_q[index] <= '0;
+        slot_q[index] <= '0;
+        line_addr_q[index] <= '0;
+        wbuf_index_q[index] <= '0;
+        age_q[index] <= '0;
+        group_q[index] <= '0;
+        wait_on_q[index] <= '0;
+        older_q[index] <= '0;
+      end
+    end else begin
+      for (int index = 0; index < STAGE_DEPTH; index++) begin
+        if (leave[index]) begin
+          valid_q[index] <= 1'b0;
+        end
+        if (insert_valid && insert_index == STAGE_IDX_W'(index)) begin
+          valid_q[index] <= 1'b1;
+          kind_q[index] <= insert_kind;
+          loc_q[index] <= insert_loc;
+          slot_q[index] <= insert_slot;
+          line_addr_q[index] <= insert_line_addr;
+          wbuf_index_q[index] <= insert_wbuf_index;
+          age_q[index] <= '0;
+          group_q[index] <= insert_group;
+          wait_on_q[index] <= same_addr;
+          older_q[index] <= valid_q & ~leave;
+        end else begin
+          wait_on_q[index] <= wait_on_q[index] & ~leave;
+          older_q[index]   <= older_q[index] & ~leave;
+          if (valid_q[index] && age_q[index] != '1) begin
+            age_q[index] <= age_q[index] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign busy = |valid_q;
+
+endmodule
