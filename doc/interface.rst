@@ -17,9 +17,9 @@ The block has one clock, ``clk``, the 600 MHz DFI clock at a 1:4 ratio to the
 crossing inside the block.
 
 ``rst_n`` is synchronous and active low. It passes through a two-flop
-synchronizer. From the first rising edge that samples ``rst_n`` low until the
-second rising edge after one that samples it high, the block is in reset. While
-it is in reset:
+synchronizer. The block is in reset from the first rising edge that samples
+``rst_n`` low up to and including the next edge after the one that samples it
+high. While it is in reset:
 
 * every AXI ready output, ``pready``, every valid output is low,
 * every DFI command phase carries ``NOP`` (kind 0, all fields 0) and every
@@ -28,7 +28,8 @@ it is in reset:
 * every register returns to its reset value, and every request held in the
   block is dropped without a response.
 
-The first AXI or APB transfer can complete in the cycle after reset ends. AXI
+The first AXI or APB transfer can complete at the second rising edge after the
+one that samples ``rst_n`` high. AXI
 requests accepted while ``CTRL.ENABLE`` is 0 are held until the block is
 enabled and then served normally. Because the block has one clock domain,
 there is no partial reset.
@@ -248,7 +249,8 @@ Responses
    * - INCR burst inside the capacity
      - OKAY
      - Yes
-   * - FIXED or WRAP burst, or AxSIZE above 5
+   * - FIXED or WRAP burst, AxSIZE above 5, or an INCR burst that crosses a
+       4 KB boundary
      - SLVERR on every R beat or on B
      - None (W beats are consumed)
    * - Any byte of the burst at or above the capacity
