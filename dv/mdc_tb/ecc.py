@@ -1,0 +1,222 @@
+"""Chipkill ECC reference."""
+
+import importlib
+import sys
+
+
+def _import_unrewritten(name):
+    """Import a module past pytest's assertion rewriting.
+
+    The testbench rewrites asserts in every module it imports, and the library's
+    compiled kernels fail on rewritten asserts, so the hook is set aside here.
+    """
+    hooks = [finder for finder in sys.meta_path if type(finder).__name__ == "AssertionRewritingHook"]
+    for hook in hooks:
+        sys.meta_path.remove(hook)
+    try:
+        return importlib.import_module(name)
+    finally:
+        sys.meta_path[0:0] = hooks
+
+
+galois = _import_unrewritten("galois")
+
+GF = galois.GF(2**8)
+RS = galois.ReedSolomon(255, 253, field=GF)
+
+CODEWORDS = 8
+DEVICES = 10
+DATA_DEVICES = 8
+BEATS = 16
+BEAT_BITS = 40
+BURST_BITS = BEATS * BEAT_BITS
+LINE_BYTES = 64
+POISON_XOR = 0x01
+
+CLEAN = "clean"
+CORRECTED = "corrected"
+UNCORRECTABLE = "uncorrectable"
+STATUS_CODE = {CLEAN: 0, CORRECTED: 1, UNCORRECTABLE: 2}
+
+# Build log tables for the syndromes; the generator roots are alpha and alpha^2
+_EXP = [int(GF.primitive_element**i) for i in range(255)]
+_LOG = {value: i for i, value in enumerate(_EXP)}
+
+
+def _mul(a, b):
+    if a == 0 or b == 0:
+        return 0
+    return _EXP[(_LOG[a] + _LOG[b]) % 255]
+
+
+def _div(a, b):
+    if a == 0:
+        return 0
+    return _EXP[(_LOG[a] - _LOG[b]) % 255]
+
+
+def _position(device):
+    """Locator of a symbol: index j is the coefficient of x^(9-j)."""
+    return _EXP[DEVICES - 1 - device]
+
+
+def nibble(burst, beat, device):
+    return (burst >> (BEAT_BITS * beat + 4 * device)) & 0xF
+
+
+def get_symbol(burst, codeword, device):
+    low = nibble(burst, 2 * codeword, device)
+    high = nibble(burst, 2 * codeword + 1, device)
+    return low | (high << 4)
+
+
+def put_symbol(burst, codeword, device, value):
+    for half, beat in enumerate((2 * codeword, 2 * codeword + 1)):
+        shift = BEAT_BITS * beat + 4 * device
+        burst &= ~(0xF << shift)
+        burst |= ((value >> (4 * half)) & 0xF) << shift
+    return burst
+
+
+def burst_to_codewords(burst):
+    return [[get_symbol(burst, k, d) for d in range(DEVICES)] for k in range(CODEWORDS)]
+
+
+def codewords_to_burst(codewords):
+    burst = 0
+    for k, symbols in enumerate(codewords):
+        for d, value in enumerate(symbols):
+            burst = put_symbol(burst, k, d, int(value))
+    return burst
+
+
+def encode_codeword(message):
+    """Return the ten symbols [m0..m7, p0, p1] of one codeword."""
+    return [int(v) for v in RS.encode(GF(list(message)))]
+
+
+def encode_line(data, poison=False):
+    """Encode a 64-byte line into a 640-bit burst."""
+    data = bytes(data)
+    if len(data) != LINE_BYTES:
+        raise ValueError("a line is 64 bytes")
+    messages = GF([list(data[8 * k:8 * k + 8]) for k in range(CODEWORDS)])
+    codewords = []
+    for row in RS.encode(messages):
+        symbols = [int(v) for v in row]
+        if poison:
+            symbols[8] ^= POISON_XOR
+            symbols[9] ^= POISON_XOR
+        codewords.append(symbols)
+    return codewords_to_burst(codewords)
+
+
+def syndromes(symbols):
+    s1 = 0
+    s2 = 0
+    for d in range(DEVICES):
+        x = _position(d)
+        s1 ^= _mul(symbols[d], x)
+        s2 ^= _mul(symbols[d], _mul(x, x))
+    return s1, s2
+
+
+def decode_codeword(symbols, erase_device=None, library_result=None):
+    """Decode one codeword.
+
+    Returns (corrected symbols, status, device or None, (s1, s2)).
+    """
+    symbols = [int(v) for v in symbols]
+    s1, s2 = syndromes(symbols)
+    if s1 == 0 and s2 == 0:
+        return symbols, CLEAN, None, (s1, s2)
+
+    # Erasure at a known device: one unknown value, the second syndrome checks it
+    if erase_device is not None:
+        x = _position(erase_device)
+        if s2 != _mul(s1, x):
+            return symbols, UNCORRECTABLE, None, (s1, s2)
+        fixed = list(symbols)
+        fixed[erase_device] ^= _div(s1, x)
+        return fixed, CORRECTED, erase_device, (s1, s2)
+
+    # Let the library decide on one error
+    if library_result is None:
+        library_result = RS.decode(GF(symbols), output="codeword", errors=True)
+    decoded, count = library_result
+    if count != 1:
+        return symbols, UNCORRECTABLE, None, (s1, s2)
+    fixed = [int(v) for v in decoded]
+    device = [d for d in range(DEVICES) if fixed[d] != symbols[d]][0]
+    return fixed, CORRECTED, device, (s1, s2)
+
+
+class CodewordResult:
+    def __init__(self, status, device, syndrome):
+        self.status = status
+        self.device = device
+        self.syndrome = syndrome
+
+    def __repr__(self):
+        return f"CodewordResult({self.status}, {self.device}, {self.syndrome})"
+
+
+def decode_burst(burst, erase_device=None):
+    """Decode a 640-bit burst.
+
+    Returns (data, line status, localized device or None, per-codeword list).
+    """
+    data = bytearray()
+    results = []
+    codewords = burst_to_codewords(burst)
+    library = [None] * CODEWORDS
+
+    # Decode only the codewords with a nonzero syndrome, in one library call
+    dirty = [k for k, symbols in enumerate(codewords) if syndromes(symbols) != (0, 0)]
+    if erase_device is None and dirty:
+        decoded, counts = RS.decode(GF([codewords[k] for k in dirty]), output="codeword", errors=True)
+        for k, word, count in zip(dirty, decoded, counts):
+            library[k] = (word, count)
+    for k, symbols in enumerate(codewords):
+        fixed, status, device, syndrome = decode_codeword(symbols, erase_device, library[k])
+        data += bytes(fixed[:DATA_DEVICES])
+        results.append(CodewordResult(status, device, syndrome))
+
+    statuses = [r.status for r in results]
+    if UNCORRECTABLE in statuses:
+        line_status = UNCORRECTABLE
+    elif CORRECTED in statuses:
+        line_status = CORRECTED
+    else:
+        line_status = CLEAN
+
+    devices = {r.device for r in results}
+    localized = None
+    if all(s == CORRECTED for s in statuses) and len(devices) == 1:
+        localized = devices.pop()
+    return bytes(data), line_status, localized, results
+
+
+def corrupt_symbol(burst, codeword, device, pattern):
+    """XOR an 8-bit pattern into one symbol."""
+    return put_symbol(burst, codeword, device, get_symbol(burst, codeword, device) ^ pattern)
+
+
+def corrupt_device(burst, device, patterns):
+    """XOR one pattern per codeword into a device, a whole-device fault."""
+    for k, pattern in enumerate(patterns):
+        burst = corrupt_symbol(burst, k, device, pattern)
+    return burst
+
+
+def random_line(rng):
+    return bytes(rng.getrandbits(8) for _ in range(LINE_BYTES))
+
+
+def line_to_int(data):
+    return int.from_bytes(bytes(data), "little")
+
+
+def int_to_line(value):
+    return int(value).to_bytes(LINE_BYTES, "little")
+

@@ -1,0 +1,134 @@
+"""Checks of the ECC reference."""
+
+import random
+
+import pytest
+
+from mdc_tb import ecc
+
+SEED = 20261220
+
+
+def gf_mul(a, b):
+    product = 0
+    while b:
+        if b & 1:
+            product ^= a
+        b >>= 1
+        a <<= 1
+        if a & 0x100:
+            a ^= 0x11D
+    return product
+
+
+def long_division_parity(message):
+    """Remainder of m(x) x^2 by (x - 2)(x - 4), computed without the library."""
+    x_coefficient = 2 ^ 4
+    constant = gf_mul(2, 4)
+    r0 = r1 = 0
+    for symbol in message:
+        feedback = symbol ^ r0
+        r0 = r1 ^ gf_mul(feedback, x_coefficient)
+        r1 = gf_mul(feedback, constant)
+    return [r0, r1]
+
+
+@pytest.fixture
+def rng():
+    return random.Random(SEED)
+
+
+def test_specification_example():
+    assert ecc.encode_codeword([1, 2, 3, 4, 5, 6, 7, 8]) == [1, 2, 3, 4, 5, 6, 7, 8, 106, 140]
+
+
+def test_parity_matches_long_division(rng):
+    for _ in range(200):
+        message = [rng.getrandbits(8) for _ in range(8)]
+        assert ecc.encode_codeword(message)[8:] == long_division_parity(message)
+
+
+def test_burst_layout():
+    data = bytes(range(64))
+    burst = ecc.encode_line(data)
+    for n in range(64):
+        k, d = divmod(n, 8)
+        low = (burst >> (40 * (2 * k) + 4 * d)) & 0xF
+        high = (burst >> (40 * (2 * k + 1) + 4 * d)) & 0xF
+        assert low | (high << 4) == data[n]
+
+
+def test_clean_lines(rng):
+    for data in (bytes(64), bytes([0xFF] * 64), ecc.random_line(rng)):
+        decoded, status, device, per_codeword = ecc.decode_burst(ecc.encode_line(data))
+        assert (decoded, status, device) == (data, ecc.CLEAN, None)
+        assert all(r.status == ecc.CLEAN for r in per_codeword)
+
+
+def test_every_single_symbol_error(rng):
+    data = ecc.random_line(rng)
+    burst = ecc.encode_line(data)
+    for k in range(8):
+        for d in range(10):
+            bad = ecc.corrupt_symbol(burst, k, d, rng.randrange(1, 256))
+            decoded, status, device, per_codeword = ecc.decode_burst(bad)
+            assert decoded == data
+            assert status == ecc.CORRECTED
+            assert device is None
+            assert per_codeword[k].device == d
+
+
+def test_whole_device_fault_localized(rng):
+    data = ecc.random_line(rng)
+    burst = ecc.encode_line(data)
+    for d in range(10):
+        patterns = [rng.randrange(1, 256) for _ in range(8)]
+        decoded, status, device, _ = ecc.decode_burst(ecc.corrupt_device(burst, d, patterns))
+        assert (decoded, status, device) == (data, ecc.CORRECTED, d)
+
+
+def test_double_errors_never_clean(rng):
+    data = ecc.random_line(rng)
+    burst = ecc.encode_line(data)
+    miscorrected = 0
+    for _ in range(500):
+        k = rng.randrange(8)
+        first, second = rng.sample(range(10), 2)
+        bad = ecc.corrupt_symbol(burst, k, first, rng.randrange(1, 256))
+        bad = ecc.corrupt_symbol(bad, k, second, rng.randrange(1, 256))
+        _, status, _, per_codeword = ecc.decode_burst(bad)
+        assert per_codeword[k].status != ecc.CLEAN
+        miscorrected += per_codeword[k].status == ecc.CORRECTED
+    assert miscorrected < 50
+
+
+def test_poison_uncorrectable(rng):
+    data = ecc.random_line(rng)
+    _, status, _, per_codeword = ecc.decode_burst(ecc.encode_line(data, poison=True))
+    assert status == ecc.UNCORRECTABLE
+    assert all(r.status == ecc.UNCORRECTABLE for r in per_codeword)
+
+
+def test_erasure_corrects_retired_device(rng):
+    data = ecc.random_line(rng)
+    burst = ecc.encode_line(data)
+    for d in range(10):
+        patterns = [rng.randrange(0, 256) for _ in range(8)]
+        decoded, status, _, _ = ecc.decode_burst(ecc.corrupt_device(burst, d, patterns), erase_device=d)
+        assert decoded == data
+        assert status in (ecc.CLEAN, ecc.CORRECTED)
+
+
+def test_erasure_detects_second_device(rng):
+    data = ecc.random_line(rng)
+    burst = ecc.encode_line(data)
+    for retired in range(10):
+        for other in range(10):
+            if other == retired:
+                continue
+            k = rng.randrange(8)
+            bad = ecc.corrupt_symbol(burst, k, retired, rng.randrange(0, 256))
+            bad = ecc.corrupt_symbol(bad, k, other, rng.randrange(1, 256))
+            _, status, _, per_codeword = ecc.decode_burst(bad, erase_device=retired)
+            assert status == ecc.UNCORRECTABLE
+            assert per_codeword[k].status == ecc.UNCORRECTABLE
