@@ -7,6 +7,8 @@ include tools/flow.mk
 TOP_TESTS := $(patsubst dv/tests/%.py,%,$(wildcard dv/tests/test_top_*.py))
 UNIT_TESTS := $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/test_*.py)))
 
+
+.PHONY: mutants mutants-check
 .PHONY: all lint lint-verilator lint-slang elab test test-python test-unit test-top regs-check \
 	perf perf-tile perf-random perf-latency model clean
 
@@ -37,7 +39,7 @@ regs-check:
 
 test-python:
 	@echo "test: reference and model self-tests"
-	python3 -m pytest -q dv/tests/test_ref_*.py dv/tests/test_model_*.py
+	python3 -m pytest -q -p no:cacheprovider dv/tests/test_ref_*.py dv/tests/test_model_*.py
 
 test-unit:
 	@set -e; for unit in $(UNIT_TESTS); do \
@@ -46,7 +48,7 @@ test-unit:
 	done
 
 unit-%:
-	$(SIM_RUN) tb_$* test_$* $(BUILD)/unit/$* dv/unit/$*/files.f
+	PYTHONPATH=dv/unit/$* $(SIM_RUN) tb_$* test_$* $(BUILD)/unit/$* dv/unit/$*/files.f
 
 test-top:
 	@set -e; for test in $(TOP_TESTS); do \
@@ -59,6 +61,13 @@ perf: perf-latency perf-random perf-tile
 
 perf-tile perf-random perf-latency:
 	COCOTB_TESTCASE=$(subst -,_,$@) $(SIM_RUN) mdc_top test_perf $(BUILD)/$@ rtl/mdc_sim.f
+
+# Planted faults, each run against its test
+mutants:
+	python3 scripts/mutants.py run
+
+mutants-check:
+	python3 scripts/mutants.py check
 
 # Protocol models, outside CI
 model:
