@@ -686,7 +686,22 @@ sub-channels until the block writes its clear control word. It asserts
 ``dfi_alert_n`` low on the phase exactly ``L`` tCK after the bad command. The
 block replays every command that it issued at or after that phase, in order and
 with the original spacing, and reads the write data again. The first replayed
-command appears on the DFI within 64 cycles of the ALERT. After the programmed
+command appears on the DFI within 64 cycles of the ALERT.
+
+The replay protocol model fixed these points, each of which failed the model
+when it was left out:
+
+* The RCD discards the commands of both sub-channels in the bad phase, not only
+  the bad command's own sub-channel.
+* Commands issued while the registered ALERT travels to the stop belong to the
+  replay window.
+* A command is acknowledged, and its queue entry can be freed, only once it is
+  older than ``L`` tCK plus the ALERT-to-stop depth. An acknowledgement one
+  cycle earlier loses a command.
+* The count of consecutive ALERTs is cleared when the last replayed command is
+  acknowledged.
+* When the block stops after a failed replay, every unacknowledged command is
+  completed with an error, even one that may already have reached the DRAM. After the programmed
 number of consecutive ALERTs without a completed replay, the block stops
 issuing, raises ``INT_STATUS.REPLAY_FAIL``, and completes every outstanding and
 every new read with SLVERR and every write owed a B with SLVERR, in per-ID
@@ -734,6 +749,9 @@ resource, and what happens.
    * - A queue entry is freed in the cycle a new entry to its line is admitted
      - The new entry does not wait on the freed one, and the freed index is
        not reused in that cycle.
+   * - Two lines to one address are admitted in consecutive cycles
+     - The younger waits on the older, although the older is still in its
+       second admission stage (the queue model showed a stale read otherwise).
    * - A refresh becomes due during a write batch
      - A forced refresh ends the batch; an owed one waits for an idle rank.
    * - Reset during traffic
