@@ -585,7 +585,9 @@ offset of the two commands of the rule (``cdiv(n) = ceil(n / 4)``, never below
      - ``cdiv(CKSRE)``
 
 REFAB is issued only when every bank of the rank has been closed for at least
-``T_RP``. The data bus carries one burst every two cycles at most, so two column
+``T_RP``. RD or WR with ``ap`` is issued only when a PRE to its bank would be
+legal at the same time, because the DRAM's internal precharge must also meet
+``T_RAS`` and the write recovery of earlier writes. The data bus carries one burst every two cycles at most, so two column
 commands of one sub-channel are at least 8 tCK apart. ``CL`` and ``CWL`` must be
 at least 16.
 

@@ -174,7 +174,9 @@ module mdc_sched
           && (!(write_mode ? queue.bank_write_hits[bank] : queue.bank_read_hits[bank])
           || force_pre);
       bank_row_ok[bank] = queue.bank_is_open[bank] ? pre_ok : bank_act_ok[bank];
-      bank_auto_pre[bank] = cfg.auto_precharge && !queue.bank_hit_shared[bank];
+      // The implicit precharge must also meet tRAS and the write recovery of the bank
+      bank_auto_pre[bank] = cfg.auto_precharge && !queue.bank_hit_shared[bank]
+          && timing.bank_pre_ok[rank][in_rank];
     end
   end
 
