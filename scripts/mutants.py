@@ -499,6 +499,23 @@ def check(args):
     return 1 if failures else 0
 
 
+def show(args):
+    """Print the file of one row with its fault applied, for an equivalence proof."""
+    rows = {row["id"]: row for row in read_table()}
+    row = rows[str(args.id)]
+    with tempfile.TemporaryDirectory() as folder:
+        tree = Path(folder)
+        target = tree / row["file"]
+        target.parent.mkdir(parents=True)
+        shutil.copy(ROOT / row["file"], target)
+        reason = apply(row, tree)
+        if reason:
+            print(f"show: mutant {row['id']}: {reason}", file=sys.stderr)
+            return 1
+        sys.stdout.write(target.read_text())
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
@@ -511,8 +528,10 @@ def main():
         sub.add_argument("--ids", help="comma-separated ids to run")
         sub.add_argument("--test", help="comma-separated tests whose rows are run")
     commands.choices["check"].add_argument("--no-run", action="store_true", help="use the last results")
+    show_parser = commands.add_parser("show", help="print a file with one row applied")
+    show_parser.add_argument("id", type=int)
     args = parser.parse_args()
-    return {"draw": draw, "run": run, "check": check}[args.command](args)
+    return {"draw": draw, "run": run, "check": check, "show": show}[args.command](args)
 
 
 if __name__ == "__main__":
