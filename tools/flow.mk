@@ -1,5 +1,5 @@
 # Tool commands for the make targets; the only make file that names the tools.
 
 SIM_RUN := tools/run_cocotb.sh
-ELAB_CMD = gatesyn lint --top mdc_top --rules chip --no-latches --blackbox fakeram7_64x256 -f rtl/mdc_sim.f
+ELAB_CMD = gatesyn lint --top mdc_top --rules chip --no-latches --blackbox fakeram7_64x256 -f rtl/mdc.f rtl/models/fakeram7_64x256.sv
 FLOW_HOME ?= /opt/orfs/flow
