@@ -1,0 +1,178 @@
+// Write data buffer
+
+module mdc_wdb
+  import mdc_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+          mdc_wdb_if.buffer wdb
+);
+
+  localparam int BYTE_W = 8;
+  // Admission skid
+  logic adm_fire;
+  logic skid_valid_q;
+  logic [QIDX_W-1:0] skid_idx_q;
+  logic [LINE_W-1:0] skid_data_q;
+  logic skid_load;
+  logic skid_drain;
+
+  // Line RAM port
+  logic ram_ce;
+  logic ram_we;
+  logic [QIDX_W-1:0] ram_addr;
+  logic [LINE_W-1:0] ram_wdata;
+  logic [LINE_W-1:0] ram_rdata;
+
+  // Masks and merge lines
+  logic [QDEPTH-1:0][LINE_MASK_W-1:0] mask_q;
+  logic [MERGE_DEPTH-1:0][LINE_W-1:0] merge_data_q;
+  logic [MERGE_DEPTH-1:0] merge_poison_q;
+
+  // Egress pipeline
+  logic read_valid_q;
+  logic read_forward_q;
+  logic read_merge_q;
+  logic [MERGE_IDX_W-1:0] read_merge_idx_q;
+  logic [LINE_MASK_W-1:0] read_mask_q;
+  logic [LINE_W-1:0] buffer_line;
+  logic [LINE_W-1:0] merge_line;
+  logic [LINE_W-1:0] merged_line;
+  logic rvalid_q;
+  logic [LINE_W-1:0] rdata_q;
+  logic poison_q;
+
+  // Take every admission; the queue checks adm_ready a cycle before it writes
+  // A line arrives one cycle after adm_ready was seen high, so the skid is
+  // empty or drains in that cycle, because egress never comes twice in a row.
+  assign wdb.adm_ready = rst_n && !skid_valid_q;
+  assign adm_fire = wdb.adm_valid;
+
+  // Park an admission that meets an egress read or a parked line
+  assign skid_drain = skid_valid_q && !wdb.egr_valid;
+  assign skid_load = adm_fire && (wdb.egr_valid || skid_valid_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+      skid_idx_q   <= '0;
+    end else begin
+      if (skid_load) begin
+        skid_valid_q <= 1'b1;
+        skid_idx_q   <= wdb.adm_idx;
+      end else if (skid_drain) begin
+        skid_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_load) begin
+      skid_data_q <= wdb.adm_data;
+    end
+  end
+
+  // Give egress the RAM first, then the skid, then admission
+  always_comb begin
+    ram_ce = wdb.egr_valid || skid_valid_q || adm_fire;
+    ram_we = !wdb.egr_valid;
+    if (wdb.egr_valid) begin
+      ram_addr = wdb.egr_idx;
+    end else if (skid_valid_q) begin
+      ram_addr = skid_idx_q;
+    end else begin
+      ram_addr = wdb.adm_idx;
+    end
+    ram_wdata = skid_valid_q ? skid_data_q : wdb.adm_data;
+  end
+
+  mdc_ram_1p #(
+      .DEPTH(QDEPTH),
+      .WIDTH(LINE_W)
+  ) u_ram (
+      .clk  (clk),
+      .ce   (ram_ce),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // Store the byte mask at admission
+  always_ff @(posedge clk) begin
+    if (adm_fire) begin
+      mask_q[wdb.adm_idx] <= wdb.adm_mask;
+    end
+  end
+
+  // Store merge lines
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_poison_q <= '0;
+    end else if (wdb.mrg_valid) begin
+      merge_poison_q[wdb.mrg_idx] <= wdb.mrg_poison;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wdb.mrg_valid) begin
+      merge_data_q[wdb.mrg_idx] <= wdb.mrg_data;
+    end
+  end
+
+  // Stage one of egress
+  // A parked line read by egress is not replaced in the next cycle, because
+  // no admission arrives while the skid is busy in an egress cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_forward_q <= 1'b0;
+      read_merge_q <= 1'b0;
+      read_merge_idx_q <= '0;
+    end else begin
+      read_valid_q <= wdb.egr_valid;
+      read_forward_q <= wdb.egr_valid && skid_valid_q && (skid_idx_q == wdb.egr_idx);
+      read_merge_q <= wdb.egr_valid && wdb.egr_merge;
+      read_merge_idx_q <= wdb.egr_merge_idx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wdb.egr_valid) begin
+      read_mask_q <= mask_q[wdb.egr_idx];
+    end
+  end
+
+  // Merge old bytes under the mask
+  always_comb begin
+    buffer_line = read_forward_q ? skid_data_q : ram_rdata;
+    merge_line  = merge_data_q[read_merge_idx_q];
+    for (int byte_index = 0; byte_index < LINE_MASK_W; byte_index++) begin
+      merged_line[BYTE_W*byte_index+:BYTE_W] =
+          (!read_merge_q || read_mask_q[byte_index]) ? buffer_line[BYTE_W*byte_index+:BYTE_W]
+                                                     : merge_line[BYTE_W*byte_index+:BYTE_W];
+    end
+  end
+
+  // Stage two of egress
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rvalid_q <= 1'b0;
+      poison_q <= 1'b0;
+    end else begin
+      rvalid_q <= read_valid_q;
+      poison_q <= read_valid_q && read_merge_q && merge_poison_q[read_merge_idx_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      rdata_q <= merged_line;
+    end
+  end
+
+  assign wdb.egr_rvalid = rvalid_q;
+  assign wdb.egr_rdata  = rdata_q;
+  assign wdb.egr_poison = poison_q;
+
+endmodule
