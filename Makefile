@@ -19,11 +19,11 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	@echo "lint: verilator -Wall on rtl/mdc_sim.f"
-	verilator --lint-only -Wall --top-module mdc_top -f rtl/mdc_sim.f rtl/sva/*.sv
+	verilator --lint-only -Wall --top-module mdc_top -f rtl/mdc_sim.f
 
 lint-slang:
 	@echo "lint: slang on rtl/mdc_sim.f"
-	slang --top mdc_top -f rtl/mdc_sim.f rtl/sva/*.sv
+	slang --top mdc_top -f rtl/mdc_sim.f
 
 # Elaborate for synthesis with the chip rules
 elab:

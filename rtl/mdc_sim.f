@@ -1,2 +1,12 @@
 -f rtl/mdc.f
 rtl/models/fakeram7_64x256.sv
+rtl/sva/mdc_addr_map_sva.sv
+rtl/sva/mdc_axi_port_sva.sv
+rtl/sva/mdc_dfi_subch_sva.sv
+rtl/sva/mdc_ecc_dec_sva.sv
+rtl/sva/mdc_refresh_sva.sv
+rtl/sva/mdc_regs_sva.sv
+rtl/sva/mdc_sched_sva.sv
+rtl/sva/mdc_timing_sva.sv
+rtl/sva/mdc_txq_sva.sv
+rtl/sva/mdc_wdb_sva.sv

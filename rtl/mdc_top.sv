@@ -207,4 +207,346 @@ module mdc_top
     input logic [NUM_PHASES-1:0] dfi_alert_n
 );
 
+  logic rst_sync_n;
+  map_cfg_t map_cfg;
+  sched_cfg_t sched_cfg;
+  timing_cyc_t tcyc;
+  logic [NUM_PORTS-1:0] port_idle;
+  logic [NUM_SUBCH-1:0] subch_idle;
+  logic block_idle;
+  logic [7:0] int_set;
+
+  mdc_map_if map_if[NUM_PORTS] ();
+  mdc_admit_if admit_a_if[NUM_PORTS] ();
+  mdc_admit_if admit_b_if[NUM_PORTS] ();
+  mdc_rdret_if rdret_if[NUM_SUBCH] ();
+
+  // Reset synchronizer
+  mdc_reset_sync u_reset_sync (
+      .clk      (clk),
+      .rst_in_n (rst_n),
+      .rst_out_n(rst_sync_n)
+  );
+
+  // Registers
+  mdc_regs u_regs (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .paddr            (paddr),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .map_cfg          (map_cfg),
+      .sched_cfg        (sched_cfg),
+      .tcyc             (tcyc),
+      .dfi_init_start   (dfi_init_start),
+      .dfi_reset_n      (dfi_reset_n),
+      .dfi_init_complete(dfi_init_complete),
+      .idle             (block_idle),
+      .int_set          (int_set),
+      .irq              (irq)
+  );
+
+  assign block_idle = (&port_idle) && (&subch_idle);
+
+  // Error sources arrive with the error manager
+  assign int_set = '0;
+
+  // Mappers, one per port
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_map
+    mdc_addr_map u_map (
+        .clk  (clk),
+        .rst_n(rst_sync_n),
+        .cfg  (map_cfg),
+        .map  (map_if[port])
+    );
+  end
+
+  // Port 0 front end
+  mdc_axi_port #(
+      .AXI_ID_W  (AXI_ID_W),
+      .PORT_INDEX(0)
+  ) u_port0 (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .axi_awid    (s0_axi_awid),
+      .axi_awaddr  (s0_axi_awaddr),
+      .axi_awlen   (s0_axi_awlen),
+      .axi_awsize  (s0_axi_awsize),
+      .axi_awburst (s0_axi_awburst),
+      .axi_awlock  (s0_axi_awlock),
+      .axi_awcache (s0_axi_awcache),
+      .axi_awprot  (s0_axi_awprot),
+      .axi_awqos   (s0_axi_awqos),
+      .axi_awvalid (s0_axi_awvalid),
+      .axi_awready (s0_axi_awready),
+      .axi_wdata   (s0_axi_wdata),
+      .axi_wstrb   (s0_axi_wstrb),
+      .axi_wlast   (s0_axi_wlast),
+      .axi_wvalid  (s0_axi_wvalid),
+      .axi_wready  (s0_axi_wready),
+      .axi_bid     (s0_axi_bid),
+      .axi_bresp   (s0_axi_bresp),
+      .axi_bvalid  (s0_axi_bvalid),
+      .axi_bready  (s0_axi_bready),
+      .axi_arid    (s0_axi_arid),
+      .axi_araddr  (s0_axi_araddr),
+      .axi_arlen   (s0_axi_arlen),
+      .axi_arsize  (s0_axi_arsize),
+      .axi_arburst (s0_axi_arburst),
+      .axi_arlock  (s0_axi_arlock),
+      .axi_arcache (s0_axi_arcache),
+      .axi_arprot  (s0_axi_arprot),
+      .axi_arqos   (s0_axi_arqos),
+      .axi_arvalid (s0_axi_arvalid),
+      .axi_arready (s0_axi_arready),
+      .axi_rid     (s0_axi_rid),
+      .axi_rdata   (s0_axi_rdata),
+      .axi_rresp   (s0_axi_rresp),
+      .axi_rlast   (s0_axi_rlast),
+      .axi_rvalid  (s0_axi_rvalid),
+      .axi_rready  (s0_axi_rready),
+      .urgent   (urgent[0]),
+      .map_cfg  (map_cfg),
+      .sched_cfg(sched_cfg),
+      .map      (map_if[0]),
+      .admit0   (admit_a_if[0]),
+      .admit1   (admit_b_if[0]),
+      .rdret0   (rdret_if[0]),
+      .rdret1   (rdret_if[1]),
+      .idle     (port_idle[0])
+  );
+
+  // Port 1 front end
+  mdc_axi_port #(
+      .AXI_ID_W  (AXI_ID_W),
+      .PORT_INDEX(1)
+  ) u_port1 (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .axi_awid    (s1_axi_awid),
+      .axi_awaddr  (s1_axi_awaddr),
+      .axi_awlen   (s1_axi_awlen),
+      .axi_awsize  (s1_axi_awsize),
+      .axi_awburst (s1_axi_awburst),
+      .axi_awlock  (s1_axi_awlock),
+      .axi_awcache (s1_axi_awcache),
+      .axi_awprot  (s1_axi_awprot),
+      .axi_awqos   (s1_axi_awqos),
+      .axi_awvalid (s1_axi_awvalid),
+      .axi_awready (s1_axi_awready),
+      .axi_wdata   (s1_axi_wdata),
+      .axi_wstrb   (s1_axi_wstrb),
+      .axi_wlast   (s1_axi_wlast),
+      .axi_wvalid  (s1_axi_wvalid),
+      .axi_wready  (s1_axi_wready),
+      .axi_bid     (s1_axi_bid),
+      .axi_bresp   (s1_axi_bresp),
+      .axi_bvalid  (s1_axi_bvalid),
+      .axi_bready  (s1_axi_bready),
+      .axi_arid    (s1_axi_arid),
+      .axi_araddr  (s1_axi_araddr),
+      .axi_arlen   (s1_axi_arlen),
+      .axi_arsize  (s1_axi_arsize),
+      .axi_arburst (s1_axi_arburst),
+      .axi_arlock  (s1_axi_arlock),
+      .axi_arcache (s1_axi_arcache),
+      .axi_arprot  (s1_axi_arprot),
+      .axi_arqos   (s1_axi_arqos),
+      .axi_arvalid (s1_axi_arvalid),
+      .axi_arready (s1_axi_arready),
+      .axi_rid     (s1_axi_rid),
+      .axi_rdata   (s1_axi_rdata),
+      .axi_rresp   (s1_axi_rresp),
+      .axi_rlast   (s1_axi_rlast),
+      .axi_rvalid  (s1_axi_rvalid),
+      .axi_rready  (s1_axi_rready),
+      .urgent   (urgent[1]),
+      .map_cfg  (map_cfg),
+      .sched_cfg(sched_cfg),
+      .map      (map_if[1]),
+      .admit0   (admit_a_if[1]),
+      .admit1   (admit_b_if[1]),
+      .rdret0   (rdret_if[0]),
+      .rdret1   (rdret_if[1]),
+      .idle     (port_idle[1])
+  );
+
+  // Port 2 front end
+  mdc_axi_port #(
+      .AXI_ID_W  (AXI_ID_W),
+      .PORT_INDEX(2)
+  ) u_port2 (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .axi_awid    (s2_axi_awid),
+      .axi_awaddr  (s2_axi_awaddr),
+      .axi_awlen   (s2_axi_awlen),
+      .axi_awsize  (s2_axi_awsize),
+      .axi_awburst (s2_axi_awburst),
+      .axi_awlock  (s2_axi_awlock),
+      .axi_awcache (s2_axi_awcache),
+      .axi_awprot  (s2_axi_awprot),
+      .axi_awqos   (s2_axi_awqos),
+      .axi_awvalid (s2_axi_awvalid),
+      .axi_awready (s2_axi_awready),
+      .axi_wdata   (s2_axi_wdata),
+      .axi_wstrb   (s2_axi_wstrb),
+      .axi_wlast   (s2_axi_wlast),
+      .axi_wvalid  (s2_axi_wvalid),
+      .axi_wready  (s2_axi_wready),
+      .axi_bid     (s2_axi_bid),
+      .axi_bresp   (s2_axi_bresp),
+      .axi_bvalid  (s2_axi_bvalid),
+      .axi_bready  (s2_axi_bready),
+      .axi_arid    (s2_axi_arid),
+      .axi_araddr  (s2_axi_araddr),
+      .axi_arlen   (s2_axi_arlen),
+      .axi_arsize  (s2_axi_arsize),
+      .axi_arburst (s2_axi_arburst),
+      .axi_arlock  (s2_axi_arlock),
+      .axi_arcache (s2_axi_arcache),
+      .axi_arprot  (s2_axi_arprot),
+      .axi_arqos   (s2_axi_arqos),
+      .axi_arvalid (s2_axi_arvalid),
+      .axi_arready (s2_axi_arready),
+      .axi_rid     (s2_axi_rid),
+      .axi_rdata   (s2_axi_rdata),
+      .axi_rresp   (s2_axi_rresp),
+      .axi_rlast   (s2_axi_rlast),
+      .axi_rvalid  (s2_axi_rvalid),
+      .axi_rready  (s2_axi_rready),
+      .urgent   (urgent[2]),
+      .map_cfg  (map_cfg),
+      .sched_cfg(sched_cfg),
+      .map      (map_if[2]),
+      .admit0   (admit_a_if[2]),
+      .admit1   (admit_b_if[2]),
+      .rdret0   (rdret_if[0]),
+      .rdret1   (rdret_if[1]),
+      .idle     (port_idle[2])
+  );
+
+  // Port 3 front end
+  mdc_axi_port #(
+      .AXI_ID_W  (AXI_ID_W),
+      .PORT_INDEX(3)
+  ) u_port3 (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .axi_awid    (s3_axi_awid),
+      .axi_awaddr  (s3_axi_awaddr),
+      .axi_awlen   (s3_axi_awlen),
+      .axi_awsize  (s3_axi_awsize),
+      .axi_awburst (s3_axi_awburst),
+      .axi_awlock  (s3_axi_awlock),
+      .axi_awcache (s3_axi_awcache),
+      .axi_awprot  (s3_axi_awprot),
+      .axi_awqos   (s3_axi_awqos),
+      .axi_awvalid (s3_axi_awvalid),
+      .axi_awready (s3_axi_awready),
+      .axi_wdata   (s3_axi_wdata),
+      .axi_wstrb   (s3_axi_wstrb),
+      .axi_wlast   (s3_axi_wlast),
+      .axi_wvalid  (s3_axi_wvalid),
+      .axi_wready  (s3_axi_wready),
+      .axi_bid     (s3_axi_bid),
+      .axi_bresp   (s3_axi_bresp),
+      .axi_bvalid  (s3_axi_bvalid),
+      .axi_bready  (s3_axi_bready),
+      .axi_arid    (s3_axi_arid),
+      .axi_araddr  (s3_axi_araddr),
+      .axi_arlen   (s3_axi_arlen),
+      .axi_arsize  (s3_axi_arsize),
+      .axi_arburst (s3_axi_arburst),
+      .axi_arlock  (s3_axi_arlock),
+      .axi_arcache (s3_axi_arcache),
+      .axi_arprot  (s3_axi_arprot),
+      .axi_arqos   (s3_axi_arqos),
+      .axi_arvalid (s3_axi_arvalid),
+      .axi_arready (s3_axi_arready),
+      .axi_rid     (s3_axi_rid),
+      .axi_rdata   (s3_axi_rdata),
+      .axi_rresp   (s3_axi_rresp),
+      .axi_rlast   (s3_axi_rlast),
+      .axi_rvalid  (s3_axi_rvalid),
+      .axi_rready  (s3_axi_rready),
+      .urgent   (urgent[3]),
+      .map_cfg  (map_cfg),
+      .sched_cfg(sched_cfg),
+      .map      (map_if[3]),
+      .admit0   (admit_a_if[3]),
+      .admit1   (admit_b_if[3]),
+      .rdret0   (rdret_if[0]),
+      .rdret1   (rdret_if[1]),
+      .idle     (port_idle[3])
+  );
+  // Sub-channel A engine
+  mdc_subch #(
+      .SUBCH_INDEX(0)
+  ) u_subch_a (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .sched_cfg       (sched_cfg),
+      .tcyc            (tcyc),
+      .port0           (admit_a_if[0]),
+      .port1           (admit_a_if[1]),
+      .port2           (admit_a_if[2]),
+      .port3           (admit_a_if[3]),
+      .rdret           (rdret_if[0]),
+      .dfi_cmd_kind    (dfi_cmd_kind[0]),
+      .dfi_cmd_rank    (dfi_cmd_rank[0]),
+      .dfi_cmd_bg      (dfi_cmd_bg[0]),
+      .dfi_cmd_bank    (dfi_cmd_bank[0]),
+      .dfi_cmd_row     (dfi_cmd_row[0]),
+      .dfi_cmd_col     (dfi_cmd_col[0]),
+      .dfi_cmd_ap      (dfi_cmd_ap[0]),
+      .dfi_cmd_mr_rcd  (dfi_cmd_mr_rcd[0]),
+      .dfi_cmd_mr_addr (dfi_cmd_mr_addr[0]),
+      .dfi_cmd_mr_data (dfi_cmd_mr_data[0]),
+      .dfi_wrdata_en   (dfi_wrdata_en[0]),
+      .dfi_wrdata      (dfi_wrdata[0]),
+      .dfi_rddata_en   (dfi_rddata_en[0]),
+      .dfi_rddata_valid(dfi_rddata_valid[0]),
+      .dfi_rddata      (dfi_rddata[0]),
+      .idle            (subch_idle[0])
+  );
+
+  // Sub-channel B engine
+  mdc_subch #(
+      .SUBCH_INDEX(1)
+  ) u_subch_b (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .sched_cfg       (sched_cfg),
+      .tcyc            (tcyc),
+      .port0           (admit_b_if[0]),
+      .port1           (admit_b_if[1]),
+      .port2           (admit_b_if[2]),
+      .port3           (admit_b_if[3]),
+      .rdret           (rdret_if[1]),
+      .dfi_cmd_kind    (dfi_cmd_kind[1]),
+      .dfi_cmd_rank    (dfi_cmd_rank[1]),
+      .dfi_cmd_bg      (dfi_cmd_bg[1]),
+      .dfi_cmd_bank    (dfi_cmd_bank[1]),
+      .dfi_cmd_row     (dfi_cmd_row[1]),
+      .dfi_cmd_col     (dfi_cmd_col[1]),
+      .dfi_cmd_ap      (dfi_cmd_ap[1]),
+      .dfi_cmd_mr_rcd  (dfi_cmd_mr_rcd[1]),
+      .dfi_cmd_mr_addr (dfi_cmd_mr_addr[1]),
+      .dfi_cmd_mr_data (dfi_cmd_mr_data[1]),
+      .dfi_wrdata_en   (dfi_wrdata_en[1]),
+      .dfi_wrdata      (dfi_wrdata[1]),
+      .dfi_rddata_en   (dfi_rddata_en[1]),
+      .dfi_rddata_valid(dfi_rddata_valid[1]),
+      .dfi_rddata      (dfi_rddata[1]),
+      .idle            (subch_idle[1])
+  );
+
 endmodule

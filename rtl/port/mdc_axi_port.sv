@@ -61,6 +61,9 @@ module mdc_axi_port
     output logic idle
 );
 
+  logic bvalid_held;
+  logic rvalid_held;
+
   localparam int AR_DEPTH = 4;
   localparam int WR_BURSTS = 8;
   localparam int WBUF_DEPTH = 8;
@@ -216,7 +219,7 @@ module mdc_axi_port
       .axi_wready(axi_wready),
       .axi_bid(axi_bid),
       .axi_bresp(axi_bresp),
-      .axi_bvalid(axi_bvalid),
+      .axi_bvalid(bvalid_held),
       .axi_bready(axi_bready),
       .two_ranks(map_cfg.two_ranks),
       .row_bits(map_cfg.row_bits),
@@ -325,7 +328,7 @@ module mdc_axi_port
       .axi_rdata(axi_rdata),
       .axi_rresp(axi_rresp),
       .axi_rlast(axi_rlast),
-      .axi_rvalid(axi_rvalid),
+      .axi_rvalid(rvalid_held),
       .axi_rready(axi_rready),
       .busy(rob_busy)
   );
@@ -398,5 +401,9 @@ module mdc_axi_port
   end
 
   assign idle = !(read_busy || write_busy || !side_empty || stage_busy || rob_busy);
+
+  // Hide held responses in the cycle that reset starts
+  assign axi_bvalid = bvalid_held && rst_n;
+  assign axi_rvalid = rvalid_held && rst_n;
 
 endmodule

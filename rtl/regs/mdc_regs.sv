@@ -478,7 +478,7 @@ module mdc_regs
     end
   end
 
-  assign pready = ready_q;
+  assign pready = ready_q && rst_n;
   assign prdata = held_word;
 
   // Refuse bad accesses with no effect
@@ -805,8 +805,9 @@ module mdc_regs
     sched_cfg.hammer_limit = hammer_limit;
   end
 
-  assign dfi_init_start = ctrl_init_start;
-  assign dfi_reset_n = ctrl_dram_reset_n;
+  // Drop the DFI controls in the cycle that reset starts
+  assign dfi_init_start = ctrl_init_start && rst_n;
+  assign dfi_reset_n = ctrl_dram_reset_n && rst_n;
   assign irq = (int_status & int_enable) != '0;
 
 endmodule

@@ -1,0 +1,158 @@
+// Sub-channel engine
+
+module mdc_subch
+  import mdc_pkg::*;
+#(
+    parameter int SUBCH_INDEX = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input sched_cfg_t sched_cfg,
+    input timing_cyc_t tcyc,
+
+    // Staged lines from the four ports
+    mdc_admit_if.dst port0,
+    mdc_admit_if.dst port1,
+    mdc_admit_if.dst port2,
+    mdc_admit_if.dst port3,
+
+    // Decoded read lines to the ports
+    mdc_rdret_if.src rdret,
+
+    // DFI of this sub-channel
+    output logic [NUM_PHASES-1:0][3:0] dfi_cmd_kind,
+    output logic [NUM_PHASES-1:0][RANK_W-1:0] dfi_cmd_rank,
+    output logic [NUM_PHASES-1:0][BG_W-1:0] dfi_cmd_bg,
+    output logic [NUM_PHASES-1:0][BANK_W-1:0] dfi_cmd_bank,
+    output logic [NUM_PHASES-1:0][ROW_W-1:0] dfi_cmd_row,
+    output logic [NUM_PHASES-1:0][DFI_COL_W-1:0] dfi_cmd_col,
+    output logic [NUM_PHASES-1:0] dfi_cmd_ap,
+    output logic [NUM_PHASES-1:0] dfi_cmd_mr_rcd,
+    output logic [NUM_PHASES-1:0][7:0] dfi_cmd_mr_addr,
+    output logic [NUM_PHASES-1:0][7:0] dfi_cmd_mr_data,
+    output logic [NUM_PHASES-1:0] dfi_wrdata_en,
+    output logic [NUM_PHASES-1:0][PHASE_DATA_W-1:0] dfi_wrdata,
+    output logic [NUM_PHASES-1:0] dfi_rddata_en,
+    input logic [NUM_PHASES-1:0] dfi_rddata_valid,
+    input logic [NUM_PHASES-1:0][PHASE_DATA_W-1:0] dfi_rddata,
+
+    output logic idle
+);
+
+  mdc_admit_if scrub_if ();
+  mdc_wdb_if wdb_if ();
+  mdc_issue_if issue_if ();
+  mdc_dpath_if dpath_if ();
+  mdc_timing_if timing_if ();
+  mdc_refresh_if refresh_if ();
+  mdc_qadmit_if qadmit_if ();
+  mdc_qsched_if qsched_if ();
+
+  logic [NUM_RANKS-1:0] rank_idle;
+  logic wr_ack_valid;
+  logic [QIDX_W-1:0] wr_ack_qidx;
+
+  // Tie off the scrub source until the scrubber exists
+  assign scrub_if.valid = 1'b0;
+  assign scrub_if.line = '0;
+  assign scrub_if.wdata = '0;
+  assign scrub_if.wmask = '0;
+
+  // Acknowledge writes at issue until the replay unit exists
+  assign wr_ack_valid = issue_if.col_valid && (issue_if.col_cmd.kind == CMD_WR);
+  assign wr_ack_qidx = issue_if.col_tag.qidx;
+
+  // Admission arbiter
+  mdc_admit u_admit (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (sched_cfg),
+      .port0(port0),
+      .port1(port1),
+      .port2(port2),
+      .port3(port3),
+      .scrub(scrub_if),
+      .queue(qadmit_if)
+  );
+
+  // Transaction queue
+  mdc_txq u_txq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (sched_cfg),
+      .wdb         (wdb_if),
+      .issue       (issue_if),
+      .dpath       (dpath_if),
+      .wr_ack_valid(wr_ack_valid),
+      .wr_ack_qidx (wr_ack_qidx),
+      .idle        (idle),
+      .rank_idle   (rank_idle),
+      .admit       (qadmit_if),
+      .sched       (qsched_if)
+  );
+
+  // Scheduler
+  mdc_sched u_sched (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (sched_cfg),
+      .timing (timing_if),
+      .refresh(refresh_if),
+      .issue  (issue_if),
+      .queue  (qsched_if)
+  );
+
+  // Timing engine
+  mdc_timing u_timing (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tcyc  (tcyc),
+      .freeze(1'b0),
+      .issue (issue_if),
+      .ok    (timing_if)
+  );
+
+  // Refresh and row-hammer manager
+  mdc_refresh u_refresh (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (sched_cfg),
+      .tcyc (tcyc),
+      .issue(issue_if),
+      .req  (refresh_if)
+  );
+
+  // Write data buffer
+  mdc_wdb u_wdb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .wdb  (wdb_if)
+  );
+
+  // DFI data path
+  mdc_dfi_subch u_dfi (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tcyc            (tcyc),
+      .issue           (issue_if),
+      .wdb             (wdb_if),
+      .dpath           (dpath_if),
+      .rdret           (rdret),
+      .dfi_cmd_kind    (dfi_cmd_kind),
+      .dfi_cmd_rank    (dfi_cmd_rank),
+      .dfi_cmd_bg      (dfi_cmd_bg),
+      .dfi_cmd_bank    (dfi_cmd_bank),
+      .dfi_cmd_row     (dfi_cmd_row),
+      .dfi_cmd_col     (dfi_cmd_col),
+      .dfi_cmd_ap      (dfi_cmd_ap),
+      .dfi_cmd_mr_rcd  (dfi_cmd_mr_rcd),
+      .dfi_cmd_mr_addr (dfi_cmd_mr_addr),
+      .dfi_cmd_mr_data (dfi_cmd_mr_data),
+      .dfi_wrdata_en   (dfi_wrdata_en),
+      .dfi_wrdata      (dfi_wrdata),
+      .dfi_rddata_en   (dfi_rddata_en),
+      .dfi_rddata_valid(dfi_rddata_valid),
+      .dfi_rddata      (dfi_rddata)
+  );
+
+endmodule
