@@ -1,0 +1,24 @@
+#!/usr/bin/env bash
+# Synthesize a design unit with gatesyn for the ASAP7 slow corner and report timing and area.
+# usage: tools/synth.sh TOP FILELIST SDC OUT_DIR
+set -euo pipefail
+top=$1
+filelist=$2
+sdc=$3
+out=$4
+lib_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
+mkdir -p "$out"
+
+libs=()
+for cell_lib in SEQ_RVT_SS_nldm_220123.lib AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz; do
+  libs+=(--lib "$lib_dir/asap7sc7p5t_$cell_lib")
+done
+libs+=(--lib "$lib_dir/fakeram7_64x256.lib")
+
+echo "synth: $top from $filelist at the slow corner"
+gatesyn --top "$top" "${libs[@]}" --threads "$(nproc)" \
+  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+  --sdc "$sdc" --same-polarity -o "$out/$top.v" \
+  -f "$filelist" --blackbox fakeram7_64x256 \
+  "${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog/fakeram7_64x256.sv" 2>&1 | tee "$out/synth.log"
