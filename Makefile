@@ -8,7 +8,7 @@ TOP_TESTS := $(patsubst dv/tests/%.py,%,$(wildcard dv/tests/test_top_*.py))
 UNIT_TESTS := $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/test_*.py)))
 
 
-.PHONY: mutants mutants-check equiv
+.PHONY: mutants mutants-check equiv synth
 .PHONY: all lint lint-verilator lint-slang elab test test-python test-unit test-top regs-check \
 	perf perf-tile perf-random perf-latency model clean
 
@@ -61,6 +61,10 @@ perf: perf-latency perf-random perf-tile
 
 perf-tile perf-random perf-latency:
 	COCOTB_TESTCASE=$(subst -,_,$@) $(SIM_RUN) mdc_top test_perf $(BUILD)/$@ rtl/mdc_sim.f
+
+# Full-size synthesis at the slow corner, outside CI
+synth:
+	$(SYNTH_CMD) mdc_top rtl/mdc.f syn/mdc_top.sdc $(BUILD)/synth
 
 # Planted faults, each run against its test
 mutants:
