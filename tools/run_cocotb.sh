@@ -17,6 +17,7 @@ rm -f "$build/results.xml"
 export COCOTB_TEST_MODULES="$modules"
 export COCOTB_TOPLEVEL="$top"
 export COCOTB_RESULTS_FILE="$build/results.xml"
+export COCOTB_REWRITE_ASSERTION_FILES="test_*.py"
 export PYGPI_PYTHON_BIN
 PYGPI_PYTHON_BIN=$(command -v python3)
 export GPI_USERS
