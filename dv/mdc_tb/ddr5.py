@@ -1,0 +1,592 @@
+"""DDR5 sub-channel device model with timing checks."""
+
+from collections import defaultdict, deque
+from dataclasses import dataclass, field
+from enum import IntEnum
+
+PHASES = 4
+BURST_PHASES = 8
+BEAT_BITS = 40
+BEATS = 16
+PHASE_BITS = 2 * BEAT_BITS
+DEVICES = 10
+NUM_BG = 8
+NUM_BANK = 4
+
+
+class Cmd(IntEnum):
+    NOP = 0
+    ACT = 1
+    RD = 2
+    WR = 3
+    PRE = 4
+    PRESB = 5
+    PREAB = 6
+    REFAB = 7
+    REFSB = 8
+    RFMAB = 9
+    RFMSB = 10
+    MRW = 11
+    PDE = 12
+    PDX = 13
+    SRE = 14
+    SRX = 15
+
+
+USED_FIELDS = {
+    Cmd.NOP: (),
+    Cmd.ACT: ("bg", "bank", "row"),
+    Cmd.RD: ("bg", "bank", "col", "ap"),
+    Cmd.WR: ("bg", "bank", "col", "ap"),
+    Cmd.PRE: ("bg", "bank"),
+    Cmd.PRESB: ("bank",),
+    Cmd.PREAB: (),
+    Cmd.REFAB: (),
+    Cmd.REFSB: ("bank",),
+    Cmd.RFMAB: (),
+    Cmd.RFMSB: ("bank",),
+    Cmd.MRW: ("mr_rcd", "mr_addr", "mr_data"),
+    Cmd.PDE: (),
+    Cmd.PDX: (),
+    Cmd.SRE: (),
+    Cmd.SRX: (),
+}
+
+
+@dataclass
+class Command:
+    kind: Cmd
+    rank: int = 0
+    bg: int = 0
+    bank: int = 0
+    row: int = 0
+    col: int = 0
+    ap: bool = False
+    mr_rcd: bool = False
+    mr_addr: int = 0
+    mr_data: int = 0
+
+
+class Timing:
+    """Timing parameters in tCK, named as the registers without the T_ prefix."""
+
+    def __init__(self, values):
+        self.values = dict(values)
+        for name, value in self.values.items():
+            setattr(self, name, value)
+
+    def rd_to_rd_rank(self):
+        return BURST_PHASES + self.RTRS
+
+    def wr_to_rd_same(self, same_bg):
+        return self.CWL + BURST_PHASES + (self.WTR_L if same_bg else self.WTR_S)
+
+    def wr_to_rd_rank(self):
+        return self.CWL + BURST_PHASES + self.RTRS - self.CL
+
+    def wr_to_pre(self):
+        return self.CWL + BURST_PHASES + self.WR
+
+
+NEVER = -(1 << 40)
+
+# Allow for the APB write that sets CTRL.ENABLE to reach STATUS.RUNNING
+REFRESH_SLACK_CYCLES = 4
+
+
+@dataclass
+class Bank:
+    open_row: object = None
+    act_time: int = NEVER
+    closed_at: int = NEVER
+    last_rd: int = NEVER
+    last_wr: int = NEVER
+    busy_until: int = NEVER
+    activates_since_rfm: dict = field(default_factory=lambda: defaultdict(int))
+
+
+@dataclass
+class Rank:
+    acts: deque = field(default_factory=lambda: deque(maxlen=4))
+    last_act_bg: list = field(default_factory=lambda: [NEVER] * NUM_BG)
+    last_rd_bg: list = field(default_factory=lambda: [NEVER] * NUM_BG)
+    last_wr_bg: list = field(default_factory=lambda: [NEVER] * NUM_BG)
+    last_rd: int = NEVER
+    last_wr: int = NEVER
+    busy_until: int = NEVER
+    busy_reason: str = ""
+    power: str = "active"
+    power_entry: int = NEVER
+    exit_ready: int = NEVER
+    last_mrw: int = NEVER
+    refreshes: int = 0
+    refresh_credit: int = 0
+    bg_window: list = field(default_factory=lambda: [deque() for _ in range(NUM_BG)])
+
+
+class SubchannelModel:
+    """One sub-channel: two ranks of x4 devices behind one command and data bus."""
+
+    def __init__(self, index, timing, ranks=2, log=None):
+        self.index = index
+        self.name = "AB"[index]
+        self.timing = timing
+        self.num_ranks = ranks
+        self.log = log
+        self.banks = {
+            (r, g, b): Bank() for r in range(ranks) for g in range(NUM_BG) for b in range(NUM_BANK)
+        }
+        self.ranks = [Rank() for _ in range(ranks)]
+        self.memory = {}
+        self.device_faults = {}
+        self.read_faults = {}
+        self.errors = []
+        self.last_rd = (NEVER, None, None)
+        self.last_wr = (NEVER, None, None)
+        self.data_phases = {}
+        self.write_bursts = {}
+        self.read_returns = {}
+        self.stats = defaultdict(int)
+        self.last_column = None
+        self.max_row_activates = 0
+        self.max_row_where = None
+        self.max_bg_window = 0
+        self.bg_window_tck = 0
+        self.bg_window_limit = 0
+        self.row_activate_limit = 0
+
+    # Error reporting
+    def error(self, t, message):
+        text = f"subch {self.name} tCK {t}: {message}"
+        self.errors.append(text)
+        if self.log is not None and len(self.errors) <= 20:
+            self.log.error(text)
+
+    def require(self, t, earlier, gap, rule, where):
+        if earlier != NEVER and t - earlier < gap:
+            self.error(t, f"{rule} violated at {where}: {t - earlier} tCK after the earlier command, needs {gap}")
+
+    # Command decode
+    def command(self, t, cmd):
+        """Apply one command issued at absolute time t in tCK."""
+        self.stats[cmd.kind.name] += 1
+        if cmd.kind == Cmd.NOP:
+            return
+        if cmd.rank >= self.num_ranks:
+            self.error(t, f"{cmd.kind.name} to rank {cmd.rank}, which is not populated")
+            return
+        rank = self.ranks[cmd.rank]
+        self.check_unused_fields(t, cmd)
+        self.check_rank_ready(t, cmd, rank)
+        self.require(t, rank.last_mrw, self.timing.MRD, "tMRD", f"{cmd.kind.name} rank {cmd.rank}")
+        handler = getattr(self, "do_" + cmd.kind.name.lower())
+        handler(t, cmd, rank)
+
+    def check_unused_fields(self, t, cmd):
+        used = USED_FIELDS[cmd.kind]
+        for name in ("bg", "bank", "row", "col", "ap", "mr_rcd", "mr_addr", "mr_data"):
+            if name not in used and getattr(cmd, name):
+                self.error(t, f"{cmd.kind.name} with unused field {name} = {int(getattr(cmd, name)):#x}, must be 0")
+
+    def check_rank_ready(self, t, cmd, rank):
+        where = f"{cmd.kind.name} rank {cmd.rank}"
+        if rank.power == "powerdown" and cmd.kind != Cmd.PDX:
+            self.error(t, f"{where} while the rank is in power-down")
+        if rank.power == "selfrefresh" and cmd.kind != Cmd.SRX:
+            self.error(t, f"{where} while the rank is in self-refresh")
+        if t < rank.exit_ready:
+            self.error(t, f"{where} {rank.exit_ready - t} tCK before the power exit time ends")
+        if t < rank.busy_until:
+            self.error(t, f"{where} {rank.busy_until - t} tCK before {rank.busy_reason} of the rank ends")
+
+    def bank_where(self, cmd, bank_index=None):
+        bank = cmd.bank if bank_index is None else bank_index
+        return f"rank {cmd.rank} bg {cmd.bg} bank {bank}"
+
+    # Row commands
+    def do_act(self, t, cmd, rank):
+        timing = self.timing
+        where = "ACT " + self.bank_where(cmd)
+        bank = self.banks[(cmd.rank, cmd.bg, cmd.bank)]
+        if bank.open_row is not None:
+            self.error(t, f"{where} to a bank with row {bank.open_row} open")
+        if t < bank.busy_until:
+            self.error(t, f"{where} {bank.busy_until - t} tCK before the bank's refresh ends")
+        self.require(t, bank.act_time, timing.RC, "tRC", where)
+        self.require(t, bank.closed_at, timing.RP, "tRP", where)
+        for bg in range(NUM_BG):
+            if bg == cmd.bg:
+                continue
+            self.require(t, rank.last_act_bg[bg], timing.RRD_S, "tRRD_S", where)
+        for b in range(NUM_BANK):
+            if b != cmd.bank:
+                other = self.banks[(cmd.rank, cmd.bg, b)]
+                self.require(t, other.act_time, timing.RRD_L, "tRRD_L", where)
+        if len(rank.acts) == 4:
+            self.require(t, rank.acts[0], timing.FAW, "tFAW", where)
+        rank.acts.append(t)
+        rank.last_act_bg[cmd.bg] = t
+        bank.open_row = cmd.row
+        bank.act_time = t
+        self.count_activate(t, cmd, rank, bank)
+
+    def count_activate(self, t, cmd, rank, bank):
+        count = bank.activates_since_rfm[cmd.row] + 1
+        bank.activates_since_rfm[cmd.row] = count
+        if count > self.max_row_activates:
+            self.max_row_activates = count
+            self.max_row_where = (cmd.rank, cmd.bg, cmd.bank, cmd.row)
+        if self.row_activate_limit and count == self.row_activate_limit + 1:
+            self.error(t, f"row {cmd.row} of {self.bank_where(cmd)} got {count} activates since the last "
+                          f"refresh management of its bank, limit {self.row_activate_limit}")
+        if self.bg_window_tck:
+            window = rank.bg_window[cmd.bg]
+            window.append(t)
+            while window and window[0] <= t - self.bg_window_tck:
+                window.popleft()
+            self.max_bg_window = max(self.max_bg_window, len(window))
+            if self.bg_window_limit and len(window) > self.bg_window_limit:
+                self.error(t, f"{len(window)} activates to rank {cmd.rank} bg {cmd.bg} within "
+                              f"{self.bg_window_tck} tCK, limit {self.bg_window_limit}")
+
+    def close_bank(self, t, rank_index, bg, bank_index, closing_time, where, explicit):
+        bank = self.banks[(rank_index, bg, bank_index)]
+        if bank.open_row is None:
+            if explicit:
+                self.error(t, f"{where} to a closed bank")
+            return
+        timing = self.timing
+        self.require(t, bank.act_time, timing.RAS, "tRAS", where)
+        self.require(t, bank.last_rd, timing.RTP, "tRTP", where)
+        self.require(t, bank.last_wr, timing.wr_to_pre(), "tWR", where)
+        bank.open_row = None
+        bank.closed_at = closing_time
+        self.stats["closes"] += 1
+
+    def do_pre(self, t, cmd, rank):
+        where = "PRE " + self.bank_where(cmd)
+        self.close_bank(t, cmd.rank, cmd.bg, cmd.bank, t, where, explicit=True)
+
+    def do_presb(self, t, cmd, rank):
+        for bg in range(NUM_BG):
+            where = "PRESB " + self.bank_where(cmd) + f" (bg {bg})"
+            self.close_bank(t, cmd.rank, bg, cmd.bank, t, where, explicit=False)
+
+    def do_preab(self, t, cmd, rank):
+        for bg in range(NUM_BG):
+            for b in range(NUM_BANK):
+                where = f"PREAB rank {cmd.rank} (bg {bg} bank {b})"
+                self.close_bank(t, cmd.rank, bg, b, t, where, explicit=False)
+
+    def banks_idle(self, t, cmd, banks, what):
+        for key in banks:
+            bank = self.banks[key]
+            where = f"{what} rank {key[0]} (bg {key[1]} bank {key[2]})"
+            if bank.open_row is not None:
+                self.error(t, f"{where} with the bank open")
+            self.require(t, bank.closed_at, self.timing.RP, "tRP", where)
+            if t < bank.busy_until:
+                self.error(t, f"{where} {bank.busy_until - t} tCK before the bank's refresh ends")
+
+    def rank_banks(self, rank_index):
+        return [(rank_index, g, b) for g in range(NUM_BG) for b in range(NUM_BANK)]
+
+    def same_banks(self, rank_index, bank_index):
+        return [(rank_index, g, bank_index) for g in range(NUM_BG)]
+
+    def do_refab(self, t, cmd, rank):
+        self.banks_idle(t, cmd, self.rank_banks(cmd.rank), "REFAB")
+        rank.busy_until = t + self.timing.RFC
+        rank.busy_reason = "tRFC"
+        rank.refreshes += 1
+
+    def do_refsb(self, t, cmd, rank):
+        banks = self.same_banks(cmd.rank, cmd.bank)
+        self.banks_idle(t, cmd, banks, "REFSB")
+        for key in banks:
+            self.banks[key].busy_until = t + self.timing.RFCSB
+        self.stats[f"REFSB_bank{cmd.bank}_rank{cmd.rank}"] += 1
+
+    def do_rfmab(self, t, cmd, rank):
+        banks = self.rank_banks(cmd.rank)
+        self.banks_idle(t, cmd, banks, "RFMAB")
+        rank.busy_until = t + self.timing.RFM
+        rank.busy_reason = "tRFM"
+        for key in banks:
+            self.banks[key].activates_since_rfm.clear()
+
+    def do_rfmsb(self, t, cmd, rank):
+        banks = self.same_banks(cmd.rank, cmd.bank)
+        self.banks_idle(t, cmd, banks, "RFMSB")
+        for key in banks:
+            self.banks[key].busy_until = t + self.timing.RFMSB
+            self.banks[key].activates_since_rfm.clear()
+
+    def do_mrw(self, t, cmd, rank):
+        rank.last_mrw = t
+
+    # Power commands
+    def do_pde(self, t, cmd, rank):
+        rank.power = "powerdown"
+        rank.power_entry = t
+
+    def do_pdx(self, t, cmd, rank):
+        if rank.power != "powerdown":
+            self.error(t, f"PDX rank {cmd.rank} while not in power-down")
+        self.require(t, rank.power_entry, self.timing.PD, "tPD", f"PDX rank {cmd.rank}")
+        rank.power = "active"
+        rank.exit_ready = t + self.timing.XP
+
+    def do_sre(self, t, cmd, rank):
+        self.banks_idle(t, cmd, self.rank_banks(cmd.rank), "SRE")
+        rank.power = "selfrefresh"
+        rank.power_entry = t
+
+    def do_srx(self, t, cmd, rank):
+        if rank.power != "selfrefresh":
+            self.error(t, f"SRX rank {cmd.rank} while not in self-refresh")
+        self.require(t, rank.power_entry, self.timing.CKSRE, "tCKSRE", f"SRX rank {cmd.rank}")
+        rank.refresh_credit += (t - rank.power_entry) // (self.timing.REFI // PHASES * PHASES)
+        rank.power = "active"
+        rank.exit_ready = t + self.timing.XS
+
+    # Column commands
+    def column_bank(self, t, cmd, kind):
+        where = f"{kind} " + self.bank_where(cmd)
+        bank = self.banks[(cmd.rank, cmd.bg, cmd.bank)]
+        if bank.open_row is None:
+            self.error(t, f"{where} to a closed bank")
+            return None, where
+        self.require(t, bank.act_time, self.timing.RCD, "tRCD", where)
+        if cmd.col & 0xF:
+            self.error(t, f"{where} with column {cmd.col:#x}, low four bits not zero")
+        return bank, where
+
+    def claim_data(self, t, start, what):
+        for phase in range(start, start + BURST_PHASES):
+            if phase in self.data_phases:
+                self.error(t, f"{what} data at tCK {phase} collides with {self.data_phases[phase]}")
+            self.data_phases[phase] = what
+
+    def count_turnaround(self, kind):
+        if self.last_column is not None and self.last_column != kind:
+            self.stats["turnarounds"] += 1
+        self.last_column = kind
+
+    def do_rd(self, t, cmd, rank):
+        timing = self.timing
+        bank, where = self.column_bank(t, cmd, "RD")
+        for bg in range(NUM_BG):
+            gap = timing.CCD_L if bg == cmd.bg else timing.CCD_S
+            self.require(t, rank.last_rd_bg[bg], gap, "tCCD_L" if bg == cmd.bg else "tCCD_S", where)
+            gap = timing.wr_to_rd_same(bg == cmd.bg)
+            self.require(t, rank.last_wr_bg[bg], gap, "tWTR_L" if bg == cmd.bg else "tWTR_S", where)
+        for other_index, other in enumerate(self.ranks):
+            if other_index != cmd.rank:
+                self.require(t, other.last_rd, timing.rd_to_rd_rank(), "RD-RD rank switch", where)
+                self.require(t, other.last_wr, timing.wr_to_rd_rank(), "WR-RD rank switch", where)
+        rank.last_rd = t
+        rank.last_rd_bg[cmd.bg] = t
+        self.last_rd = (t, cmd.rank, cmd.bg)
+        self.count_turnaround("RD")
+        self.stats["data_bursts"] += 1
+        if bank is None:
+            return
+        bank.last_rd = t
+        key = (cmd.rank, cmd.bg, cmd.bank, bank.open_row, cmd.col >> 4)
+        burst = self.read_burst(key)
+        self.claim_data(t, t + timing.CL, f"RD at tCK {t}")
+        self.read_returns[t + timing.CL] = (burst, t)
+        if cmd.ap:
+            self.auto_close(t, cmd, bank, t + timing.RTP, where)
+
+    def do_wr(self, t, cmd, rank):
+        timing = self.timing
+        bank, where = self.column_bank(t, cmd, "WR")
+        for bg in range(NUM_BG):
+            gap = timing.CCD_L_WR if bg == cmd.bg else timing.CCD_S
+            self.require(t, rank.last_wr_bg[bg], gap, "tCCD_L_WR" if bg == cmd.bg else "tCCD_S", where)
+        self.require(t, self.last_rd[0], timing.RDWR, "tRDWR", where)
+        for other_index, other in enumerate(self.ranks):
+            if other_index != cmd.rank:
+                self.require(t, other.last_wr, timing.rd_to_rd_rank(), "WR-WR rank switch", where)
+        rank.last_wr = t
+        rank.last_wr_bg[cmd.bg] = t
+        self.last_wr = (t, cmd.rank, cmd.bg)
+        self.count_turnaround("WR")
+        self.stats["data_bursts"] += 1
+        if bank is None:
+            return
+        bank.last_wr = t
+        key = (cmd.rank, cmd.bg, cmd.bank, bank.open_row, cmd.col >> 4)
+        self.claim_data(t, t + timing.CWL, f"WR at tCK {t}")
+        self.write_bursts[t + timing.CWL] = [key, 0, 0, t]
+        if cmd.ap:
+            self.auto_close(t, cmd, bank, t + timing.wr_to_pre(), where)
+
+    def auto_close(self, t, cmd, bank, closing_time, where):
+        # The implied precharge must meet write recovery like an explicit PRE does
+        if bank.last_wr != NEVER and closing_time - bank.last_wr < self.timing.wr_to_pre():
+            self.error(
+                t,
+                f"{where} with ap closes the bank at tCK {closing_time}, {closing_time - bank.last_wr} tCK after "
+                f"the WR at tCK {bank.last_wr}; WR to PRE needs CWL + 8 + tWR = {self.timing.wr_to_pre()}",
+            )
+        bank.open_row = None
+        bank.closed_at = closing_time
+        self.stats["auto_precharges"] += 1
+
+    # Data storage and faults
+    def read_burst(self, key):
+        burst = self.memory.get(key, 0)
+        rank = key[0]
+        for device, (mode, value) in self.device_faults.get(rank, {}).items():
+            burst = apply_device_fault(burst, device, mode, value)
+        if key in self.read_faults:
+            burst ^= self.read_faults[key]
+        return burst
+
+    def write_phase(self, t, data80):
+        """Collect one phase of write data at absolute time t; True if a burst expects it."""
+        start = None
+        for offset in range(BURST_PHASES):
+            if t - offset in self.write_bursts:
+                start = t - offset
+                break
+        if start is None:
+            return False
+        entry = self.write_bursts[start]
+        entry[1] |= data80 << (PHASE_BITS * (t - start))
+        entry[2] += 1
+        if entry[2] == BURST_PHASES:
+            self.memory[entry[0]] = entry[1]
+            del self.write_bursts[start]
+            self.stats["bursts_written"] += 1
+        return True
+
+    def expected_write_phases(self, first, count):
+        mask = 0
+        for index in range(count):
+            if (first + index) in self.data_phases and self.data_phases[first + index].startswith("WR"):
+                mask |= 1 << index
+        return mask
+
+    def expected_read_phases(self, first, count):
+        mask = 0
+        for index in range(count):
+            if (first + index) in self.data_phases and self.data_phases[first + index].startswith("RD"):
+                mask |= 1 << index
+        return mask
+
+    def read_phase_data(self, t):
+        """Read data the DRAM drives at absolute time t, or None."""
+        for offset in range(BURST_PHASES):
+            entry = self.read_returns.get(t - offset)
+            if entry is not None:
+                return (entry[0] >> (PHASE_BITS * offset)) & ((1 << PHASE_BITS) - 1)
+        return None
+
+    def retire_before(self, t):
+        """Forget data-bus bookkeeping older than t."""
+        for table in (self.data_phases, self.read_returns):
+            stale = [key for key in table if key < t - BURST_PHASES]
+            for key in stale:
+                del table[key]
+        for start, entry in list(self.write_bursts.items()):
+            if start + BURST_PHASES <= t - PHASES:
+                self.error(start, f"write burst of WR at tCK {entry[3]} got {entry[2]} of 8 data phases")
+                del self.write_bursts[start]
+
+    def clear_storage(self):
+        self.memory.clear()
+        self.read_faults.clear()
+
+
+def apply_device_fault(burst, device, mode, value):
+    """Stick or flip one device's nibble in every beat of a burst."""
+    shift_base = 4 * device
+    for beat in range(BEATS):
+        shift = BEAT_BITS * beat + shift_base
+        nibble = (burst >> shift) & 0xF
+        new = value & 0xF if mode == "stuck" else nibble ^ (value & 0xF)
+        burst ^= (nibble ^ new) << shift
+    return burst
+
+
+def device_mask(devices, codewords=range(8), nibble=0xF):
+    """XOR mask over a burst that corrupts the given devices in the given codewords."""
+    mask = 0
+    for k in codewords:
+        for beat in (2 * k, 2 * k + 1):
+            for device in devices:
+                mask |= nibble << (BEAT_BITS * beat + 4 * device)
+    return mask
+
+
+class DimmModel:
+    """Both sub-channels of one RDIMM, with refresh and enable bookkeeping."""
+
+    def __init__(self, timing_tck, ranks=2, log=None):
+        self.timing = Timing(timing_tck)
+        self.subch = [SubchannelModel(index, self.timing, ranks, log) for index in range(2)]
+        self.log = log
+        self.enable_cycle = None
+        self.refresh_enable = True
+        self.postpone_max = 4
+        self.extra_errors = []
+
+    @property
+    def errors(self):
+        found = list(self.extra_errors)
+        for sub in self.subch:
+            found.extend(sub.errors)
+        return found
+
+    def error(self, text):
+        self.extra_errors.append(text)
+        if self.log is not None and len(self.extra_errors) <= 20:
+            self.log.error(text)
+
+    def set_enabled(self, cycle):
+        self.enable_cycle = cycle
+        for sub in self.subch:
+            for rank in sub.ranks:
+                rank.refreshes = 0
+                rank.refresh_credit = 0
+
+    def command(self, subch, t, cmd):
+        if self.enable_cycle is None:
+            self.error(f"subch {'AB'[subch]} tCK {t}: {cmd.kind.name} before the controller was enabled")
+        self.subch[subch].command(t, cmd)
+
+    def check_refresh(self, cycle):
+        """Every rank has floor(T / floor(tREFI / 4)) - POSTPONE_MAX refreshes by cycle T after enable."""
+        if not self.refresh_enable or self.enable_cycle is None:
+            return
+        elapsed = cycle - self.enable_cycle - REFRESH_SLACK_CYCLES
+        due = elapsed // (self.timing.REFI // PHASES) - self.postpone_max
+        if due <= 0:
+            return
+        for sub in self.subch:
+            for index, rank in enumerate(sub.ranks):
+                if rank.power == "selfrefresh":
+                    continue
+                done = rank.refreshes + rank.refresh_credit
+                if done < due:
+                    text = f"rank {index} has {done} refreshes, {due} are due {elapsed} cycles after enable"
+                    sub.error(PHASES * cycle, text)
+                    rank.refresh_credit += due - done
+
+    def reset(self):
+        """DRAM reset: storage, bank state and bookkeeping are lost."""
+        ranks = len(self.subch[0].ranks)
+        log = self.log
+        old = self.subch
+        self.subch = [SubchannelModel(index, self.timing, ranks, log) for index in range(2)]
+        for new, previous in zip(self.subch, old):
+            new.errors = previous.errors
+            new.device_faults = previous.device_faults
+            new.bg_window_tck = previous.bg_window_tck
+            new.bg_window_limit = previous.bg_window_limit
+            new.row_activate_limit = previous.row_activate_limit
+        self.enable_cycle = None
