@@ -42,19 +42,21 @@ test-python:
 	python3 -m pytest -q -p no:cacheprovider dv/tests/test_ref_*.py dv/tests/test_model_*.py
 
 test-unit:
-	@set -e; for unit in $(UNIT_TESTS); do \
+	@failed=""; for unit in $(UNIT_TESTS); do \
 	  echo "test: unit $$unit"; \
-	  $(MAKE) --no-print-directory unit-$$unit; \
-	done
+	  $(MAKE) --no-print-directory unit-$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "test: failed units:$$failed"; exit 1; fi
 
 unit-%:
 	PYTHONPATH=dv/unit/$* $(SIM_RUN) tb_$* test_$* $(BUILD)/unit/$* dv/unit/$*/files.f
 
 test-top:
-	@set -e; for test in $(TOP_TESTS); do \
+	@failed=""; for test in $(TOP_TESTS); do \
 	  echo "test: top $$test"; \
-	  $(SIM_RUN) mdc_top $$test $(BUILD)/top/$$test rtl/mdc_sim.f; \
-	done
+	  $(SIM_RUN) mdc_top $$test $(BUILD)/top/$$test rtl/mdc_sim.f || failed="$$failed $$test"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "test: failed top-level modules:$$failed"; exit 1; fi
 
 # Stated targets, each measured by its own run
 perf: perf-latency perf-random perf-tile
