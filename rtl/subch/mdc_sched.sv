@@ -56,6 +56,9 @@ module mdc_sched
   logic [NUM_RANKS-1:0] preab_q;
   logic [NUM_RANKS-1:0] refab_q;
   logic [NUM_RANKS-1:0] forced_q;
+  logic [NUM_RANKS-1:0] refresh_owed;
+  logic [NUM_RANKS-1:0] manage_wanted;
+  logic [NUM_RANKS-1:0] manage_q;
 
   // Admitted line as an early activate
   logic new_act_q;
@@ -101,7 +104,8 @@ module mdc_sched
     issued_row_bank = {row_cmd_q.rank, row_cmd_q.bg, row_cmd_q.bank};
     issued_act = row_valid_q && row_cmd_q.kind == CMD_ACT;
     issued_pre = row_valid_q && row_cmd_q.kind == CMD_PRE;
-    issued_all_bank = row_valid_q && (row_cmd_q.kind == CMD_PREAB || row_cmd_q.kind == CMD_REFAB);
+    issued_all_bank = row_valid_q && (row_cmd_q.kind == CMD_PREAB || row_cmd_q.kind == CMD_REFAB
+        || row_cmd_q.kind == CMD_RFMAB);
     issued_act_ranks = '0;
     issued_all_bank_ranks = '0;
     issued_ranks = '0;
@@ -180,13 +184,18 @@ module mdc_sched
     end
   end
 
-  // Stage one: refresh candidates per rank
+  // Stage one: refresh and refresh-management candidates per rank
   // Requests are ignored for a few cycles after a refresh, because the refresh manager
-  // lowers them only after it has seen the command.
+  // lowers them only after it has seen the command. Refresh management of a rank is
+  // issued as RFMAB when the rank is idle, or forced once a bank of it is blocked.
   always_comb begin
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      refresh_wanted[rank] = refreshed_q[rank] == '0 && (drain_q[rank]
-          || ((refresh.ref_due[rank] || refresh.ref_pullin[rank]) && queue.rank_idle[rank]));
+      refresh_owed[rank] = refresh.ref_force[rank]
+          || ((refresh.ref_due[rank] || refresh.ref_pullin[rank]) && queue.rank_idle[rank]);
+      manage_wanted[rank] = refresh.bank_act_block[rank] != '0
+          || (refresh.rfm_req[rank] != '0 && queue.rank_idle[rank]);
+      refresh_wanted[rank] = refreshed_q[rank] == '0 && (drain_q[rank] || refresh_owed[rank]
+          || manage_wanted[rank]);
     end
   end
 
@@ -197,7 +206,8 @@ module mdc_sched
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
         refreshed_q[rank] <= {
           refreshed_q[rank][REFRESH_HOLD-2:0],
-          row_valid_q && row_cmd_q.kind == CMD_REFAB && int'(row_cmd_q.rank) == rank
+          row_valid_q && (row_cmd_q.kind == CMD_REFAB || row_cmd_q.kind == CMD_RFMAB)
+              && int'(row_cmd_q.rank) == rank
         };
       end
     end
@@ -210,8 +220,11 @@ module mdc_sched
       preab_q <= '0;
       refab_q <= '0;
       forced_q <= '0;
+      manage_q <= '0;
     end else begin
-      drain_q <= refresh.ref_force;
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        drain_q[rank] <= refresh.ref_force[rank] || refresh.bank_act_block[rank] != '0;
+      end
       drain_start_q <= (refresh.ref_force & ~drain_q) != '0;
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
         logic any_open;
@@ -224,6 +237,7 @@ module mdc_sched
         refab_q[rank] <= run && refresh_wanted[rank] && !any_open && timing.rank_ref_ok[rank]
             && !issued_ranks[rank];
         forced_q[rank] <= drain_q[rank];
+        manage_q[rank] <= !refresh_owed[rank];
       end
     end
   end
@@ -326,7 +340,7 @@ module mdc_sched
       if (refresh_ok[rank] && forced_q[rank]) begin
         forced_any = 1'b1;
         row_cmd_d.rank = RANK_W'(rank);
-        row_cmd_d.kind = preab_q[rank] ? CMD_PREAB : CMD_REFAB;
+        row_cmd_d.kind = preab_q[rank] ? CMD_PREAB : manage_q[rank] ? CMD_RFMAB : CMD_REFAB;
       end
     end
     if (forced_any) begin
@@ -358,7 +372,7 @@ module mdc_sched
         if (refresh_ok[rank]) begin
           spare_any = 1'b1;
           row_cmd_d.rank = RANK_W'(rank);
-          row_cmd_d.kind = preab_q[rank] ? CMD_PREAB : CMD_REFAB;
+          row_cmd_d.kind = preab_q[rank] ? CMD_PREAB : manage_q[rank] ? CMD_RFMAB : CMD_REFAB;
         end
       end
       row_valid_d = spare_any;
