@@ -658,27 +658,38 @@ In this release an uncorrectable read line returns SLVERR on its beats at the
 first read. The re-read, write-back, device retirement, erasure decoding, scrub
 and the error log are not yet built (see the known issues in the README).
 
+Row-hammer management
+---------------------
+
+Each bank has a rolling activation counter. Every ACT to the bank raises it by
+one. Only a refresh-management command to the bank (RFMAB of its rank or RFMSB
+of its bank index) lowers it, by ``RAA_DECREMENT`` and not below zero. An
+ordinary refresh leaves it unchanged, because otherwise a row activated just
+below the first threshold in every refresh interval would collect activates
+without any refresh-management event.
+
+When a counter of a rank reaches ``RAA.MANAGE``, the block issues RFMAB to the
+rank as soon as no queued request targets it. When a counter reaches
+``RAA.BLOCK``, the block issues no ACT to that bank, closes the rank and issues
+RFMAB. No row therefore receives more than ``RAA.BLOCK`` activates between two
+refresh-management commands to its bank. A threshold of 0 turns its function
+off, which is the reset value.
+
+Each bank group also has an activation limiter. It counts the ACTs of the bank
+group in sub-windows of ``HAMMER_WINDOW.SUB_CYCLES`` cycles and admits an ACT
+only while the count of the current and the last eight sub-windows is below
+``HAMMER_LIMIT.ACTS``. A value of 0 in either register turns the limiter off.
+The limiter works independently of the four-activate window.
+
+A forced refresh outranks a blocked refresh-management request, which outranks
+a write batch. Same-bank refresh and RFMSB are not yet issued.
+
 Units not yet built
 -------------------
 
 The rules in this section are fixed by the specification, but the units that
 carry them out are not part of this release. They are listed with the known
 issues in the README.
-
-Row-hammer management
-~~~~~~~~~~~~~~~~~~~~~
-
-Each bank has a rolling activation counter. Every ACT to the bank raises it by
-one. Only a refresh-management command to the bank (RFMAB of its rank or RFMSB
-of its bank index) lowers it, by the programmed decrement and not below zero.
-An ordinary refresh leaves it unchanged, because otherwise a row activated just
-below the first threshold in every refresh interval would collect activates
-without any refresh-management event. At the first threshold the block requests
-refresh management for the bank. At the second it issues no ACT to the bank
-until that management command has been issued. No row therefore receives more
-activates than the second threshold between two management events of its bank.
-Each bank group also admits an ACT only while the activates of the current and
-the last eight sub-windows stay below the programmed hammer threshold.
 
 ALERT replay
 ~~~~~~~~~~~~
