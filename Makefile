@@ -41,27 +41,28 @@ test-python:
 	@echo "test: reference and model self-tests"
 	python3 -m pytest -q -p no:cacheprovider dv/tests/test_ref_*.py dv/tests/test_model_*.py
 
-test-unit:
-	@failed=""; for unit in $(UNIT_TESTS); do \
-	  echo "test: unit $$unit"; \
-	  $(MAKE) --no-print-directory unit-$$unit || failed="$$failed $$unit"; \
-	done; \
-	if [ -n "$$failed" ]; then echo "test: failed units:$$failed"; exit 1; fi
+test-unit: $(addprefix unit-,$(UNIT_TESTS))
 
 unit-%:
+	@echo "test: unit $*"
 	PYTHONPATH=dv/unit/$* $(SIM_RUN) tb_$* test_$* $(BUILD)/unit/$* dv/unit/$*/files.f
 
-test-top:
-	@failed=""; for test in $(TOP_TESTS); do \
-	  echo "test: top $$test"; \
-	  $(SIM_RUN) mdc_top $$test $(BUILD)/top/$$test rtl/mdc_sim.f || failed="$$failed $$test"; \
-	done; \
-	if [ -n "$$failed" ]; then echo "test: failed top-level modules:$$failed"; exit 1; fi
+test-top: $(addprefix top-,$(TOP_TESTS)) top-random-init perf
+
+# Basic tests again with every flop starting from a random value
+top-random-init:
+	@echo "test: top test_top_basic from a random initial state"
+	$(SIM_RUN) mdc_top test_top_basic $(BUILD)/top/random_init rtl/mdc_sim.f $(RANDOM_INIT_OPTS)
+
+top-%:
+	@echo "test: top $*"
+	$(SIM_RUN) mdc_top $* $(BUILD)/top/$* rtl/mdc_sim.f
 
 # Stated targets, each measured by its own run
 perf: perf-latency perf-random perf-tile
 
 perf-tile perf-random perf-latency:
+	@echo "test: $@"
 	COCOTB_TESTCASE=$(subst -,_,$@) $(SIM_RUN) mdc_top test_perf $(BUILD)/$@ rtl/mdc_sim.f
 
 # Full-size synthesis at the slow corner, outside CI
@@ -73,7 +74,7 @@ mutants:
 	python3 scripts/mutants.py run
 
 mutants-check:
-	python3 scripts/mutants.py check
+	python3 scripts/mutants.py check --jobs 4
 
 # Equivalence proof of the planted fault that no test can catch
 equiv:

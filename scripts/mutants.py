@@ -38,7 +38,8 @@ TESTS = {
     "map": UNIT_RUN.format(unit="map", build="{build}"),
     "timing": UNIT_RUN.format(unit="timing", build="{build}"),
     "refresh": UNIT_RUN.format(unit="refresh", build="{build}"),
-    "top": "make --no-print-directory test-top BUILD={build}",
+    "top": "make --no-print-directory -j4 BUILD={build} top-test_top_basic top-test_top_ordering "
+    "top-test_top_ecc top-test_top_hammer",
 }
 
 # Units with a testbench of their own; every other file is caught by the top-level tests

@@ -1,0 +1,116 @@
+Verification
+============
+
+The block is verified from the specification. The testbench and the reference
+models were written from ``doc/interface.rst`` and the register description,
+without the RTL bodies, and a failure is settled by the specification.
+
+Testbench
+---------
+
+The top-level testbench is written in cocotb and drives ``mdc_top`` directly on
+the simulator. Its parts sit in ``dv/mdc_tb``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - File
+     - Job
+   * - Environment
+     - ``env.py``
+     - Clock, reset and its checks, bring-up over APB, four cocotbext-axi
+       masters, completion watchdog of 20,000 cycles per request
+   * - Device model
+     - ``ddr5.py``
+     - Decodes every DFI phase, checks every timing rule of the specification
+       in tCK, bank state and refresh debt, counts activates per row, stores
+       bursts as codeword symbols and injects device faults
+   * - PHY model
+     - ``phy.py``
+     - Checks the data enables against CL and CWL and returns read data, with
+       an optional added delay
+   * - Reference model
+     - ``refmodel.py``, ``scoreboard.py``
+     - Memory contents per line, AXI responses and per-ID order
+   * - Address mapping
+     - ``mapping.py``
+     - Linear and tiled regions, field cut and XOR fold
+   * - ECC
+     - ``ecc.py``
+     - RS(10,8) encode and decode with the galois library
+   * - Traffic
+     - ``traffic.py``
+     - Random and 2D tile workloads
+
+Every RTL unit also carries concurrent assertions in a bound checker module in
+``rtl/sva``. The simulation file list ``rtl/mdc_sim.f`` includes them, so they
+are on in every top-level test.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - What it shows
+   * - ``dv/tests/test_top_basic.py``
+     - Registers and PSLVERR, one write and read per port, narrow and
+       unaligned bursts, bursts over both sub-channels, partial writes, DECERR,
+       SLVERR for FIXED, WRAP and oversized bursts, exclusive accesses,
+       requests held until enable, a PHY with added read delay
+   * - ``dv/tests/test_top_ordering.py``
+     - Per-ID order, read after write across ports, three ports on one line
+   * - ``dv/tests/test_top_random.py``
+     - Four ports of random mixed traffic with backpressure, refresh under
+       load, tiled regions with a fold
+   * - ``dv/tests/test_top_reset.py``
+     - Reset in mid-traffic and an access in the first cycle after reset
+   * - ``dv/tests/test_top_ecc.py``
+     - Single-device faults corrected, stuck device, two devices giving SLVERR
+       on one line only, an uncorrectable line inside a run of corrected ones
+   * - ``dv/tests/test_top_hammer.py``
+     - Refresh management at the programmed thresholds, bank-group limiter
+   * - ``dv/tests/test_top_review.py``
+     - One directed case for each review case of the design review
+   * - ``dv/tests/test_perf.py``
+     - The three stated performance targets
+   * - ``dv/unit/ecc``
+     - Encoder and decoder against galois, every single-symbol error, whole
+       devices, double errors, poison, erasure mode
+   * - ``dv/unit/map``
+     - Mapper against ``mapping.py`` over every legal tile shape, with
+       backpressure
+   * - ``dv/unit/timing``
+     - Every ready bit of the timing engine against a rule model, with freeze
+   * - ``dv/unit/refresh``
+     - Refresh debt, activation counters and the limiter against a model
+   * - ``dv/tests/test_ref_*.py``, ``test_model_*.py``
+     - Self-tests of the reference and device models
+
+Protocol models
+---------------
+
+``make model`` runs two Murphi models with rumur, outside CI. ``replay.m``
+covers the ALERT replay protocol and ``queue.m`` the transaction queue's entry
+life cycle. Their sizes, what they leave out and what they found are in
+``dv/model/README.rst``. The replay unit that the first model covers is not
+built yet.
+
+Planted faults
+--------------
+
+``dv/mutants.csv`` holds 30 one-line faults, drawn once with shuf across the
+units by ``scripts/mutants.py``. These are deliberate test bugs. Each is applied
+to a copy of the tree, never to the RTL, and run against the test named in its
+row. ``make mutants-check`` runs them all and fails on a survivor without a
+waiver. One survivor (row 2) is equivalent to the original, which ``make
+equiv`` proves with eqy.
+
+Not yet run
+-----------
+
+Line and branch coverage on Verilator, formal proofs with SymbiYosys, and a
+start from a random initial state are not yet part of the checks. They are
+listed with the known issues in the README.
