@@ -57,25 +57,36 @@ these targets, and their versions, are listed in `tools/README.rst`.
 
 ## Measured results
 
+Measured on the simulator with the testbench's DDR5 device model, DDR5-4800
+timing at the reset values, two ranks, refresh on.
+
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, tiled 2D reference fetches, refresh on | at least 85 % | not yet measured | `make perf-tile` |
-| Data-bus utilization, random 64-byte reads and writes 2:1 | at least 65 % | not yet measured | `make perf-random` |
-| Idle read latency added, AR to first R beat | at most 20 cycles | not yet measured | `make perf-latency` |
+| Data-bus utilization, four ports fetching 2D blocks from tiled frames, refresh and limiter on, 20,000 cycles | at least 85 % | 95.0 % | `make perf-tile` |
+| Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 76.2 % (18.4 turnarounds per 1,000 cycles) | `make perf-random` |
+| Idle read latency added, AR to first R beat, closed bank / open-row hit | at most 20 cycles | 17 / 18 cycles (linear and tiled alike) | `make perf-latency` |
 | Traffic resumes after ALERT | within 64 cycles | not built | |
+| Clock at the ASAP7 slow corner | 600 MHz (1666 ps) | see known issues | `make synth` |
 
 ## Known issues
 
-Each line is a feature not yet built, a missed target or a failing test.
+Each line is a feature not yet built, a missed target or a failing test, with
+its reason.
 
-- ALERT replay (`mdc_replay`) is not built; `dfi_alert_n` is ignored.
-- The error manager is not built: no re-read of an uncorrectable line, no
-  write-back of corrected data, no patrol scrub, device retirement, erasure
-  decoding or error log. An uncorrectable line returns SLVERR at its first read.
-- Row-hammer management (rolling activation counters, refresh management,
-  bank-group activation limiter) and same-bank refresh are not built.
+- ALERT replay is not built, so `dfi_alert_n` is ignored. The replay protocol
+  is model-checked (`make model`), and its rules are in the specification.
+- The error manager is not built: an uncorrectable line returns SLVERR at its
+  first read, without a re-read, and there is no write-back of corrected data,
+  patrol scrub, device retirement or error log. The decoder's erasure mode is
+  built and tested in its unit testbench but not yet driven.
+- Same-bank refresh and RFMSB are not issued; `REFRESH.SAME_BANK` is ignored.
+  Refresh management uses RFMAB.
 - Power-down, self-refresh and the register-loaded initialization sequencer
   are not built; the DRAM is assumed initialized after DFI init.
 - Performance counters are not built.
-- Synthesis, place and route, coverage, formal proofs and mutation testing are
-  not yet run.
+- Read bursts of different IDs on one port return in AR order; the
+  specification allows them to pass each other, so this costs only latency.
+- Synthesis at the slow corner missed 1666 ps by 576 ps on the first run
+  (`make synth`, 735,950 cells), on the path from the AR inputs through the
+  burst-error decision into the mapper's first stage.
+- Line and branch coverage, formal proofs and place and route are not yet run.
