@@ -36,7 +36,7 @@ module mdc_sched_sva
 
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid |-> (row_cmd.kind == CMD_ACT || row_cmd.kind == CMD_PRE
-      || row_cmd.kind == CMD_PREAB || row_cmd.kind == CMD_REFAB))
+      || row_cmd.kind == CMD_PREAB || row_cmd.kind == CMD_REFAB || row_cmd.kind == CMD_RFMAB))
   else $error("row command of a wrong kind");
 
   // Check the run bit
