@@ -5,7 +5,7 @@ The architecture was reviewed before any RTL was written by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported each fault with its failing case. A second review of the plan added
 cases R-1 to R-6. The table keeps every case, its severity, the fix and the test
-or run that covers it. A test named here as planned does not exist yet.
+or run that covers it. Tests named ``test_*`` are in ``dv/tests``.
 
 .. list-table::
    :header-rows: 1
@@ -27,30 +27,32 @@ or run that covers it. A test named here as planned does not exist yet.
        oldest per class in parallel; stage two masks the blind cycles and counts
        their activates; timing ready bits look two cycles ahead; no column issue
        in the cycle after one; the issue-point checker rechecks every rule.
-     - Device model rule checks in every top-level test; timing checker
-       assertions; ``dv/unit/timing``
+     - ``test_top_review.dr1_activates_in_consecutive_cycles``; device model
+       rule checks in every top-level test; issue-point checker; ``dv/unit/timing``
    * - DR-2
      - Both sub-channels finish a line for one port in the same cycle and both
        write the port's one-port reorder buffer, so a half-line is lost.
      - Corruption or hang
      - Reorder buffer banked by sub-channel, slot taken after mapping,
        whole-line access, R holding register, one-line skid.
-     - Scoreboard in the random top-level test; reorder-buffer write assertion
-       in the port checker
+     - ``test_top_random``; ``test_top_ordering``; reorder-buffer write
+       assertion in the port checker
    * - DR-3
      - A write is freed at its acknowledgement before its burst is read out of
        the write data buffer; the index is reused and the old write sends the
        new data with valid check symbols.
      - Silent corruption
      - A write is freed at the later of acknowledgement and read-out.
-     - Planned: write stream with immediate index reuse; queue model
+     - ``test_top_review.dr3_write_stream_reuses_indices``;
+       ``dv/model/queue.m``
    * - DR-4
      - Reads are held by a refresh, dependent writes reach the high watermark,
        and the write batch can neither issue nor end.
      - Hang
      - Watermarks count only issuable writes; a batch ends when none can issue;
        batches are bounded; waited-on entries inherit priority.
-     - Completion watchdog in every top-level test; planned directed case
+     - ``test_top_review.dr4_reads_behind_refresh``; completion watchdog in
+       every top-level test
    * - DR-5
      - The replay window was cut at whole cycles and at the cycle ALERT was
        seen, so a good command runs twice or a command issued during the stop is
@@ -66,27 +68,27 @@ or run that covers it. A test named here as planned does not exist yet.
      - A merge line is taken when the read is picked, the read is eligible only
        while a line is free, released with the entry; a full merge buffer
        starts a write batch.
-     - Partial writes in the random top-level test; planned 48-byte by 18-row
-       block
+     - ``test_top_review.dr6_partial_block_in_read_batch``
    * - DR-7
      - Three ports read one line; the first entry is freed as the second is
        admitted; the third takes the freed index and the two wait on each other.
      - Hang
      - Entries being freed take no part in the compare, a freed index stays out
        of the free list for one cycle, frees are broadcast.
-     - ``dv/model/queue.m``; three-port same-line test
+     - ``test_top_review.dr7_three_readers_same_cycle``; ``dv/model/queue.m``
    * - DR-8
      - The idle read latency summed to 20 to 22 cycles.
      - Target missed
      - Bypass of an empty AR queue, activate candidates from the first
        admission stage, first R beat from the decoder register.
-     - ``make perf-latency``
+     - ``make perf-latency`` (17 cycles closed bank, 18 open-row hit)
    * - DR-9
      - Write-to-read turnarounds cost 8.6 percent, not under five.
      - Target at risk
      - The budget counts 8.6 percent; the first read after a write batch
        prefers another bank group.
-     - ``make perf-random``
+     - ``make perf-random`` (76.2 percent, 18.4 turnarounds per 1,000
+       cycles)
    * - DR-10
      - Refresh debt was cleared on self-refresh exit, so seven refreshes were
        outstanding against a limit of four.
@@ -101,8 +103,8 @@ or run that covers it. A test named here as planned does not exist yet.
      - A tiled region's base and size must also be multiples of ``2^P2`` lines,
        where ``P2`` is one more than the highest index bit holding a bit of the
        position inside the tile.
-     - Register block refuses it; ``dv/tests/test_ref_mapping.py``; mapper
-       unit test
+     - ``test_top_review.r1_tiled_region_alignment``;
+       ``dv/tests/test_ref_mapping.py``; ``dv/unit/map``
    * - R-2
      - A two-line read whose first line has been sent on R waits forever for a
        reorder-buffer slot held by older lines of another ID that cannot return
@@ -111,28 +113,30 @@ or run that covers it. A test named here as planned does not exist yet.
      - The mapper keeps lines in order (six stages on both paths), slots are
        taken in AR order, and a burst starts on R only when all its lines hold
        slots. The linear idle-latency budget grows by three cycles to 16.
-     - Port checker assertion; ``make perf-latency``
+     - Port checker assertion that a started burst never waits for a slot;
+       ``make perf-latency`` (17 and 18 cycles)
    * - R-3
      - A lone write, and a read that depends on it, starve while other ports
        keep reads waiting, because only reads could end a read batch.
      - Completion bound broken
      - After the minimum batch, an issuable write past the age cap or waited on
        starts a write batch; only hazard-free reads count as waiting.
-     - Completion watchdog; planned directed case
+     - ``test_top_review.r3_lone_write_then_read``
    * - R-4
      - Ordinary refreshes lower the rolling activation counter, so a row can
        receive more activates than the second threshold between two
        refresh-management events.
      - Hammer invariant broken
      - The counter is lowered only by refresh management of its bank.
-     - Row-hammer manager not built; rule in the specification
+     - ``test_top_review.r4_row_hammer_four_rows``;
+       ``test_top_hammer``; ``dv/unit/refresh``
    * - R-5
      - Two urgent ports keep both queues full, and another port's staged line
        waits as long as the urgency lasts.
      - Completion bound broken
      - Staged lines have an age cap too; a line past it is admitted ahead of
        urgent lines.
-     - Planned directed case with two urgent ports
+     - ``test_top_review.r5_reader_beside_urgent_streams``
    * - R-6
      - After a failed replay the block stops issuing, and every accepted request
        waits forever.
