@@ -108,6 +108,22 @@ row. ``make mutants-check`` runs them all and fails on a survivor without a
 waiver. One survivor (row 2) is equivalent to the original, which ``make
 equiv`` proves with eqy.
 
+Planned tests
+-------------
+
+These cases wait for units that are not built yet:
+
+* A persistent CA fault gives the programmed number of consecutive ALERTs. Every
+  outstanding and new read, and every write owed a B, completes with SLVERR in
+  per-ID order, and the interrupt is raised (review case R-6).
+* An ALERT in the middle of a chained burst at a read-write turnaround, with the
+  bad command in phase 0 and in phase 2, at the oldest unacknowledged command
+  and during a replay (review case DR-5 and the replay model's counterexamples).
+* Traffic resumes within 64 cycles of an ALERT.
+* An uncorrectable line is re-read once, and a device is retired while a scrub
+  to its rank is in flight.
+* Refresh debt is carried through self-refresh (review case DR-10).
+
 Not yet run
 -----------
 
