@@ -40,9 +40,9 @@ module mdc_addr_map
   logic [REGION_W-1:0] s1_region;
   logic s1_tiled;
   logic [REGION_SIZE_W-1:0] s1_offset;
+  logic [RECIP_W-1:0] s1_recip;
 
   // Reciprocal multiply stages, giving the frame row
-  logic [RECIP_W-1:0] s1_recip;
   // The low product bits are the fraction and are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PRODUCT_W-1:0] product_sum;
@@ -54,17 +54,20 @@ module mdc_addr_map
   logic [PITCH_W-1:0] s2_offset_low;
   logic [PRODUCT_HALF_W-1:0] s2_product_low;
   logic [PRODUCT_HALF_W-1:0] s2_product_high;
+  logic [PITCH_W-1:0] s2_pitch;
+  logic [TILE_LOG_W-1:0] s2_tile_w;
+  logic [TILE_LOG_W-1:0] s2_tile_h;
   logic [TAG_W-1:0] s3_tag;
   logic [LINE_ADDR_W-1:0] s3_line;
   logic [REGION_W-1:0] s3_region;
   logic s3_tiled;
   logic [PITCH_W-1:0] s3_offset_low;
   logic [REGION_SIZE_W-1:0] s3_frame_y;
-
-  // Frame column stage, with the first tile of the tile row
   logic [PITCH_W-1:0] s3_pitch;
   logic [TILE_LOG_W-1:0] s3_tile_w;
   logic [TILE_LOG_W-1:0] s3_tile_h;
+
+  // Frame column stage, with the first tile of the tile row
   logic [REGION_SIZE_W-1:0] tile_y;
   logic [PITCH_W-1:0] tiles_per_row;
   logic [PITCH_W-1:0] y_times_pitch;
@@ -75,12 +78,11 @@ module mdc_addr_map
   logic [PITCH_W-1:0] s4_frame_x;
   logic [REGION_SIZE_W-1:0] s4_row_first_tile;
   logic [INTRA_W-1:0] s4_y_in_tile;
-
-  // Tile number stage, with the region base added
-  logic [LINE_ADDR_W-1:0] s4_base;
   logic [TILE_LOG_W-1:0] s4_tile_w;
   logic [TILE_LOG_W-1:0] s4_tile_h;
-  logic [TILE_SHIFT_W-1:0] s4_tile_shift;
+  logic [LINE_ADDR_W-1:0] s4_base_tiles;
+
+  // Tile number stage, with the region base added
   logic [TAG_W-1:0] s5_tag;
   logic [LINE_ADDR_W-1:0] s5_line;
   logic [REGION_W-1:0] s5_region;
@@ -88,10 +90,10 @@ module mdc_addr_map
   logic [LINE_ADDR_W-1:0] s5_tile;
   logic [INTRA_W-1:0] s5_y_in_tile;
   logic [INTRA_W-1:0] s5_x_in_tile;
+  logic [TILE_LOG_W-1:0] s5_tile_w;
+  logic [TILE_LOG_W-1:0] s5_tile_h;
 
   // Placement, field cut and fold stage
-  logic [TILE_LOG_W-1:0] tile_w;
-  logic [TILE_LOG_W-1:0] tile_h;
   logic [TILE_SHIFT_W-1:0] tile_shift;
   logic [TILE_SHIFT_W-1:0] split;
   logic [LINE_ADDR_W-1:0] tile_high;
@@ -163,12 +165,13 @@ module mdc_addr_map
       s1_region <= match_region;
       s1_tiled <= match_hit && cfg.region[match_region].tiled;
       s1_offset <= region_offset[match_region][REGION_SIZE_W-1:0];
+      s1_recip <= cfg.region[match_region].recip;
     end
   end
 
   // Multiply the offset by the reciprocal in two halves
-  assign s1_recip = cfg.region[s1_region].recip;
-
+  // The region's settings are picked once and carried down the pipeline, so no later stage
+  // selects them ahead of its arithmetic.
   always_ff @(posedge clk) begin
     if (advance) begin
       s2_tag <= s1_tag;
@@ -179,6 +182,9 @@ module mdc_addr_map
       s2_product_low <= PRODUCT_HALF_W'(s1_offset) * PRODUCT_HALF_W'(s1_recip[RECIP_HALF_W-1:0]);
       s2_product_high <= PRODUCT_HALF_W'(s1_offset)
           * PRODUCT_HALF_W'(s1_recip[RECIP_W-1:RECIP_HALF_W]);
+      s2_pitch <= cfg.region[s1_region].pitch;
+      s2_tile_w <= cfg.region[s1_region].tile_w_log2;
+      s2_tile_h <= cfg.region[s1_region].tile_h_log2;
     end
   end
 
@@ -193,13 +199,13 @@ module mdc_addr_map
       s3_tiled <= s2_tiled;
       s3_offset_low <= s2_offset_low;
       s3_frame_y <= product_sum[RECIP_SHIFT+:REGION_SIZE_W];
+      s3_pitch <= s2_pitch;
+      s3_tile_w <= s2_tile_w;
+      s3_tile_h <= s2_tile_h;
     end
   end
 
   // Recover x from the low bits only, because x is below the pitch
-  assign s3_pitch = cfg.region[s3_region].pitch;
-  assign s3_tile_w = cfg.region[s3_region].tile_w_log2;
-  assign s3_tile_h = cfg.region[s3_region].tile_h_log2;
   assign y_times_pitch = s3_frame_y[PITCH_W-1:0] * s3_pitch;
   assign tile_y = s3_frame_y >> s3_tile_h;
   assign tiles_per_row = s3_pitch >> s3_tile_w;
@@ -213,17 +219,15 @@ module mdc_addr_map
       s4_frame_x <= s3_offset_low - y_times_pitch;
       s4_row_first_tile <= REGION_SIZE_W'(tile_y * REGION_SIZE_W'(tiles_per_row));
       s4_y_in_tile <= s3_frame_y[INTRA_W-1:0] & ~({INTRA_W{1'b1}} << s3_tile_h);
+      s4_tile_w <= s3_tile_w;
+      s4_tile_h <= s3_tile_h;
+      s4_base_tiles <= cfg.region[s3_region].base >> (TILE_SHIFT_W'(s3_tile_w) + TILE_SHIFT_W'(s3_tile_h));
     end
   end
 
   // Add the tile column and the region base in one sum
   // The base is a multiple of the placed tile block, so its shifted copy
   // leaves the tile bits below the block boundary untouched.
-  assign s4_base = cfg.region[s4_region].base;
-  assign s4_tile_w = cfg.region[s4_region].tile_w_log2;
-  assign s4_tile_h = cfg.region[s4_region].tile_h_log2;
-  assign s4_tile_shift = TILE_SHIFT_W'(s4_tile_w) + TILE_SHIFT_W'(s4_tile_h);
-
   always_ff @(posedge clk) begin
     if (advance) begin
       s5_tag <= s4_tag;
@@ -231,24 +235,24 @@ module mdc_addr_map
       s5_region <= s4_region;
       s5_tiled <= s4_tiled;
       s5_tile <= LINE_ADDR_W'(s4_row_first_tile) + LINE_ADDR_W'(s4_frame_x >> s4_tile_w)
-          + (s4_base >> s4_tile_shift);
+          + s4_base_tiles;
       s5_y_in_tile <= s4_y_in_tile;
       s5_x_in_tile <= s4_frame_x[INTRA_W-1:0] & ~({INTRA_W{1'b1}} << s4_tile_w);
+      s5_tile_w <= s4_tile_w;
+      s5_tile_h <= s4_tile_h;
     end
   end
 
   // Find the top of the placed block
-  assign tile_w = cfg.region[s5_region].tile_w_log2;
-  assign tile_h = cfg.region[s5_region].tile_h_log2;
-  assign tile_shift = TILE_SHIFT_W'(tile_w) + TILE_SHIFT_W'(tile_h);
+  assign tile_shift = TILE_SHIFT_W'(s5_tile_w) + TILE_SHIFT_W'(s5_tile_h);
 
   always_comb begin
-    if (tile_h > TILE_LOG_W'(Y_LOW_W)) begin
+    if (s5_tile_h > TILE_LOG_W'(Y_LOW_W)) begin
       split = tile_shift;
-    end else if (tile_w != '0) begin
-      split = TILE_SHIFT_W'(Y_LOW_W) + TILE_SHIFT_W'(tile_w);
+    end else if (s5_tile_w != '0) begin
+      split = TILE_SHIFT_W'(Y_LOW_W) + TILE_SHIFT_W'(s5_tile_w);
     end else begin
-      split = TILE_SHIFT_W'(tile_h);
+      split = TILE_SHIFT_W'(s5_tile_h);
     end
   end
 
@@ -256,12 +260,12 @@ module mdc_addr_map
   always_comb begin
     tile_high = (s5_tile << tile_shift) & ({LINE_ADDR_W{1'b1}} << split);
     tile_low  = '0;
-    if (tile_w != '0 && tile_h < TILE_LOG_W'(Y_LOW_W)) begin
-      tile_low = (s5_tile << tile_h) & LINE_ADDR_W'({Y_LOW_W{1'b1}}) & ({LINE_ADDR_W{1'b1}} << tile_h);
+    if (s5_tile_w != '0 && s5_tile_h < TILE_LOG_W'(Y_LOW_W)) begin
+      tile_low = (s5_tile << s5_tile_h) & LINE_ADDR_W'({Y_LOW_W{1'b1}}) & ({LINE_ADDR_W{1'b1}} << s5_tile_h);
     end
     placed = tile_high | tile_low | LINE_ADDR_W'(s5_y_in_tile[Y_LOW_W-1:0])
         | (LINE_ADDR_W'(s5_x_in_tile) << Y_LOW_W)
-        | (LINE_ADDR_W'(s5_y_in_tile >> Y_LOW_W) << (TILE_SHIFT_W'(Y_LOW_W) + TILE_SHIFT_W'(tile_w)));
+        | (LINE_ADDR_W'(s5_y_in_tile >> Y_LOW_W) << (TILE_SHIFT_W'(Y_LOW_W) + TILE_SHIFT_W'(s5_tile_w)));
   end
 
   assign line_index = s5_tiled ? placed : s5_line;

@@ -76,8 +76,14 @@ module mdc_axi_port
     logic [LINE_ADDR_W-1:0] line_addr;
     logic write;
     logic [WBUF_IDX_W-1:0] wbuf_index;
+    logic first;
     logic last;
   } side_entry_t;
+
+  typedef struct packed {
+    logic last;
+    logic drop;
+  } verdict_t;
 
   // Exclusives are plain accesses and the cache, protection and QoS attributes are ignored.
   // The mapper's region and tag outputs, the fold and the queue settings are not used by the port.
@@ -104,9 +110,13 @@ module mdc_axi_port
 
   // Read splitter outputs
   logic read_line_valid;
+  logic read_line_queued;
   logic [LINE_ADDR_W-1:0] read_line_addr;
+  logic read_line_first;
   logic read_line_last;
   logic read_line_accept;
+  logic verdict_push;
+  verdict_t verdict_in;
   logic burst_push;
   logic [AXI_ID_W-1:0] burst_id;
   logic [LINE_OFFSET_W-1:0] burst_offset;
@@ -140,7 +150,16 @@ module mdc_axi_port
   side_entry_t side_head;
   logic side_empty;
   logic side_full;
+  verdict_t verdict_head;
+  logic verdict_empty;
+  // The side FIFO bounds the verdicts, so full is never read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic verdict_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rsp_last;
+  logic rsp_drop;
   logic rsp_fire;
+  logic rsp_keep;
   line_kind_e rsp_kind;
 
   // Staging and reorder buffer
@@ -183,9 +202,14 @@ module mdc_axi_port
       .two_ranks(map_cfg.two_ranks),
       .row_bits(map_cfg.row_bits),
       .line_valid(read_line_valid),
+      .line_queued(read_line_queued),
       .line_addr(read_line_addr),
+      .line_first(read_line_first),
       .line_last(read_line_last),
       .line_accept(read_line_accept),
+      .verdict_push(verdict_push),
+      .verdict_last(verdict_in.last),
+      .verdict_drop(verdict_in.drop),
       .burst_push(burst_push),
       .burst_id(burst_id),
       .burst_offset(burst_offset),
@@ -239,7 +263,9 @@ module mdc_axi_port
   );
 
   // Share the mapper between reads and writes
-  assign choose_write = write_line_valid && (!read_line_valid || prefer_write_q);
+  // The choice ignores an AR arriving in this cycle, to keep the AR valid off the address path. An
+  // AR that loses to a write sends its first line from the splitter later.
+  assign choose_write = write_line_valid && (!read_line_queued || prefer_write_q);
   assign map.req_valid = rst_n && (read_line_valid || write_line_valid) && !side_full;
   assign map.req_addr = choose_write ? write_line_addr : read_line_addr;
   assign map.req_tag = request_tag_q;
@@ -268,6 +294,7 @@ module mdc_axi_port
           line_addr: map.req_addr,
           write: choose_write,
           wbuf_index: write_line_index,
+          first: !choose_write && read_line_first,
           last: read_line_last
       };
 
@@ -285,10 +312,31 @@ module mdc_axi_port
       .full(side_full)
   );
 
+  // Keep the outcome of each first line
+  // A verdict is pushed one cycle after its line entered the mapper, so it is always here by the
+  // time that line leaves.
+  mdc_port_fifo #(
+      .WIDTH($bits(verdict_t)),
+      .DEPTH(SIDE_DEPTH)
+  ) u_verdict (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(verdict_push),
+      .push_data(verdict_in),
+      .pop(rsp_fire && side_head.first),
+      .pop_data(verdict_head),
+      .empty(verdict_empty),
+      .full(verdict_full)
+  );
+
+  assign rsp_last = side_head.first ? verdict_head.last : side_head.last;
+  assign rsp_drop = side_head.first && verdict_head.drop;
+
   // Take a slot and stage the mapped line
   assign map.rsp_ready = rst_n && stage_room && !side_empty &&
-      (side_head.write || bank_room[map.rsp_loc.subch]);
+      (side_head.write || rsp_drop || bank_room[map.rsp_loc.subch]);
   assign rsp_fire = map.rsp_valid && map.rsp_ready;
+  assign rsp_keep = rsp_fire && !rsp_drop;
 
   always_comb begin
     if (!side_head.write) begin
@@ -307,9 +355,9 @@ module mdc_axi_port
   ) u_rob (
       .clk(clk),
       .rst_n(rst_n),
-      .alloc_valid(rsp_fire && !side_head.write),
+      .alloc_valid(rsp_keep && !side_head.write),
       .alloc_bank(map.rsp_loc.subch),
-      .alloc_last(side_head.last),
+      .alloc_last(rsp_last),
       .alloc_slot(alloc_slot),
       .bank_room(bank_room),
       .burst_push(burst_push),
@@ -338,7 +386,7 @@ module mdc_axi_port
   ) u_stage (
       .clk(clk),
       .rst_n(rst_n),
-      .insert_valid(rsp_fire),
+      .insert_valid(rsp_keep),
       .insert_kind(rsp_kind),
       .insert_loc(map.rsp_loc),
       .insert_slot(alloc_slot),
@@ -400,7 +448,7 @@ module mdc_axi_port
     end
   end
 
-  assign idle = !(read_busy || write_busy || !side_empty || stage_busy || rob_busy);
+  assign idle = !(read_busy || write_busy || !side_empty || !verdict_empty || stage_busy || rob_busy);
 
   // Hide held responses in the cycle that reset starts
   assign axi_bvalid = bvalid_held && rst_n;

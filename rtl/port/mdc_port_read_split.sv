@@ -25,9 +25,16 @@ module mdc_port_read_split
 
     // Lines toward the mapper
     output logic line_valid,
+    output logic line_queued,
     output logic [LINE_ADDR_W-1:0] line_addr,
+    output logic line_first,
     output logic line_last,
     input logic line_accept,
+
+    // Outcome of a first line, one cycle after it was sent
+    output logic verdict_push,
+    output logic verdict_last,
+    output logic verdict_drop,
 
     // Bursts toward the read return
     output logic burst_push,
@@ -43,6 +50,8 @@ module mdc_port_read_split
     output logic split_done,
     output logic busy
 );
+
+  localparam logic [2:0] MAX_SIZE = 3'd5;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
@@ -60,12 +69,21 @@ module mdc_port_read_split
   logic queue_push;
   logic queue_pop;
 
-  logic [1:0] next_resp;
-  logic [PAGE_LINE_W-1:0] next_last_line;
   logic next_valid;
   logic take;
-  logic take_lines;
+  logic next_short;
   logic [LINE_ADDR_W-1:0] next_line_addr;
+
+  // Burst under decode
+  logic check_q;
+  ar_entry_t check_burst_q;
+  logic check_short_q;
+  logic check_sent_q;
+  logic [1:0] check_resp;
+  logic [PAGE_LINE_W-1:0] check_last_line;
+  logic check_okay;
+  logic check_single;
+  logic [LINE_ADDR_W-1:0] check_line_addr;
 
   logic active_q;
   logic [LINE_ADDR_W-1:0] line_q;
@@ -83,9 +101,12 @@ module mdc_port_read_split
   assign accepted = axi_arvalid && axi_arready;
 
   // Bypass the empty queue
-  // An AR that finds the queue empty and the splitter idle is split in the cycle it is accepted.
+  // An AR that finds the queue empty and the splitter idle sends its first line to the mapper in the
+  // cycle it is accepted. The burst is decoded in the next cycle, so no decode result gates the
+  // mapper request. A first line of an error burst is dropped at the mapper's output.
   assign next_burst = queue_empty ? incoming : queued;
-  assign next_valid = !active_q && (queue_empty ? accepted : 1'b1);
+  assign next_valid = !active_q && (!check_q || (check_short_q && check_sent_q)) &&
+      (queue_empty ? accepted : 1'b1);
   assign take = next_valid && burst_room;
   assign queue_pop = take && !queue_empty;
   assign queue_push = accepted && !(take && queue_empty);
@@ -104,40 +125,67 @@ module mdc_port_read_split
       .full(queue_full)
   );
 
-  // Decode the next burst
-  mdc_port_decode u_decode (
-      .addr(next_burst.addr),
-      .len(next_burst.len),
-      .size(next_burst.size),
-      .burst(next_burst.burst),
-      .two_ranks(two_ranks),
-      .row_bits(row_bits),
-      .resp(next_resp),
-      .last_line(next_last_line)
-  );
+  // Spot bursts that end at their first line
+  // One beat never leaves its line, and an unsupported kind is an error, so neither sends a second
+  // line. The next burst may then start while this one is decoded.
+  assign next_short = (next_burst.len == '0) || (next_burst.burst != BURST_INCR) ||
+      (next_burst.size > MAX_SIZE);
 
-  // Record the burst for the read return
-  assign burst_push = take;
-  assign burst_id = next_burst.id;
-  assign burst_offset = next_burst.addr[LINE_OFFSET_W-1:0];
-  assign burst_size = next_burst.size;
-  assign burst_len = next_burst.len;
-  assign burst_resp = next_resp;
-
-  // Offer one line per cycle
-  assign take_lines = take && (next_resp == RESP_OKAY);
-  assign next_line_addr = next_burst.addr[AXI_ADDR_W-1:LINE_OFFSET_W];
-  assign line_valid = active_q || take_lines;
-  assign line_addr = active_q ? line_q : next_line_addr;
-  always_comb begin
-    if (active_q) begin
-      line_last = (line_q[PAGE_LINE_W-1:0] == last_line_q);
+  // Hold the taken burst for its decode
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_q <= 1'b0;
+      check_burst_q <= '0;
+      check_short_q <= 1'b0;
+      check_sent_q <= 1'b0;
     end else begin
-      line_last = (next_line_addr[PAGE_LINE_W-1:0] == next_last_line);
+      check_q <= take;
+      if (take) begin
+        check_burst_q <= next_burst;
+        check_short_q <= next_short;
+        check_sent_q  <= line_accept;
+      end
     end
   end
 
-  // Step through the lines of the burst
+  // Decode the burst a cycle after it was taken
+  mdc_port_decode u_decode (
+      .addr(check_burst_q.addr),
+      .len(check_burst_q.len),
+      .size(check_burst_q.size),
+      .burst(check_burst_q.burst),
+      .two_ranks(two_ranks),
+      .row_bits(row_bits),
+      .resp(check_resp),
+      .last_line(check_last_line)
+  );
+
+  assign check_okay = (check_resp == RESP_OKAY);
+  assign check_line_addr = check_burst_q.addr[AXI_ADDR_W-1:LINE_OFFSET_W];
+  assign check_single = (check_line_addr[PAGE_LINE_W-1:0] == check_last_line);
+
+  // Record the burst for the read return
+  assign burst_push = check_q;
+  assign burst_id = check_burst_q.id;
+  assign burst_offset = check_burst_q.addr[LINE_OFFSET_W-1:0];
+  assign burst_size = check_burst_q.size;
+  assign burst_len = check_burst_q.len;
+  assign burst_resp = check_resp;
+
+  // Report the first line's outcome
+  assign verdict_push = check_q && check_sent_q;
+  assign verdict_last = check_single;
+  assign verdict_drop = !check_okay;
+
+  // Offer one line per cycle
+  assign next_line_addr = next_burst.addr[AXI_ADDR_W-1:LINE_OFFSET_W];
+  assign line_valid = active_q || take;
+  assign line_queued = active_q || (take && !queue_empty);
+  assign line_addr = active_q ? line_q : next_line_addr;
+  assign line_first = !active_q;
+  assign line_last = active_q && (line_q[PAGE_LINE_W-1:0] == last_line_q);
+
+  // Step through the remaining lines
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_q <= 1'b0;
@@ -150,18 +198,27 @@ module mdc_port_read_split
       if (line_accept) begin
         line_q[PAGE_LINE_W-1:0] <= line_q[PAGE_LINE_W-1:0] + 1'b1;
       end
-    end else if (take_lines && !(line_accept && line_last)) begin
-      active_q <= 1'b1;
-      line_q <= next_line_addr;
-      last_line_q <= next_last_line;
-      if (line_accept) begin
-        line_q[PAGE_LINE_W-1:0] <= next_line_addr[PAGE_LINE_W-1:0] + 1'b1;
+    end else if (check_q) begin
+      active_q <= check_okay && !(check_sent_q && check_single);
+      line_q <= check_line_addr;
+      last_line_q <= check_last_line;
+      if (check_sent_q) begin
+        line_q[PAGE_LINE_W-1:0] <= check_line_addr[PAGE_LINE_W-1:0] + 1'b1;
       end
     end
   end
 
   // Report progress to the write side
-  assign split_done = (take && !take_lines) || (line_valid && line_accept && line_last);
-  assign busy = active_q || !queue_empty;
+  // Reporting a cycle late only holds back younger writes for that cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      split_done <= 1'b0;
+    end else begin
+      split_done <= (check_q && (!check_okay || (check_sent_q && check_single))) ||
+          (active_q && line_accept && line_last);
+    end
+  end
+
+  assign busy = active_q || check_q || split_done || !queue_empty;
 
 endmodule

@@ -48,6 +48,7 @@ module mdc_port_rob
   localparam int ORDER_COUNT_W = $clog2(ORDER_DEPTH) + 1;
   localparam int USED_W = ROB_IDX_W + 1;
   localparam int STEP_W = LINE_OFFSET_W + 1;
+  localparam int BURST_COUNT_W = $clog2(RD_BURSTS) + 1;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
@@ -102,6 +103,7 @@ module mdc_port_rob
   logic burst_empty;
   logic burst_full;
   logic burst_pop;
+  logic [BURST_COUNT_W-1:0] burst_count_q;
 
   order_entry_t order_in;
   order_entry_t order_head;
@@ -157,7 +159,18 @@ module mdc_port_rob
           len: burst_len,
           resp: burst_resp
       };
-  assign burst_room = !burst_full;
+  // Keep a spare entry
+  // The splitter pushes a burst one cycle after it checks the room, so one more burst can be on its
+  // way.
+  assign burst_room = (burst_count_q < BURST_COUNT_W'(RD_BURSTS - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_count_q <= '0;
+    end else begin
+      burst_count_q <= burst_count_q + BURST_COUNT_W'(burst_push) - BURST_COUNT_W'(burst_pop);
+    end
+  end
 
   mdc_port_fifo #(
       .WIDTH($bits(burst_entry_t)),

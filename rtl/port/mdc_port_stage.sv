@@ -53,6 +53,7 @@ module mdc_port_stage
   // Bit j of entry i is set when entry j is older than entry i
   logic [STAGE_DEPTH-1:0] older_q[STAGE_DEPTH];
 
+  logic enable_q;
   logic [STAGE_IDX_W-1:0] insert_index;
   logic [NUM_RANKS-1:0][NUM_BG-1:0] insert_group;
   logic [STAGE_DEPTH-1:0] same_addr;
@@ -87,11 +88,22 @@ module mdc_port_stage
     insert_group[insert_loc.rank][insert_loc.bg] = 1'b1;
   end
 
+  // Register the enable
+  // The enable follows the DFI init-complete input in the same cycle, so it is registered to keep
+  // that input off the admission path. Offers start and stop one cycle later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= enable;
+    end
+  end
+
   // Pick the oldest eligible line per sub-channel
   always_comb begin
     for (int subch = 0; subch < NUM_SUBCH; subch++) begin
       for (int index = 0; index < STAGE_DEPTH; index++) begin
-        candidate[subch][index] = valid_q[index] && enable &&
+        candidate[subch][index] = valid_q[index] && enable_q &&
             (loc_q[index].subch == SUBCH_SEL_W'(subch)) &&
             ((group_q[index] & bg_block[subch]) == '0) &&
             (wait_on_q[index] == '0);

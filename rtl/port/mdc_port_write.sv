@@ -74,6 +74,14 @@ module mdc_port_write
   } aw_entry_t;
 
   typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+  } aw_request_t;
+
+  typedef struct packed {
     logic [WBUF_IDX_W-1:0]  index;
     logic [BURST_IDX_W-1:0] burst;
     logic [LINE_ADDR_W-1:0] addr;
@@ -106,6 +114,9 @@ module mdc_port_write
   aw_entry_t incoming;
   logic [1:0] incoming_resp;
   logic aw_fire;
+  logic aw_pending_q;
+  logic [BURST_IDX_W-1:0] aw_index_q;
+  aw_request_t aw_q;
   logic [PENDING_W-1:0] reads_before;
 
   // The ID of a burst is read at the B pointer, not here.
@@ -142,12 +153,38 @@ module mdc_port_write
   logic b_owed;
   logic b_load;
 
-  // Accept AW and decode it
+  // Accept AW and decode it in the next cycle
+  // The decode is too slow behind the AW input delay, so a burst enters the ring, and its W beats
+  // are taken, from the cycle after AW.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_pending_q <= 1'b0;
+      aw_index_q   <= '0;
+    end else begin
+      aw_pending_q <= aw_fire;
+      if (aw_fire) begin
+        aw_index_q <= alloc_ptr_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_fire) begin
+      aw_q <= '{
+          id: axi_awid,
+          addr: axi_awaddr,
+          len: axi_awlen,
+          size: axi_awsize,
+          burst: axi_awburst
+      };
+    end
+  end
+
   mdc_port_decode u_decode (
-      .addr(axi_awaddr),
-      .len(axi_awlen),
-      .size(axi_awsize),
-      .burst(axi_awburst),
+      .addr(aw_q.addr),
+      .len(aw_q.len),
+      .size(aw_q.size),
+      .burst(aw_q.burst),
       .two_ranks(two_ranks),
       .row_bits(row_bits),
       .resp(incoming_resp),
@@ -155,10 +192,10 @@ module mdc_port_write
   );
 
   assign incoming = '{
-          id: axi_awid,
-          addr: axi_awaddr,
-          len: axi_awlen,
-          size: axi_awsize,
+          id: aw_q.id,
+          addr: aw_q.addr,
+          len: aw_q.len,
+          size: aw_q.size,
           resp: incoming_resp
       };
   assign axi_awready = rst_n && (burst_count_q != BURST_COUNT_W'(WR_BURSTS));
@@ -235,8 +272,10 @@ module mdc_port_write
           reads_pending_q[index] <= reads_pending_q[index] - 1'b1;
         end
       end
+      if (aw_pending_q) begin
+        burst_q[aw_index_q] <= incoming;
+      end
       if (aw_fire) begin
-        burst_q[alloc_ptr_q] <= incoming;
         w_done_q[alloc_ptr_q] <= 1'b0;
         reads_pending_q[alloc_ptr_q] <= reads_before;
         alloc_ptr_q <= alloc_ptr_q + 1'b1;
@@ -249,7 +288,7 @@ module mdc_port_write
         b_ptr_q <= b_ptr_q + 1'b1;
       end
       burst_count_q <= burst_count_q + BURST_COUNT_W'(aw_fire) - BURST_COUNT_W'(b_load);
-      w_count_q <= w_count_q + BURST_COUNT_W'(aw_fire) - BURST_COUNT_W'(w_fire && beat_last);
+      w_count_q <= w_count_q + BURST_COUNT_W'(aw_pending_q) - BURST_COUNT_W'(w_fire && beat_last);
     end
   end
 
