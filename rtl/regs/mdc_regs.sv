@@ -763,7 +763,14 @@ module mdc_regs
   );
 
   // Drive the configuration outputs
-  assign running = ctrl_enable && dfi_init_complete;
+  // Register the run bit, because it fans out to every scheduler and limiter
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= ctrl_enable && dfi_init_complete;
+    end
+  end
 
   always_comb begin
     for (int r = 0; r < NUM_REGIONS; r++) begin

@@ -87,7 +87,7 @@ module mdc_regs_sva
 
   a_running :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sched_enable == (ctrl_enable && dfi_init_complete))
+      sched_enable == $past(ctrl_enable && dfi_init_complete))
   else $error("scheduling enable does not match CTRL.ENABLE and init complete");
 
   for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_region
