@@ -19,7 +19,7 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	@echo "lint: verilator -Wall on rtl/mdc_sim.f"
-	verilator --lint-only -Wall --top-module mdc_top -f rtl/mdc_sim.f
+	verilator --lint-only -Wall --top-module mdc_top rtl/mdc_lint.vlt -f rtl/mdc_sim.f
 
 lint-slang:
 	@echo "lint: slang on rtl/mdc_sim.f"
