@@ -368,7 +368,7 @@ module mdc_regs
     ctrl_word.dram_reset_n = ctrl_dram_reset_n;
     status_word = '0;
     status_word.init_complete = dfi_init_complete;
-    status_word.running = running;
+    status_word.running = ctrl_enable && dfi_init_complete;
     status_word.div_busy = div_busy;
     status_word.idle = idle;
     int_status_word = '0;
