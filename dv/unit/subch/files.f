@@ -1,0 +1,44 @@
+rtl/mdc_pkg.sv
+rtl/regs/mdc_reg_pkg.sv
+rtl/if/mdc_admit_if.sv
+rtl/if/mdc_rdret_if.sv
+rtl/if/mdc_issue_if.sv
+rtl/if/mdc_wdb_if.sv
+rtl/if/mdc_dpath_if.sv
+rtl/if/mdc_timing_if.sv
+rtl/if/mdc_refresh_if.sv
+rtl/if/mdc_qadmit_if.sv
+rtl/if/mdc_qsched_if.sv
+rtl/common/mdc_reset_sync.sv
+rtl/common/mdc_ram_1p.sv
+rtl/subch/mdc_admit.sv
+rtl/subch/mdc_txq_age.sv
+rtl/subch/mdc_txq_link.sv
+rtl/subch/mdc_txq_bank.sv
+rtl/subch/mdc_txq.sv
+rtl/subch/mdc_sched_oldest.sv
+rtl/subch/mdc_sched_col.sv
+rtl/subch/mdc_sched_row.sv
+rtl/subch/mdc_sched.sv
+rtl/subch/mdc_timing_counter.sv
+rtl/subch/mdc_timing_bank.sv
+rtl/subch/mdc_timing_rank.sv
+rtl/subch/mdc_timing.sv
+rtl/subch/mdc_refresh_raa.sv
+rtl/subch/mdc_refresh_limiter.sv
+rtl/subch/mdc_refresh.sv
+rtl/subch/mdc_wdb.sv
+rtl/subch/mdc_gf_pkg.sv
+rtl/subch/mdc_ecc_enc.sv
+rtl/subch/mdc_ecc_dec.sv
+rtl/subch/mdc_dfi_subch.sv
+rtl/subch/mdc_subch.sv
+rtl/models/fakeram7_64x256.sv
+rtl/sva/mdc_dfi_subch_sva.sv
+rtl/sva/mdc_ecc_dec_sva.sv
+rtl/sva/mdc_refresh_sva.sv
+rtl/sva/mdc_sched_sva.sv
+rtl/sva/mdc_timing_sva.sv
+rtl/sva/mdc_txq_sva.sv
+rtl/sva/mdc_wdb_sva.sv
+dv/unit/subch/tb_subch.sv

@@ -1,0 +1,663 @@
+"""Sub-channel engine unit tests."""
+
+import logging
+import random
+import re
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+
+from mdc_tb import ecc
+from mdc_tb.ddr5 import PHASES, DimmModel
+from mdc_tb.phy import PhyModel, resolve
+from mdc_tb.regs import RegisterMap
+
+ROOT = Path(__file__).resolve().parents[3]
+PERIOD_PS = 1666
+NUM_PORTS = 4
+NUM_RANKS = 2
+NUM_BG = 8
+NUM_BANK = 4
+ROW_BITS = 16
+COLUMNS = 128
+SLOTS = 64
+LINE_BITS = 512
+FULL_MASK = (1 << 64) - 1
+COMPLETION_LIMIT = 20000
+CYCLE_FIELD_MAX = 1023
+
+LINE_READ = 0
+LINE_WRITE = 1
+LINE_RMW = 2
+KIND_NAMES = {LINE_READ: "RD", LINE_WRITE: "WR", LINE_RMW: "RMW"}
+
+QUIET_OUTPUTS = (
+    "admit_grant",
+    "rdret_valid",
+    "dfi_cmd_kind",
+    "dfi_cmd_rank",
+    "dfi_cmd_bg",
+    "dfi_cmd_bank",
+    "dfi_cmd_row",
+    "dfi_cmd_col",
+    "dfi_cmd_ap",
+    "dfi_wrdata_en",
+    "dfi_rddata_en",
+)
+
+
+def cdiv(tck):
+    return max(0, -(-tck // PHASES))
+
+
+def timing_cycles(t):
+    """Controller-cycle values of timing_cyc_t from the tCK registers."""
+    cycles = {
+        "act_to_col": cdiv(t["RCD"] + 2),
+        "act_to_pre": cdiv(t["RAS"]),
+        "act_to_act_bank": cdiv(t["RC"]),
+        "pre_to_act": cdiv(t["RP"]),
+        "act_to_act_s": cdiv(t["RRD_S"]),
+        "act_to_act_l": cdiv(t["RRD_L"]),
+        "faw": cdiv(t["FAW"]),
+        "rd_to_rd_s": max(2, cdiv(t["CCD_S"])),
+        "rd_to_rd_l": max(2, cdiv(t["CCD_L"])),
+        "wr_to_wr_s": max(2, cdiv(t["CCD_S"])),
+        "wr_to_wr_l": max(2, cdiv(t["CCD_L_WR"])),
+        "rd_to_wr": max(2, cdiv(t["RDWR"])),
+        "wr_to_rd_s": cdiv(t["CWL"] + 8 + t["WTR_S"]),
+        "wr_to_rd_l": cdiv(t["CWL"] + 8 + t["WTR_L"]),
+        "rd_to_rd_rank": max(2, cdiv(8 + t["RTRS"])),
+        "wr_to_wr_rank": max(2, cdiv(8 + t["RTRS"])),
+        "wr_to_rd_rank": max(2, cdiv(t["CWL"] + 8 + t["RTRS"] - t["CL"])),
+        "rd_to_pre": cdiv(t["RTP"] - 2),
+        "wr_to_pre": cdiv(t["CWL"] + 8 + t["WR"] - 2),
+        "rda_to_act": cdiv(t["RTP"] + t["RP"] - 2),
+        "wra_to_act": cdiv(t["CWL"] + 8 + t["WR"] + t["RP"] - 2),
+        "refab_to_any": cdiv(t["RFC"]),
+        "refsb_to_any": cdiv(t["RFCSB"]),
+        "rfmab_to_any": cdiv(t["RFM"]),
+        "rfmsb_to_any": cdiv(t["RFMSB"]),
+        "mrw_to_any": cdiv(t["MRD"]),
+        "pd_exit": cdiv(t["XP"]),
+        "sr_exit": cdiv(t["XS"]),
+        "pd_min": cdiv(t["PD"]),
+        "sr_min": cdiv(t["CKSRE"]),
+    }
+    cycles = {name: min(value, CYCLE_FIELD_MAX) for name, value in cycles.items()}
+    cycles["refi"] = t["REFI"] // PHASES
+    cycles["rl_tck"] = t["CL"]
+    cycles["wl_tck"] = t["CWL"]
+    return cycles
+
+
+def pack_timing(values):
+    """Pack timing_cyc_t in the field order of the package, most significant first."""
+    text = (ROOT / "rtl" / "mdc_pkg.sv").read_text()
+    widths = {name: int(value) for name, value in re.findall(r"localparam int (\w+_W) = (\d+);", text)}
+    body = re.search(r"typedef struct packed \{([^{}]*)\}\s*timing_cyc_t;", text, re.S).group(1)
+    bits = 0
+    for width_name, name in re.findall(r"logic \[(\w+)-1:0\] (\w+);", body):
+        width = widths[width_name]
+        bits = (bits << width) | (values[name] & ((1 << width) - 1))
+    return bits
+
+
+def line_addr(key):
+    """Linear line index of a location in sub-channel A, as the field cut places it."""
+    rank, bg, bank, row, col = key
+    return (bg << 1) | (col << 4) | (bank << 11) | (rank << 13) | (row << 14)
+
+
+def byte_mask_bits(mask):
+    bits = 0
+    for byte in range(64):
+        if (mask >> byte) & 1:
+            bits |= 0xFF << (8 * byte)
+    return bits
+
+
+class SubchDimm(DimmModel):
+    """Device model whose refresh debt is checked on sub-channel A only."""
+
+    def check_refresh(self, cycle):
+        other = self.subch[1:]
+        self.subch = self.subch[:1]
+        try:
+            super().check_refresh(cycle)
+        finally:
+            self.subch = self.subch + other
+
+
+class Request:
+    def __init__(self, kind, key, wdata=0, wmask=FULL_MASK):
+        self.kind = kind
+        self.key = key
+        self.wdata = wdata
+        self.wmask = wmask
+        self.slot = 0
+        self.offered_at = None
+
+    def __repr__(self):
+        rank, bg, bank, row, col = self.key
+        return f"{KIND_NAMES[self.kind]} r{rank} bg{bg} b{bank} row {row:#x} col {col}"
+
+
+class Bench:
+    def __init__(self, dut, name, seed, refi_tck=None, gap_percent=30):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.log = logging.getLogger(f"cocotb.tb.{name}")
+        self.log.setLevel(logging.INFO)
+        self.regmap = RegisterMap()
+        self.timing = self.regmap.timing_tck()
+        if refi_tck is not None:
+            self.timing["REFI"] = refi_tck
+        self.gap_percent = gap_percent
+        self.errors = []
+        self.cycle = 0
+        self.in_reset = True
+        self.enabled = False
+
+        # Expected state
+        self.memory = {}
+        self.pending = [[] for _ in range(NUM_PORTS)]
+        self.offer = [None] * NUM_PORTS
+        self.gap = [0] * NUM_PORTS
+        self.free_slots = [list(range(SLOTS)) for _ in range(NUM_PORTS)]
+        self.outstanding = {}
+        self.admitted = {LINE_READ: 0, LINE_WRITE: 0, LINE_RMW: 0}
+        self.returned = 0
+        self.writes_since_reset = 0
+        self.idle_errors = 0
+
+        # Device and PHY models on the harness's top-level-shaped DFI
+        self.phy = PhyModel(dut, self.timing, self.log, PERIOD_PS)
+        self.phy.dimm = SubchDimm(self.timing, NUM_RANKS, self.log)
+        self.recent = deque(maxlen=24)
+        self.trace_shown = False
+        self.phy.command_listeners.append(lambda subch, t, command: self.recent.append((t, command)))
+        refresh = self.regmap["REFRESH"].reset
+        self.phy.dimm.refresh_enable = bool(self.regmap.get_field("REFRESH", "ENABLE", refresh))
+        self.phy.dimm.postpone_max = self.regmap.get_field("REFRESH", "POSTPONE_MAX", refresh)
+
+    # Errors
+    def error(self, text):
+        self.errors.append(text)
+        if len(self.errors) <= 20:
+            self.log.error("cycle %d: %s", self.cycle, text)
+
+    # Configuration at register reset values
+    def configure(self):
+        dut = self.dut
+        field = self.regmap.get_field
+        reset = {name: self.regmap[name].reset for name in
+                 ("GEOMETRY", "SCHED", "BATCH", "BATCH_LIMIT", "ADMIT", "PORT_WEIGHT", "REFRESH",
+                  "RAA", "RAA_DECREMENT", "HAMMER_WINDOW", "HAMMER_LIMIT")}
+        dut.enable.value = 0
+        dut.two_ranks.value = field("GEOMETRY", "TWO_RANKS", reset["GEOMETRY"])
+        dut.auto_precharge.value = field("SCHED", "AUTO_PRECHARGE", reset["SCHED"])
+        dut.age_cap.value = field("SCHED", "AGE_CAP", reset["SCHED"])
+        dut.wr_high.value = field("BATCH", "WR_HIGH", reset["BATCH"])
+        dut.wr_low.value = field("BATCH", "WR_LOW", reset["BATCH"])
+        dut.batch_min.value = field("BATCH", "BATCH_MIN", reset["BATCH"])
+        dut.rd_batch_max.value = field("BATCH_LIMIT", "RD_MAX", reset["BATCH_LIMIT"])
+        dut.wr_batch_max.value = field("BATCH_LIMIT", "WR_MAX", reset["BATCH_LIMIT"])
+        dut.batch_cycles_max.value = field("BATCH_LIMIT", "CYCLES_MAX", reset["BATCH_LIMIT"])
+        dut.occ_cap.value = field("ADMIT", "OCC_CAP", reset["ADMIT"])
+        dut.port_weight.value = reset["PORT_WEIGHT"]
+        dut.refresh_enable.value = field("REFRESH", "ENABLE", reset["REFRESH"])
+        dut.refresh_same_bank.value = field("REFRESH", "SAME_BANK", reset["REFRESH"])
+        dut.ref_postpone_max.value = field("REFRESH", "POSTPONE_MAX", reset["REFRESH"])
+        dut.ref_pullin_max.value = field("REFRESH", "PULLIN_MAX", reset["REFRESH"])
+        dut.raa_manage.value = field("RAA", "MANAGE", reset["RAA"])
+        dut.raa_block.value = field("RAA", "BLOCK", reset["RAA"])
+        dut.raa_decrement.value = field("RAA_DECREMENT", "VALUE", reset["RAA_DECREMENT"])
+        dut.hammer_sub_cycles.value = field("HAMMER_WINDOW", "SUB_CYCLES", reset["HAMMER_WINDOW"])
+        dut.hammer_limit.value = field("HAMMER_LIMIT", "ACTS", reset["HAMMER_LIMIT"])
+        dut.tcyc_bits.value = pack_timing(timing_cycles(self.timing))
+        self.drive()
+
+    # Start up
+    async def start(self):
+        self.dut.rst_n.value = 0
+        self.configure()
+        cocotb.start_soon(Clock(self.dut.clk, PERIOD_PS, unit="ps").start())
+        await self.reset(6)
+        await self.enable()
+
+    async def reset(self, hold_cycles):
+        """Hold rst_n low and check that the engine is quiet on every edge in reset."""
+        edge = RisingEdge(self.dut.clk)
+        await edge
+        self.dut.rst_n.value = 0
+        self.dut.enable.value = 0
+        self.enabled = False
+        self.in_reset = True
+        self.phy.enter_reset()
+        await edge
+        self.drop_state()
+
+        # Offer a line on every source while in reset, none may be taken
+        self.offer = [Request(LINE_WRITE, self.random_key(), self.rng.getrandbits(LINE_BITS))
+                      for _ in range(NUM_PORTS)]
+        self.drive()
+        for index in range(hold_cycles):
+            await edge
+            self.check_quiet(f"edge {index + 1} in reset")
+        self.offer = [None] * NUM_PORTS
+        self.drive()
+        self.dut.rst_n.value = 1
+        await edge
+        self.check_quiet("edge that samples rst_n high")
+        self.in_reset = False
+        self.phy.leave_reset()
+        self.log.info("reset released at cycle %d", self.now())
+
+    async def enable(self):
+        """Raise the enable once the PHY reports init complete, as STATUS.RUNNING does."""
+        edge = RisingEdge(self.dut.clk)
+        for _ in range(200):
+            await edge
+            if resolve(self.dut.dfi_init_complete) == 1:
+                break
+        self.dut.enable.value = 1
+        self.phy.dimm.set_enabled(self.now())
+        self.enabled = True
+        self.log.info("engine enabled at cycle %d", self.now())
+
+    def now(self):
+        return self.phy.cycle
+
+    def check_quiet(self, label):
+        loud = [name for name in QUIET_OUTPUTS if resolve(getattr(self.dut, name)) != 0]
+        if loud:
+            self.error(f"{label}: not quiet in reset: {', '.join(loud)}")
+
+    def drop_state(self):
+        """Forget everything held, as the engine and the DRAM reset do."""
+        self.memory.clear()
+        self.outstanding.clear()
+        self.writes_since_reset = 0
+        self.offer = [None] * NUM_PORTS
+        self.pending = [[] for _ in range(NUM_PORTS)]
+        self.free_slots = [list(range(SLOTS)) for _ in range(NUM_PORTS)]
+        self.drive()
+
+    # Stimulus
+    def random_key(self, rows=64, ranks=NUM_RANKS):
+        return (
+            self.rng.randrange(ranks),
+            self.rng.randrange(NUM_BG),
+            self.rng.randrange(NUM_BANK),
+            self.rng.randrange(rows),
+            self.rng.randrange(COLUMNS),
+        )
+
+    def make_request(self, key, read_percent=50, partial_percent=30):
+        roll = self.rng.randrange(100)
+        if roll < read_percent:
+            return Request(LINE_READ, key)
+        data = self.rng.getrandbits(LINE_BITS)
+        if self.rng.randrange(100) < partial_percent:
+            mask = self.rng.getrandbits(64) or 1
+            if mask == FULL_MASK:
+                mask ^= 1
+            return Request(LINE_RMW, key, data, mask)
+        return Request(LINE_WRITE, key, data)
+
+    def queue(self, port, request):
+        self.pending[port].append(request)
+
+    # Per-cycle work
+    def drive(self):
+        dut = self.dut
+        fields = {name: 0 for name in ("valid", "kind", "rank", "bg", "bank", "row", "col", "slot",
+                                        "line_addr", "wdata", "wmask")}
+        widths = {"kind": 2, "rank": 1, "bg": 3, "bank": 2, "row": 18, "col": 7, "slot": 6, "line_addr": 34,
+                  "wdata": LINE_BITS, "wmask": 64}
+        for port, request in enumerate(self.offer):
+            if request is None:
+                continue
+            rank, bg, bank, row, col = request.key
+            values = {"kind": request.kind, "rank": rank, "bg": bg, "bank": bank, "row": row, "col": col,
+                      "slot": request.slot, "line_addr": line_addr(request.key),
+                      "wdata": request.wdata, "wmask": request.wmask}
+            fields["valid"] |= 1 << port
+            for name, value in values.items():
+                fields[name] |= value << (port * widths[name])
+        for name, value in fields.items():
+            getattr(dut, "admit_" + name).value = value
+        dut.admit_urgent.value = 0
+
+    def admit(self, port, request):
+        """Apply a granted line to the memory model in admission order."""
+        key = request.key
+        self.admitted[request.kind] += 1
+        if request.kind != LINE_READ:
+            self.writes_since_reset += 1
+        if request.kind == LINE_READ:
+            self.outstanding[(port, request.slot)] = (self.memory.get(key, 0), request, self.now())
+        elif request.kind == LINE_WRITE:
+            self.memory[key] = request.wdata
+        else:
+            bits = byte_mask_bits(request.wmask)
+            self.memory[key] = (self.memory.get(key, 0) & ~bits) | (request.wdata & bits)
+
+    def check_return(self):
+        dut = self.dut
+        valid = resolve(dut.rdret_valid)
+        if valid is None:
+            self.error("rdret_valid holds X")
+            return
+        if not valid:
+            return
+        port = resolve(dut.rdret_port)
+        slot = resolve(dut.rdret_slot)
+        entry = self.outstanding.pop((port, slot), None)
+        if entry is None:
+            self.error(f"read return for port {port} slot {slot}, which has no outstanding read")
+            return
+        expected, request, admitted_at = entry
+        self.free_slots[port].append(slot)
+        self.returned += 1
+        data = resolve(dut.rdret_data)
+        error = resolve(dut.rdret_error)
+        if error != 0:
+            self.error(f"{request} port {port} slot {slot}: error flag {error} on a clean line")
+        if data != expected:
+            shown = "X" if data is None else f"{data:#0130x}"[:34]
+            self.error(f"{request} port {port} slot {slot} admitted at cycle {admitted_at}: data {shown}..., "
+                       f"expected {expected:#0130x}"[:200])
+
+    def step_ports(self, grants):
+        taken = [port for port in range(NUM_PORTS) if (grants >> port) & 1 and self.offer[port] is not None]
+        if len(taken) > 1:
+            self.error(f"{len(taken)} lines admitted in one cycle (ports {taken})")
+        for port in taken:
+            self.admit(port, self.offer[port])
+            self.offer[port] = None
+        for port in range(NUM_PORTS):
+            request = self.offer[port]
+            if request is not None:
+                if self.now() - request.offered_at > COMPLETION_LIMIT:
+                    self.error(f"port {port} {request} offered for {COMPLETION_LIMIT} cycles without grant")
+                    self.offer[port] = None
+                continue
+            if not self.pending[port]:
+                continue
+            if self.gap[port]:
+                self.gap[port] -= 1
+                continue
+            if self.rng.randrange(100) < self.gap_percent:
+                self.gap[port] = self.rng.randrange(1, 8)
+                continue
+            request = self.pending[port][0]
+            if request.kind == LINE_READ:
+                if not self.free_slots[port]:
+                    continue
+                request.slot = self.free_slots[port].pop(0)
+            else:
+                request.slot = self.rng.randrange(SLOTS)
+            request.offered_at = self.now()
+            self.offer[port] = self.pending[port].pop(0)
+
+    async def monitor(self):
+        edge = RisingEdge(self.dut.clk)
+        while True:
+            await edge
+            self.cycle = self.now()
+            if self.in_reset:
+                continue
+            grants = resolve(self.dut.admit_grant)
+            if grants is None:
+                self.error("admit_grant holds X")
+                grants = 0
+            self.check_return()
+            self.check_idle()
+            self.show_trace()
+            self.step_ports(grants)
+            self.drive()
+            for (port, slot), (_, request, admitted_at) in list(self.outstanding.items()):
+                if self.now() - admitted_at > COMPLETION_LIMIT:
+                    self.error(f"port {port} slot {slot} {request} not returned {COMPLETION_LIMIT} cycles "
+                               f"after admission")
+                    del self.outstanding[(port, slot)]
+
+    def show_trace(self):
+        """Log the commands that led to the first device-model error."""
+        if self.trace_shown or not self.phy.errors:
+            return
+        self.trace_shown = True
+        for t, command in self.recent:
+            self.log.info("  tCK %d (cycle %d phase %d) %s rank %d bg %d bank %d row %#x col %#x ap %d",
+                          t, t // PHASES, t % PHASES, command.kind.name, command.rank, command.bg, command.bank,
+                          command.row, command.col, int(command.ap))
+
+    def check_idle(self):
+        """Flag idle while a read admitted at least two cycles ago is still held."""
+        if resolve(self.dut.idle) != 1:
+            return
+        held = [request for _, request, admitted_at in self.outstanding.values() if self.now() - admitted_at >= 2]
+        if held:
+            self.idle_errors += 1
+            if self.idle_errors <= 3:
+                self.error(f"idle asserted with {len(held)} admitted reads not returned, first {held[0]}")
+
+    def busy(self):
+        return bool(self.outstanding or any(self.pending) or any(r is not None for r in self.offer))
+
+    async def drain(self, limit=4 * COMPLETION_LIMIT, quiet_cycles=16):
+        """Wait until every line is admitted, every read returned and the engine is idle."""
+        edge = RisingEdge(self.dut.clk)
+        start = self.now()
+        last_log = start
+        quiet = 0
+        while self.now() - start < limit:
+            await edge
+            writes_pending = any(sub.write_bursts for sub in self.phy.dimm.subch)
+            if not self.busy() and resolve(self.dut.idle) == 1 and not writes_pending:
+                quiet += 1
+                if quiet == quiet_cycles:
+                    self.check_writes_done()
+                    return
+                continue
+            quiet = 0
+            if self.now() - last_log >= 2000:
+                last_log = self.now()
+                queued = sum(len(p) for p in self.pending)
+                self.log.info("cycle %d: %d queued, %d reads outstanding, %d returned, admitted %s",
+                              self.now(), queued, len(self.outstanding), self.returned, self.admitted)
+        self.error(f"not drained within {limit} cycles: {len(self.outstanding)} reads outstanding, "
+                   f"{sum(len(p) for p in self.pending)} lines not offered, idle {resolve(self.dut.idle)}")
+
+    def check_writes_done(self):
+        written = self.phy.dimm.subch[0].stats["bursts_written"]
+        if written < self.writes_since_reset:
+            self.error(f"idle with {self.writes_since_reset - written} of {self.writes_since_reset} "
+                       f"admitted writes not yet written to the device")
+
+    def check_device(self):
+        """Decode every line the device model holds against the memory model."""
+        sub = self.phy.dimm.subch[0]
+        checked = 0
+        for key, expected in sorted(self.memory.items()):
+            burst = sub.memory.get(key)
+            if burst is None:
+                self.error(f"line {key} was written but the device holds nothing")
+                continue
+            data, status, _, _ = ecc.decode_burst(burst)
+            if status != ecc.CLEAN or ecc.line_to_int(data) != expected:
+                self.error(f"device line {key} decodes {status}, data "
+                           f"{'matches' if ecc.line_to_int(data) == expected else 'differs'}")
+            checked += 1
+        self.log.info("device contents: %d lines compared", checked)
+
+    def finish(self):
+        stats = self.phy.dimm.subch[0].stats
+        shown = {k: stats[k] for k in ("ACT", "RD", "WR", "PRE", "PREAB", "REFAB", "auto_precharges") if k in stats}
+        self.log.info("device commands: %s", shown)
+        self.log.info("admitted %s, %d reads returned", self.admitted, self.returned)
+        found = self.errors + self.phy.errors
+        if found:
+            shown = "\n  ".join(found[:12])
+            raise AssertionError(f"{len(found)} errors:\n  {shown}")
+        self.log.info("no errors")
+
+
+async def setup(dut, name, seed, **options):
+    bench = Bench(dut, name, seed, **options)
+    await bench.start()
+    cocotb.start_soon(bench.monitor())
+    return bench
+
+
+def fill_random(bench, count, rows=64, read_percent=50):
+    for _ in range(count):
+        port = bench.rng.randrange(NUM_PORTS)
+        bench.queue(port, bench.make_request(bench.random_key(rows), read_percent))
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Random reads, full and partial writes over both ranks from four sources."""
+    bench = await setup(dut, "random_mix", seed=11)
+
+    # Keep the line set small so that lines are hit again
+    for _ in range(2400):
+        port = bench.rng.randrange(NUM_PORTS)
+        key = bench.random_key(rows=16)
+        key = key[:4] + (key[4] % 16,)
+        bench.queue(port, bench.make_request(key))
+    bench.log.info("queued 2400 lines on four sources")
+    await bench.drain()
+    bench.check_device()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_row_hits(dut):
+    """Streams of lines to one open row per source."""
+    bench = await setup(dut, "row_hits", seed=12, gap_percent=5)
+
+    # Give each source its own row and walk its columns twice
+    for port in range(NUM_PORTS):
+        base = (port % NUM_RANKS, 2 * port, port % NUM_BANK, 0x100 + port)
+        for sweep in range(2):
+            for col in range(COLUMNS):
+                kind = LINE_WRITE if sweep == 0 and col % 2 == 0 else LINE_READ
+                data = bench.rng.getrandbits(LINE_BITS)
+                bench.queue(port, Request(kind, base + (col,), data))
+    bench.log.info("queued %d row-hit lines", 2 * COLUMNS * NUM_PORTS)
+    await bench.drain()
+    bench.check_device()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_bank_conflicts(dut):
+    """Many rows of one bank from every source."""
+    bench = await setup(dut, "bank_conflicts", seed=13)
+
+    # Aim every source at rank 1 bg 5 bank 2
+    for _ in range(600):
+        port = bench.rng.randrange(NUM_PORTS)
+        key = (1, 5, 2, bench.rng.randrange(32), bench.rng.randrange(8))
+        bench.queue(port, bench.make_request(key))
+    bench.log.info("queued 600 lines to one bank")
+    await bench.drain()
+    bench.check_device()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_refresh_under_load(dut):
+    """Refresh with a short interval under steady random traffic."""
+    refi_tck = 2000
+    bench = await setup(dut, "refresh", seed=14, refi_tck=refi_tck, gap_percent=10)
+    bench.log.info("T_REFI %d tCK, one refresh owed every %d cycles", refi_tck, refi_tck // PHASES)
+
+    # Feed traffic for about 16 refresh intervals
+    for round_index in range(8):
+        fill_random(bench, 400, rows=256)
+        for _ in range(1000):
+            await RisingEdge(dut.clk)
+        refreshes = [rank.refreshes for rank in bench.phy.dimm.subch[0].ranks]
+        bench.log.info("round %d: cycle %d, refreshes per rank %s", round_index, bench.now(), refreshes)
+    await bench.drain()
+    refreshes = [rank.refreshes for rank in bench.phy.dimm.subch[0].ranks]
+    if min(refreshes) == 0:
+        bench.error(f"no refresh seen on some rank: {refreshes}")
+    bench.check_device()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_read_after_write(dut):
+    """A read admitted after a write or partial write to its line returns the new data."""
+    bench = await setup(dut, "read_after_write", seed=15, gap_percent=0)
+
+    # Write, merge and read back one line at a time from different sources
+    for index in range(48):
+        key = bench.random_key(rows=1024)
+        first = bench.rng.getrandbits(LINE_BITS)
+        second = bench.rng.getrandbits(LINE_BITS)
+        mask = bench.rng.getrandbits(64) | 1
+        writer, merger, reader = bench.rng.sample(range(NUM_PORTS), 3)
+        bench.queue(writer, Request(LINE_WRITE, key, first))
+        await bench.drain()
+        bench.queue(merger, Request(LINE_RMW, key, second, mask & (FULL_MASK ^ 2)))
+        await bench.drain()
+        bench.queue(reader, Request(LINE_READ, key))
+        if index % 16 == 15:
+            bench.log.info("%d write, merge and read sequences done", index + 1)
+
+    # Issue the same pattern back to back from one source
+    for _ in range(64):
+        key = bench.random_key(rows=8)
+        port = bench.rng.randrange(NUM_PORTS)
+        bench.queue(port, Request(LINE_WRITE, key, bench.rng.getrandbits(LINE_BITS)))
+        bench.queue(port, Request(LINE_READ, key))
+        bench.queue(port, Request(LINE_RMW, key, bench.rng.getrandbits(LINE_BITS), bench.rng.getrandbits(63) | 1))
+        bench.queue(port, Request(LINE_READ, key))
+    bench.log.info("queued 64 back-to-back write, read, merge and read groups")
+    await bench.drain()
+    bench.check_device()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset with lines queued and in flight, then an access in the first cycle after reset."""
+    bench = await setup(dut, "reset", seed=16, gap_percent=5)
+
+    for round_index in range(3):
+        # Load the engine and reset it part way
+        fill_random(bench, 300, rows=32)
+        for _ in range(600 + 200 * round_index):
+            await RisingEdge(dut.clk)
+        bench.log.info("round %d: reset at cycle %d with %d reads outstanding", round_index, bench.now(),
+                       len(bench.outstanding))
+        await bench.reset(4 + round_index)
+
+        # Offer a write and a read of one line in the first cycle after reset
+        key = bench.random_key(rows=32)
+        bench.queue(0, Request(LINE_WRITE, key, bench.rng.getrandbits(LINE_BITS)))
+        bench.queue(1, Request(LINE_READ, key))
+        saved = bench.gap_percent
+        bench.gap_percent = 0
+        bench.step_ports(0)
+        bench.drive()
+        bench.gap_percent = saved
+        await bench.enable()
+        await bench.drain()
+        bench.check_device()
+
+    # Run clean traffic after the last reset
+    fill_random(bench, 400, rows=32)
+    await bench.drain()
+    bench.check_device()
+    bench.finish()
