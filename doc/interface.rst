@@ -603,7 +603,9 @@ early, up to ``REFRESH.PULLIN_MAX`` ahead, when no queued request targets the
 rank, and postpones it under load up to ``REFRESH.POSTPONE_MAX``. At that debt
 it stops activating the rank, closes its banks and refreshes. A device model may
 therefore check that the refreshes of a rank issued by cycle ``T`` after enable
-are at least ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``. Same-bank refresh
+are at least ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``. A rank that has no
+queued request when a refresh becomes owed is refreshed at once, whatever the
+other rank is doing, so its count falls at most one behind. Same-bank refresh
 (``REFRESH.SAME_BANK``) is not yet built.
 
 Chipkill ECC
