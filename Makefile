@@ -82,6 +82,19 @@ equiv:
 	python3 scripts/mutants.py show 2 > $(BUILD)/equiv/mutant_2.sv
 	eqy -f dv/equiv/mutant_2.eqy -d $(BUILD)/equiv/mutant_2 -f
 
+# Proofs on small sizes, then the same properties bound in the simulator
+FORMAL_JOBS := mdc_port_fifo mdc_wdb
+
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	set -e; for job in $(FORMAL_JOBS); do \
+	  echo "formal: $$job"; \
+	  sby -f --prefix $(BUILD)/formal/$$job dv/formal/$$job.sby; \
+	done
+	@echo "formal: properties in the simulator"
+	$(SIM_RUN) mdc_top test_top_basic $(BUILD)/formal/sim dv/formal/sim.f
+
 # Protocol models, outside CI
 model:
 	bash dv/model/run.sh

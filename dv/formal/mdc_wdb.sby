@@ -1,0 +1,26 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 14
+cover: mode cover
+cover: depth 8
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL --top mdc_wdb_formal mdc_pkg.sv mdc_wdb_if.sv fakeram7_64x256_watch.sv mdc_ram_1p.sv mdc_wdb.sv mdc_wdb_props.sv mdc_wdb_formal.sv
+prep -top mdc_wdb_formal
+
+[files]
+rtl/mdc_pkg.sv
+rtl/if/mdc_wdb_if.sv
+dv/formal/fakeram7_64x256_watch.sv
+rtl/common/mdc_ram_1p.sv
+rtl/subch/mdc_wdb.sv
+dv/formal/mdc_wdb_props.sv
+dv/formal/mdc_wdb_formal.sv

@@ -1,0 +1,294 @@
+// Write data buffer properties
+
+module mdc_wdb_props
+  import mdc_pkg::*;
+#(
+    parameter logic [LINE_MASK_W-1:0] CHECKED_LANES = '1
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   adm_valid,
+    input logic                   adm_ready,
+    input logic [     QIDX_W-1:0] adm_idx,
+    input logic [     LINE_W-1:0] adm_data,
+    input logic [LINE_MASK_W-1:0] adm_mask,
+    input logic                   egr_valid,
+    input logic [     QIDX_W-1:0] egr_idx,
+    input logic                   egr_merge,
+    input logic [MERGE_IDX_W-1:0] egr_merge_idx,
+    input logic                   egr_rvalid,
+    input logic [     LINE_W-1:0] egr_rdata,
+    input logic                   egr_poison,
+    input logic                   mrg_valid,
+    input logic [MERGE_IDX_W-1:0] mrg_idx,
+    input logic [     LINE_W-1:0] mrg_data,
+    input logic                   mrg_poison
+);
+
+  localparam int BYTE_W = 8;
+
+  // Choose the watched lines
+  // The solver watches one symbolic entry and one symbolic merge line, while
+  // the simulator keeps a copy of every line.
+`ifdef FORMAL
+  localparam int LINE_SLOTS = 1;
+  localparam int MERGE_SLOTS = 1;
+
+  // Hold the watched indices in flops that are never reset or loaded, so
+  // the solver picks them at the start. The frontend drops anyconst.
+  logic [QIDX_W-1:0] watch_idx;
+  logic [MERGE_IDX_W-1:0] watch_merge_idx;
+
+  always_ff @(posedge clk) begin
+    watch_idx <= watch_idx;
+    watch_merge_idx <= watch_merge_idx;
+  end
+
+  logic adm_watched;
+  logic egr_watched;
+  logic egr_merge_watched;
+  logic mrg_watched;
+
+  assign adm_watched = (adm_idx == watch_idx);
+  assign egr_watched = (egr_idx == watch_idx);
+  assign egr_merge_watched = (egr_merge_idx == watch_merge_idx);
+  assign mrg_watched = (mrg_idx == watch_merge_idx);
+
+  logic [QIDX_W-1:0] adm_slot;
+  logic [QIDX_W-1:0] egr_slot;
+  logic [MERGE_IDX_W-1:0] egr_merge_slot;
+  logic [MERGE_IDX_W-1:0] mrg_slot;
+
+  assign adm_slot = '0;
+  assign egr_slot = '0;
+  assign egr_merge_slot = '0;
+  assign mrg_slot = '0;
+`else
+  localparam int LINE_SLOTS = QDEPTH;
+  localparam int MERGE_SLOTS = MERGE_DEPTH;
+
+  logic adm_watched;
+  logic egr_watched;
+  logic egr_merge_watched;
+  logic mrg_watched;
+
+  assign adm_watched = 1'b1;
+  assign egr_watched = 1'b1;
+  assign egr_merge_watched = 1'b1;
+  assign mrg_watched = 1'b1;
+
+  logic [QIDX_W-1:0] adm_slot;
+  logic [QIDX_W-1:0] egr_slot;
+  logic [MERGE_IDX_W-1:0] egr_merge_slot;
+  logic [MERGE_IDX_W-1:0] mrg_slot;
+
+  assign adm_slot = adm_idx;
+  assign egr_slot = egr_idx;
+  assign egr_merge_slot = egr_merge_idx;
+  assign mrg_slot = mrg_idx;
+`endif
+
+  // Shadow lines
+  logic line_valid_q[LINE_SLOTS];
+  logic [LINE_W-1:0] line_data_q[LINE_SLOTS];
+  logic [LINE_MASK_W-1:0] line_mask_q[LINE_SLOTS];
+  logic merge_valid_q[MERGE_SLOTS];
+  logic [LINE_W-1:0] merge_data_q[MERGE_SLOTS];
+  logic merge_poison_q[MERGE_SLOTS];
+
+  // Expected egress results
+  logic adm_ready_q;
+  logic egr_valid_q;
+  logic [WDB_READ_LATENCY-1:0] egr_history_q;
+  logic line_known;
+  logic merge_known;
+  logic merge_same_cycle;
+  logic [LINE_W-1:0] merge_now;
+  logic merge_poison_now;
+  logic [LINE_MASK_W-1:0] expect_care;
+  logic [LINE_W-1:0] expect_data;
+  logic expect_poison_known;
+  logic expect_poison;
+  logic [LINE_MASK_W-1:0] care_q[WDB_READ_LATENCY];
+  logic [LINE_W-1:0] data_q[WDB_READ_LATENCY];
+  logic poison_known_q[WDB_READ_LATENCY];
+  logic poison_q[WDB_READ_LATENCY];
+  logic [LINE_W-1:0] care_bits;
+  logic data_match;
+  logic poison_match;
+
+  // Record the last cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      adm_ready_q <= 1'b0;
+      egr_valid_q <= 1'b0;
+    end else begin
+      adm_ready_q <= adm_ready;
+      egr_valid_q <= egr_valid;
+    end
+  end
+
+  // Copy every admission and merge line
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < LINE_SLOTS; slot++) begin
+        line_valid_q[slot] <= 1'b0;
+      end
+      for (int slot = 0; slot < MERGE_SLOTS; slot++) begin
+        merge_valid_q[slot] <= 1'b0;
+      end
+    end else begin
+      if (adm_valid && adm_watched) begin
+        line_valid_q[adm_slot] <= 1'b1;
+      end
+      if (mrg_valid && mrg_watched) begin
+        merge_valid_q[mrg_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adm_valid && adm_watched) begin
+      line_data_q[adm_slot] <= adm_data;
+      line_mask_q[adm_slot] <= adm_mask;
+    end
+    if (mrg_valid && mrg_watched) begin
+      merge_data_q[mrg_slot]   <= mrg_data;
+      merge_poison_q[mrg_slot] <= mrg_poison;
+    end
+  end
+
+  // Build the expected line at the egress request
+  // An admission in the egress cycle itself is not yet visible, but a merge
+  // line written in that cycle is, because the merge line is read one cycle
+  // later than the entry.
+  assign line_known = egr_watched && line_valid_q[egr_slot];
+  assign merge_same_cycle = mrg_valid && (mrg_idx == egr_merge_idx);
+  assign merge_known = egr_merge && egr_merge_watched
+      && (merge_same_cycle || merge_valid_q[egr_merge_slot]);
+  assign merge_now = merge_same_cycle ? mrg_data : merge_data_q[egr_merge_slot];
+  assign merge_poison_now = merge_same_cycle ? mrg_poison : merge_poison_q[egr_merge_slot];
+
+  always_comb begin
+    for (int byte_index = 0; byte_index < LINE_MASK_W; byte_index++) begin
+      if (!egr_merge || line_mask_q[egr_slot][byte_index]) begin
+        expect_care[byte_index] = line_known;
+        expect_data[BYTE_W*byte_index+:BYTE_W] = line_data_q[egr_slot][BYTE_W*byte_index+:BYTE_W];
+      end else begin
+        expect_care[byte_index] = line_known && merge_known;
+        expect_data[BYTE_W*byte_index+:BYTE_W] = merge_now[BYTE_W*byte_index+:BYTE_W];
+      end
+    end
+  end
+
+  assign expect_poison_known = !egr_merge || merge_known;
+  assign expect_poison = egr_merge && merge_poison_now;
+
+  // Carry the expectation to the result
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      egr_history_q <= '0;
+      for (int stage = 0; stage < WDB_READ_LATENCY; stage++) begin
+        care_q[stage] <= '0;
+        poison_known_q[stage] <= 1'b0;
+      end
+    end else begin
+      egr_history_q <= {egr_history_q[WDB_READ_LATENCY-2:0], egr_valid};
+      care_q[0] <= egr_valid ? expect_care : '0;
+      poison_known_q[0] <= egr_valid && expect_poison_known;
+      for (int stage = 1; stage < WDB_READ_LATENCY; stage++) begin
+        care_q[stage] <= care_q[stage-1];
+        poison_known_q[stage] <= poison_known_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    data_q[0]   <= expect_data;
+    poison_q[0] <= expect_poison;
+    for (int stage = 1; stage < WDB_READ_LATENCY; stage++) begin
+      data_q[stage]   <= data_q[stage-1];
+      poison_q[stage] <= poison_q[stage-1];
+    end
+  end
+
+  // Compare the returned line
+  always_comb begin
+    for (int byte_index = 0; byte_index < LINE_MASK_W; byte_index++) begin
+      care_bits[BYTE_W*byte_index+:BYTE_W] = {BYTE_W{care_q[WDB_READ_LATENCY-1][byte_index]
+          && CHECKED_LANES[byte_index]}};
+    end
+  end
+
+  assign data_match = (((egr_rdata ^ data_q[WDB_READ_LATENCY-1]) & care_bits) == '0);
+  assign poison_match = !poison_known_q[WDB_READ_LATENCY-1]
+      || (egr_poison == poison_q[WDB_READ_LATENCY-1]);
+
+`ifdef FORMAL
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  // Start in reset and hold the inputs idle through any reset
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+    if (!rst_n) begin
+      assume (!adm_valid);
+      assume (!egr_valid);
+      assume (!mrg_valid);
+    end
+  end
+
+  // Keep to the users' rules
+  always_comb begin
+    if (started_q && rst_n) begin
+      assume (!adm_valid || adm_ready_q);
+      assume (!egr_valid || !egr_valid_q);
+    end
+  end
+
+  // Check latency, data and poison
+  always_comb begin
+    if (started_q && rst_n) begin
+      assert (egr_rvalid == egr_history_q[WDB_READ_LATENCY-1]);
+      assert (data_match);
+      assert (poison_match);
+    end
+  end
+
+  // Reach a fully checked merged read
+  always_comb begin
+    if (started_q && rst_n) begin
+      cover (egr_rvalid && egr_poison && (care_q[WDB_READ_LATENCY-1] == '1));
+    end
+  end
+`else
+  // Keep to the users' rules
+  a_admission_follows_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !adm_valid || adm_ready_q)
+      else $fatal(1, "%m failed");
+
+  a_egress_not_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n) !egr_valid || !egr_valid_q)
+      else $fatal(1, "%m failed");
+
+  // Check latency, data and poison
+  a_egress_latency_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egr_rvalid == egr_history_q[WDB_READ_LATENCY-1])
+      else $fatal(1, "%m failed");
+
+  a_egress_newest_data :
+  assert property (@(posedge clk) disable iff (!rst_n) data_match)
+      else $fatal(1, "%m failed");
+
+  a_egress_poison :
+  assert property (@(posedge clk) disable iff (!rst_n) poison_match)
+      else $fatal(1, "%m failed");
+`endif
+
+endmodule
