@@ -44,16 +44,21 @@ The interface is specified in `doc/interface.rst`, the registers in
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test
+make -j"$(nproc)" -O lint elab test formal mutants-check
 ```
 
-`make lint` runs Verilator with `-Wall` and slang on the shipped file list.
-`make elab` checks the whole design for latches, combinational loops and
-undriven or multiply driven nets. `make test` runs the reference-model
-self-tests, the unit testbenches and the top-level cocotb tests on the
-simulator. `make perf-tile`, `make perf-random` and `make perf-latency` measure
-the stated targets, and `make model` runs the protocol models. The tools behind
-these targets, and their versions, are listed in `tools/README.rst`.
+`make lint` runs Verilator with `-Wall` and slang on the shipped file list,
+with the waivers of `rtl/mdc_lint.vlt`. `make elab` checks the whole design for
+latches, combinational loops and undriven or multiply driven nets. `make test`
+runs the reference-model self-tests, the unit testbenches, the top-level cocotb
+tests with every checker bound in, a run from a random initial state, and the
+three performance targets (`make perf-tile`, `make perf-random`,
+`make perf-latency`). `make formal` runs the SymbiYosys proofs and
+`make mutants-check` the planted-fault table. Outside CI, `make model` runs the
+protocol models, `make equiv` the equivalence proof of one planted fault and
+`make synth` the full-size synthesis. The tools behind these targets, and their
+versions, are listed in `tools/README.rst`. Verification is described in
+`doc/verification.rst`.
 
 ## Measured results
 
