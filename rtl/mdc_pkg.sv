@@ -253,6 +253,7 @@ package mdc_pkg;
   // Mapping configuration shared by the four mappers
   typedef struct packed {
     region_cfg_t [NUM_REGIONS-1:0] region;
+    logic [NUM_REGIONS-1:0][LINE_ADDR_W:0] region_end;
     logic [NUM_FOLD_OUT-1:0][FOLD_SRC_W-1:0] fold_mask;
     logic two_ranks;
     logic [4:0] row_bits;

@@ -30,10 +30,14 @@ module mdc_addr_map
   logic rsp_valid_q;
 
   // Region match stage
-  logic [NUM_REGIONS-1:0][LINE_ADDR_W:0] region_offset;
-  logic [NUM_REGIONS-1:0][LINE_ADDR_W+1:0] region_excess;
+  logic [NUM_REGIONS-1:0][REGION_SIZE_W-1:0] region_offset;
+  logic [NUM_REGIONS-1:0][LINE_ADDR_W:0] region_below;
+  logic [NUM_REGIONS-1:0][LINE_ADDR_W+1:0] region_above;
   logic [NUM_REGIONS-1:0] region_hit;
-  logic match_hit;
+  logic [NUM_REGIONS-1:0] match_first;
+  logic match_tiled;
+  logic [REGION_SIZE_W-1:0] match_offset;
+  logic [RECIP_W-1:0] match_recip;
   logic [REGION_W-1:0] match_region;
   logic [TAG_W-1:0] s1_tag;
   logic [LINE_ADDR_W-1:0] s1_line;
@@ -64,12 +68,12 @@ module mdc_addr_map
   logic [PITCH_W-1:0] s3_offset_low;
   logic [REGION_SIZE_W-1:0] s3_frame_y;
   logic [PITCH_W-1:0] s3_pitch;
+  logic [PITCH_W-1:0] s3_tiles_per_row;
   logic [TILE_LOG_W-1:0] s3_tile_w;
   logic [TILE_LOG_W-1:0] s3_tile_h;
 
   // Frame column stage, with the first tile of the tile row
   logic [REGION_SIZE_W-1:0] tile_y;
-  logic [PITCH_W-1:0] tiles_per_row;
   logic [PITCH_W-1:0] y_times_pitch;
   logic [TAG_W-1:0] s4_tag;
   logic [LINE_ADDR_W-1:0] s4_line;
@@ -138,23 +142,29 @@ module mdc_addr_map
   // Compare the line with every region
   always_comb begin
     for (int r = 0; r < NUM_REGIONS; r++) begin
-      region_offset[r] = {1'b0, map.req_addr} - {1'b0, cfg.region[r].base};
-      region_excess[r] = {2'b0, map.req_addr} - {2'b0, cfg.region[r].base}
-          - (LINE_ADDR_W + 2)'(cfg.region[r].size);
-      region_hit[r] = cfg.region[r].enable && !region_offset[r][LINE_ADDR_W]
-          && region_excess[r][LINE_ADDR_W+1];
+      region_offset[r] = map.req_addr[REGION_SIZE_W-1:0] - cfg.region[r].base[REGION_SIZE_W-1:0];
+      region_below[r] = {1'b0, map.req_addr} - {1'b0, cfg.region[r].base};
+      region_above[r] = {2'b0, map.req_addr} - {1'b0, cfg.region_end[r]};
+      region_hit[r] = cfg.region[r].enable && !region_below[r][LINE_ADDR_W]
+          && region_above[r][LINE_ADDR_W+1];
     end
   end
 
-  // Pick the lowest matching region
+  // Pick the lowest matching region as one-hot and as a number
   always_comb begin
-    match_hit = 1'b0;
+    logic lower_hit;
+    lower_hit = 1'b0;
     match_region = '0;
-    for (int r = NUM_REGIONS - 1; r >= 0; r--) begin
-      if (region_hit[r]) begin
-        match_hit = 1'b1;
-        match_region = REGION_W'(r);
-      end
+    match_tiled = 1'b0;
+    match_offset = '0;
+    match_recip = '0;
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      match_first[r] = region_hit[r] && !lower_hit;
+      lower_hit = lower_hit || region_hit[r];
+      match_region |= match_first[r] ? REGION_W'(r) : '0;
+      match_tiled |= match_first[r] && cfg.region[r].tiled;
+      match_offset |= {REGION_SIZE_W{match_first[r]}} & region_offset[r];
+      match_recip |= {RECIP_W{match_first[r]}} & cfg.region[r].recip;
     end
   end
 
@@ -163,9 +173,9 @@ module mdc_addr_map
       s1_tag <= map.req_tag;
       s1_line <= map.req_addr;
       s1_region <= match_region;
-      s1_tiled <= match_hit && cfg.region[match_region].tiled;
-      s1_offset <= region_offset[match_region][REGION_SIZE_W-1:0];
-      s1_recip <= cfg.region[match_region].recip;
+      s1_tiled <= match_tiled;
+      s1_offset <= match_offset;
+      s1_recip <= match_recip;
     end
   end
 
@@ -200,6 +210,7 @@ module mdc_addr_map
       s3_offset_low <= s2_offset_low;
       s3_frame_y <= product_sum[RECIP_SHIFT+:REGION_SIZE_W];
       s3_pitch <= s2_pitch;
+      s3_tiles_per_row <= s2_pitch >> s2_tile_w;
       s3_tile_w <= s2_tile_w;
       s3_tile_h <= s2_tile_h;
     end
@@ -208,7 +219,6 @@ module mdc_addr_map
   // Recover x from the low bits only, because x is below the pitch
   assign y_times_pitch = s3_frame_y[PITCH_W-1:0] * s3_pitch;
   assign tile_y = s3_frame_y >> s3_tile_h;
-  assign tiles_per_row = s3_pitch >> s3_tile_w;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -217,7 +227,7 @@ module mdc_addr_map
       s4_region <= s3_region;
       s4_tiled <= s3_tiled;
       s4_frame_x <= s3_offset_low - y_times_pitch;
-      s4_row_first_tile <= REGION_SIZE_W'(tile_y * REGION_SIZE_W'(tiles_per_row));
+      s4_row_first_tile <= REGION_SIZE_W'(tile_y * REGION_SIZE_W'(s3_tiles_per_row));
       s4_y_in_tile <= s3_frame_y[INTRA_W-1:0] & ~({INTRA_W{1'b1}} << s3_tile_h);
       s4_tile_w <= s3_tile_w;
       s4_tile_h <= s3_tile_h;

@@ -242,6 +242,33 @@ module mdc_regs
   logic sel_raa_decrement;
   logic sel_hammer_window;
   logic sel_hammer_limit;
+
+  // Hold the selects for the access phase
+  typedef struct packed {
+    logic ctrl;
+    logic int_status;
+    logic int_enable;
+    logic geometry;
+    logic sched;
+    logic batch;
+    logic batch_limit;
+    logic admit;
+    logic port_weight;
+    logic refresh;
+    logic [TIMING_COUNT-1:0] timing;
+    logic [NUM_REGIONS-1:0] base_low;
+    logic [NUM_REGIONS-1:0] base_high;
+    logic [NUM_REGIONS-1:0] size;
+    logic [NUM_REGIONS-1:0] region_cfg;
+    logic [NUM_FOLD-1:0] fold;
+    logic raa;
+    logic raa_decrement;
+    logic hammer_window;
+    logic hammer_limit;
+  } select_t;
+
+  select_t selected;
+
   logic addr_mapped;
   logic addr_static;
   logic [DATA_W-1:0] read_word;
@@ -250,7 +277,6 @@ module mdc_regs
   logic ready_q;
   logic mapped_q;
   logic static_q;
-  logic ctrl_q;
   logic [DATA_W-1:0] held_word;
   logic access;
   logic enable_request;
@@ -286,6 +312,7 @@ module mdc_regs
   logic [NUM_REGIONS-1:0] region_cfg_err;
   logic [NUM_REGIONS-1:0][RECIP_W-1:0] region_recip;
   logic [NUM_REGIONS-1:0][LINE_ADDR_W-1:0] region_base;
+  logic [NUM_REGIONS-1:0][LINE_ADDR_W:0] region_end;
   logic div_busy;
   logic region_refused;
   logic running;
@@ -462,17 +489,36 @@ module mdc_regs
   // that software writes cannot change between setup and access.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ready_q <= 1'b0;
-      mapped_q <= 1'b0;
-      static_q <= 1'b0;
-      ctrl_q <= 1'b0;
+      ready_q   <= 1'b0;
+      mapped_q  <= 1'b0;
+      static_q  <= 1'b0;
+      selected  <= '0;
       held_word <= '0;
     end else begin
       ready_q <= 1'b1;
       if (psel && !(penable && ready_q)) begin
         mapped_q <= addr_mapped;
         static_q <= addr_static;
-        ctrl_q <= sel_ctrl;
+        selected.ctrl <= sel_ctrl;
+        selected.int_status <= sel_int_status;
+        selected.int_enable <= sel_int_enable;
+        selected.geometry <= sel_geometry;
+        selected.sched <= sel_sched;
+        selected.batch <= sel_batch;
+        selected.batch_limit <= sel_batch_limit;
+        selected.admit <= sel_admit;
+        selected.port_weight <= sel_port_weight;
+        selected.refresh <= sel_refresh;
+        selected.timing <= sel_timing;
+        selected.base_low <= sel_base_low;
+        selected.base_high <= sel_base_high;
+        selected.size <= sel_size;
+        selected.region_cfg <= sel_region_cfg;
+        selected.fold <= sel_fold;
+        selected.raa <= sel_raa;
+        selected.raa_decrement <= sel_raa_decrement;
+        selected.hammer_window <= sel_hammer_window;
+        selected.hammer_limit <= sel_hammer_limit;
         held_word <= read_word;
       end
     end
@@ -490,7 +536,7 @@ module mdc_regs
     if (access) begin
       if (!mapped_q) pslverr = 1'b1;
       if (pwrite && static_q && ctrl_enable) pslverr = 1'b1;
-      if (pwrite && ctrl_q && enable_request && div_busy) pslverr = 1'b1;
+      if (pwrite && selected.ctrl && enable_request && div_busy) pslverr = 1'b1;
     end
   end
 
@@ -551,55 +597,55 @@ module mdc_regs
       hammer_sub_cycles <= RESET_HAMMER_WINDOW_SUB_CYCLES;
       hammer_limit <= RESET_HAMMER_LIMIT_ACTS;
     end else begin
-      if (write_commit && sel_ctrl) begin
+      if (write_commit && selected.ctrl) begin
         ctrl_enable <= write_ctrl.enable;
         ctrl_init_start <= write_ctrl.init_start;
         ctrl_dram_reset_n <= write_ctrl.dram_reset_n;
       end
-      if (write_commit && sel_int_enable) begin
+      if (write_commit && selected.int_enable) begin
         int_enable <= write_interrupt.events;
       end
-      if (write_commit && sel_geometry) begin
+      if (write_commit && selected.geometry) begin
         two_ranks <= write_geometry.two_ranks;
         row_bits  <= write_geometry.row_bits;
       end
-      if (write_commit && sel_sched) begin
+      if (write_commit && selected.sched) begin
         auto_precharge <= write_sched.auto_precharge;
         age_cap <= write_sched.age_cap;
       end
-      if (write_commit && sel_batch) begin
+      if (write_commit && selected.batch) begin
         wr_high <= write_batch.wr_high;
         wr_low <= write_batch.wr_low;
         batch_min <= write_batch.batch_min;
       end
-      if (write_commit && sel_batch_limit) begin
+      if (write_commit && selected.batch_limit) begin
         rd_batch_max <= write_batch_limit.rd_max;
         wr_batch_max <= write_batch_limit.wr_max;
         batch_cycles_max <= write_batch_limit.cycles_max;
       end
-      if (write_commit && sel_admit) begin
+      if (write_commit && selected.admit) begin
         occ_cap <= write_admit.occ_cap;
       end
-      if (write_commit && sel_port_weight) begin
+      if (write_commit && selected.port_weight) begin
         port_weight <= write_word;
       end
-      if (write_commit && sel_refresh) begin
+      if (write_commit && selected.refresh) begin
         refresh_enable <= write_refresh.enable;
         refresh_same_bank <= write_refresh.same_bank;
         ref_postpone_max <= write_refresh.postpone_max;
         ref_pullin_max <= write_refresh.pullin_max;
       end
-      if (write_commit && sel_raa) begin
+      if (write_commit && selected.raa) begin
         raa_manage <= write_raa.manage;
         raa_block  <= write_raa.block;
       end
-      if (write_commit && sel_raa_decrement) begin
+      if (write_commit && selected.raa_decrement) begin
         raa_decrement <= write_raa_decrement.value;
       end
-      if (write_commit && sel_hammer_window) begin
+      if (write_commit && selected.hammer_window) begin
         hammer_sub_cycles <= write_hammer.value;
       end
-      if (write_commit && sel_hammer_limit) begin
+      if (write_commit && selected.hammer_limit) begin
         hammer_limit <= write_hammer.value;
       end
 
@@ -607,7 +653,7 @@ module mdc_regs
       begin
         logic [NUM_INTERRUPTS-1:0] clear;
         logic [NUM_INTERRUPTS-1:0] set;
-        clear = (write_commit && sel_int_status) ? NUM_INTERRUPTS'(pwdata & byte_mask) : '0;
+        clear = (write_commit && selected.int_status) ? NUM_INTERRUPTS'(pwdata & byte_mask) : '0;
         set = int_set;
         set[0] = set[0] || region_refused;
         int_status <= (int_status & ~clear) | set;
@@ -648,7 +694,7 @@ module mdc_regs
       timing_tck[timing_slot(ADDR_T_CKSRE)] <= RESET_T_CKSRE_VALUE;
     end else begin
       for (int i = 0; i < TIMING_COUNT; i++) begin
-        if (write_commit && sel_timing[i]) begin
+        if (write_commit && selected.timing[i]) begin
           timing_tck[i] <= write_timing.value;
         end
       end
@@ -676,16 +722,16 @@ module mdc_regs
       fold_mask[5] <= RESET_FOLD_BANK1_MASK;
     end else begin
       for (int r = 0; r < NUM_REGIONS; r++) begin
-        if (write_commit && sel_base_low[r]) begin
+        if (write_commit && selected.base_low[r]) begin
           region_base_low[r] <= write_base_low.addr;
         end
-        if (write_commit && sel_base_high[r]) begin
+        if (write_commit && selected.base_high[r]) begin
           region_base_high[r] <= write_base_high.addr;
         end
-        if (write_commit && sel_size[r]) begin
+        if (write_commit && selected.size[r]) begin
           region_size[r] <= write_size.lines;
         end
-        if (write_commit && sel_region_cfg[r]) begin
+        if (write_commit && selected.region_cfg[r]) begin
           region_enable[r] <= write_region_cfg.enable;
           region_tiled[r]  <= write_region_cfg.tiled;
           region_tile_w[r] <= write_region_cfg.tile_w_log2;
@@ -694,7 +740,7 @@ module mdc_regs
         end
       end
       for (int k = 0; k < NUM_FOLD; k++) begin
-        if (write_commit && sel_fold[k]) begin
+        if (write_commit && selected.fold[k]) begin
           fold_mask[k] <= write_fold.mask;
         end
       end
@@ -704,8 +750,19 @@ module mdc_regs
   // Check a region when its mode is written
   always_comb begin
     for (int r = 0; r < NUM_REGIONS; r++) begin
-      check_request[r] = write_commit && sel_region_cfg[r];
+      check_request[r] = write_commit && selected.region_cfg[r];
       region_base[r]   = {region_base_high[r], region_base_low[r]};
+    end
+  end
+
+  // Register each region end for the mapper compare
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      region_end <= '0;
+    end else begin
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        region_end[r] <= (LINE_ADDR_W + 1)'(region_base[r]) + (LINE_ADDR_W + 1)'(region_size[r]);
+      end
     end
   end
 
@@ -783,9 +840,10 @@ module mdc_regs
       map_cfg.region[r].pitch = region_pitch[r];
       map_cfg.region[r].recip = region_recip[r];
     end
-    map_cfg.fold_mask = fold_mask;
-    map_cfg.two_ranks = two_ranks;
-    map_cfg.row_bits  = row_bits;
+    map_cfg.region_end = region_end;
+    map_cfg.fold_mask  = fold_mask;
+    map_cfg.two_ranks  = two_ranks;
+    map_cfg.row_bits   = row_bits;
   end
 
   always_comb begin

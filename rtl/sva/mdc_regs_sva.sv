@@ -90,6 +90,17 @@ module mdc_regs_sva
       sched_enable == $past(ctrl_enable && dfi_init_complete))
   else $error("scheduling enable does not match CTRL.ENABLE and init complete");
 
+  // Note when writes to static registers were already refused
+  logic locked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      locked <= 1'b0;
+    end else begin
+      locked <= ctrl_enable;
+    end
+  end
+
   for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_region
     logic enable;
     logic tiled;
@@ -97,6 +108,7 @@ module mdc_regs_sva
     logic [RECIP_W-1:0] recip;
     logic [PRODUCT_W-1:0] reach;
     logic [PRODUCT_W-1:0] short_reach;
+    logic [LINE_ADDR_W:0] end_sum;
 
     assign enable = map_cfg.region[r].enable;
     assign tiled = map_cfg.region[r].tiled;
@@ -104,6 +116,8 @@ module mdc_regs_sva
     assign recip = map_cfg.region[r].recip;
     assign reach = PRODUCT_W'(recip) * PRODUCT_W'(pitch);
     assign short_reach = PRODUCT_W'(recip - 1'b1) * PRODUCT_W'(pitch);
+    assign end_sum = (LINE_ADDR_W + 1)'(map_cfg.region[r].base)
+        + (LINE_ADDR_W + 1)'(map_cfg.region[r].size);
 
     a_enable_checked :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -116,6 +130,12 @@ module mdc_regs_sva
         enable && tiled |->
         reach >= (PRODUCT_W'(1) << RECIP_SHIFT) && short_reach < (PRODUCT_W'(1) << RECIP_SHIFT))
     else $error("region %0d reciprocal %0h wrong for pitch %0d", r, recip, pitch);
+
+    // Check the registered region end once the static registers are locked
+    a_region_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        enable && locked |-> map_cfg.region_end[r] == end_sum)
+    else $error("region %0d end does not match its base and size", r);
   end
 
 endmodule

@@ -48,6 +48,7 @@ module tb_map
       cfg.region[r].tile_h_log2 = region_tile_h_log2[r];
       cfg.region[r].pitch = region_pitch[r];
       cfg.region[r].recip = region_recip[r];
+      cfg.region_end[r] = (LINE_ADDR_W + 1)'(region_base[r]) + (LINE_ADDR_W + 1)'(region_size[r]);
     end
     cfg.fold_mask = fold_mask;
     cfg.two_ranks = two_ranks;
