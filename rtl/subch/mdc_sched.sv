@@ -33,6 +33,16 @@ module mdc_sched
   logic row_valid_q;
   dfi_cmd_t row_cmd_q;
 
+  // Decoded copies of the command register
+  logic [NUM_RANKS-1:0] col_rank_hot_q;
+  logic [NUM_BANKS_TOTAL-1:0] col_banks_q;
+  logic [NUM_RANKS-1:0] col_ranks_q;
+  logic [NUM_RANKS-1:0] row_ranks_q;
+  logic [NUM_RANKS-1:0] row_act_ranks_q;
+  logic [NUM_RANKS-1:0] row_all_bank_ranks_q;
+  logic [NUM_BANKS_TOTAL-1:0] row_act_banks_q;
+  logic [NUM_BANKS_TOTAL-1:0] row_pre_banks_q;
+
   // Batching
   batch_mode_e mode_q;
   logic [BATCH_W-1:0] batch_cmds_q;
@@ -69,11 +79,6 @@ module mdc_sched
   logic [ROW_W-1:0] new_row_q;
 
   // Command now issuing
-  logic [BANK_ID_W-1:0] issued_col_bank;
-  logic [BANK_ID_W-1:0] issued_row_bank;
-  logic issued_act;
-  logic issued_pre;
-  logic issued_all_bank;
   logic [NUM_BANKS_TOTAL-1:0] issued_closing_banks;
   logic [NUM_RANKS-1:0] issued_act_ranks;
   logic [NUM_RANKS-1:0] issued_all_bank_ranks;
@@ -94,42 +99,24 @@ module mdc_sched
   col_tag_t col_tag_d;
   logic row_valid_d;
   dfi_cmd_t row_cmd_d;
+  logic [NUM_BANKS_TOTAL-1:0] col_bank_hot_d;
+  logic [NUM_GROUPS-1:0] col_group_hot_d;
+  logic [NUM_RANKS-1:0] col_rank_hot_d;
+  logic [NUM_BANKS_TOTAL-1:0] row_bank_hot_d;
+  logic [NUM_RANKS-1:0] row_rank_hot_d;
 
   assign run = cfg.enable;
   assign write_mode = mode_q == MODE_WRITE;
 
-  // Decode the command now issuing
+  // Combine the decoded command register
   always_comb begin
-    issued_col_bank = {col_cmd_q.rank, col_cmd_q.bg, col_cmd_q.bank};
-    issued_row_bank = {row_cmd_q.rank, row_cmd_q.bg, row_cmd_q.bank};
-    issued_act = row_valid_q && row_cmd_q.kind == CMD_ACT;
-    issued_pre = row_valid_q && row_cmd_q.kind == CMD_PRE;
-    issued_all_bank = row_valid_q && (row_cmd_q.kind == CMD_PREAB || row_cmd_q.kind == CMD_REFAB
-        || row_cmd_q.kind == CMD_RFMAB);
-    issued_act_ranks = '0;
-    issued_all_bank_ranks = '0;
-    issued_ranks = '0;
-    issued_banks = '0;
-    issued_closing_banks = '0;
-    if (issued_act) begin
-      issued_act_ranks[row_cmd_q.rank] = 1'b1;
-    end
-    if (issued_all_bank) begin
-      issued_all_bank_ranks[row_cmd_q.rank] = 1'b1;
-    end
-    if (row_valid_q) begin
-      issued_ranks[row_cmd_q.rank] = 1'b1;
-    end
-    if (col_valid_q) begin
-      issued_ranks[col_cmd_q.rank]  = 1'b1;
-      issued_banks[issued_col_bank] = 1'b1;
-    end
-    if (issued_pre) begin
-      issued_banks[issued_row_bank] = 1'b1;
-      issued_closing_banks[issued_row_bank] = 1'b1;
-    end
+    issued_act_ranks = row_act_ranks_q;
+    issued_all_bank_ranks = row_all_bank_ranks_q;
+    issued_ranks = row_ranks_q | col_ranks_q;
+    issued_banks = col_banks_q | row_pre_banks_q;
+    issued_closing_banks = row_pre_banks_q;
     for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
-      if (issued_all_bank_ranks[bank>>BANK_IN_RANK_W]) begin
+      if (row_all_bank_ranks_q[bank>>BANK_IN_RANK_W]) begin
         issued_closing_banks[bank] = 1'b1;
       end
     end
@@ -161,14 +148,12 @@ module mdc_sched
           && !refresh.bg_act_block[rank][group];
 
       // Allow a column two cycles after another only in the same direction and rank, other group
-      col_spaced = col_cmd_q.kind == (write_mode ? CMD_WR : CMD_RD)
-          && int'(col_cmd_q.rank) == rank && int'(col_cmd_q.bg) != group;
+      col_spaced = col_cmd_q.kind == (write_mode ? CMD_WR : CMD_RD) && col_rank_hot_q[rank]
+          && !last_group_q[rank*NUM_BG+group];
       col_blocked = (col_valid_q && !col_spaced) || issued_closing_banks[bank];
       // Keep activates of one rank three cycles apart, because tRRD_S is not visible here
-      act_blocked = issued_act_ranks[rank] || issued_all_bank_ranks[rank]
-          || (issued_pre && int'(issued_row_bank) == bank);
-      pre_blocked = issued_banks[bank] || issued_all_bank_ranks[rank]
-          || (issued_act && int'(issued_row_bank) == bank);
+      act_blocked = issued_act_ranks[rank] || issued_all_bank_ranks[rank] || row_pre_banks_q[bank];
+      pre_blocked = issued_banks[bank] || issued_all_bank_ranks[rank] || row_act_banks_q[bank];
 
       force_pre = write_mode ? queue.bank_force_write[bank] : queue.bank_force_read[bank];
       bank_col_ok[bank] = run && timing_col && !col_blocked && !drain_q[rank] && !force_pre;
@@ -299,10 +284,16 @@ module mdc_sched
     tag_kind_e tag_kind;
     col_cmd_d = '0;
     col_tag_d = '0;
-    tag_bits  = '0;
+    tag_bits = '0;
+    col_bank_hot_d = '0;
+    col_group_hot_d = '0;
+    col_rank_hot_d = '0;
     for (int entry = 0; entry < QDEPTH; entry++) begin
       if (col_pick[entry]) begin
         tag_bits = tag_bits | queue.tag_kind[entry];
+        col_bank_hot_d = col_bank_hot_d | queue.bank_hot[entry];
+        col_group_hot_d = col_group_hot_d | queue.group_hot[entry];
+        col_rank_hot_d = col_rank_hot_d | queue.rank_hot[entry];
         col_cmd_d.rank = col_cmd_d.rank | queue.rank[entry];
         col_cmd_d.bg = col_cmd_d.bg | queue.bg[entry];
         col_cmd_d.bank = col_cmd_d.bank | queue.bank[entry];
@@ -331,15 +322,18 @@ module mdc_sched
     logic forced_any;
     logic spare_any;
     logic [NUM_RANKS-1:0] refresh_ok;
-    row_cmd_d   = '0;
+    row_cmd_d = '0;
     row_valid_d = 1'b0;
-    forced_any  = 1'b0;
-    spare_any   = 1'b0;
-    refresh_ok  = (preab_q | refab_q) & ~issued_ranks;
+    row_bank_hot_d = '0;
+    row_rank_hot_d = '0;
+    forced_any = 1'b0;
+    spare_any = 1'b0;
+    refresh_ok = (preab_q | refab_q) & ~issued_ranks;
     for (int rank = NUM_RANKS - 1; rank >= 0; rank--) begin
       if (refresh_ok[rank] && forced_q[rank]) begin
         forced_any = 1'b1;
         row_cmd_d.rank = RANK_W'(rank);
+        row_rank_hot_d = NUM_RANKS'(1) << rank;
         row_cmd_d.kind = preab_q[rank] ? CMD_PREAB : manage_q[rank] ? CMD_RFMAB : CMD_REFAB;
       end
     end
@@ -350,6 +344,8 @@ module mdc_sched
       row_cmd_d.kind = row_pick_act ? CMD_ACT : CMD_PRE;
       for (int entry = 0; entry < QDEPTH; entry++) begin
         if (row_pick[entry]) begin
+          row_bank_hot_d = row_bank_hot_d | queue.bank_hot[entry];
+          row_rank_hot_d = row_rank_hot_d | queue.rank_hot[entry];
           row_cmd_d.rank = row_cmd_d.rank | queue.rank[entry];
           row_cmd_d.bg   = row_cmd_d.bg | queue.bg[entry];
           row_cmd_d.bank = row_cmd_d.bank | queue.bank[entry];
@@ -363,6 +359,8 @@ module mdc_sched
                  && (new_bank_hot_q & issued_banks) == '0) begin
       row_valid_d = 1'b1;
       row_cmd_d.kind = CMD_ACT;
+      row_bank_hot_d = new_bank_hot_q;
+      row_rank_hot_d = NUM_RANKS'(1) << new_rank_q;
       row_cmd_d.rank = new_rank_q;
       row_cmd_d.bg = new_bg_q;
       row_cmd_d.bank = new_bank_q;
@@ -372,6 +370,7 @@ module mdc_sched
         if (refresh_ok[rank]) begin
           spare_any = 1'b1;
           row_cmd_d.rank = RANK_W'(rank);
+          row_rank_hot_d = NUM_RANKS'(1) << rank;
           row_cmd_d.kind = preab_q[rank] ? CMD_PREAB : manage_q[rank] ? CMD_RFMAB : CMD_REFAB;
         end
       end
@@ -389,17 +388,48 @@ module mdc_sched
       row_valid_q <= 1'b0;
       row_cmd_q <= '0;
       last_group_q <= '0;
+      col_rank_hot_q <= '0;
     end else begin
       col_valid_q <= col_valid_d;
       row_valid_q <= row_valid_d;
       if (col_valid_d) begin
         col_cmd_q <= col_cmd_d;
         col_tag_q <= col_tag_d;
-        last_group_q <= NUM_GROUPS'(1) << {col_cmd_d.rank, col_cmd_d.bg};
+        last_group_q <= col_group_hot_d;
+        col_rank_hot_q <= col_rank_hot_d;
       end
       if (row_valid_d) begin
         row_cmd_q <= row_cmd_d;
       end
+    end
+  end
+
+  // Decode the next command into bank and rank masks
+  // The masks are cleared when no command issues, so stage one reads them without a valid.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      col_banks_q <= '0;
+      col_ranks_q <= '0;
+      row_ranks_q <= '0;
+      row_act_ranks_q <= '0;
+      row_all_bank_ranks_q <= '0;
+      row_act_banks_q <= '0;
+      row_pre_banks_q <= '0;
+    end else begin
+      logic row_act;
+      logic row_pre;
+      logic row_all_bank;
+      row_act = row_valid_d && row_cmd_d.kind == CMD_ACT;
+      row_pre = row_valid_d && row_cmd_d.kind == CMD_PRE;
+      row_all_bank = row_valid_d && (row_cmd_d.kind == CMD_PREAB || row_cmd_d.kind == CMD_REFAB
+          || row_cmd_d.kind == CMD_RFMAB);
+      col_banks_q <= col_valid_d ? col_bank_hot_d : '0;
+      col_ranks_q <= col_valid_d ? col_rank_hot_d : '0;
+      row_ranks_q <= row_valid_d ? row_rank_hot_d : '0;
+      row_act_ranks_q <= row_act ? row_rank_hot_d : '0;
+      row_all_bank_ranks_q <= row_all_bank ? row_rank_hot_d : '0;
+      row_act_banks_q <= row_act ? row_bank_hot_d : '0;
+      row_pre_banks_q <= row_pre ? row_bank_hot_d : '0;
     end
   end
 
