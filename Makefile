@@ -69,12 +69,14 @@ perf-tile perf-random perf-latency:
 synth:
 	$(SYNTH_CMD) mdc_top rtl/mdc.f syn/mdc_top.sdc $(BUILD)/synth
 
-# Planted faults, each run against its test
+# Planted faults, each run against its test; CI runs the shares of the units with testbenches of their own
+MUTANT_TESTS ?= ecc,map,timing,refresh
+
 mutants:
 	python3 scripts/mutants.py run
 
 mutants-check:
-	python3 scripts/mutants.py check --jobs 4
+	python3 scripts/mutants.py check --jobs 4 --test $(MUTANT_TESTS)
 
 # Equivalence proof of the planted fault that no test can catch
 equiv:

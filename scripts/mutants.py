@@ -39,6 +39,7 @@ TESTS = {
     "map": UNIT_RUN.format(unit="map", build="{build}"),
     "timing": UNIT_RUN.format(unit="timing", build="{build}"),
     "refresh": UNIT_RUN.format(unit="refresh", build="{build}"),
+    "policy": "make --no-print-directory BUILD={build} top-test_top_policy",
     "top": "make --no-print-directory -j4 BUILD={build} top-test_top_basic top-test_top_ordering "
     "top-test_top_ecc top-test_top_hammer",
 }
