@@ -10,7 +10,7 @@ UNIT_TESTS := $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/test_*.py)))
 
 .PHONY: mutants mutants-check equiv synth
 .PHONY: all lint lint-verilator lint-slang elab test test-python test-unit test-top regs-check \
-	perf perf-tile perf-random perf-latency model clean
+	perf perf-tile perf-random perf-latency coverage model clean
 
 all: lint elab test
 
@@ -64,6 +64,11 @@ perf: perf-latency perf-random perf-tile
 perf-tile perf-random perf-latency:
 	@echo "test: $@"
 	COCOTB_TESTCASE=$(subst -,_,$@) $(SIM_RUN) mdc_top test_perf $(BUILD)/$@ rtl/mdc_sim.f
+
+# Line and branch coverage of the same tests on Verilator
+coverage:
+	@echo "coverage: line and branch on Verilator, target 90 %"
+	python3 scripts/coverage.py --out $(BUILD)/coverage
 
 # Full-size synthesis at the slow corner, outside CI
 synth:
