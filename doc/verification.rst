@@ -124,9 +124,55 @@ These cases wait for units that are not built yet:
   to its rank is in flight.
 * Refresh debt is carried through self-refresh (review case DR-10).
 
+Coverage
+--------
+
+``make coverage`` runs the same cocotb tests on Verilator and measures line and
+branch coverage of the RTL. It builds the top level from ``rtl/mdc_sim.f`` and
+every unit testbench in ``dv/unit`` with assertions on, runs every top-level
+module, the three performance cases, the random-start run of
+``test_top_basic`` and every unit module, and merges the results. The run fails
+on a failed test, a missing results or coverage file, a total under 90 % of
+lines or of branches, or a cover property that no test hits.
+
+A line counts as covered when a procedural block over it ran, and each arm of an
+``if``, ``case`` or ``?:`` counts as one branch. Continuous assignments carry no
+points, so files that hold only assignments and instances (``mdc_top.sv``,
+``mdc_subch.sv``, ``mdc_timing_bank.sv``, the interfaces and the packages) are
+listed without figures. The checkers in ``rtl/sva`` and the RAM model in
+``rtl/models`` are not counted. No code is excluded.
+
+The last run covered the RTL as it stood before the final timing changes to the
+mapper, the register block and the scheduler. It is not part of CI, because it
+took 37 minutes on 8 shared cores, most of it compiling the testbenches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Covered
+     - Share
+   * - Lines
+     - 2,539 of 2,545
+     - 99.8 %
+   * - Branches
+     - 653 of 658
+     - 99.2 %
+   * - Cover properties
+     - 0 of 1
+     - 0 %
+
+The one cover property, an admission that meets an egress read followed by
+another egress read (``c_collision`` in the write data buffer checker), is not
+reached, so ``make coverage`` fails. Lines and arms not reached: the scrub grant
+of the admission arbiter (the scrub source is tied off until the scrubber is
+built), the starved-port path of the arbiter, the RFMAB choice in the refresh
+slot of the scheduler, PSLVERR on an enable while the divider is busy, and three
+arms of the region check (tile height above 16, tile width and height above 11,
+a region rewritten while its check runs).
+
 Not yet run
 -----------
 
-Line and branch coverage on Verilator, formal proofs with SymbiYosys, and a
-start from a random initial state are not yet part of the checks. They are
-listed with the known issues in the README.
+Coverage is run outside CI, as above. Place and route is not run. The
+known issues in the README list both.

@@ -71,7 +71,7 @@ timing at the reset values, two ranks, refresh on.
 | Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 76.2 % (18.4 turnarounds per 1,000 cycles) | `make perf-random` |
 | Idle read latency added, AR to first R beat, closed bank / open-row hit | at most 20 cycles | 17 / 18 cycles (linear and tiled alike) | `make perf-latency` |
 | Traffic resumes after ALERT | within 64 cycles | not built | |
-| Clock at the ASAP7 slow corner | 600 MHz (1666 ps) | see known issues | `make synth` |
+| Clock at the ASAP7 slow corner, synthesis estimate | 600 MHz (1666 ps) | missed by 136 ps (1802 ps, 555 MHz), 755,764 cells | `make synth` |
 
 ## Known issues
 
@@ -91,7 +91,22 @@ its reason.
 - Performance counters are not built.
 - Read bursts of different IDs on one port return in AR order; the
   specification allows them to pass each other, so this costs only latency.
-- Synthesis at the slow corner missed 1666 ps by 576 ps on the first run
-  (`make synth`, 735,950 cells), on the path from the AR inputs through the
-  burst-error decision into the mapper's first stage.
-- Line and branch coverage, formal proofs and place and route are not yet run.
+- The clock is missed at the slow corner by 136 ps after two closure passes
+  (`make synth`, first run 576 ps). The latest path runs from the AR address
+  into the mapper's first stage; others run from the scheduler's command
+  register into the queue's row-hit counts and its free and link updates, from
+  the port's reorder-buffer heads, and from the staging buffer into the
+  admission data mux. Place and route, the gate-level test and the
+  equivalence check of the routed netlist are not run.
+- Activates to one rank are kept three cycles apart, although tRRD_S allows
+  two. This costs bandwidth only.
+- The planted-fault table runs in CI for the units with testbenches of their
+  own (ECC, mapper, timing, refresh). The rows checked by the top-level tests
+  run outside CI (`make mutants-check MUTANT_TESTS=top,policy`), because some of
+  them survive: see `doc/verification.rst`.
+- Line and branch coverage (`make coverage`, 99.8 % of lines and 99.2 % of
+  branches on the tree before the last timing changes) runs outside CI because
+  it takes over half an hour, and its one cover property (an admission meeting
+  two egress reads of the write data buffer) is not reached.
+- The formal proofs cover the write data buffer (bounded, 14 cycles) and the
+  port FIFO (unbounded) only.
