@@ -101,28 +101,44 @@ built yet.
 Planted faults
 --------------
 
-``dv/mutants.csv`` holds 30 one-line faults, drawn once with shuf across the
-units by ``scripts/mutants.py``. These are deliberate test bugs. Each is applied
-to a copy of the tree, never to the RTL, and run against the test named in its
-row. ``make mutants-check`` runs them all and fails on a survivor without a
-waiver. One survivor (row 2) is equivalent to the original, which ``make
-equiv`` proves with eqy.
+``dv/mutants.csv`` holds 30 one-line faults, drawn with shuf across the units by
+``scripts/mutants.py``. These are deliberate test bugs. Each is applied to a
+copy of the tree, never to the RTL, and run against the test named in its row.
+Rows whose line was gone after a later change, or whose fault did not build,
+were removed and replaced by a later draw.
 
-Planned tests
--------------
+CI runs the rows of the units with testbenches of their own (ECC, mapper,
+timing engine, refresh manager) through ``make mutants-check``, and every one of
+them is caught, except row 2, which ``make equiv`` proves equivalent with eqy.
+The rows checked by the top-level tests run outside CI with
+``make mutants-check MUTANT_TESTS=top,policy``. In the last full run, 24 rows
+were caught and these survived:
 
-These cases wait for units that are not built yet:
+.. list-table::
+   :header-rows: 1
 
-* A persistent CA fault gives the programmed number of consecutive ALERTs. Every
-  outstanding and new read, and every write owed a B, completes with SLVERR in
-  per-ID order, and the interrupt is raised (review case R-6).
-* An ALERT in the middle of a chained burst at a read-write turnaround, with the
-  bad command in phase 0 and in phase 2, at the oldest unacknowledged command
-  and during a replay (review case DR-5 and the replay model's counterexamples).
-* Traffic resumes within 64 cycles of an ALERT.
-* An uncorrectable line is re-read once, and a device is retired while a scrub
-  to its rank is in flight.
-* Refresh debt is carried through self-refresh (review case DR-10).
+   * - Row
+     - Fault
+     - Status
+   * - 18
+     - Reset value of the queue's count of issuable writes
+     - Waived: the count is rebuilt every cycle and no entry is queued in the
+       first cycle after reset
+   * - 25
+     - Reset value of the scheduler's new-line rank register
+     - Waived: it is read only while its valid flag is set, which resets to 0
+   * - 19
+     - Rank membership of an entry in its admission cycle
+     - Survives: the one-cycle error delays an idle rank's refresh by a cycle at
+       most, which no test can see; an equivalence proof was tried and did not
+       finish
+   * - 32
+     - Converted write-to-read rank-switch time
+     - Survives: no test yet measures a read right after a write to the other
+       rank
+   * - 33
+     - Cycle count of a read or write batch
+     - Survives: no test yet ends a batch by its cycle limit
 
 Coverage
 --------
