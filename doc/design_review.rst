@@ -87,7 +87,7 @@ or run that covers it. Tests named ``test_*`` are in ``dv/tests``.
      - Target at risk
      - The budget counts 8.6 percent; the first read after a write batch
        prefers another bank group.
-     - ``make perf-random`` (76.2 percent, 18.4 turnarounds per 1,000
+     - ``make perf-random`` (76.2 percent, 18.2 turnarounds per 1,000
        cycles)
    * - DR-10
      - Refresh debt was cleared on self-refresh exit, so seven refreshes were

@@ -67,8 +67,8 @@ timing at the reset values, two ranks, refresh on.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports fetching 2D blocks from tiled frames, refresh and limiter on, 20,000 cycles | at least 85 % | 95.0 % | `make perf-tile` |
-| Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 76.2 % (18.4 turnarounds per 1,000 cycles) | `make perf-random` |
+| Data-bus utilization, four ports fetching 2D blocks from tiled frames, refresh and limiter on, 20,000 cycles | at least 85 % | 95.3 % | `make perf-tile` |
+| Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 76.2 % (18.2 turnarounds per 1,000 cycles) | `make perf-random` |
 | Idle read latency added, AR to first R beat, closed bank / open-row hit | at most 20 cycles | 17 / 18 cycles (linear and tiled alike) | `make perf-latency` |
 | Traffic resumes after ALERT | within 64 cycles | not built | |
 | Clock at the ASAP7 slow corner, synthesis estimate | 600 MHz (1666 ps) | missed by 136 ps (1802 ps, 555 MHz), 755,764 cells | `make synth` |
