@@ -588,8 +588,8 @@ REFAB is issued only when every bank of the rank has been closed for at least
 ``T_RP``. RD or WR with ``ap`` is issued only when a PRE to its bank would be
 legal at the same time, because the DRAM's internal precharge must also meet
 ``T_RAS`` and the write recovery of earlier writes. The data bus carries one burst every two cycles at most, so two column
-commands of one sub-channel are at least 8 tCK apart. ``CL`` and ``CWL`` must be
-at least 16.
+commands of one sub-channel are at least 8 tCK apart. ``CL`` must lie between
+16 and 123 and ``CWL`` between 16 and 83.
 
 Bank state: ACT goes only to a closed bank, RD and WR only to an open bank at
 its open row, and PRE only to an open bank. PREAB closes every bank of the rank.
@@ -642,7 +642,7 @@ codeword is clean when both are 0 and corrected when one symbol is wrong. It is
 uncorrectable otherwise. A line is uncorrectable when any of its codewords is,
 corrected when any codeword was corrected, and clean otherwise. A faulty device
 is localized only when all eight codewords corrected the same device. An error
-that hits three or more symbols of a codeword can be miscorrected, as with any
+that hits two or more symbols of a codeword can be miscorrected, as with any
 distance-3 code. A single faulty device never returns data without an error
 status.
 
