@@ -448,7 +448,10 @@ module mdc_sched
     batch_min_done = batch_cmds_q >= cfg.batch_min;
     cycles_done = batch_cycles_q >= cfg.batch_cycles_max;
     if (mode_q == MODE_READ) begin
-      switch_mode = !write_count_zero && (queue.write_ready_count >= cfg.wr_high
+      // A read batch that has reads waiting runs its minimum length before the high
+      // watermark ends it, or a steady write stream would end every read batch at once.
+      switch_mode = !write_count_zero && (
+          (queue.write_ready_count >= cfg.wr_high && (batch_min_done || !queue.read_waiting))
           || !queue.read_waiting || queue.merge_pressing
           || (batch_min_done && queue.write_pressing)
           || batch_cmds_q >= cfg.rd_batch_max || cycles_done);
