@@ -137,3 +137,53 @@ async def starved_write_beside_write_stream(dut):
     if latency > COMPLETION_LIMIT:
         env.scoreboard.error(f"the read of line {address:#x} took {latency} cycles beside the write stream")
     env.finish()
+
+
+@cocotb.test()
+async def reads_progress_beside_write_streams(dut):
+    """Reads keep issuing in every batch cycle limit while two ports stream writes into the same sub-channel."""
+    cycles_max = 64
+    env = Env(dut, "batch_cycles")
+    registers = {
+        "BATCH_LIMIT": env.regmap.pack("BATCH_LIMIT", RD_MAX=255, WR_MAX=255, CYCLES_MAX=cycles_max),
+        "BATCH": env.regmap.pack("BATCH", WR_HIGH=8, WR_LOW=2, BATCH_MIN=4),
+        "REFRESH": env.regmap.pack("REFRESH", ENABLE=0),
+    }
+    await env.bring_up(registers=registers)
+    reads = []
+
+    def on_command(subch, t, command):
+        if subch == 0 and command.kind == Cmd.RD:
+            reads.append(t)
+
+    env.phy.command_listeners.append(on_command)
+    rng = random.Random(1341)
+    stop = {"now": False}
+
+    # Keep sub-channel A busy with writes and reads at once
+    def subch_a(local):
+        return line_address(subch=0, rank=local.randrange(2), bg=local.randrange(8), bank=local.randrange(4),
+                            row=local.randrange(16), col=local.randrange(128))
+
+    addresses = [subch_a(rng) for _ in range(256)]
+    writers = [cocotb.start_soon(write_stream(env, port, random.Random(rng.random()), addresses, stop, 16))
+               for port in (0, 1)]
+    readers = [cocotb.start_soon(read_stream(env, port, random.Random(rng.random()), subch_a, stop, 16))
+               for port in (2, 3)]
+    await env.cycles(500)
+    window_start = env.now() * 4
+    await env.cycles(3000)
+    window_end = env.now() * 4
+    stop["now"] = True
+    await Combine(*writers, *readers)
+    await env.drain()
+
+    # Bound the gap between reads by the write batch's cycle limit and a turnaround
+    seen = [t for t in reads if window_start <= t <= window_end]
+    gaps = [later - earlier for earlier, later in zip([window_start] + seen, seen + [window_end])]
+    allowed = (cycles_max + 40) * 4
+    longest = max(gaps)
+    env.log.info("%d reads in the window, longest gap %d tCK, allowed %d", len(seen), longest, allowed)
+    if longest > allowed:
+        env.scoreboard.error(f"reads waited {longest} tCK while writes streamed; the batch cycle limit allows {allowed}")
+    env.finish()
