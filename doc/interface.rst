@@ -300,6 +300,20 @@ by deficit-weighted round robin with the ``PORT_WEIGHT`` values. Within the
 queue, urgent lines form a higher priority class than ordinary lines, and every
 entry older than ``SCHED.AGE_CAP`` cycles is served ahead of both.
 
+Read and write batching
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each sub-channel issues reads and writes in batches to limit bus turnarounds.
+It turns to writes when the writes that can issue reach ``BATCH.WR_HIGH``, when
+no read is waiting, or when a write has passed the age cap or is waited on, and
+it turns back to reads when the issuable writes fall to ``BATCH.WR_LOW`` or when
+no write can issue. While requests of the other direction wait, a batch ends at
+``BATCH_LIMIT.RD_MAX`` or ``WR_MAX`` column commands or after
+``BATCH_LIMIT.CYCLES_MAX`` cycles, and a read batch with reads waiting runs at
+least ``BATCH.BATCH_MIN`` column commands before the high watermark ends it. A
+steady write stream therefore never keeps waiting reads off the bus for longer
+than about one write batch.
+
 Address mapping
 ---------------
 
