@@ -112,7 +112,9 @@ timing engine, refresh manager) through ``make mutants-check``, and every one of
 them is caught, except row 2, which ``make equiv`` proves equivalent with eqy.
 The rows checked by the top-level tests run outside CI with
 ``make mutants-check MUTANT_TESTS=top,policy``. In the last full run, 24 rows
-were caught and these survived:
+were caught, row 33 was caught afterwards by
+``test_top_policy.reads_progress_beside_write_streams`` (run on its own), and
+these survived:
 
 .. list-table::
    :header-rows: 1
@@ -136,9 +138,6 @@ were caught and these survived:
      - Converted write-to-read rank-switch time
      - Survives: no test yet measures a read right after a write to the other
        rank
-   * - 33
-     - Cycle count of a read or write batch
-     - Survives: no test yet ends a batch by its cycle limit
 
 Coverage
 --------

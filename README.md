@@ -103,7 +103,7 @@ its reason.
 - The planted-fault table runs in CI for the units with testbenches of their
   own (ECC, mapper, timing, refresh). The rows checked by the top-level tests
   run outside CI (`make mutants-check MUTANT_TESTS=top,policy`), because rows
-  19, 32 and 33 survive without a waiver: see `doc/verification.rst`.
+  19 and 32 survive without a waiver: see `doc/verification.rst`.
 - Line and branch coverage (`make coverage`, 99.8 % of lines and 99.2 % of
   branches on the tree before the last timing changes) runs outside CI because
   it takes over half an hour, and its one cover property (an admission meeting
