@@ -730,11 +730,12 @@ when it was left out:
 * The count of consecutive ALERTs is cleared when the last replayed command is
   acknowledged.
 * When the block stops after a failed replay, every unacknowledged command is
-  completed with an error, even one that may already have reached the DRAM. After the programmed
-number of consecutive ALERTs without a completed replay, the block stops
-issuing, raises ``INT_STATUS.REPLAY_FAIL``, and completes every outstanding and
-every new read with SLVERR and every write owed a B with SLVERR, in per-ID
-order, until reset.
+  completed with an error, even one that may already have reached the DRAM.
+
+After the programmed number of consecutive ALERTs without a completed replay,
+the block stops issuing, raises ``INT_STATUS.REPLAY_FAIL``, and completes every
+outstanding and every new read with SLVERR and every write owed a B with
+SLVERR, in per-ID order, until reset.
 
 Registers
 ---------
