@@ -28,12 +28,15 @@ clock, and ends at a DFI-style per-phase command and data interface.
   configured capacity, urgency inputs and bandwidth weights.
 - Eight programmable address regions, linear or tiled, with an XOR fold into the
   sub-channel, bank-group and bank bits.
-- Per sub-channel: 64-entry queue with same-line hazard ordering and row
-  chains, a two-stage pipelined scheduler with row-hit-first selection, age cap,
+- Per sub-channel: 64-entry queue with same-line hazard ordering, a two-stage pipelined scheduler with row-hit-first selection, age cap,
   read and write batching and auto-precharge, a timing engine with every DDR5
   rule as a run-time register, and all-bank refresh with pull-in and
   postponement.
-- Chipkill ECC: single-device correction per codeword, poison marking.
+- Row-hammer management: a rolling activation counter per bank with refresh
+  management (RFMAB) at one threshold and blocked activates at a second, and a
+  sliding-window activation limiter per bank group.
+- Chipkill ECC: single-device correction per codeword, device localization,
+  poison marking, and an erasure mode in the decoder that is not yet driven.
 - APB4 register block with a generated C header (`sw/mdc_regs.h`).
 
 The interface is specified in `doc/interface.rst`, the registers in
