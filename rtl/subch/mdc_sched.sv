@@ -322,6 +322,7 @@ module mdc_sched
     logic forced_any;
     logic spare_any;
     logic [NUM_RANKS-1:0] refresh_ok;
+    cmd_kind_e [NUM_RANKS-1:0] all_bank_kind;
     row_cmd_d = '0;
     row_valid_d = 1'b0;
     row_bank_hot_d = '0;
@@ -329,12 +330,15 @@ module mdc_sched
     forced_any = 1'b0;
     spare_any = 1'b0;
     refresh_ok = (preab_q | refab_q) & ~issued_ranks;
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      all_bank_kind[rank] = preab_q[rank] ? CMD_PREAB : manage_q[rank] ? CMD_RFMAB : CMD_REFAB;
+    end
     for (int rank = NUM_RANKS - 1; rank >= 0; rank--) begin
       if (refresh_ok[rank] && forced_q[rank]) begin
         forced_any = 1'b1;
         row_cmd_d.rank = RANK_W'(rank);
         row_rank_hot_d = NUM_RANKS'(1) << rank;
-        row_cmd_d.kind = preab_q[rank] ? CMD_PREAB : manage_q[rank] ? CMD_RFMAB : CMD_REFAB;
+        row_cmd_d.kind = all_bank_kind[rank];
       end
     end
     if (forced_any) begin
@@ -371,7 +375,7 @@ module mdc_sched
           spare_any = 1'b1;
           row_cmd_d.rank = RANK_W'(rank);
           row_rank_hot_d = NUM_RANKS'(1) << rank;
-          row_cmd_d.kind = preab_q[rank] ? CMD_PREAB : manage_q[rank] ? CMD_RFMAB : CMD_REFAB;
+          row_cmd_d.kind = all_bank_kind[rank];
         end
       end
       row_valid_d = spare_any;
