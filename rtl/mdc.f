@@ -10,6 +10,7 @@ rtl/if/mdc_timing_if.sv
 rtl/if/mdc_refresh_if.sv
 rtl/if/mdc_qadmit_if.sv
 rtl/if/mdc_qsched_if.sv
+rtl/if/mdc_csr_if.sv
 rtl/common/mdc_reset_sync.sv
 rtl/common/mdc_ram_1p.sv
 rtl/regs/mdc_regs_timing.sv

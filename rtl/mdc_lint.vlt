@@ -18,3 +18,6 @@ lint_off -rule UNUSEDSIGNAL -file "*mdc_dpath_if.sv" -match "*dec_*"
 // Mode-register writes and power commands are not issued yet
 lint_off -rule UNUSEDSIGNAL -file "*mdc_timing_if.sv" -match "*rank_mrw_ok*"
 lint_off -rule UNUSEDSIGNAL -file "*mdc_timing_if.sv" -match "*rank_pd_ok*"
+
+// The replay, error, power and counter units are not built, so their register windows have no load yet
+lint_off -rule UNUSEDSIGNAL -file "*mdc_csr_if.sv"

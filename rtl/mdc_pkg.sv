@@ -105,6 +105,18 @@ package mdc_pkg;
   localparam int RAA_W = 10;
   localparam int HAMMER_W = 16;
 
+  // Interrupt status bits
+  localparam int NUM_INTERRUPTS = 9;
+  localparam int INT_CFG_ERR = 0;
+  localparam int INT_CORR = 1;
+  localparam int INT_UNCORR = 2;
+  localparam int INT_POISON = 3;
+  localparam int INT_DEV_MARKED = 4;
+  localparam int INT_DEV_RETIRED = 5;
+  localparam int INT_LOG_OVF = 6;
+  localparam int INT_REPLAY_FAIL = 7;
+  localparam int INT_DEV_CANDIDATE = 8;
+
   // AXI responses
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_EXOKAY = 2'b01;

@@ -214,12 +214,16 @@ module mdc_top
   logic [NUM_PORTS-1:0] port_idle;
   logic [NUM_SUBCH-1:0] subch_idle;
   logic block_idle;
-  logic [7:0] int_set;
+  logic [NUM_INTERRUPTS-1:0] int_set;
 
   mdc_map_if map_if[NUM_PORTS] ();
   mdc_admit_if admit_a_if[NUM_PORTS] ();
   mdc_admit_if admit_b_if[NUM_PORTS] ();
   mdc_rdret_if rdret_if[NUM_SUBCH] ();
+  mdc_csr_if csr_replay_if ();
+  mdc_csr_if csr_error_if ();
+  mdc_csr_if csr_power_if ();
+  mdc_csr_if csr_perf_if ();
 
   // Reset synchronizer
   mdc_reset_sync u_reset_sync (
@@ -250,13 +254,31 @@ module mdc_top
       .dfi_init_complete(dfi_init_complete),
       .idle             (block_idle),
       .int_set          (int_set),
-      .irq              (irq)
+      .irq              (irq),
+      .csr_replay       (csr_replay_if),
+      .csr_error        (csr_error_if),
+      .csr_power        (csr_power_if),
+      .csr_perf         (csr_perf_if)
   );
 
   assign block_idle = (&port_idle) && (&subch_idle);
 
   // Error sources arrive with the error manager
   assign int_set = '0;
+
+  // Register windows of units not yet built
+  assign csr_replay_if.hit = 1'b0;
+  assign csr_replay_if.rdata = '0;
+  assign csr_replay_if.refuse = 1'b0;
+  assign csr_error_if.hit = 1'b0;
+  assign csr_error_if.rdata = '0;
+  assign csr_error_if.refuse = 1'b0;
+  assign csr_power_if.hit = 1'b0;
+  assign csr_power_if.rdata = '0;
+  assign csr_power_if.refuse = 1'b0;
+  assign csr_perf_if.hit = 1'b0;
+  assign csr_perf_if.rdata = '0;
+  assign csr_perf_if.refuse = 1'b0;
 
   // Mappers, one per port
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_map

@@ -32,6 +32,7 @@ package mdc_reg_pkg;
   localparam logic [0:0] RESET_INT_STATUS_DEV_RETIRED = 1'd0;
   localparam logic [0:0] RESET_INT_STATUS_LOG_OVF = 1'd0;
   localparam logic [0:0] RESET_INT_STATUS_REPLAY_FAIL = 1'd0;
+  localparam logic [0:0] RESET_INT_STATUS_DEV_CANDIDATE = 1'd0;
 
   // Interrupt enable
   localparam logic [15:0] ADDR_INT_ENABLE = 16'h000c;
@@ -44,6 +45,7 @@ package mdc_reg_pkg;
   localparam logic [0:0] RESET_INT_ENABLE_DEV_RETIRED = 1'd0;
   localparam logic [0:0] RESET_INT_ENABLE_LOG_OVF = 1'd0;
   localparam logic [0:0] RESET_INT_ENABLE_REPLAY_FAIL = 1'd0;
+  localparam logic [0:0] RESET_INT_ENABLE_DEV_CANDIDATE = 1'd0;
 
   // DRAM geometry
   localparam logic [15:0] ADDR_GEOMETRY = 16'h0010;

@@ -34,13 +34,18 @@ module mdc_regs
     input  logic idle,
 
     // Interrupts
-    input logic [7:0] int_set,
-    output logic irq
+    input logic [NUM_INTERRUPTS-1:0] int_set,
+    output logic irq,
+
+    // Register windows of the units
+    mdc_csr_if.host csr_replay,
+    mdc_csr_if.host csr_error,
+    mdc_csr_if.host csr_power,
+    mdc_csr_if.host csr_perf
 );
 
   localparam int DATA_W = 32;
   localparam int STRB_W = DATA_W / 8;
-  localparam int NUM_INTERRUPTS = 8;
   localparam int WORD_SHIFT = 2;
   localparam int TIMING_COUNT = ((int'(ADDR_T_CKSRE) - int'(ADDR_T_CL)) >> WORD_SHIFT) + 1;
   localparam int REGION_STRIDE = int'(ADDR_REGION1_BASE_LO) - int'(ADDR_REGION0_BASE_LO);
@@ -54,6 +59,12 @@ module mdc_regs
   localparam int BATCH_W = 8;
   localparam int BATCH_CYCLES_W = 12;
   localparam int REFRESH_COUNT_W = 4;
+  localparam int NUM_WINDOWS = 4;
+  localparam int WINDOW_SHIFT = 9;
+  localparam logic [15:0] WINDOW_REPLAY = 16'h0600;
+  localparam logic [15:0] WINDOW_ERROR = 16'h0800;
+  localparam logic [15:0] WINDOW_POWER = 16'h0a00;
+  localparam logic [15:0] WINDOW_PERF = 16'h0c00;
 
   // Register layouts
   typedef struct packed {
@@ -72,7 +83,7 @@ module mdc_regs
   } status_reg_t;
 
   typedef struct packed {
-    logic [23:0] reserved;
+    logic [31-NUM_INTERRUPTS:0] reserved;
     logic [NUM_INTERRUPTS-1:0] events;
   } interrupt_reg_t;
 
@@ -242,6 +253,10 @@ module mdc_regs
   logic sel_raa_decrement;
   logic sel_hammer_window;
   logic sel_hammer_limit;
+  logic [NUM_WINDOWS-1:0] sel_window;
+  logic [NUM_WINDOWS-1:0] window_hit;
+  logic [NUM_WINDOWS-1:0][DATA_W-1:0] window_rdata;
+  logic [NUM_WINDOWS-1:0] window_refuse;
 
   // Hold the selects for the access phase
   typedef struct packed {
@@ -265,6 +280,7 @@ module mdc_regs
     logic raa_decrement;
     logic hammer_window;
     logic hammer_limit;
+    logic [NUM_WINDOWS-1:0] window;
   } select_t;
 
   select_t selected;
@@ -275,6 +291,7 @@ module mdc_regs
 
   // Transfer state
   logic ready_q;
+  logic [15:0] addr_q;
   logic mapped_q;
   logic static_q;
   logic [DATA_W-1:0] held_word;
@@ -355,14 +372,27 @@ module mdc_regs
     sel_raa_decrement = paddr == ADDR_RAA_DECREMENT;
     sel_hammer_window = paddr == ADDR_HAMMER_WINDOW;
     sel_hammer_limit = paddr == ADDR_HAMMER_LIMIT;
+    sel_window[0] = (paddr >> WINDOW_SHIFT) == (WINDOW_REPLAY >> WINDOW_SHIFT);
+    sel_window[1] = (paddr >> WINDOW_SHIFT) == (WINDOW_ERROR >> WINDOW_SHIFT);
+    sel_window[2] = (paddr >> WINDOW_SHIFT) == (WINDOW_POWER >> WINDOW_SHIFT);
+    sel_window[3] = (paddr >> WINDOW_SHIFT) == (WINDOW_PERF >> WINDOW_SHIFT);
   end
+
+  // Offer the address to the unit windows
+  assign csr_replay.addr = paddr;
+  assign csr_error.addr = paddr;
+  assign csr_power.addr = paddr;
+  assign csr_perf.addr = paddr;
+  assign window_hit = sel_window & {csr_perf.hit, csr_power.hit, csr_error.hit, csr_replay.hit};
+  assign window_rdata = {csr_perf.rdata, csr_power.rdata, csr_error.rdata, csr_replay.rdata};
+  assign window_refuse = {csr_perf.refuse, csr_power.refuse, csr_error.refuse, csr_replay.refuse};
 
   assign addr_static = sel_geometry || sel_refresh || sel_timing != '0 || sel_base_low != '0
       || sel_base_high != '0 || sel_size != '0 || sel_region_cfg != '0 || sel_fold != '0
       || sel_raa || sel_raa_decrement || sel_hammer_window || sel_hammer_limit;
   assign addr_mapped = addr_static || sel_ctrl || sel_status || sel_int_status || sel_int_enable
       || sel_sched || sel_batch || sel_batch_limit || sel_admit || sel_port_weight
-      || sel_region_status != '0;
+      || sel_region_status != '0 || window_hit != '0;
 
   // Assemble the addressed word
   always_comb begin
@@ -482,6 +512,9 @@ module mdc_regs
       fold_word.mask = fold_mask[k];
       if (sel_fold[k]) read_word |= fold_word;
     end
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      if (window_hit[w]) read_word |= window_rdata[w];
+    end
   end
 
   // Capture read data and decode during the setup phase
@@ -490,6 +523,7 @@ module mdc_regs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_q   <= 1'b0;
+      addr_q    <= '0;
       mapped_q  <= 1'b0;
       static_q  <= 1'b0;
       selected  <= '0;
@@ -497,6 +531,7 @@ module mdc_regs
     end else begin
       ready_q <= 1'b1;
       if (psel && !(penable && ready_q)) begin
+        addr_q <= paddr;
         mapped_q <= addr_mapped;
         static_q <= addr_static;
         selected.ctrl <= sel_ctrl;
@@ -519,6 +554,7 @@ module mdc_regs
         selected.raa_decrement <= sel_raa_decrement;
         selected.hammer_window <= sel_hammer_window;
         selected.hammer_limit <= sel_hammer_limit;
+        selected.window <= window_hit;
         held_word <= read_word;
       end
     end
@@ -537,6 +573,7 @@ module mdc_regs
       if (!mapped_q) pslverr = 1'b1;
       if (pwrite && static_q && ctrl_enable) pslverr = 1'b1;
       if (pwrite && selected.ctrl && enable_request && div_busy) pslverr = 1'b1;
+      if ((selected.window & window_refuse) != '0) pslverr = 1'b1;
     end
   end
 
@@ -566,6 +603,32 @@ module mdc_regs
   assign write_raa_decrement = write_word;
   assign write_hammer = write_word;
   assign write_commit = access && pwrite && !pslverr;
+
+  // Carry the access phase to the addressed window
+  assign csr_replay.access = access && selected.window[0];
+  assign csr_error.access = access && selected.window[1];
+  assign csr_power.access = access && selected.window[2];
+  assign csr_perf.access = access && selected.window[3];
+  assign csr_replay.commit = csr_replay.access && !pslverr;
+  assign csr_error.commit = csr_error.access && !pslverr;
+  assign csr_power.commit = csr_power.access && !pslverr;
+  assign csr_perf.commit = csr_perf.access && !pslverr;
+  assign csr_replay.write = pwrite;
+  assign csr_error.write = pwrite;
+  assign csr_power.write = pwrite;
+  assign csr_perf.write = pwrite;
+  assign csr_replay.access_addr = addr_q;
+  assign csr_error.access_addr = addr_q;
+  assign csr_power.access_addr = addr_q;
+  assign csr_perf.access_addr = addr_q;
+  assign csr_replay.wdata = write_word;
+  assign csr_error.wdata = write_word;
+  assign csr_power.wdata = write_word;
+  assign csr_perf.wdata = write_word;
+  assign csr_replay.enabled = ctrl_enable;
+  assign csr_error.enabled = ctrl_enable;
+  assign csr_power.enabled = ctrl_enable;
+  assign csr_perf.enabled = ctrl_enable;
 
   // Control, interrupts and policy registers
   always_ff @(posedge clk) begin

@@ -1,0 +1,45 @@
+// Register window of one unit behind the APB register block
+
+interface mdc_csr_if;
+  // Setup phase: the unit decodes the APB address and returns its word
+  logic [15:0] addr;
+  logic hit;
+  logic [31:0] rdata;
+
+  // Access phase, with the address held from the setup phase
+  logic access;
+  logic write;
+  logic [15:0] access_addr;
+  logic [31:0] wdata;
+  logic refuse;
+  logic commit;
+
+  // Controller enable, for fields that are static while it is set
+  logic enabled;
+
+  modport host(
+      output addr,
+      input hit,
+      input rdata,
+      output access,
+      output write,
+      output access_addr,
+      output wdata,
+      input refuse,
+      output commit,
+      output enabled
+  );
+
+  modport unit(
+      input addr,
+      output hit,
+      output rdata,
+      input access,
+      input write,
+      input access_addr,
+      input wdata,
+      output refuse,
+      input commit,
+      input enabled
+  );
+endinterface
