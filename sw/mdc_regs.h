@@ -313,6 +313,30 @@
 #define MDC_T_CKSRE_VALUE_SHIFT 0u
 #define MDC_T_CKSRE_VALUE_MASK 0x0000ffffu
 
+/* Same-bank refresh to activate or refresh of another bank index, in tCK, static */
+#define MDC_T_REFSBRD_OFFSET 0x0170u
+#define MDC_T_REFSBRD_RESET 0x00000048u
+#define MDC_T_REFSBRD_VALUE_SHIFT 0u
+#define MDC_T_REFSBRD_VALUE_MASK 0x0000ffffu
+
+/* Power-down or self-refresh entry to the command bus idle, in tCK, static */
+#define MDC_T_CPDED_OFFSET 0x0174u
+#define MDC_T_CPDED_RESET 0x0000000cu
+#define MDC_T_CPDED_VALUE_SHIFT 0u
+#define MDC_T_CPDED_VALUE_MASK 0x0000ffffu
+
+/* Stable clock before self-refresh exit, in tCK, static */
+#define MDC_T_CKSRX_OFFSET 0x0178u
+#define MDC_T_CKSRX_RESET 0x0000000cu
+#define MDC_T_CKSRX_VALUE_SHIFT 0u
+#define MDC_T_CKSRX_VALUE_MASK 0x0000ffffu
+
+/* Mode-register write to mode-register write, in tCK, static */
+#define MDC_T_MRW_OFFSET 0x017cu
+#define MDC_T_MRW_RESET 0x0000000cu
+#define MDC_T_MRW_VALUE_SHIFT 0u
+#define MDC_T_MRW_VALUE_MASK 0x0000ffffu
+
 /* Region 0 base, byte address bits 31 to 6, static */
 #define MDC_REGION0_BASE_LO_OFFSET 0x0200u
 #define MDC_REGION0_BASE_LO_RESET 0x00000000u

@@ -234,6 +234,26 @@ package mdc_reg_pkg;
   localparam logic [31:0] RESET_T_CKSRE = 32'h00000018;
   localparam logic [15:0] RESET_T_CKSRE_VALUE = 16'd24;
 
+  // Same-bank refresh to activate or refresh of another bank index, in tCK
+  localparam logic [15:0] ADDR_T_REFSBRD = 16'h0170;
+  localparam logic [31:0] RESET_T_REFSBRD = 32'h00000048;
+  localparam logic [15:0] RESET_T_REFSBRD_VALUE = 16'd72;
+
+  // Power-down or self-refresh entry to the command bus idle, in tCK
+  localparam logic [15:0] ADDR_T_CPDED = 16'h0174;
+  localparam logic [31:0] RESET_T_CPDED = 32'h0000000c;
+  localparam logic [15:0] RESET_T_CPDED_VALUE = 16'd12;
+
+  // Stable clock before self-refresh exit, in tCK
+  localparam logic [15:0] ADDR_T_CKSRX = 16'h0178;
+  localparam logic [31:0] RESET_T_CKSRX = 32'h0000000c;
+  localparam logic [15:0] RESET_T_CKSRX_VALUE = 16'd12;
+
+  // Mode-register write to mode-register write, in tCK
+  localparam logic [15:0] ADDR_T_MRW = 16'h017c;
+  localparam logic [31:0] RESET_T_MRW = 32'h0000000c;
+  localparam logic [15:0] RESET_T_MRW_VALUE = 16'd12;
+
   // Region 0 base, byte address bits 31 to 6
   localparam logic [15:0] ADDR_REGION0_BASE_LO = 16'h0200;
   localparam logic [31:0] RESET_REGION0_BASE_LO = 32'h00000000;

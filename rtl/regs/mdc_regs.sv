@@ -47,7 +47,7 @@ module mdc_regs
   localparam int DATA_W = 32;
   localparam int STRB_W = DATA_W / 8;
   localparam int WORD_SHIFT = 2;
-  localparam int TIMING_COUNT = ((int'(ADDR_T_CKSRE) - int'(ADDR_T_CL)) >> WORD_SHIFT) + 1;
+  localparam int TIMING_COUNT = ((int'(ADDR_T_MRW) - int'(ADDR_T_CL)) >> WORD_SHIFT) + 1;
   localparam int REGION_STRIDE = int'(ADDR_REGION1_BASE_LO) - int'(ADDR_REGION0_BASE_LO);
   localparam int NUM_FOLD = NUM_FOLD_OUT;
   localparam int BASE_LOW_W = 26;
@@ -755,6 +755,10 @@ module mdc_regs
       timing_tck[timing_slot(ADDR_T_XS)] <= RESET_T_XS_VALUE;
       timing_tck[timing_slot(ADDR_T_PD)] <= RESET_T_PD_VALUE;
       timing_tck[timing_slot(ADDR_T_CKSRE)] <= RESET_T_CKSRE_VALUE;
+      timing_tck[timing_slot(ADDR_T_REFSBRD)] <= RESET_T_REFSBRD_VALUE;
+      timing_tck[timing_slot(ADDR_T_CPDED)] <= RESET_T_CPDED_VALUE;
+      timing_tck[timing_slot(ADDR_T_CKSRX)] <= RESET_T_CKSRX_VALUE;
+      timing_tck[timing_slot(ADDR_T_MRW)] <= RESET_T_MRW_VALUE;
     end else begin
       for (int i = 0; i < TIMING_COUNT; i++) begin
         if (write_commit && selected.timing[i]) begin
