@@ -205,7 +205,7 @@ Other ports
    * - ``dfi_alert_n``
      - in
      - [4]
-     - RCD parity ALERT per phase, active low (ignored in this release)
+     - RCD parity ALERT per phase, active low (see ALERT replay)
 
 DFI vectors are packed as ``[sub-channel][phase][bits]``. Sub-channel 0 is A
 and 1 is B. Within a phase, ``dfi_wrdata[79:40]`` and ``dfi_rddata[79:40]``
@@ -262,6 +262,9 @@ Responses
    * - Read line found uncorrectable after one re-read
      - SLVERR on every R beat of that line only
      - Yes
+   * - Any R beat or B presented after a failed ALERT replay
+     - SLVERR, with R data 0
+     - Not for commands after the failure
 
 Error bursts return zero read data. They take their place in the response order
 like any other burst.
@@ -700,42 +703,166 @@ The limiter works independently of the four-activate window.
 A forced refresh outranks a blocked refresh-management request, which outranks
 a write batch. Same-bank refresh and RFMSB are not yet issued.
 
-Units not yet built
--------------------
-
-The rules in this section are fixed by the specification, but the units that
-carry them out are not part of this release. They are listed with the known
-issues in the README.
-
 ALERT replay
-~~~~~~~~~~~~
+------------
 
-The RCD discards a command with bad parity and every later command on both
-sub-channels until the block writes its clear control word. It asserts
-``dfi_alert_n`` low on the phase exactly ``L`` tCK after the bad command. The
-block replays every command that it issued at or after that phase, in order and
-with the original spacing, and reads the write data again. The first replayed
-command appears on the DFI within 64 cycles of the ALERT.
+The RCD checks the parity of every command. A command with bad parity is
+discarded, and so is every later command on both sub-channels until the block
+writes the RCD's clear control word. This includes the other sub-channel's
+command in the same phase. The RCD drives ``dfi_alert_n`` low on the phase
+exactly ``L`` tCK after the first phase of the bad command, where ``L`` is
+``REPLAY_CFG.ALERT_LATENCY``. The block then writes the clear word and sends
+every discarded command again, in order, with its original spacing and phase.
+No command that reaches the DRAM is lost, duplicated or reordered, and every
+timing rule holds between the commands that reach the DRAM.
 
-The replay protocol model fixed these points, each of which failed the model
-when it was left out:
+ALERT and the bad phase
+~~~~~~~~~~~~~~~~~~~~~~~
 
-* The RCD discards the commands of both sub-channels in the bad phase, not only
-  the bad command's own sub-channel.
-* Commands issued while the registered ALERT travels to the stop belong to the
-  replay window.
-* A command is acknowledged, and its queue entry can be freed, only once it is
-  older than ``L`` tCK plus the ALERT-to-stop depth. An acknowledgement one
-  cycle earlier loses a command.
-* The count of consecutive ALERTs is cleared when the last replayed command is
-  acknowledged.
-* When the block stops after a failed replay, every unacknowledged command is
-  completed with an error, even one that may already have reached the DRAM.
+The block acts on each falling edge of ``dfi_alert_n``, which is a phase on
+which it is low after a phase on which it was high. For phase 0 the phase before
+is phase 3 of the previous cycle, and in the first cycle after reset the phase
+before counts as high. Further low phases are ignored until the signal has been
+high again. In the rest of this section, ``A`` is the cycle of the falling edge
+and ``pA`` its phase. The bad phase is tCK ``4A + pA - L``, and ``cB`` is its
+cycle.
 
-After the programmed number of consecutive ALERTs without a completed replay,
-the block stops issuing, raises ``INT_STATUS.REPLAY_FAIL``, and completes every
-outstanding and every new read with SLVERR and every write owed a B with
-SLVERR, in per-ID order, until reset.
+``L`` can be programmed from 1 to 64 tCK. The block stops one cycle after the
+ALERT. From cycle ``A + 1`` every DFI command phase of both sub-channels carries
+NOP until the clear word, so the commands that the schedulers issue in cycle
+``A + 1`` are not shown. The schedulers are frozen from cycle ``A + 2``.
+
+Discarded commands
+~~~~~~~~~~~~~~~~~~
+
+The discarded commands, on both sub-channels, are:
+
+* every command shown on the DFI at or after the bad phase, up to cycle ``A``,
+* every command that the schedulers issued in cycle ``A + 1``.
+
+A command shown before the bad phase reached the DRAM and is never sent again.
+For example, a read in phase 0 of cycle ``cB`` stays delivered when the bad
+command is an activate in phase 2 of the same cycle. When the bad phase falls on
+phase 1 or 3, the commands of the following phases are discarded.
+
+Clear word and replay
+~~~~~~~~~~~~~~~~~~~~~
+
+In phase 2 of cycle ``A + 2``, both sub-channels carry the clear word, an MRW
+with ``rank`` 0, ``mr_rcd`` 1, ``mr_addr`` equal to ``REPLAY_CLEAR.ADDR`` and
+``mr_data`` equal to ``REPLAY_CLEAR.DATA``. The RCD consumes it, so it never
+reaches the DRAM and no DRAM timing rule applies to it. It is never replayed.
+The RCD accepts commands again from the phase after it.
+
+The replay starts in cycle ``F = A + 2 + G`` with
+``G = max(1, ceil(|CL - CWL| / 4))``, where ``CL`` and ``CWL`` are ``T_CL`` and
+``T_CWL`` in tCK. The shift is ``S = F - cB``. A discarded command of cycle
+``c`` and phase ``p`` appears again in cycle ``c + S`` and phase ``p``, with all
+its fields unchanged. The first replayed command is therefore at most
+``2 + ceil(107 / 4) = 29`` cycles after the ALERT, within the 64-cycle target,
+and only NOP is shown between the clear word and it. The schedulers resume after
+the replay: the command that they would have issued in cycle ``A + 2`` appears
+in cycle ``A + 2 + S``, and every later command is delayed by ``S`` in the same
+way. The timing counters of both sub-channels are frozen for exactly ``S``
+cycles, so a rule that held for an original command also holds for its copy.
+Refresh interval counters keep running during the replay.
+
+Data of discarded and replayed commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A discarded command that was shown keeps its data enables. ``dfi_wrdata_en``
+with the write data and ``dfi_rddata_en`` appear on the phases given in Data
+timing, as for any command. Commands that were issued in cycle ``A + 1`` and not
+shown have no data enables. The PHY returns read data only for reads that
+reached the DRAM, and the block expects no data for a discarded read.
+
+A replayed write sends its data again, read from the write data buffer. A
+replayed read returns the line, so every read completes exactly once. The data
+enables of a replayed command never overlap those of a discarded command,
+because ``G`` covers the difference between the read and write latencies.
+
+Acknowledgement
+~~~~~~~~~~~~~~~
+
+A command is acknowledged ``K`` cycles after the cycle in which it last appeared
+on the DFI, with ``K = max(floor((L + 3) / 4) + 2, floor(CWL / 4))``, unless an
+ALERT discards it first. No ALERT can implicate a command that old, and its
+write data has been read out by then. A write is freed at its acknowledgement,
+and its queue entry and write data buffer index can be reused from the next
+cycle.
+
+Consecutive ALERTs
+~~~~~~~~~~~~~~~~~~
+
+``REPLAY_STATUS.CONSECUTIVE`` counts the ALERTs since the last completed replay.
+A replay is complete when its last replayed command is acknowledged, which is
+``K`` cycles after cycle ``A + 1 + S``. The count is cleared at the end of that
+cycle. An ALERT whose falling edge is in cycle ``A + S + K`` or earlier
+therefore counts as consecutive, including an ALERT on a replayed command.
+
+An ALERT during a replay starts a new one. Its bad phase is found as above, and
+its window holds every replayed command at or after the bad phase together
+with every command of the old window that has not yet appeared again. The new
+clear word follows in cycle ``A + 2`` of the new ALERT, and the new shift
+applies to both the old window's remaining commands and everything after them.
+
+Failed replay
+~~~~~~~~~~~~~
+
+An ALERT whose falling edge arrives while ``REPLAY_STATUS.CONSECUTIVE + 1`` is
+at least ``REPLAY_CFG.ALERT_LIMIT`` fails the replay. The block writes no clear
+word and replays nothing. Until the next reset:
+
+* every DFI command phase carries NOP from cycle ``A + 1``,
+* the data enables of commands shown up to cycle ``A`` still appear as
+  scheduled, and no other data enable is raised,
+* read data on the DFI is ignored from cycle ``A + 2``,
+* ``REPLAY_STATUS.FAILED`` reads 1 and ``INT_STATUS.REPLAY_FAIL`` is set in
+  cycle ``A + 2``.
+
+The queues keep draining at full rate, so every request held anywhere in the
+block (in the AR and AW queues, the staging buffers or the transaction queues)
+completes, and so does every request accepted later. Once ``FAILED`` is 1,
+every R beat and every B that a port presents carries SLVERR, and R data is 0.
+A beat already presented when ``FAILED`` is set completes unchanged. Responses
+keep the per-ID order of Response order. Every unacknowledged command is
+completed this way, even one that may have reached the DRAM.
+
+A read completed by a failed replay carries the decoder status aborted. It is a
+final error: the line is not read again, and it is neither counted as an
+uncorrectable error nor logged.
+
+Replay registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Offset
+     - Fields
+   * - ``REPLAY_CFG`` (static)
+     - ``0x0600``
+     - ``ALERT_LATENCY`` (6:0): ``L`` in tCK, 1 to 64. ``ALERT_LIMIT`` (11:8):
+       consecutive ALERTs that fail the replay, where 0 acts as 1
+   * - ``REPLAY_CLEAR`` (static)
+     - ``0x0604``
+     - ``ADDR`` (7:0) and ``DATA`` (15:8): control word address and data of the
+       clear word
+   * - ``REPLAY_STATUS``
+     - ``0x0608``
+     - ``FAILED`` (0), ``ACTIVE`` (1): from an ALERT until its replay is
+       complete. ``CONSECUTIVE`` (11:8)
+   * - ``REPLAY_ALERTS``
+     - ``0x060c``
+     - ``COUNT`` (31:0): ALERT falling edges acted on, saturating
+   * - ``REPLAY_COMMANDS``
+     - ``0x0610``
+     - ``COUNT`` (31:0): replayed commands of both sub-channels, saturating
+
+The counters and the status are read-only and are cleared only by reset. The
+reset values are in the register reference. Any other address of the window
+``0x0600`` to ``0x07ff`` is unmapped.
 
 Registers
 ---------

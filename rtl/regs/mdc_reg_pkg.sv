@@ -545,6 +545,35 @@ package mdc_reg_pkg;
   localparam logic [31:0] RESET_HAMMER_LIMIT = 32'h00000000;
   localparam logic [15:0] RESET_HAMMER_LIMIT_ACTS = 16'd0;
 
+  // ALERT replay configuration
+  localparam logic [15:0] ADDR_REPLAY_CFG = 16'h0600;
+  localparam logic [31:0] RESET_REPLAY_CFG = 32'h00000410;
+  localparam logic [6:0] RESET_REPLAY_CFG_ALERT_LATENCY = 7'd16;
+  localparam logic [3:0] RESET_REPLAY_CFG_ALERT_LIMIT = 4'd4;
+
+  // RCD control word that clears a parity error
+  localparam logic [15:0] ADDR_REPLAY_CLEAR = 16'h0604;
+  localparam logic [31:0] RESET_REPLAY_CLEAR = 32'h00000101;
+  localparam logic [7:0] RESET_REPLAY_CLEAR_ADDR = 8'd1;
+  localparam logic [7:0] RESET_REPLAY_CLEAR_DATA = 8'd1;
+
+  // ALERT replay status
+  localparam logic [15:0] ADDR_REPLAY_STATUS = 16'h0608;
+  localparam logic [31:0] RESET_REPLAY_STATUS = 32'h00000000;
+  localparam logic [0:0] RESET_REPLAY_STATUS_FAILED = 1'd0;
+  localparam logic [0:0] RESET_REPLAY_STATUS_ACTIVE = 1'd0;
+  localparam logic [3:0] RESET_REPLAY_STATUS_CONSECUTIVE = 4'd0;
+
+  // ALERTs acted on
+  localparam logic [15:0] ADDR_REPLAY_ALERTS = 16'h060c;
+  localparam logic [31:0] RESET_REPLAY_ALERTS = 32'h00000000;
+  localparam logic [31:0] RESET_REPLAY_ALERTS_COUNT = 32'd0;
+
+  // Replayed commands
+  localparam logic [15:0] ADDR_REPLAY_COMMANDS = 16'h0610;
+  localparam logic [31:0] RESET_REPLAY_COMMANDS = 32'h00000000;
+  localparam logic [31:0] RESET_REPLAY_COMMANDS_COUNT = 32'd0;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage
