@@ -727,7 +727,8 @@ high again. In the rest of this section, ``A`` is the cycle of the falling edge
 and ``pA`` its phase. The bad phase is tCK ``4A + pA - L``, and ``cB`` is its
 cycle.
 
-``L`` can be programmed from 1 to 64 tCK. The block stops one cycle after the
+``L`` can be programmed from 1 to 64 tCK. A value of 0 acts as 1, and a value
+above 64 acts as 64. The block stops one cycle after the
 ALERT. From cycle ``A + 1`` every DFI command phase of both sub-channels carries
 NOP until the clear word, so the commands that the schedulers issue in cycle
 ``A + 1`` are not shown. The schedulers are frozen from cycle ``A + 2``.
@@ -784,12 +785,14 @@ because ``G`` covers the difference between the read and write latencies.
 Acknowledgement
 ~~~~~~~~~~~~~~~
 
-A command is acknowledged ``K`` cycles after the cycle in which it last appeared
-on the DFI, with ``K = max(floor((L + 3) / 4) + 2, floor(CWL / 4))``, unless an
-ALERT discards it first. No ALERT can implicate a command that old, and its
-write data has been read out by then. A write is freed at its acknowledgement,
-and its queue entry and write data buffer index can be reused from the next
-cycle.
+A command is acknowledged no earlier than ``K`` cycles after the cycle in which
+it last appeared on the DFI, with
+``K = max(floor((L + 3) / 4) + 2, floor(CWL / 4))``, unless an ALERT discards it
+first. No ALERT can implicate a command that old, and its write data has been
+read out by then. A write is freed at its acknowledgement, and its queue entry
+and write data buffer index can be reused from the next cycle. Commands that
+were delivered before the bad phase of a replay can be acknowledged later than
+``K`` cycles, which only delays the reuse of their entries.
 
 Consecutive ALERTs
 ~~~~~~~~~~~~~~~~~~
