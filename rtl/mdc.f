@@ -11,6 +11,7 @@ rtl/if/mdc_refresh_if.sv
 rtl/if/mdc_qadmit_if.sv
 rtl/if/mdc_qsched_if.sv
 rtl/if/mdc_csr_if.sv
+rtl/if/mdc_replay_if.sv
 rtl/common/mdc_reset_sync.sv
 rtl/common/mdc_ram_1p.sv
 rtl/regs/mdc_regs_timing.sv
@@ -46,4 +47,7 @@ rtl/subch/mdc_ecc_enc.sv
 rtl/subch/mdc_ecc_dec.sv
 rtl/subch/mdc_dfi_subch.sv
 rtl/subch/mdc_subch.sv
+rtl/subch/mdc_replay_ack.sv
+rtl/subch/mdc_replay_ctrl.sv
+rtl/subch/mdc_replay.sv
 rtl/mdc_top.sv

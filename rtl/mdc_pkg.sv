@@ -89,6 +89,11 @@ package mdc_pkg;
   localparam int ENC_LATENCY = 1;
   localparam int DEC_LATENCY = 2;
 
+  // ALERT replay limits
+  localparam int REPLAY_MAX_LATENCY = 64;
+  localparam int REPLAY_HISTORY = 24;
+  localparam int REPLAY_HISTORY_W = 5;
+
   // Check-symbol pattern that marks a poisoned line
   localparam logic [SYMBOL_W-1:0] POISON_CHECK_XOR = 8'h01;
 
@@ -207,10 +212,12 @@ package mdc_pkg;
   } col_tag_t;
 
   // Decoder verdict for one line
+  // A read completed after a failed ALERT replay is aborted, a final error that is never retried.
   typedef enum logic [1:0] {
     DEC_CLEAN   = 2'd0,
     DEC_CORR    = 2'd1,
-    DEC_UNCORR  = 2'd2
+    DEC_UNCORR  = 2'd2,
+    DEC_ABORTED = 2'd3
   } dec_status_e;
 
   // Derived timing values in controller cycles

@@ -225,6 +225,13 @@ module mdc_top
   mdc_csr_if csr_power_if ();
   mdc_csr_if csr_perf_if ();
 
+  // ALERT replay between the schedulers and the DFI data paths
+  mdc_issue_if sched_issue_if[NUM_SUBCH] ();
+  mdc_issue_if dfi_issue_if[NUM_SUBCH] ();
+  mdc_replay_if replay_if[NUM_SUBCH] ();
+  logic replay_failed;
+  logic replay_fail_set;
+
   // Reset synchronizer
   mdc_reset_sync u_reset_sync (
       .clk      (clk),
@@ -264,12 +271,13 @@ module mdc_top
   assign block_idle = (&port_idle) && (&subch_idle);
 
   // Error sources arrive with the error manager
-  assign int_set = '0;
+  assign int_set[INT_REPLAY_FAIL-1:0] = '0;
+  assign int_set[NUM_INTERRUPTS-1:INT_REPLAY_FAIL+1] = '0;
+
+  // Replay failure interrupt
+  assign int_set[INT_REPLAY_FAIL] = replay_fail_set;
 
   // Register windows of units not yet built
-  assign csr_replay_if.hit = 1'b0;
-  assign csr_replay_if.rdata = '0;
-  assign csr_replay_if.refuse = 1'b0;
   assign csr_error_if.hit = 1'b0;
   assign csr_error_if.rdata = '0;
   assign csr_error_if.refuse = 1'b0;
@@ -342,6 +350,7 @@ module mdc_top
       .admit1   (admit_b_if[0]),
       .rdret0   (rdret_if[0]),
       .rdret1   (rdret_if[1]),
+      .replay_failed(replay_failed),
       .idle     (port_idle[0])
   );
 
@@ -397,6 +406,7 @@ module mdc_top
       .admit1   (admit_b_if[1]),
       .rdret0   (rdret_if[0]),
       .rdret1   (rdret_if[1]),
+      .replay_failed(replay_failed),
       .idle     (port_idle[1])
   );
 
@@ -452,6 +462,7 @@ module mdc_top
       .admit1   (admit_b_if[2]),
       .rdret0   (rdret_if[0]),
       .rdret1   (rdret_if[1]),
+      .replay_failed(replay_failed),
       .idle     (port_idle[2])
   );
 
@@ -507,6 +518,7 @@ module mdc_top
       .admit1   (admit_b_if[3]),
       .rdret0   (rdret_if[0]),
       .rdret1   (rdret_if[1]),
+      .replay_failed(replay_failed),
       .idle     (port_idle[3])
   );
   // Sub-channel A engine
@@ -522,6 +534,9 @@ module mdc_top
       .port2           (admit_a_if[2]),
       .port3           (admit_a_if[3]),
       .rdret           (rdret_if[0]),
+      .sched_issue     (sched_issue_if[0]),
+      .dfi_issue       (dfi_issue_if[0]),
+      .replay          (replay_if[0]),
       .dfi_cmd_kind    (dfi_cmd_kind[0]),
       .dfi_cmd_rank    (dfi_cmd_rank[0]),
       .dfi_cmd_bg      (dfi_cmd_bg[0]),
@@ -553,6 +568,9 @@ module mdc_top
       .port2           (admit_b_if[2]),
       .port3           (admit_b_if[3]),
       .rdret           (rdret_if[1]),
+      .sched_issue     (sched_issue_if[1]),
+      .dfi_issue       (dfi_issue_if[1]),
+      .replay          (replay_if[1]),
       .dfi_cmd_kind    (dfi_cmd_kind[1]),
       .dfi_cmd_rank    (dfi_cmd_rank[1]),
       .dfi_cmd_bg      (dfi_cmd_bg[1]),
@@ -569,6 +587,23 @@ module mdc_top
       .dfi_rddata_valid(dfi_rddata_valid[1]),
       .dfi_rddata      (dfi_rddata[1]),
       .idle            (subch_idle[1])
+  );
+
+  // ALERT replay
+  mdc_replay u_replay (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .tcyc         (tcyc),
+      .dfi_alert_n  (dfi_alert_n),
+      .sched_a      (sched_issue_if[0]),
+      .sched_b      (sched_issue_if[1]),
+      .dfi_a        (dfi_issue_if[0]),
+      .dfi_b        (dfi_issue_if[1]),
+      .ctrl_a       (replay_if[0]),
+      .ctrl_b       (replay_if[1]),
+      .csr          (csr_replay_if),
+      .replay_failed(replay_failed),
+      .fail_set     (replay_fail_set)
   );
 
 endmodule

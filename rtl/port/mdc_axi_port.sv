@@ -58,11 +58,19 @@ module mdc_axi_port
     mdc_rdret_if.dst rdret0,
     mdc_rdret_if.dst rdret1,
 
+    // Answer SLVERR to everything after a failed ALERT replay
+    input logic replay_failed,
+
     output logic idle
 );
 
   logic bvalid_held;
   logic rvalid_held;
+  logic [1:0] bresp_held;
+  logic [AXI_DATA_W-1:0] rdata_held;
+  logic [1:0] rresp_held;
+  logic fail_b_q;
+  logic fail_r_q;
 
   localparam int AR_DEPTH = 4;
   localparam int WR_BURSTS = 8;
@@ -242,7 +250,7 @@ module mdc_axi_port
       .axi_wvalid(axi_wvalid),
       .axi_wready(axi_wready),
       .axi_bid(axi_bid),
-      .axi_bresp(axi_bresp),
+      .axi_bresp(bresp_held),
       .axi_bvalid(bvalid_held),
       .axi_bready(axi_bready),
       .two_ranks(map_cfg.two_ranks),
@@ -373,8 +381,8 @@ module mdc_axi_port
       .rdret_data(rdret_data),
       .rdret_error(rdret_error),
       .axi_rid(axi_rid),
-      .axi_rdata(axi_rdata),
-      .axi_rresp(axi_rresp),
+      .axi_rdata(rdata_held),
+      .axi_rresp(rresp_held),
       .axi_rlast(axi_rlast),
       .axi_rvalid(rvalid_held),
       .axi_rready(axi_rready),
@@ -453,5 +461,25 @@ module mdc_axi_port
   // Hide held responses in the cycle that reset starts
   assign axi_bvalid = bvalid_held && rst_n;
   assign axi_rvalid = rvalid_held && rst_n;
+
+  // Override responses from the next beat on after a failed replay
+  // A beat that is already presented keeps its response, because AXI holds it stable.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail_b_q <= 1'b0;
+      fail_r_q <= 1'b0;
+    end else begin
+      if (replay_failed && (!bvalid_held || axi_bready)) begin
+        fail_b_q <= 1'b1;
+      end
+      if (replay_failed && (!rvalid_held || axi_rready)) begin
+        fail_r_q <= 1'b1;
+      end
+    end
+  end
+
+  assign axi_bresp = fail_b_q ? RESP_SLVERR : bresp_held;
+  assign axi_rresp = fail_r_q ? RESP_SLVERR : rresp_held;
+  assign axi_rdata = fail_r_q ? '0 : rdata_held;
 
 endmodule

@@ -16,6 +16,12 @@ module mdc_dfi_subch
     mdc_dpath_if.src  dpath,
     mdc_rdret_if.src  rdret,
 
+    // Replay controls: hide commands, stop after a failed replay, drop discarded reads
+    input logic cmd_gate,
+    input logic failed,
+    input logic rollback_valid,
+    input logic [REPLAY_HISTORY_W-1:0] rollback_depth,
+
     output logic [NUM_PHASES-1:0][          3:0] dfi_cmd_kind,
     output logic [NUM_PHASES-1:0][   RANK_W-1:0] dfi_cmd_rank,
     output logic [NUM_PHASES-1:0][     BG_W-1:0] dfi_cmd_bg,
@@ -56,6 +62,7 @@ module mdc_dfi_subch
 
   typedef struct packed {
     logic valid;
+    logic show;
     logic [QIDX_W-1:0] qidx;
     logic merge;
     logic [MERGE_IDX_W-1:0] merge_idx;
@@ -93,6 +100,14 @@ module mdc_dfi_subch
   logic [READ_TAG_PTR_W:0] read_tag_count_q;
   logic read_tag_pop;
   col_tag_t read_tag_head;
+  logic [REPLAY_HISTORY-1:1][READ_TAG_PTR_W-1:0] wptr_history_q;
+  logic [READ_TAG_PTR_W-1:0] rollback_wptr;
+  logic [READ_TAG_PTR_W-1:0] rollback_removed;
+
+  // Reads completed without data after a failed replay
+  logic [NUM_PHASES-1:0] rddata_valid_taken;
+  logic [DEC_LATENCY-2:0] decode_busy_q;
+  logic force_pop;
 
   // Read capture
   logic [BURST_SLOT_W-1:0] capture_count_q;
@@ -132,7 +147,7 @@ module mdc_dfi_subch
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
       dfi_cmd_t cmd;
-      if (rst_n && p == COL_PHASE && issue.col_valid) begin
+      if (rst_n && !cmd_gate && p == COL_PHASE && issue.col_valid) begin
         cmd = '0;
         cmd.kind = issue.col_cmd.kind;
         cmd.rank = issue.col_cmd.rank;
@@ -140,7 +155,7 @@ module mdc_dfi_subch
         cmd.bank = issue.col_cmd.bank;
         cmd.col = issue.col_cmd.col;
         cmd.ap = issue.col_cmd.ap;
-      end else if (rst_n && p == ROW_PHASE && issue.row_valid) begin
+      end else if (rst_n && !cmd_gate && p == ROW_PHASE && issue.row_valid) begin
         cmd = issue.row_cmd;
       end else begin
         cmd = '0;
@@ -182,6 +197,7 @@ module mdc_dfi_subch
   // Delay write tags until the buffer read
   always_comb begin
     live_tag.valid = write_cmd;
+    live_tag.show = !cmd_gate;
     live_tag.qidx = issue.col_tag.qidx;
     live_tag.merge = issue.col_tag.merge;
     live_tag.merge_idx = issue.col_tag.merge_idx;
@@ -206,7 +222,8 @@ module mdc_dfi_subch
   // Read the line just in time
   assign egress_tag = (write_delay_q == '0) ? live_tag : write_tag_q[0];
 
-  assign wdb.egr_valid = egress_tag.valid;
+  // A hidden write is read out only for its queue entry, not for the DFI
+  assign wdb.egr_valid = egress_tag.valid && egress_tag.show;
   assign wdb.egr_idx = egress_tag.qidx;
   assign wdb.egr_merge = egress_tag.merge;
   assign wdb.egr_merge_idx = egress_tag.merge_idx;
@@ -285,7 +302,7 @@ module mdc_dfi_subch
         shifted = (i + 1 < READ_EN_SLOTS) ? read_en_q[i+1] : '0;
         added = '0;
         for (int j = 0; j < WINDOW_CYCLES; j++) begin
-          if (read_cmd && window_cycle == j) begin
+          if (read_cmd && !cmd_gate && window_cycle == j) begin
             added = read_window_en[NUM_PHASES*j+:NUM_PHASES];
           end
         end
@@ -297,23 +314,43 @@ module mdc_dfi_subch
   assign dfi_rddata_en = rst_n ? read_en_q[0] : '0;
 
   // Queue read tags in command order
-  assign read_tag_pop  = dec_valid;
+  assign read_tag_pop  = dec_valid || force_pop;
   assign read_tag_head = read_tag_q[read_tag_rptr_q];
 
+  // Find the write pointer from before the first discarded read
+  always_comb begin
+    rollback_wptr = read_tag_wptr_q;
+    for (int depth = 1; depth < REPLAY_HISTORY; depth++) begin
+      if (rollback_depth == REPLAY_HISTORY_W'(depth)) begin
+        rollback_wptr = wptr_history_q[depth];
+      end
+    end
+    rollback_removed = read_tag_wptr_q - rollback_wptr;
+  end
+
+  // A rollback comes in the clear word's cycle, which carries no read.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_tag_wptr_q  <= '0;
       read_tag_rptr_q  <= '0;
       read_tag_count_q <= '0;
+      wptr_history_q   <= '0;
     end else begin
-      if (read_cmd) begin
-        read_tag_wptr_q <= read_tag_wptr_q + 1'b1;
+      if (rollback_valid) begin
+        read_tag_wptr_q <= rollback_wptr;
+        wptr_history_q  <= {(REPLAY_HISTORY - 1) {rollback_wptr}};
+      end else begin
+        if (read_cmd) begin
+          read_tag_wptr_q <= read_tag_wptr_q + 1'b1;
+        end
+        wptr_history_q <= {wptr_history_q[REPLAY_HISTORY-2:1], read_tag_wptr_q};
       end
       if (read_tag_pop) begin
         read_tag_rptr_q <= read_tag_rptr_q + 1'b1;
       end
-      read_tag_count_q <= read_tag_count_q + (READ_TAG_PTR_W + 1)'(read_cmd) -
-          (READ_TAG_PTR_W + 1)'(read_tag_pop);
+      read_tag_count_q <= read_tag_count_q + (READ_TAG_PTR_W + 1)'(read_cmd && !rollback_valid)
+          - (READ_TAG_PTR_W + 1)'(read_tag_pop)
+          - (rollback_valid ? (READ_TAG_PTR_W + 1)'(rollback_removed) : '0);
     end
   end
 
@@ -322,6 +359,9 @@ module mdc_dfi_subch
       read_tag_q[read_tag_wptr_q] <= issue.col_tag;
     end
   end
+
+  // Ignore read data after a failed replay
+  assign rddata_valid_taken = failed ? '0 : dfi_rddata_valid;
 
   // Assign each valid phase its place in the burst stream
   // A cycle can end one burst and start the next, so slots past the eighth
@@ -333,7 +373,7 @@ module mdc_dfi_subch
     captured_burst = capture_slot_q;
     capture_done = 1'b0;
     for (int p = 0; p < NUM_PHASES; p++) begin
-      if (dfi_rddata_valid[p]) begin
+      if (rddata_valid_taken[p]) begin
         if (position < CAPTURE_POS_W'(BURST_PHASES)) begin
           captured_burst[position[BURST_SLOT_W-1:0]] = dfi_rddata[p];
           if (position == CAPTURE_POS_W'(BURST_PHASES - 1)) begin
@@ -382,6 +422,21 @@ module mdc_dfi_subch
       .out_device      (dec_device)
   );
 
+  // Abort reads once the decoder has nothing left in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decode_busy_q <= '0;
+    end else begin
+      for (int stage = DEC_LATENCY - 2; stage > 0; stage--) begin
+        decode_busy_q[stage] <= decode_busy_q[stage-1];
+      end
+      decode_busy_q[0] <= captured_valid_q;
+    end
+  end
+
+  assign force_pop = failed && !dec_valid && !captured_valid_q
+      && decode_busy_q == '0 && read_tag_count_q != '0;
+
   // Register the line for its consumer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -391,19 +446,19 @@ module mdc_dfi_subch
       result_tag_q <= '0;
       result_status_q <= DEC_CLEAN;
     end else begin
-      result_valid_q <= dec_valid;
-      result_read_q  <= dec_valid && (read_tag_head.kind == TAG_READ);
-      result_merge_q <= dec_valid && (read_tag_head.kind == TAG_RMW_READ);
-      if (dec_valid) begin
+      result_valid_q <= read_tag_pop;
+      result_read_q  <= read_tag_pop && (read_tag_head.kind == TAG_READ);
+      result_merge_q <= read_tag_pop && (read_tag_head.kind == TAG_RMW_READ);
+      if (read_tag_pop) begin
         result_tag_q <= read_tag_head;
-        result_status_q <= dec_status;
+        result_status_q <= force_pop ? DEC_ABORTED : dec_status;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (dec_valid) begin
-      result_data_q <= dec_data;
+    if (read_tag_pop) begin
+      result_data_q <= force_pop ? '0 : dec_data;
     end
   end
 
@@ -412,13 +467,13 @@ module mdc_dfi_subch
   assign rdret.port = result_tag_q.port;
   assign rdret.slot = result_tag_q.slot;
   assign rdret.data = result_data_q;
-  assign rdret.error = (result_status_q == DEC_UNCORR);
+  assign rdret.error = (result_status_q == DEC_UNCORR) || (result_status_q == DEC_ABORTED);
 
   // Send old data of a read-modify-write to the merge buffer
   assign wdb.mrg_valid = result_merge_q;
   assign wdb.mrg_idx = result_tag_q.merge_idx;
   assign wdb.mrg_data = result_data_q;
-  assign wdb.mrg_poison = (result_status_q == DEC_UNCORR);
+  assign wdb.mrg_poison = (result_status_q == DEC_UNCORR) || (result_status_q == DEC_ABORTED);
 
   // Report every decoded line
   assign dpath.dec_valid = result_valid_q;

@@ -12,7 +12,10 @@ module mdc_sched
     mdc_timing_if.sched timing,
     mdc_refresh_if.sched refresh,
     mdc_issue_if.src issue,
-    mdc_qsched_if.sched queue
+    mdc_qsched_if.sched queue,
+
+    // Held by the replay unit while it replays
+    input logic freeze
 );
 
   localparam int NUM_GROUPS = NUM_RANKS * NUM_BG;
@@ -393,7 +396,7 @@ module mdc_sched
       row_cmd_q <= '0;
       last_group_q <= '0;
       col_rank_hot_q <= '0;
-    end else begin
+    end else if (!freeze) begin
       col_valid_q <= col_valid_d;
       row_valid_q <= row_valid_d;
       if (col_valid_d) begin
@@ -419,7 +422,7 @@ module mdc_sched
       row_all_bank_ranks_q <= '0;
       row_act_banks_q <= '0;
       row_pre_banks_q <= '0;
-    end else begin
+    end else if (!freeze) begin
       logic row_act;
       logic row_pre;
       logic row_all_bank;
@@ -437,10 +440,13 @@ module mdc_sched
     end
   end
 
-  assign issue.col_valid = col_valid_q;
+  // Hold the next command while frozen and issue it after the freeze
+  // Picks made during the freeze are dropped, and the masks above keep
+  // describing the held command, so stage one stays conservative.
+  assign issue.col_valid = col_valid_q && !freeze;
   assign issue.col_cmd   = col_cmd_q;
   assign issue.col_tag   = col_tag_q;
-  assign issue.row_valid = row_valid_q;
+  assign issue.row_valid = row_valid_q && !freeze;
   assign issue.row_cmd   = row_cmd_q;
 
   // Switch between read and write batches
@@ -476,7 +482,7 @@ module mdc_sched
       batch_cmds_q <= '0;
       batch_cycles_q <= '0;
     end else begin
-      if (col_valid_q && batch_cmds_q != '1) begin
+      if (issue.col_valid && batch_cmds_q != '1) begin
         batch_cmds_q <= batch_cmds_q + BATCH_W'(1);
       end
       if (batch_cycles_q != '1) begin

@@ -19,6 +19,11 @@ module mdc_subch
     // Decoded read lines to the ports
     mdc_rdret_if.src rdret,
 
+    // Scheduler issue to the replay unit and the command stream back from it
+    mdc_issue_if.src sched_issue,
+    mdc_issue_if.dst dfi_issue,
+    mdc_replay_if.subch replay,
+
     // DFI of this sub-channel
     output logic [NUM_PHASES-1:0][3:0] dfi_cmd_kind,
     output logic [NUM_PHASES-1:0][RANK_W-1:0] dfi_cmd_rank,
@@ -49,8 +54,6 @@ module mdc_subch
   mdc_qsched_if qsched_if ();
 
   logic [NUM_RANKS-1:0] rank_idle;
-  logic wr_ack_valid;
-  logic [QIDX_W-1:0] wr_ack_qidx;
 
   // Tie off the scrub source until the scrubber exists
   assign scrub_if.valid = 1'b0;
@@ -58,9 +61,12 @@ module mdc_subch
   assign scrub_if.wdata = '0;
   assign scrub_if.wmask = '0;
 
-  // Acknowledge writes at issue until the replay unit exists
-  assign wr_ack_valid = issue_if.col_valid && (issue_if.col_cmd.kind == CMD_WR);
-  assign wr_ack_qidx = issue_if.col_tag.qidx;
+  // Export the scheduler's issue to the replay unit
+  assign sched_issue.col_valid = issue_if.col_valid;
+  assign sched_issue.col_cmd = issue_if.col_cmd;
+  assign sched_issue.col_tag = issue_if.col_tag;
+  assign sched_issue.row_valid = issue_if.row_valid;
+  assign sched_issue.row_cmd = issue_if.row_cmd;
 
   // Admission arbiter
   mdc_admit u_admit (
@@ -83,8 +89,8 @@ module mdc_subch
       .wdb         (wdb_if),
       .issue       (issue_if),
       .dpath       (dpath_if),
-      .wr_ack_valid(wr_ack_valid),
-      .wr_ack_qidx (wr_ack_qidx),
+      .wr_ack_valid(replay.wr_ack_valid),
+      .wr_ack_qidx (replay.wr_ack_qidx),
       .idle        (idle),
       .rank_idle   (rank_idle),
       .admit       (qadmit_if),
@@ -99,7 +105,8 @@ module mdc_subch
       .timing (timing_if),
       .refresh(refresh_if),
       .issue  (issue_if),
-      .queue  (qsched_if)
+      .queue  (qsched_if),
+      .freeze (replay.freeze)
   );
 
   // Timing engine
@@ -107,7 +114,7 @@ module mdc_subch
       .clk   (clk),
       .rst_n (rst_n),
       .tcyc  (tcyc),
-      .freeze(1'b0),
+      .freeze(replay.freeze),
       .issue (issue_if),
       .ok    (timing_if)
   );
@@ -134,10 +141,14 @@ module mdc_subch
       .clk             (clk),
       .rst_n           (rst_n),
       .tcyc            (tcyc),
-      .issue           (issue_if),
+      .issue           (dfi_issue),
       .wdb             (wdb_if),
       .dpath           (dpath_if),
       .rdret           (rdret),
+      .cmd_gate        (replay.cmd_gate),
+      .failed          (replay.failed),
+      .rollback_valid  (replay.rollback_valid),
+      .rollback_depth  (replay.rollback_depth),
       .dfi_cmd_kind    (dfi_cmd_kind),
       .dfi_cmd_rank    (dfi_cmd_rank),
       .dfi_cmd_bg      (dfi_cmd_bg),
