@@ -42,6 +42,7 @@ class PhyModel:
         self.command_listeners = []
         self.driven_valid = 0
         self.init_countdown = None
+        self.rcd = None
         self.widths = {
             "rank": 1,
             "bg": 3,
@@ -118,11 +119,17 @@ class PhyModel:
                     self.dimm.error(f"cycle {cycle}: DFI command while dfi_reset_n is low")
                 if self.first_command_cycle is None:
                     self.first_command_cycle = cycle
-                for subch, phase, command in self.read_commands(kinds):
-                    t = PHASES * cycle + phase
-                    self.dimm.command(subch, t, command)
+                commands = self.read_commands(kinds)
+
+                # Pass the commands through the RCD when one is fitted
+                delivered = commands if self.rcd is None else self.rcd.filter(cycle, commands)
+                for subch, phase, command in delivered:
+                    self.dimm.command(subch, PHASES * cycle + phase, command)
+                for subch, phase, command in commands:
                     for listener in self.command_listeners:
-                        listener(subch, t, command)
+                        listener(subch, PHASES * cycle + phase, command)
+            if self.rcd is not None:
+                self.rcd.end_cycle(cycle)
 
             self.step_write_data(cycle)
             self.step_read_data(cycle)
@@ -152,6 +159,8 @@ class PhyModel:
         for subch, sub in enumerate(self.dimm.subch):
             seen = (enables >> (PHASES * subch)) & 0xF
             expected = sub.expected_write_phases(first, PHASES)
+            if self.rcd is not None:
+                expected |= self.rcd.discarded_phases(subch, first, "WR")
             if seen != expected:
                 sub.error(first, f"dfi_wrdata_en phases {seen:04b} (phase 3..0), expected {expected:04b}")
             if not seen:
@@ -180,6 +189,8 @@ class PhyModel:
         for subch, sub in enumerate(self.dimm.subch):
             seen = (enables >> (PHASES * subch)) & 0xF
             expected = sub.expected_read_phases(first, PHASES)
+            if self.rcd is not None:
+                expected |= self.rcd.discarded_phases(subch, first, "RD")
             if seen != expected:
                 sub.error(first, f"dfi_rddata_en phases {seen:04b} (phase 3..0), expected {expected:04b}")
             busy += bin(expected).count("1")
@@ -213,10 +224,12 @@ class PhyModel:
         self.driven_valid = 0
         self.init_countdown = None
         self.dimm.reset()
+        if self.rcd is not None:
+            self.rcd.reset()
 
     def leave_reset(self):
         self.in_reset = False
 
     @property
     def errors(self):
-        return self.dimm.errors
+        return self.dimm.errors + ([] if self.rcd is None else self.rcd.errors)
