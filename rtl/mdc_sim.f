@@ -10,3 +10,4 @@ rtl/sva/mdc_sched_sva.sv
 rtl/sva/mdc_timing_sva.sv
 rtl/sva/mdc_txq_sva.sv
 rtl/sva/mdc_wdb_sva.sv
+rtl/sva/mdc_replay_sva.sv

@@ -83,6 +83,7 @@ module mdc_replay
   // Only the checker reads the full flags.
   logic [NUM_SUBCH-1:0] ack_full;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_SUBCH-1:0] ack_push;
 
   // Gather the scheduler issue
   always_comb begin
@@ -132,6 +133,13 @@ module mdc_replay
   );
 
   // Acknowledge writes per sub-channel
+  always_comb begin
+    for (int subch = 0; subch < NUM_SUBCH; subch++) begin
+      ack_push[subch] = wr_push_allowed && sched_col_valid[subch]
+          && sched_col_cmd[subch].kind == CMD_WR;
+    end
+  end
+
   for (genvar subch = 0; subch < NUM_SUBCH; subch++) begin : g_ack
     mdc_replay_ack #(
         .DEPTH(ACK_DEPTH),
@@ -139,8 +147,7 @@ module mdc_replay
     ) u_ack (
         .clk       (clk),
         .rst_n     (rst_n),
-        .push_valid(wr_push_allowed && sched_col_valid[subch]
-                    && sched_col_cmd[subch].kind == CMD_WR),
+        .push_valid(ack_push[subch]),
         .push_qidx (sched_col_tag[subch].qidx),
         .push_tau  (stream_tau),
         .stream_tau(stream_tau),
