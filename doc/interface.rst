@@ -762,10 +762,11 @@ The replay starts in cycle ``F = A + 2 + G`` with
 its fields unchanged. The first replayed command is therefore at most
 ``2 + ceil(107 / 4) = 29`` cycles after the ALERT, within the 64-cycle target,
 and only NOP is shown between the clear word and it. The schedulers resume after
-the replay: the command that they would have issued in cycle ``A + 2`` appears
-in cycle ``A + 2 + S``, and every later command is delayed by ``S`` in the same
-way. The timing counters of both sub-channels are frozen for exactly ``S``
-cycles, so a rule that held for an original command also holds for its copy.
+the replay. The command that they would have issued in cycle ``A + 2`` appears
+in cycle ``A + 2 + S``, and no new command follows it in the next cycle, because
+the choices made while frozen are dropped. The timing counters of both
+sub-channels are frozen for exactly ``S`` cycles, so a rule that held for an
+original command also holds for its copy.
 Refresh interval counters keep running during the replay.
 
 Data of discarded and replayed commands
