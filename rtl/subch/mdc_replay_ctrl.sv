@@ -60,6 +60,9 @@ module mdc_replay_ctrl
   localparam int LATENCY_W = 7;
   localparam int GAP_W = 5;
 
+  // Ages stay within a quarter of the cycle numbers, so modular compares hold
+  localparam int MAX_ACK_AGE = (1 << (TAU_W - 2)) - 1;
+
   // One recorded cycle of one sub-channel
   typedef struct packed {
     logic col_valid;
@@ -148,7 +151,7 @@ module mdc_replay_ctrl
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       latency_q <= LATENCY_W'(1);
-      ack_age_q <= '0;
+      ack_age_q <= TAU_W'(MAX_ACK_AGE);
       gap_q <= '0;
       limit_less_one_q <= '0;
       depth_of_phase_q <= '0;
@@ -167,7 +170,8 @@ module mdc_replay_ctrl
       alert_cycles = TAU_W'((latency_q + LATENCY_W'(3)) >> 2) + TAU_W'(2);
       write_cycles = wl_tck >> 2;
       if (write_cycles > TCK_W'(alert_cycles)) begin
-        ack_age_q <= (write_cycles > TCK_W'(63)) ? TAU_W'(63) : TAU_W'(write_cycles);
+        ack_age_q <= (write_cycles > TCK_W'(MAX_ACK_AGE)) ? TAU_W'(MAX_ACK_AGE)
+            : TAU_W'(write_cycles);
       end else begin
         ack_age_q <= alert_cycles;
       end

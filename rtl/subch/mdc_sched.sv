@@ -30,6 +30,7 @@ module mdc_sched
   } batch_mode_e;
 
   // Command register
+  logic thaw_q;
   logic col_valid_q;
   dfi_cmd_t col_cmd_q;
   col_tag_t col_tag_q;
@@ -386,6 +387,18 @@ module mdc_sched
     row_valid_d = row_valid_d && run;
   end
 
+  // Drop the picks of the first cycle after a freeze
+  // Stage one ran on frozen readiness during the freeze, and the counters
+  // assume that picks take the pipeline's own cycles, so those picks could
+  // issue a cycle early in frozen time.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      thaw_q <= 1'b0;
+    end else begin
+      thaw_q <= freeze;
+    end
+  end
+
   // Load the command register
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -397,9 +410,9 @@ module mdc_sched
       last_group_q <= '0;
       col_rank_hot_q <= '0;
     end else if (!freeze) begin
-      col_valid_q <= col_valid_d;
-      row_valid_q <= row_valid_d;
-      if (col_valid_d) begin
+      col_valid_q <= col_valid_d && !thaw_q;
+      row_valid_q <= row_valid_d && !thaw_q;
+      if (col_valid_d && !thaw_q) begin
         col_cmd_q <= col_cmd_d;
         col_tag_q <= col_tag_d;
         last_group_q <= col_group_hot_d;
@@ -426,13 +439,13 @@ module mdc_sched
       logic row_act;
       logic row_pre;
       logic row_all_bank;
-      row_act = row_valid_d && row_cmd_d.kind == CMD_ACT;
-      row_pre = row_valid_d && row_cmd_d.kind == CMD_PRE;
-      row_all_bank = row_valid_d && (row_cmd_d.kind == CMD_PREAB || row_cmd_d.kind == CMD_REFAB
-          || row_cmd_d.kind == CMD_RFMAB);
-      col_banks_q <= col_valid_d ? col_bank_hot_d : '0;
-      col_ranks_q <= col_valid_d ? col_rank_hot_d : '0;
-      row_ranks_q <= row_valid_d ? row_rank_hot_d : '0;
+      row_act = row_valid_d && !thaw_q && row_cmd_d.kind == CMD_ACT;
+      row_pre = row_valid_d && !thaw_q && row_cmd_d.kind == CMD_PRE;
+      row_all_bank = row_valid_d && !thaw_q && (row_cmd_d.kind == CMD_PREAB
+          || row_cmd_d.kind == CMD_REFAB || row_cmd_d.kind == CMD_RFMAB);
+      col_banks_q <= col_valid_d && !thaw_q ? col_bank_hot_d : '0;
+      col_ranks_q <= col_valid_d && !thaw_q ? col_rank_hot_d : '0;
+      row_ranks_q <= row_valid_d && !thaw_q ? row_rank_hot_d : '0;
       row_act_ranks_q <= row_act ? row_rank_hot_d : '0;
       row_all_bank_ranks_q <= row_all_bank ? row_rank_hot_d : '0;
       row_act_banks_q <= row_act ? row_bank_hot_d : '0;

@@ -122,9 +122,9 @@ bind mdc_sched mdc_sched_sva u_sched_sva (
     .clk(clk),
     .rst_n(rst_n),
     .enable(cfg.enable),
-    .col_valid(col_valid_q),
+    .col_valid(issue.col_valid),
     .col_cmd(col_cmd_q),
     .col_tag(col_tag_q),
-    .row_valid(row_valid_q),
+    .row_valid(issue.row_valid),
     .row_cmd(row_cmd_q)
 );
