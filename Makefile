@@ -90,7 +90,7 @@ equiv:
 	eqy -f dv/equiv/mutant_2.eqy -d $(BUILD)/equiv/mutant_2 -f
 
 # Proofs on small sizes, then the same properties bound in the simulator
-FORMAL_JOBS := mdc_port_fifo mdc_wdb
+FORMAL_JOBS := mdc_port_fifo mdc_wdb mdc_replay
 
 .PHONY: formal
 formal:

@@ -44,7 +44,8 @@ or run that covers it. Tests named ``test_*`` are in ``dv/tests``.
      - Silent corruption
      - A write is freed at the later of acknowledgement and read-out.
      - ``test_top_review.dr3_write_stream_reuses_indices``;
-       ``dv/model/queue.m``
+       ``dv/model/queue.m``; ``dv/unit/replay`` checks every write
+       acknowledgement against the last appearance of its write
    * - DR-4
      - Reads are held by a refresh, dependent writes reach the high watermark,
        and the write batch can neither issue nor end.
@@ -60,7 +61,9 @@ or run that covers it. Tests named ``test_*`` are in ``dv/tests``.
      - Duplicated or lost command
      - ALERT sampled per phase; acknowledgement after L plus the stop depth;
        the window is every command at or after the bad phase.
-     - ``dv/model/replay.m``; replay not built
+     - ``dv/model/replay.m``; ``dv/unit/replay`` tests
+       ``test_alert_each_phase`` (bad command in phase 0 and 2, both window
+       edges) and ``test_alert_during_replay``; the ``mdc_replay`` proof
    * - DR-6
      - Nine partial writes in one sub-channel during a read batch, with eight
        merge-buffer lines, leave the ninth old line without a home.

@@ -86,6 +86,12 @@ Tests
      - Every ready bit of the timing engine against a rule model, with freeze
    * - ``dv/unit/refresh``
      - Refresh debt, activation counters and the limiter against a model
+   * - ``dv/unit/replay``
+     - The replay unit against a cycle model of the ALERT replay rules, with an
+       RCD model that checks every command reaches the devices once and in
+       order: ALERT on every phase and at the largest latency, ALERT on a
+       replayed command, random ALERTs, failed replays, write acknowledgement
+       ages, read rollback depths and the registers
    * - ``dv/tests/test_ref_*.py``, ``test_model_*.py``
      - Self-tests of the reference and device models
 
@@ -95,8 +101,8 @@ Protocol models
 ``make model`` runs two Murphi models with rumur, outside CI. ``replay.m``
 covers the ALERT replay protocol and ``queue.m`` the transaction queue's entry
 life cycle. Their sizes, what they leave out and what they found are in
-``dv/model/README.rst``. The replay unit that the first model covers is not
-built yet.
+``dv/model/README.rst``. The replay unit has its own testbench and a bounded
+proof, listed above and in ``dv/formal/README.rst``.
 
 Planted faults
 --------------
