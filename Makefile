@@ -10,7 +10,7 @@ UNIT_TESTS := $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/test_*.py)))
 
 .PHONY: mutants mutants-check equiv synth
 .PHONY: all lint lint-verilator lint-slang elab test test-python test-unit test-top regs-check \
-	perf perf-tile perf-random perf-latency coverage model clean
+	perf perf-tile perf-random perf-latency perf-alert coverage model clean
 
 all: lint elab test
 
@@ -59,9 +59,9 @@ top-%:
 	$(SIM_RUN) mdc_top $* $(BUILD)/top/$* rtl/mdc_sim.f
 
 # Stated targets, each measured by its own run
-perf: perf-latency perf-random perf-tile
+perf: perf-latency perf-random perf-tile perf-alert
 
-perf-tile perf-random perf-latency:
+perf-tile perf-random perf-latency perf-alert:
 	@echo "test: $@"
 	COCOTB_TESTCASE=$(subst -,_,$@) $(SIM_RUN) mdc_top test_perf $(BUILD)/$@ rtl/mdc_sim.f
 

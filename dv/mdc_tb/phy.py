@@ -1,7 +1,7 @@
 """PHY model on the DFI ports."""
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from cocotb.utils import get_sim_time
 
 from .ddr5 import PHASE_BITS, PHASES, Cmd, Command, DimmModel
@@ -43,6 +43,7 @@ class PhyModel:
         self.driven_valid = 0
         self.init_countdown = None
         self.rcd = None
+        self.rcd_cycles = {}
         self.widths = {
             "rank": 1,
             "bg": 3,
@@ -120,14 +121,14 @@ class PhyModel:
                 if self.first_command_cycle is None:
                     self.first_command_cycle = cycle
                 commands = self.read_commands(kinds)
-
-                # Pass the commands through the RCD when one is fitted
-                delivered = commands if self.rcd is None else self.rcd.filter(cycle, commands)
+                delivered = commands if self.rcd is None else self.rcd_delivered(cycle, kinds)
                 for subch, phase, command in delivered:
                     self.dimm.command(subch, PHASES * cycle + phase, command)
                 for subch, phase, command in commands:
                     for listener in self.command_listeners:
                         listener(subch, PHASES * cycle + phase, command)
+            elif self.rcd is not None:
+                self.rcd_delivered(cycle, kinds)
             if self.rcd is not None:
                 self.rcd.end_cycle(cycle)
 
@@ -139,6 +140,37 @@ class PhyModel:
             if cycle % 64 == 0:
                 for sub in self.dimm.subch:
                     sub.retire_before(PHASES * (cycle - self.read_delay_cycles - 1))
+
+    # RCD between the DFI and the device
+    def fit_rcd(self, rcd):
+        self.rcd = rcd
+        cocotb.start_soon(self.run_rcd())
+
+    async def run_rcd(self):
+        """Show each cycle's commands to the RCD half a cycle early, so ALERT can come in the same cycle."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if self.in_reset:
+                continue
+            cycle = int(get_sim_time("ps")) // self.period_ps + 1
+            kinds = resolve(dut.dfi_cmd_kind) or 0
+            commands = self.read_commands(kinds) if kinds else []
+            self.rcd_cycles[cycle] = (kinds, self.rcd.filter(cycle, commands))
+            self.rcd.drive_cycle(cycle)
+
+    def rcd_delivered(self, cycle, kinds):
+        """Commands of the cycle that the RCD passed, taken at the falling edge before."""
+        early = self.rcd_cycles.pop(cycle, None)
+        for stale in [key for key in self.rcd_cycles if key < cycle]:
+            del self.rcd_cycles[stale]
+        if early is None:
+            commands = self.read_commands(kinds) if kinds else []
+            return self.rcd.filter(cycle, commands)
+        if early[0] != kinds:
+            self.dimm.error(f"cycle {cycle}: dfi_cmd_kind changed from {early[0]:#x} to {kinds:#x} after the "
+                            f"falling edge")
+        return early[1]
 
     def step_init(self, init_start):
         if init_start == 1 and self.init_countdown is None:
@@ -224,6 +256,7 @@ class PhyModel:
         self.driven_valid = 0
         self.init_countdown = None
         self.dimm.reset()
+        self.rcd_cycles.clear()
         if self.rcd is not None:
             self.rcd.reset()
 

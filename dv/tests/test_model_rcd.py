@@ -7,7 +7,7 @@ from collections import deque
 import pytest
 
 from mdc_tb.ddr5 import PHASES, Cmd, Command
-from mdc_tb.rcd import CLEAR_WORD, RcdModel, at_index, at_random, on_command, persistent
+from mdc_tb.rcd import RcdModel, at_index, at_random, on_command, persistent
 
 
 def command_stream(seed, cycles, density=0.6):
@@ -34,57 +34,51 @@ def command_stream(seed, cycles, density=0.6):
 
 
 class ReplayController:
-    """Issues a command stream and replays it after an ALERT as the specification says.
+    """Issues a command stream and replays it after an ALERT by the rules of the specification.
 
     A fault name breaks one rule, so the RCD model must report it.
     """
 
-    def __init__(self, stream, latency, stop_depth=2, clear_gap=3, fault=None, fail_after=None):
+    def __init__(self, stream, latency, gap=1, limit=4, clear=(1, 1), fault=None):
         self.pending = deque(stream)
         self.latency = latency
-        self.stop_depth = stop_depth
-        self.clear_gap = clear_gap
+        self.gap = gap
+        self.limit = max(1, limit)
+        self.clear = clear
         self.fault = fault
-        self.fail_after = fail_after
         self.offset = 0
         self.replay = deque()
         self.record = []
-        self.alert_seen = 0
-        self.stop_in = None
-        self.clear_at = None
+        self.alert_cycle = None
         self.bad_t = None
         self.consecutive = 0
+        self.clear_after = None
+        self.acknowledge = max((latency + 3) // PHASES + 2, 0)
         self.failed = False
         self.interleaved = False
-        self.last_copy = -(1 << 30)
+        self.last_low = False
+        self.hidden = 0
 
     def take_alert(self, cycle, mask):
-        if not mask or self.failed:
+        """Act on the falling edge of dfi_alert_n in this cycle, if there is one."""
+        edges = mask & ~((mask << 1) | int(self.last_low)) & 0xF
+        self.last_low = bool(mask & 0x8)
+        if not edges or self.failed:
             return
-        phase = (mask & -mask).bit_length() - 1
+        phase = (edges & -edges).bit_length() - 1
         self.bad_t = PHASES * cycle + phase - self.latency
-        self.consecutive += 1
-        if self.fail_after is not None and self.consecutive >= self.fail_after:
+        if self.clear_after is not None and cycle > self.clear_after:
+            self.consecutive = 0
+        if self.consecutive + 1 >= self.limit:
             self.failed = True
             return
-        self.stop_in = self.stop_depth
+        self.consecutive += 1
+        shift = cycle + 2 + self.gap - self.bad_t // PHASES
+        self.clear_after = cycle + shift + self.acknowledge
+        self.alert_cycle = cycle
 
-    def issue(self, cycle):
-        """Commands of one cycle as [(subch, phase, Command)]."""
-        if self.failed:
-            return []
-
-        # Stop, clear and schedule the replay
-        if self.stop_in is not None:
-            if self.stop_in == 0:
-                self.stop_in = None
-                self.start_replay(cycle)
-                return [(0, 2, Command(Cmd.MRW, **CLEAR_WORD))]
-            self.stop_in -= 1
-        elif self.clear_at is not None and cycle < self.clear_at:
-            return []
-
-        # Replay first, then new commands
+    def scheduled(self, cycle):
+        """What the replay or the schedulers issue in a cycle."""
         out = []
         replayed = bool(self.replay)
         while self.replay and self.replay[0][0] // PHASES == cycle:
@@ -95,17 +89,34 @@ class ReplayController:
             self.interleaved = True
             out.append((*free[0], Command(Cmd.PREAB, rank=1)))
             out.sort(key=lambda item: (item[1], item[0]))
-        if not self.replay:
+        if not self.replay and not replayed:
             while self.pending and self.pending[0][0] + self.offset == cycle:
                 _, subch, phase, command = self.pending.popleft()
                 out.append((subch, phase, command))
-        for subch, phase, command in out:
-            self.record.append((PHASES * cycle + phase, subch, command))
-        if replayed:
-            self.last_copy = PHASES * cycle
         return out
 
-    def start_replay(self, stop_cycle):
+    def issue(self, cycle):
+        """Commands shown on the DFI in one cycle as [(subch, phase, Command)]."""
+        if self.failed:
+            return []
+        if self.alert_cycle is not None and cycle == self.alert_cycle + 1:
+            # Issued but not shown
+            for subch, phase, command in self.scheduled(cycle):
+                self.record.append((PHASES * cycle + phase, subch, command))
+                self.hidden += 1
+            return []
+        if self.alert_cycle is not None and cycle == self.alert_cycle + 2:
+            self.start_replay(cycle)
+            word = Command(Cmd.MRW, rank=0, mr_rcd=True, mr_addr=self.clear[0], mr_data=self.clear[1])
+            return [(0, 2, word), (1, 2, word)]
+        if self.alert_cycle is not None and cycle < self.alert_cycle + 2 + self.gap:
+            return []
+        out = self.scheduled(cycle)
+        for subch, phase, command in out:
+            self.record.append((PHASES * cycle + phase, subch, command))
+        return out
+
+    def start_replay(self, cycle):
         start = self.bad_t
         if self.fault == "window_by_cycle":
             start = self.bad_t - self.bad_t % PHASES
@@ -113,43 +124,34 @@ class ReplayController:
             start = max(t for t, _, _ in self.record if t < self.bad_t)
         window = [(t, subch, command) for t, subch, command in self.record if t >= start]
         if self.fault == "lose_stop":
-            alert_cycle = (self.bad_t + self.latency) // PHASES
-            window = [entry for entry in window if entry[0] < PHASES * alert_cycle]
-        first = stop_cycle + self.clear_gap
-        shift = PHASES * (first - start // PHASES)
+            window = [entry for entry in window if entry[0] < PHASES * self.alert_cycle]
+        shift = PHASES * (cycle + self.gap - self.bad_t // PHASES)
         if self.fault == "phase":
             shift += 2
         later = [(t + shift, subch, command) for t, subch, command in self.replay]
         self.replay = deque([(t + shift, subch, command) for t, subch, command in window] + later)
         self.offset += shift // PHASES
-        self.clear_at = first
         self.record = [entry for entry in self.record if entry[0] < start]
+        self.alert_cycle = None
+        self.resume_from = cycle + self.gap
 
-    def replay_done(self, cycle):
-        # Clear the count once the last copy is older than the latency plus the stop depth
-        acknowledged = self.last_copy + self.latency + PHASES * (self.stop_depth + 1) < PHASES * cycle
-        if not self.replay and self.stop_in is None and acknowledged:
-            self.consecutive = 0
-
-
-def run(stream, latency, picks, cycles, **options):
-    """Run the controller, the RCD model and the delivery check; return the model and the device stream."""
+def run(stream, latency, picks, cycles, limit=4, **options):
+    """Run the controller and the RCD model; return the model, the device stream and the controller."""
     alert = {"mask": 0}
-    rcd = RcdModel(latency, drive=lambda value: alert.__setitem__("mask", ~value & 0xF))
+    rcd = RcdModel(latency, drive=lambda value: alert.__setitem__("mask", ~value & 0xF), limit=limit)
     for pick, repeat in picks:
         rcd.add_fault(pick, repeat)
-    controller = ReplayController(stream, latency, **options)
+    controller = ReplayController(stream, latency, limit=limit, **options)
     device = {0: [], 1: []}
     for cycle in range(cycles):
-        controller.take_alert(cycle, alert["mask"])
-        if controller.failed:
-            rcd.expect_failed()
         commands = controller.issue(cycle)
         for subch, phase, command in rcd.filter(cycle, commands):
             device[subch].append((PHASES * cycle + phase, command))
+        rcd.drive_cycle(cycle)
+        controller.take_alert(cycle, alert["mask"])
         rcd.end_cycle(cycle)
-        controller.replay_done(cycle)
     rcd.check_done()
+    assert rcd.failed == controller.failed
     return rcd, device, controller
 
 
@@ -164,20 +166,71 @@ def check_device(stream, device):
         assert got == wanted[subch], f"sub-channel {subch} received another stream"
 
 
-@pytest.mark.parametrize("latency", [5, 8, 13, 26, 63])
+@pytest.mark.parametrize("latency", [1, 2, 5, 8, 13, 26, 63, 64])
 def test_one_alert_replays_exactly(latency):
     stream = command_stream(1, 200)
-    rcd, device, _ = run(stream, latency, [(at_index(40), False)], 400)
+    rcd, device, controller = run(stream, latency, [(at_index(40), False)], 400)
     assert rcd.errors == []
     check_device(stream, device)
-    assert len(rcd.events) == 1 and rcd.events[0].first_copy is not None
+    assert len(rcd.events) == 1
+    event = rcd.events[0]
+    assert event.resume_cycles == 3
+    assert event.replayed == event.window + controller.hidden
+
+
+def test_wide_alert_pulse_acts_once():
+    stream = command_stream(2, 200)
+    alert = {"mask": 0}
+    rcd = RcdModel(11, drive=lambda value: alert.__setitem__("mask", ~value & 0xF), alert_width=6)
+    rcd.add_fault(at_index(30))
+    controller = ReplayController(stream, 11)
+    for cycle in range(400):
+        rcd.filter(cycle, controller.issue(cycle))
+        rcd.drive_cycle(cycle)
+        controller.take_alert(cycle, alert["mask"])
+        rcd.end_cycle(cycle)
+    rcd.check_done()
+    assert rcd.errors == [] and len(rcd.events) == 1
+
+
+@pytest.mark.parametrize("wait, fails", [(0, True), (40, False)])
+def test_consecutive_count_clears_at_acknowledgement(wait, fails):
+    """An ALERT on a new command before the replay's acknowledgement counts as consecutive."""
+    stream = command_stream(5, 300, density=0.9)
+    state = {}
+
+    def after_replay(seen):
+        if not rcd_box[0].events:
+            return False
+        event = rcd_box[0].events[0]
+        if event.last_copy is None or seen.copy or seen.t <= event.last_copy:
+            return False
+        state.setdefault("first", seen.t)
+        return seen.t >= state["first"] + PHASES * wait
+
+    rcd_box = []
+    alert = {"mask": 0}
+    rcd = RcdModel(12, drive=lambda value: alert.__setitem__("mask", ~value & 0xF), limit=2)
+    rcd_box.append(rcd)
+    rcd.add_fault(at_index(50))
+    rcd.add_fault(on_command(match=after_replay))
+    controller = ReplayController(stream, 12, limit=2)
+    for cycle in range(600):
+        rcd.filter(cycle, controller.issue(cycle))
+        rcd.drive_cycle(cycle)
+        controller.take_alert(cycle, alert["mask"])
+        rcd.end_cycle(cycle)
+    rcd.check_done()
+    assert rcd.errors == []
+    assert len(rcd.events) == 2
+    assert controller.failed == fails and rcd.failed == fails
 
 
 @pytest.mark.parametrize("seed", range(6))
 def test_random_alerts_and_alerts_during_replay(seed):
     stream = command_stream(10 + seed, 400, density=0.8)
     picks = [(at_random(seed, 0.03, limit=12), True), (on_command(copy=True, skip=3), False)]
-    rcd, device, _ = run(stream, 9 + seed, picks, 1200)
+    rcd, device, _ = run(stream, 9 + seed, picks, 1200, limit=15)
     assert rcd.errors == []
     check_device(stream, device)
     assert any(event.during_replay for event in rcd.events)
@@ -204,7 +257,7 @@ def test_good_read_before_bad_activate_is_kept():
     ("window_by_cycle", "before the first copy"),
     ("duplicate", "before the first copy"),
     ("lose_stop", "never"),
-    ("phase", "phase changed"),
+    ("phase", "expected S = F - cB"),
     ("interleave", "during the replay|before the first copy"),
 ])
 def test_broken_replays_are_reported(fault, text):
@@ -216,7 +269,7 @@ def test_broken_replays_are_reported(fault, text):
 
 def test_persistent_fault_stops_the_block():
     stream = command_stream(4, 200)
-    rcd, _, controller = run(stream, 8, [(persistent(after=100), True)], 400, fail_after=3)
+    rcd, _, controller = run(stream, 8, [(persistent(after=100), True)], 400, limit=3)
     assert controller.failed
     assert len(rcd.events) == 3
     assert rcd.errors == []
@@ -227,13 +280,13 @@ def test_alert_lands_on_the_right_phase():
     rcd = RcdModel(7, drive=seen.append)
     rcd.add_fault(at_index(0))
     rcd.filter(10, [(0, 2, Command(Cmd.ACT, row=1))])
-    rcd.end_cycle(10)
-    rcd.end_cycle(11)
+    for cycle in (10, 11, 12, 13):
+        rcd.drive_cycle(cycle)
     # Bad command at tCK 42, ALERT at tCK 49: cycle 12 phase 1
-    assert seen == [0xF, 0xF, 0xF & ~0b0010]
+    assert seen == [0xF, 0xF, 0xF, 0xF & ~0b0010, 0xF]
 
 
 def test_clear_word_without_error_is_reported():
     rcd = RcdModel(7)
-    rcd.filter(3, [(0, 2, Command(Cmd.MRW, **CLEAR_WORD))])
+    rcd.filter(3, [(0, 2, Command(Cmd.MRW, mr_rcd=True, mr_addr=1, mr_data=1))])
     assert any("without a parity error" in error for error in rcd.errors)

@@ -8,6 +8,7 @@ from cocotb.triggers import Combine
 
 from mdc_tb import mapping
 from mdc_tb.env import Env
+from mdc_tb.rcd import at_random, fit
 from mdc_tb.traffic import map_with_frames, motion_fetch, random_lines, tiled_frames
 
 CYCLES = int(os.environ.get("MDC_PERF_CYCLES", "20000"))
@@ -152,4 +153,59 @@ async def perf_latency(dut):
             )
     record(env, "latency", lines)
     await env.drain()
+    env.finish()
+
+
+# ALERT replay: cycles from each ALERT to the first replayed command
+ALERT_CYCLES = int(os.environ.get("MDC_PERF_ALERT_CYCLES", "3000"))
+ALERT_SETTINGS = (
+    ("DDR5-4800, L 16", 16, {}),
+    ("DDR5-4800, L 1", 1, {}),
+    ("DDR5-4800, L 64", 64, {}),
+    ("CL 123 and CWL 16, L 64", 64, {"T_CL": 123, "T_CWL": 16}),
+)
+
+
+@cocotb.test()
+async def perf_alert(dut):
+    """Cycles from each ALERT to the first replayed command under random traffic, at several settings."""
+    env = Env(dut, "perf_alert")
+    rcd = fit(env, 16, limit=15)
+    rng = random.Random(204)
+    lines = []
+    worst = None
+    for name, latency, timing in ALERT_SETTINGS:
+        # Program L and the timing, then raise random ALERTs under load
+        registers = {"REPLAY_CFG": env.regmap.pack("REPLAY_CFG", ALERT_LATENCY=latency, ALERT_LIMIT=15), **timing}
+        rcd.configure(latency=latency, limit=15)
+        rcd.clear_faults()
+        await env.bring_up(registers=registers)
+        rcd.add_fault(at_random(rng.random(), 0.01, after=4 * (env.now() + WARMUP), min_gap=400), repeat=True)
+        until = env.now() + WARMUP + ALERT_CYCLES
+        capacity = env.model.capacity
+        tasks = [
+            cocotb.start_soon(random_lines(env, port, random.Random(rng.random()), until, capacity))
+            for port in range(4)
+        ]
+        await Combine(*tasks)
+        await env.drain()
+
+        # Collect the figures of this setting
+        events = rcd.epoch()
+        resumes = [event.resume_cycles for event in events if event.resume_cycles is not None]
+        if len(resumes) != len(events) or not events:
+            env.phy.dimm.error(f"perf_alert {name}: {len(events)} ALERTs, {len(resumes)} reached a replay")
+        if resumes:
+            worst = max(resumes) if worst is None else max(worst, max(resumes))
+            lines.append(f"perf_alert {name}: {len(resumes)} ALERTs, first replayed command "
+                         f"{min(resumes)} to {max(resumes)} cycles after the ALERT")
+    rcd.check_done()
+    if worst is None:
+        lines.append("perf_alert: no ALERT reached a replay, target <= 64 (MISSED)")
+    else:
+        lines.append(f"perf_alert: traffic resumes at most {worst} cycles after an ALERT, "
+                     f"target <= 64 ({verdict(worst, 64, False)})")
+        if worst > 64:
+            env.phy.dimm.error(f"perf_alert: first replayed command {worst} cycles after an ALERT, target 64")
+    record(env, "alert", lines)
     env.finish()
