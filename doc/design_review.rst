@@ -44,7 +44,8 @@ or run that covers it. Tests named ``test_*`` are in ``dv/tests``.
      - Silent corruption
      - A write is freed at the later of acknowledgement and read-out.
      - ``test_top_review.dr3_write_stream_reuses_indices``;
-       ``dv/model/queue.m``
+       ``test_top_replay.dr3_shortest_latency_write_reuse`` (L of 1 tCK,
+       ALERTs on writes); ``dv/model/queue.m``
    * - DR-4
      - Reads are held by a refresh, dependent writes reach the high watermark,
        and the write batch can neither issue nor end.
@@ -60,7 +61,11 @@ or run that covers it. Tests named ``test_*`` are in ``dv/tests``.
      - Duplicated or lost command
      - ALERT sampled per phase; acknowledgement after L plus the stop depth;
        the window is every command at or after the bad phase.
-     - ``dv/model/replay.m``; replay not built
+     - ``dv/model/replay.m``; ``test_top_replay.dr5_replay_window_edges``;
+       the model's counterexamples in ``test_top_replay.model_same_phase_discard``,
+       ``model_window_by_phase`` and ``model_ack_after_stop``;
+       ``second_alert_during_replay``; the RCD model's replay check in every
+       replay test
    * - DR-6
      - Nine partial writes in one sub-channel during a read batch, with eight
        merge-buffer lines, leave the ninth old line without a home.
@@ -143,4 +148,5 @@ or run that covers it. Tests named ``test_*`` are in ``dv/tests``.
      - Hang
      - In the failed state, every outstanding and new read and every write owed
        a B completes with SLVERR, in per-ID order, until reset.
-     - Replay not built; rule in the specification
+     - ``test_top_replay.failed_replay_persistent_fault``;
+       ``model_consecutive_count_clears_at_acknowledgement``

@@ -42,6 +42,12 @@ the simulator. Its parts sit in ``dv/mdc_tb``:
    * - Traffic
      - ``traffic.py``
      - Random and 2D tile workloads
+   * - RCD model
+     - ``rcd.py``
+     - Sits between the DFI commands and the device model, gives chosen or
+       random commands bad parity, drops commands until the clear word,
+       drives ``dfi_alert_n`` ``L`` tCK after the bad command, and checks the
+       replay against the rules of the specification
 
 Every RTL unit also carries concurrent assertions in a bound checker module in
 ``rtl/sva``. The simulation file list ``rtl/mdc_sim.f`` includes them, so they
@@ -72,10 +78,16 @@ Tests
        on one line only, an uncorrectable line inside a run of corrected ones
    * - ``dv/tests/test_top_hammer.py``
      - Refresh management at the programmed thresholds, bank-group limiter
+   * - ``dv/tests/test_top_replay.py``
+     - ALERTs in chained bursts at both turnarounds, on refreshes and refresh
+       management, on replayed commands, on every ALERT phase, at random
+       under random traffic, at the shortest and longest ``L``, the window
+       edges of the design review and the replay model's counterexamples, the
+       consecutive-ALERT count, a failed replay, and reset during a replay
    * - ``dv/tests/test_top_review.py``
      - One directed case for each review case of the design review
    * - ``dv/tests/test_perf.py``
-     - The three stated performance targets
+     - The four stated performance targets
    * - ``dv/unit/ecc``
      - Encoder and decoder against galois, every single-symbol error, whole
        devices, double errors, poison, erasure mode
@@ -87,7 +99,9 @@ Tests
    * - ``dv/unit/refresh``
      - Refresh debt, activation counters and the limiter against a model
    * - ``dv/tests/test_ref_*.py``, ``test_model_*.py``
-     - Self-tests of the reference and device models
+     - Self-tests of the reference, device and RCD models. The RCD model is
+       run against a controller that follows the replay rules and against
+       broken ones that it must report
 
 Protocol models
 ---------------

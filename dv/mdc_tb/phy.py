@@ -222,6 +222,7 @@ class PhyModel:
             seen = (enables >> (PHASES * subch)) & 0xF
             expected = sub.expected_read_phases(first, PHASES)
             if self.rcd is not None:
+                self.rcd.check_data_bus(subch, first, sub.expected_write_phases(first, PHASES), expected)
                 expected |= self.rcd.discarded_phases(subch, first, "RD")
             if seen != expected:
                 sub.error(first, f"dfi_rddata_en phases {seen:04b} (phase 3..0), expected {expected:04b}")

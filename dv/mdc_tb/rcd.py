@@ -474,6 +474,14 @@ class RcdModel:
                 mask |= 1 << offset
         return mask
 
+    def check_data_bus(self, subch, first, device_writes, device_reads):
+        """Data of a command that reached the device never shares a phase with data of a discarded one."""
+        discarded = self.discarded_phases(subch, first, "WR") | self.discarded_phases(subch, first, "RD")
+        clash = discarded & (device_writes | device_reads)
+        if clash:
+            self.error(first, f"sub-channel {'AB'[subch]}: data phases {clash:04b} (phase 3..0) of a delivered "
+                              f"command meet the data of a discarded one")
+
     # End of test
     def check_done(self):
         """Every owed command has reached the device, unless the replay has failed."""
