@@ -196,6 +196,7 @@ class RcdModel:
         self.discarded_data = [dict(), dict()]
         self.passed = []
         self.discarded = []
+        self.history = []
         self.failed_at = None
         self.consecutive = 0
         self.count_clear_after = None
@@ -276,6 +277,9 @@ class RcdModel:
         seen = [self.classify(t, subch, command) for subch, command in others]
         for entry in seen:
             entry.partners = tuple(other for other in seen if other is not entry)
+
+        for subch, command in words:
+            self.history.append((t, subch, command, "control word"))
 
         # Nothing may follow a failed replay
         if self.failed and t // PHASES > self.failed_at:
@@ -402,6 +406,7 @@ class RcdModel:
 
     def discard(self, entry):
         self.discarded.append((entry.subch, entry.t, entry.command))
+        self.history.append((entry.t, entry.subch, entry.command, "discarded copy" if entry.copy else "discarded"))
         if self.event is not None:
             self.event.window += 1
         if not entry.copy:
@@ -443,11 +448,13 @@ class RcdModel:
 
     def deliver(self, entry):
         self.passed.append((entry.subch, entry.t, entry.command))
+        self.history.append((entry.t, entry.subch, entry.command, "copy" if entry.copy else "passed"))
         if entry.copy:
             self.owed.popleft()
             self.pointer -= 1
             if not self.owed and self.log is not None and self.event is not None:
-                self.log.info("RCD: last owed copy at tCK %d, %d tCK after the original", entry.t, self.shift)
+                self.log.info("RCD: last owed copy at tCK %d, %d tCK after its discarded issue", entry.t,
+                              self.event.shift)
 
     def check_lost(self, t_end):
         """A copy whose due phase has passed without it is lost or out of place."""
@@ -492,6 +499,19 @@ class RcdModel:
         for owed in self.owed:
             self.error(owed.first, f"{describe(owed.subch, owed.first, owed.command)} was discarded "
                                    f"and never reached the device")
+
+    def trace(self, first, last):
+        """Lines of every DFI command from tCK first to last with what became of it."""
+        lines = []
+        for t, subch, command, fate in self.history:
+            if first <= t <= last:
+                lines.append(f"  cycle {t // PHASES} phase {t % PHASES}: {describe(subch, t, command)}, {fate}")
+        for event in self.events:
+            for name, value in (("bad command", event.bad), ("ALERT", event.alert), ("clear word", event.clear)):
+                if value is not None and first <= value <= last:
+                    lines.append(f"  cycle {value // PHASES} phase {value % PHASES}: {name} of the ALERT at cycle "
+                                 f"{event.alert_cycle}")
+        return sorted(lines, key=lambda line: tuple(int(x) for x in line.split(":")[0].split()[1::2]))
 
     def summary(self):
         resumes = [event.resume_cycles for event in self.events if event.resume_cycles is not None]

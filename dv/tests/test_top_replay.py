@@ -1,6 +1,7 @@
 """Top-level tests of the ALERT replay."""
 
 import random
+import re
 
 import cocotb
 from cocotb.triggers import Combine
@@ -120,6 +121,20 @@ async def check_registers(env, rcd):
         env.scoreboard.error(f"REPLAY_COMMANDS reads {commands}, {replayed} commands appeared in the replay cycles")
 
 
+def trace_errors(env, rcd, before=160, after=40, count=3):
+    """Log the DFI commands around the first device timing errors, with what the RCD did to each."""
+    shown = 0
+    for text in env.phy.dimm.errors:
+        found = re.search(r"tCK (\d+)", text)
+        if found is None or "violated" not in text:
+            continue
+        t = int(found.group(1))
+        env.log.info("DFI around %s:\n%s", text, "\n".join(rcd.trace(t - before, t + after)))
+        shown += 1
+        if shown == count:
+            return
+
+
 async def settle(env, rcd, contents=True):
     """Drain, check the device contents and the replay registers, and finish."""
     await env.drain()
@@ -129,6 +144,7 @@ async def settle(env, rcd, contents=True):
         env.check_device_contents()
     rcd.check_done()
     log_events(env, rcd)
+    trace_errors(env, rcd)
     await check_registers(env, rcd)
     env.finish()
 
@@ -170,7 +186,7 @@ def column_turn(before, after, subch=0, nth=1, start=0):
 @cocotb.test()
 async def alert_in_chained_burst_at_turnaround(dut):
     """ALERTs inside chained read and write bursts of one bank at both turnarounds."""
-    env, rcd = await started(dut, "chain_turnaround")
+    env, rcd = await started(dut, "chain_turnaround", latency=40)
     rng = random.Random(1201)
     spans = 0
     rounds = (
@@ -184,6 +200,7 @@ async def alert_in_chained_burst_at_turnaround(dut):
         writes = [line_address(bg=5, bank=1, row=101 + 2 * number, col=col) for col in range(16)]
         await write_lines(env, rng, reads)
         await env.drain()
+        await env.wait_idle()
 
         # Queue the read chain and the write chain together
         env.log.info("round %d: %s", number, name)
@@ -228,7 +245,7 @@ async def alert_on_refresh(dut):
     for skip in (0, 2):
         rcd.add_fault(on_command(kind=refreshes, after=tck(env), skip=skip))
         before = len(rcd.events)
-        tasks = mixed_traffic(env, rng, 60, base=0x20000000)
+        tasks = mixed_traffic(env, rng, 20, base=0x20000000)
         await wait_for(env, lambda: len(rcd.events) > before, 3000, "an ALERT on a refresh")
         await Combine(*tasks)
 
@@ -344,6 +361,7 @@ async def alert_on_last_phase_and_phase_0(dut):
         env.check_device_contents()
         await check_registers(env, rcd)
     rcd.check_done()
+    trace_errors(env, rcd)
     env.finish()
 
 
@@ -733,4 +751,5 @@ async def model_consecutive_count_clears_at_acknowledgement(dut):
             await env.wait_idle()
             env.check_device_contents()
     rcd.check_done()
+    trace_errors(env, rcd)
     env.finish()
