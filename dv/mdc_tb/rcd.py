@@ -349,6 +349,14 @@ class RcdModel:
             if event.replay_cycle <= t // PHASES <= event.alert_cycle + 1 + event.cycle_shift:
                 event.replayed += 1
                 event.last_copy = t
+            if not copy and not self.discarding and event.replay_cycle <= t // PHASES <= \
+                    event.alert_cycle + event.cycle_shift:
+                self.error(t, f"{describe(subch, t, command)} is not a copy, but cycles F to A + S = "
+                              f"{event.alert_cycle + event.cycle_shift} carry only the copies of shown commands")
+            if not copy and not event.during_replay and not self.discarding and \
+                    t // PHASES == event.alert_cycle + 3 + event.cycle_shift:
+                self.error(t, f"{describe(subch, t, command)} in cycle A + 3 + S, the cycle after the schedulers "
+                              f"resume, which carries no new command")
         return Seen(index, subch, t, command, copy)
 
     def start_copies(self, t, expected):

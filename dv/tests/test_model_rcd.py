@@ -46,7 +46,6 @@ class ReplayController:
         self.limit = max(1, limit)
         self.clear = clear
         self.fault = fault
-        self.offset = 0
         self.replay = deque()
         self.record = []
         self.alert_cycle = None
@@ -90,7 +89,7 @@ class ReplayController:
             out.append((*free[0], Command(Cmd.PREAB, rank=1)))
             out.sort(key=lambda item: (item[1], item[0]))
         if not self.replay and not replayed:
-            while self.pending and self.pending[0][0] + self.offset == cycle:
+            while self.pending and self.pending[0][0] == cycle:
                 _, subch, phase, command = self.pending.popleft()
                 out.append((subch, phase, command))
         return out
@@ -130,7 +129,13 @@ class ReplayController:
             shift += 2
         later = [(t + shift, subch, command) for t, subch, command in self.replay]
         self.replay = deque([(t + shift, subch, command) for t, subch, command in window] + later)
-        self.offset += shift // PHASES
+
+        # The schedulers resume S cycles later and issue nothing in the cycle after that
+        resumed = deque()
+        for entry_cycle, subch, phase, command in self.pending:
+            delay = shift // PHASES + (0 if entry_cycle <= cycle else 1)
+            resumed.append((entry_cycle + delay, subch, phase, command))
+        self.pending = resumed
         self.record = [entry for entry in self.record if entry[0] < start]
         self.alert_cycle = None
         self.resume_from = cycle + self.gap

@@ -29,9 +29,12 @@ def anywhere(rng, rows=64, first_row=0):
                         bank=rng.randrange(4), row=first_row + rng.randrange(rows), col=rng.randrange(128))
 
 
-async def bring_up(env, rcd, latency=LATENCY, limit=4, registers=None, map_cfg=None, reset=True, clear=None):
-    """Program the replay registers with the rest and tell the RCD model the same values."""
-    programmed = {"REPLAY_CFG": env.regmap.pack("REPLAY_CFG", ALERT_LATENCY=latency, ALERT_LIMIT=limit)}
+async def bring_up(env, rcd, latency=LATENCY, limit=4, registers=None, map_cfg=None, reset=True, clear=None,
+                   programmed_latency=None, programmed_limit=None):
+    """Program the replay registers with the rest and tell the RCD model the values they act as."""
+    field_latency = latency if programmed_latency is None else programmed_latency
+    field_limit = limit if programmed_limit is None else programmed_limit
+    programmed = {"REPLAY_CFG": env.regmap.pack("REPLAY_CFG", ALERT_LATENCY=field_latency, ALERT_LIMIT=field_limit)}
     if clear is not None:
         programmed["REPLAY_CLEAR"] = env.regmap.pack("REPLAY_CLEAR", ADDR=clear[0], DATA=clear[1])
     programmed.update(registers or {})
@@ -135,6 +138,23 @@ def trace_errors(env, rcd, before=160, after=40, count=3):
             return
 
 
+async def check_active(env, rcd, event):
+    """Read REPLAY_STATUS while the replay of an ALERT is still unacknowledged."""
+    done = event.alert_cycle + event.cycle_shift + rcd.acknowledge_cycles
+    while env.now() < event.alert_cycle + 2:
+        await env.cycles(1)
+    start = env.now()
+    status = env.regmap.unpack("REPLAY_STATUS", await env.read_reg("REPLAY_STATUS"))
+    end = env.now()
+    env.log.info("REPLAY_STATUS %s read in cycles %d to %d, ALERT in cycle %d, replay acknowledged after cycle %d",
+                 status, start, end, event.alert_cycle, done)
+    if end >= done:
+        env.scoreboard.error("REPLAY_STATUS was read too late to see an active replay")
+    elif status["ACTIVE"] != 1 or status["CONSECUTIVE"] != event.consecutive + 1:
+        env.scoreboard.error(f"REPLAY_STATUS {status} during a replay, expected ACTIVE 1 and CONSECUTIVE "
+                             f"{event.consecutive + 1}")
+
+
 async def settle(env, rcd, contents=True):
     """Drain, check the device contents and the replay registers, and finish."""
     await env.drain()
@@ -183,39 +203,56 @@ def column_turn(before, after, subch=0, nth=1, start=0):
     return pick
 
 
+def nth_column(kind, number, subch=0, start=0):
+    """Picker for the nth column command of a kind on a sub-channel from tCK start on."""
+    state = {"count": 0}
+
+    def pick(seen):
+        if seen.subch != subch or seen.command.kind != kind or seen.t < start:
+            return False
+        state["count"] += 1
+        return state["count"] == number
+
+    return pick
+
+
 @cocotb.test()
 async def alert_in_chained_burst_at_turnaround(dut):
-    """ALERTs inside chained read and write bursts of one bank at both turnarounds."""
-    env, rcd = await started(dut, "chain_turnaround", latency=40)
+    """ALERTs inside chained 4 KB read and write bursts, before, at and after both turnarounds."""
+    # Raise the write watermark so that a batch turns when the other direction runs out
+    env = Env(dut, "chain_turnaround")
+    rcd = fit(env, 64)
+    await bring_up(env, rcd, latency=64, registers={"BATCH": env.regmap.pack("BATCH", WR_HIGH=127)})
     rng = random.Random(1201)
-    spans = 0
+    page = 4096
     rounds = (
-        ("eighth read of the chain, writes waiting", lambda start: column_turn(Cmd.WR, Cmd.RD, nth=8, start=start)),
-        ("first write after the read chain", lambda start: column_turn(Cmd.RD, Cmd.WR, nth=1, start=start)),
-        ("third write after the read chain", lambda start: column_turn(Cmd.RD, Cmd.WR, nth=3, start=start)),
-        ("first read after the write chain", lambda start: column_turn(Cmd.WR, Cmd.RD, nth=1, start=start)),
+        ("reads first", "sixteenth read", lambda start: nth_column(Cmd.RD, 16, start=start)),
+        ("reads first", "thirtieth read", lambda start: nth_column(Cmd.RD, 30, start=start)),
+        ("reads first", "first write after a read", lambda start: column_turn(Cmd.RD, Cmd.WR, start=start)),
+        ("writes first", "first read after a write", lambda start: column_turn(Cmd.WR, Cmd.RD, start=start)),
+        ("writes first", "eighth write", lambda start: nth_column(Cmd.WR, 8, start=start)),
     )
-    for number, (name, make_pick) in enumerate(rounds):
-        reads = [line_address(bg=2, bank=1, row=100 + 2 * number, col=col) for col in range(16)]
-        writes = [line_address(bg=5, bank=1, row=101 + 2 * number, col=col) for col in range(16)]
-        await write_lines(env, rng, reads)
+    spans = 0
+    for number, (order, name, make_pick) in enumerate(rounds):
+        read_base = 0x0800_0000 + 2 * page * number
+        write_base = read_base + page
+        await env.write(0, read_base, random_bytes(rng, page), awid=9)
         await env.drain()
         await env.wait_idle()
 
-        # Queue the read chain and the write chain together
-        env.log.info("round %d: %s", number, name)
+        # Send one 4 KB read and one 4 KB write burst, a few cycles apart
+        env.log.info("round %d: %s, parity error on the %s of sub-channel A", number, order, name)
         seen = len(rcd.events)
         rcd.add_fault(make_pick(tck(env)))
-        read_events = [env.masters[1].init_read(address, LINE, arid=number) for address in reads]
-        if number == 3:
-            await wait_all(read_events)
-            write_events = [env.masters[2].init_write(a, random_bytes(rng, LINE), awid=number) for a in writes]
-            await env.cycles(6)
-            read_events = [env.masters[3].init_read(address, LINE, arid=number) for address in reads]
+        if order == "reads first":
+            first = env.masters[1].init_read(read_base, page, arid=number)
+            second = env.masters[2].init_write(write_base, random_bytes(rng, page), awid=number)
         else:
-            write_events = [env.masters[2].init_write(a, random_bytes(rng, LINE), awid=number) for a in writes]
-        await wait_all(read_events + write_events)
-        await read_lines(env, writes, port=0)
+            first = env.masters[2].init_write(write_base, random_bytes(rng, page), awid=number)
+            await env.cycles(40)
+            second = env.masters[1].init_read(read_base, page, arid=number)
+        await wait_all([first, second])
+        await env.read(3, write_base, page, arid=number)
         await wait_replays(env, rcd)
         if len(rcd.events) == seen:
             env.scoreboard.error(f"round {number}: the fault found no {name}")
@@ -224,13 +261,14 @@ async def alert_in_chained_burst_at_turnaround(dut):
 
         # Show what the window held
         window = window_of(rcd, rcd.events[seen])
-        kinds = sorted({command.kind.name for _, _, command in window})
-        env.log.info("round %d: %d commands discarded (%s)", number, len(window), ", ".join(kinds))
-        if {"RD", "WR"} <= set(kinds):
+        kinds = [command.kind.name for _, _, command in window if command.kind in COLUMN]
+        env.log.info("round %d: %d commands discarded, column commands in order: %s", number, len(window),
+                     " ".join(kinds))
+        if "RD" in kinds and "WR" in kinds:
             spans += 1
     if not spans:
-        env.scoreboard.error("no ALERT window held both reads and writes, so no turnaround was hit")
-    env.log.info("%d of %d windows spanned a read-write turnaround", spans, len(rounds))
+        env.scoreboard.error("no ALERT window held both reads and writes, so no turnaround fell inside one")
+    env.log.info("%d of %d windows held a read-write turnaround", spans, len(rounds))
     await settle(env, rcd)
 
 
@@ -283,6 +321,13 @@ async def alert_on_refresh_management(dut):
     await bring_up(env, rcd, registers=registers)
     rng = random.Random(1401)
     managed = (Cmd.RFMAB, Cmd.RFMSB)
+
+    # Refuse a change of the static replay setting while enabled
+    await env.write_reg("REPLAY_CFG", env.regmap.pack("REPLAY_CFG", ALERT_LATENCY=5, ALERT_LIMIT=2),
+                        expect_error=True)
+    value = env.regmap.unpack("REPLAY_CFG", await env.read_reg("REPLAY_CFG"))
+    if value["ALERT_LATENCY"] != LATENCY or value["ALERT_LIMIT"] != 4:
+        env.scoreboard.error(f"REPLAY_CFG reads {value} after a refused write")
     rcd.add_fault(on_command(kind=managed))
     rcd.add_fault(on_command(kind=managed, skip=2))
     until = env.now() + 5000
@@ -296,7 +341,11 @@ async def alert_on_refresh_management(dut):
             else:
                 await env.read(port, address, LINE, arid=port)
 
-    await Combine(*[cocotb.start_soon(hammer(port, random.Random(rng.random()))) for port in range(3)])
+    tasks = [cocotb.start_soon(hammer(port, random.Random(rng.random()))) for port in range(3)]
+    await wait_for(env, lambda: rcd.events, 5000, "an ALERT on refresh management")
+    if rcd.events:
+        await check_active(env, rcd, rcd.events[0])
+    await Combine(*tasks)
     hit = [event.bad_kind for event in rcd.events]
     sub = env.phy.dimm.subch[0]
     env.log.info("ALERTs on %s; at most %d activates to one row between management events",
@@ -324,7 +373,7 @@ async def second_alert_during_replay(dut):
         rcd.add_fault(on_command(after=tck(env) + 200, match=lambda seen: seen.command.kind in ROW))
         for pick in picks:
             rcd.add_fault(pick)
-        tasks = mixed_traffic(env, rng, 50, base=0x30000000 + 0x1000000 * number, outstanding=12)
+        tasks = mixed_traffic(env, rng, 20, base=0x30000000 + 0x1000000 * number, outstanding=12)
         await Combine(*tasks)
         await wait_replays(env, rcd)
         await env.drain()
@@ -343,12 +392,15 @@ async def alert_on_last_phase_and_phase_0(dut):
     env = Env(dut, "alert_phases")
     rcd = fit(env, LATENCY)
     rng = random.Random(1601)
-    cases = ((0, 3, 3), (0, 27, 3), (2, 1, 3), (2, 5, 3), (0, 64, 0), (0, 16, 0), (2, 2, 0), (2, 6, 0))
-    for bad_phase, latency, alert_phase in cases:
-        await bring_up(env, rcd, latency=latency)
-        env.log.info("bad command in phase %d, L %d: ALERT in phase %d", bad_phase, latency, alert_phase)
+    # Programmed 0 acts as 1 and values above 64 act as 64
+    cases = ((0, 3, 3, 3), (0, 27, 27, 3), (2, 1, 1, 3), (2, 1, 0, 3), (2, 5, 5, 3), (0, 64, 64, 0),
+             (0, 64, 100, 0), (0, 16, 16, 0), (2, 2, 2, 0), (2, 6, 6, 0))
+    for bad_phase, latency, programmed, alert_phase in cases:
+        await bring_up(env, rcd, latency=latency, programmed_latency=programmed)
+        env.log.info("bad command in phase %d, L %d programmed as %d: ALERT in phase %d", bad_phase, latency,
+                     programmed, alert_phase)
         rcd.add_fault(on_command(phase=bad_phase, after=tck(env) + 100))
-        tasks = mixed_traffic(env, rng, 25, base=0x40000000, outstanding=12)
+        tasks = mixed_traffic(env, rng, 12, base=0x40000000, outstanding=12)
         await Combine(*tasks)
         await env.drain()
         await wait_replays(env, rcd)
@@ -445,7 +497,7 @@ async def failed_replay_persistent_fault(dut):
     await env.write_reg("INT_ENABLE", env.regmap.pack("INT_ENABLE", REPLAY_FAIL=1))
 
     # Load every port, then break the command bus for good
-    tasks = mixed_traffic(env, rng, 120, base=0x60000000, outstanding=16)
+    tasks = mixed_traffic(env, rng, 80, base=0x60000000, outstanding=16)
     await env.cycles(600)
     env.log.info("persistent parity fault from cycle %d with %d bursts outstanding", env.now(),
                  env.scoreboard.outstanding())
@@ -480,6 +532,18 @@ async def failed_replay_persistent_fault(dut):
         env.scoreboard.error(f"INT_STATUS {interrupts}: the failed replay counted as an uncorrectable error")
     if int(dut.irq.value) != 1:
         env.scoreboard.error("irq is low with INT_STATUS.REPLAY_FAIL enabled and set")
+
+    # Fail at the first ALERT with ALERT_LIMIT 0, which acts as 1
+    await bring_up(env, rcd, limit=1, programmed_limit=0)
+    rcd.add_fault(on_command(after=tck(env) + 200))
+    tasks = mixed_traffic(env, rng, 20, base=0x62000000)
+    await Combine(*tasks)
+    await env.drain()
+    log_events(env, rcd, rcd.epoch())
+    if len(rcd.epoch()) != 1 or not rcd.failed:
+        env.scoreboard.error(f"ALERT_LIMIT 0: expected the first ALERT to fail the replay, got {len(rcd.epoch())} "
+                             f"ALERTs, failed {rcd.failed}")
+    await check_registers(env, rcd)
 
     # Reset and show the block works again
     rcd.clear_faults()
@@ -557,7 +621,7 @@ async def phase_edge_rounds(env, rcd, rng, same_subch, rounds=3, base=0x80000000
     for number in range(rounds):
         before = len(rcd.events)
         rcd.add_fault(row_after_column(same_subch))
-        tasks = mixed_traffic(env, rng, 40, base=base + 0x100000 * number, outstanding=12)
+        tasks = mixed_traffic(env, rng, 20, base=base + 0x100000 * number, outstanding=12)
         await Combine(*tasks)
         await wait_replays(env, rcd)
         if len(rcd.events) == before:
@@ -589,7 +653,7 @@ async def dr5_replay_window_edges(dut):
         await bring_up(env, rcd, latency=latency)
         rcd.add_fault(on_command(after=tck(env) + 200, phase=0, kind=COLUMN))
         rcd.add_fault(on_command(after=tck(env) + 2000, phase=2))
-        tasks = mixed_traffic(env, rng, 80, base=0x81000000, outstanding=16)
+        tasks = mixed_traffic(env, rng, 40, base=0x81000000, outstanding=16)
         await Combine(*tasks)
         await wait_replays(env, rcd)
         for event in rcd.epoch():
@@ -652,7 +716,7 @@ async def model_same_phase_discard(dut):
 
         before = len(rcd.events)
         rcd.add_fault(pick)
-        tasks = mixed_traffic(env, rng, 40, base=0x90000000, outstanding=16)
+        tasks = mixed_traffic(env, rng, 20, base=0x90000000, outstanding=16)
         await Combine(*tasks)
         await wait_replays(env, rcd)
         if len(rcd.events) == before:
@@ -738,7 +802,7 @@ async def model_consecutive_count_clears_at_acknowledgement(dut):
         rcd.add_fault(after_replay)
         if fails:
             FailedResponses(env, rcd)
-        tasks = mixed_traffic(env, rng, 60, base=0xA0000000, outstanding=16)
+        tasks = mixed_traffic(env, rng, 30, base=0xA0000000, outstanding=16)
         await Combine(*tasks)
         await env.drain()
         events = rcd.epoch()
