@@ -542,3 +542,47 @@ async def test_registers(dut):
     hit, status = await bench.csr_read(ADDR_REPLAY_STATUS)
     assert status == 0, f"REPLAY_STATUS {status:#x} after complete replays"
     dut._log.info("REPLAY_ALERTS %d, REPLAY_COMMANDS %d", alerts, commands)
+
+
+@cocotb.test()
+async def test_reset_during_replay(dut):
+    """Reset in the middle of a replay clears it; a command in the first cycle after reset passes through."""
+    start_clock(dut)
+    bench = Bench(dut, seed=9, latency=20, col_rate=0.8, row_rate=0.8)
+    await bench.start()
+    bench.rcd.picker = pick_first(bench.cycle + 30, 0)
+    await bench.run(40, drain=0)
+    assert int(dut.freeze.value) & 1, "no replay in progress when reset starts"
+    assert not bench.errors, bench.errors[0]
+
+    # Reset for three cycles in the middle of the replay
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.dfi_alert_n.value = 0xF
+    dut.sched_col_valid.value = 0
+    dut.sched_row_valid.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+
+    # Drive one command of each slot in the first cycle after reset
+    await FallingEdge(dut.clk)
+    col = Command(0, "col", pack(CMD_FIELDS, {"kind": RD, "bg": 3, "col": 0x40}), pack(TAG_FIELDS, {"slot": 5}))
+    row = Command(1, "row", pack(CMD_FIELDS, {"kind": ACT, "bank": 2, "row": 0x123}))
+    bench.drive([col, row], False)
+    await Timer(1, unit="ps")
+    shown = bench.read_shown()
+    assert [c.key() for c in shown] == [col.key(), row.key()], f"first cycle after reset shows {shown}"
+    for name in ("freeze", "failed", "rollback_valid", "wr_ack_valid"):
+        assert int(getattr(dut, name).value) == 0, f"{name} set after reset"
+    await FallingEdge(dut.clk)
+    bench.drive([], False)
+    dut._log.info("reset during the replay cleared it; the first cycle after reset passed its commands")
+
+    # Run a full session with ALERTs after the reset
+    after = Bench(dut, seed=10, latency=20, col_rate=0.6, row_rate=0.6)
+    await after.start()
+    after.rcd.picker = pick_random(after.rng, 0.01, after=after.cycle + 20)
+    await after.run(500)
+    after.finish()
