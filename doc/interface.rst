@@ -211,15 +211,111 @@ DFI vectors are packed as ``[sub-channel][phase][bits]``. Sub-channel 0 is A
 and 1 is B. Within a phase, ``dfi_wrdata[79:40]`` and ``dfi_rddata[79:40]``
 carry the later beat.
 
-Bring-up
---------
+Bring-up and initialization
+---------------------------
 
-After reset, software programs the timing, geometry, refresh, region and fold
-registers, sets ``CTRL.DRAM_RESET_N`` and ``CTRL.INIT_START``, waits for
-``STATUS.INIT_COMPLETE``, and then sets ``CTRL.ENABLE``. The block issues no DFI
-command before ``STATUS.RUNNING`` (``ENABLE`` and init complete). The DRAM
-mode-register initialization sequence is not yet part of the block (see the
-known issues in the README), so the testbench device model starts ready.
+After reset, you program the timing, geometry, refresh, region and fold
+registers, set ``CTRL.DRAM_RESET_N`` and ``CTRL.INIT_START``, wait for
+``STATUS.INIT_COMPLETE`` and set ``CTRL.ENABLE``. ``STATUS.RUNNING`` (``ENABLE``
+and init complete) is then 1. You then load the DRAM initialization sequence
+into the command list of the initialization sequencer and start it. Normal
+scheduling begins in the cycle after ``INIT_STATUS.DONE`` becomes 1, and AXI
+requests accepted before then are held in the queues.
+
+Scheduling is the state in which ``STATUS.RUNNING`` is 1 and either
+``INIT_STATUS.DONE`` or ``INIT_CTRL.SKIP`` is 1. The block issues no DFI command
+before ``STATUS.RUNNING``. Between ``STATUS.RUNNING`` and scheduling it issues
+only the MRW commands of the list, in phase 2. Refresh, power management and
+every queued request wait for scheduling, and the refresh interval count
+starts when scheduling begins.
+
+If your system needs no mode-register setup from the block, for example with a
+DRAM that firmware has already initialized, set ``INIT_CTRL.SKIP`` before or
+after ``CTRL.ENABLE``. Scheduling then begins with ``STATUS.RUNNING`` and the
+list is not used. ``SKIP`` resets to 0.
+
+A reset of the block clears ``INIT_STATUS.DONE`` and drives ``dfi_reset_n`` low,
+which resets the DRAM. After every reset you must run the list again or set
+``SKIP``.
+
+Command list
+~~~~~~~~~~~~
+
+The list has 64 entries, ``SEQn_ENTRY`` for n = 0 to 63. It is held in flops,
+because 2,048 bits lie under the size at which the block uses a RAM macro and
+the list is read by software and by the sequencer. The sequencer runs the
+entries one at a time from entry 0 upward and stops at the first DONE entry.
+Bits 31 to 29 of an entry hold its opcode. Bits that an opcode does not use are
+ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Fields
+     - Action
+   * - 0
+     - DONE
+     - None
+     - Ends the list. ``INIT_STATUS.DONE`` becomes 1 and ``BUSY`` 0.
+   * - 1
+     - MRW
+     - ``[28]`` RCD, ``[27:26]`` sub-channels (bit 26 A, bit 27 B),
+       ``[25:24]`` ranks (bit 24 rank 0, bit 25 rank 1), ``[15:8]`` mode
+       register address, ``[7:0]`` data
+     - One MRW for each selected rank and sub-channel
+   * - 2
+     - WAIT
+     - ``[23:0]`` cycles
+     - Holds the list for the given number of controller cycles
+   * - 3
+     - RESET
+     - ``[0]`` level
+     - Sets the sequencer's DRAM reset level, 0 to assert and 1 to release
+   * - 4 to 7
+     -
+     -
+     - Illegal. The sequencer stops with ``INIT_STATUS.ERR``.
+
+An MRW entry issues its commands rank by rank, rank 0 first. For one rank it
+issues an MRW with ``mr_rcd`` equal to RCD and the entry's address and data on
+every selected sub-channel. The MRWs of the two sub-channels to one rank may
+issue in the same cycle or in different cycles. Rank 1 is skipped while
+``GEOMETRY.TWO_RANKS`` is 0, and an entry with no rank or no sub-channel
+selected issues nothing. An RCD control-word write (RCD = 1) is an MRW command
+like any other and follows the same timing rules on the rank given. Every MRW
+meets the MRW rows of the timing rules, so consecutive MRWs to one rank are at
+least ``max(T_MRD, T_MRW)`` apart without a WAIT entry.
+
+The first command after a WAIT of ``n`` cycles appears on the DFI at least
+``n`` cycles after the last command before it. A WAIT of 0 has no effect.
+
+``dfi_reset_n`` is low while ``CTRL.DRAM_RESET_N`` is 0 or the sequencer's
+reset level is 0. The level is 1 after reset, and a RESET entry changes
+``dfi_reset_n`` within 2 cycles of the end of the entry before it. Follow a
+RESET entry with a WAIT for the DRAM's reset timing.
+
+The sequence also ends, with ``INIT_STATUS.ERR`` set and ``DONE`` left at 0,
+after entry 63 when it is not DONE and at an illegal opcode. Scheduling then
+does not begin until you set ``SKIP`` or reset the block.
+``INIT_STATUS.POINTER`` gives the entry in progress, or the last entry run once
+the sequencer has stopped.
+
+Loading and starting
+~~~~~~~~~~~~~~~~~~~~
+
+You write the entries with ordinary APB writes and start the list by writing
+``INIT_CTRL`` with ``START`` set. ``INIT_STATUS.BUSY`` is 1 from that write
+until the list ends. These accesses are refused with ``PSLVERR`` and have no
+effect:
+
+* a write to ``SEQn_ENTRY`` or to ``INIT_CTRL`` while ``INIT_STATUS.BUSY`` is 1,
+* a write to ``INIT_CTRL`` with ``START`` set while ``STATUS.RUNNING`` is 0,
+  while ``INIT_STATUS.DONE`` is 1, or with ``SKIP`` set in the written value.
+
+A start clears ``ERR`` and sets ``POINTER`` to 0. The list runs once per reset
+when it reaches DONE. Later mode changes use the run-time MRW register.
 
 AXI behaviour
 -------------
@@ -577,10 +673,10 @@ offset of the two commands of the rule (``cdiv(n) = ceil(n / 4)``, never below
      - bank index
      - ``T_RFMSB``
      - ``cdiv(RFMSB)``
-   * - MRW, any
+   * - MRW, any (MRW included)
      - rank
-     - ``T_MRD``
-     - ``cdiv(MRD)``
+     - ``max(T_MRD, T_MRW)``
+     - ``max(cdiv(MRD), cdiv(MRW))``
    * - PDX, any
      - rank
      - ``T_XP``
@@ -591,15 +687,17 @@ offset of the two commands of the rule (``cdiv(n) = ceil(n / 4)``, never below
      - ``cdiv(XS)``
    * - PDE, PDX
      - rank
-     - ``T_PD``
-     - ``cdiv(PD)``
+     - ``max(T_PD, T_CPDED)``
+     - ``max(cdiv(PD), cdiv(CPDED))``
    * - SRE, SRX
      - rank
-     - ``T_CKSRE``
-     - ``cdiv(CKSRE)``
+     - ``max(T_CKSRE + T_CKSRX, T_CPDED)``
+     - ``max(cdiv(CKSRE + CKSRX), cdiv(CPDED))``
 
-REFAB is issued only when every bank of the rank has been closed for at least
-``T_RP``. RD or WR with ``ap`` is issued only when a PRE to its bank would be
+REFAB, PDE, SRE and MRW are issued only when every bank of the rank has been
+closed for at least ``T_RP``, and PDE and SRE also keep every distance that the
+table gives to a following command of any kind. No command but PDX goes to a
+rank between its PDE and PDX, and none but SRX between its SRE and SRX. RD or WR with ``ap`` is issued only when a PRE to its bank would be
 legal at the same time, because the DRAM's internal precharge must also meet
 ``T_RAS`` and the write recovery of earlier writes. The data bus carries one burst every two cycles at most, so two column
 commands of one sub-channel are at least 8 tCK apart. ``CL`` must lie between
@@ -612,14 +710,16 @@ Refresh
 ~~~~~~~
 
 With ``REFRESH.ENABLE`` set, each rank owes one all-bank refresh every
-``floor(T_REFI / 4)`` cycles of ``STATUS.RUNNING``. The block issues a refresh
+``floor(T_REFI / 4)`` cycles of scheduling, counted from the cycle scheduling
+begins. The block issues a refresh
 early, up to ``REFRESH.PULLIN_MAX`` ahead, when no queued request targets the
 rank, and postpones it under load up to ``REFRESH.POSTPONE_MAX``. At that debt
 it stops activating the rank, closes its banks and refreshes. A device model may
-therefore check that the refreshes of a rank issued by cycle ``T`` after enable
+therefore check that the refreshes of a rank issued by cycle ``T`` after scheduling begins
 are at least ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``. A rank that has no
 queued request when a refresh becomes owed is refreshed at once, whatever the
-other rank is doing, so its count falls at most one behind. Same-bank refresh
+other rank is doing, so its count falls at most one behind. Power-down and self-refresh change
+these rules as the section on them describes. Same-bank refresh
 (``REFRESH.SAME_BANK``) is not yet built.
 
 Chipkill ECC
@@ -700,6 +800,248 @@ The limiter works independently of the four-activate window.
 A forced refresh outranks a blocked refresh-management request, which outranks
 a write batch. Same-bank refresh and RFMSB are not yet issued.
 
+Power-down and self-refresh
+---------------------------
+
+Each rank of each sub-channel enters and leaves power-down and self-refresh on
+its own, driven by an idle count and the two timers ``PD_IDLE`` and ``SR_IDLE``
+(controller cycles, shared by every rank). A timer of 0 turns its state off.
+Both reset to 0, so power management is off after reset.
+
+Idle count
+~~~~~~~~~~
+
+The idle count of a rank is 0 in every cycle in which scheduling has not begun,
+in which a queue entry of the sub-channel targets the rank, or in which a
+run-time MRW to the rank is waiting. In every other cycle it rises by one, up to
+``2^24 - 1``. A queue entry targets its rank from its admission until it is
+freed, so the count is 0 in every cycle in which the block issues ACT, RD or WR
+to the rank. The count keeps running in power-down and self-refresh and through
+a wake-up for refresh.
+
+The rank's target state is self-refresh when ``SR_IDLE`` is not 0 and the count
+has reached ``SR_IDLE``, otherwise power-down when ``PD_IDLE`` is not 0 and the
+count has reached ``PD_IDLE``, and otherwise active.
+
+Entry and exit
+~~~~~~~~~~~~~~
+
+An active rank whose target is power-down or self-refresh enters it when it also
+owes no refresh (refresh debt below 1) and none of its banks has a
+refresh-management request or a blocked activate. The block then stops
+scheduling the rank and issues, in this order:
+
+#. PREAB, when a bank of the rank is open,
+#. PDE, or SRE when the target is self-refresh.
+
+A rank in power-down whose target becomes self-refresh leaves with PDX and then
+issues SRE. When a request for the rank arrives before the entry command has
+issued, the block gives up the entry and schedules the request. The entry
+command issues at most 8 cycles after the last timing rule that holds it back
+allows it.
+
+A rank leaves power-down with PDX when any of these holds:
+
+* its idle count is 0 (a request is queued for it),
+* its target is no longer power-down (a timer was written),
+* it owes a refresh (debt 1 or more), or one of its banks has a
+  refresh-management request,
+* a run-time MRW for it is waiting.
+
+A rank leaves self-refresh with SRX when its idle count is 0, when its target is
+no longer self-refresh or when a run-time MRW for it is waiting. The exit command
+issues at most 4 cycles after the condition arises and the minimum time in the
+state allows it. Between the entry and the exit command the block issues no
+other command to the rank. Commands to the other rank and the other sub-channel
+go on as usual.
+
+The timing rules table gives every distance that these commands keep. In short,
+PDE and SRE follow the last command of the rank by the rules of a refresh (every
+bank closed for ``T_RP``, ``T_RFC`` after REFAB), PDX follows PDE by
+``max(T_PD, T_CPDED)``, SRX follows SRE by ``max(T_CKSRE + T_CKSRX, T_CPDED)``,
+and the first command after PDX or SRX comes ``T_XP`` or ``T_XS`` later. A
+read that wakes a rank therefore waits about 2 cycles plus ``cdiv(T_XP)`` more
+than an idle read from power-down, and 2 cycles plus ``cdiv(T_XS)`` more from
+self-refresh. A request that is admitted in the cycle the entry command issues
+waits for the exit and is never issued before it.
+
+``POWER_STATUS`` gives the state of each rank. It changes in the cycle after the
+entry or exit command issues.
+
+Refresh in power-down and self-refresh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In power-down the refresh debt of the rank grows as usual. When it reaches 1,
+the rank is woken with PDX and refreshed. It enters power-down again as soon as
+the entry conditions hold, which is normally right after ``T_RFC``, because the
+wake-up does not clear its idle count.
+
+In self-refresh the DRAM refreshes itself. A refresh interval that ends while the
+rank is in self-refresh adds nothing to its debt, so the interval count of the
+rank pauses from its SRE to its SRX. An interval that ends within 2 cycles of
+either command may count on either side. The debt at SRE, including refreshes
+pulled in ahead (a negative debt), is carried unchanged to SRX, so the
+postponement limit holds across self-refresh as DDR5 requires. The
+refresh-management counts of the banks are kept. A device model may check, for
+each rank, that the refreshes issued by cycle ``T`` are at least the number of
+intervals that ended outside self-refresh, minus ``POSTPONE_MAX``.
+
+Reset and disable
+~~~~~~~~~~~~~~~~~
+
+A reset of the block drives ``dfi_reset_n`` low, which resets the DRAM, so a
+rank in power-down or self-refresh leaves that state with its contents lost.
+After reset every rank is active. An access that arrives in the first cycle
+after reset is held until scheduling begins and is then served normally.
+
+While scheduling is stopped (``CTRL.ENABLE`` cleared), no power command issues
+and every rank keeps its state. The rules above apply again when scheduling
+resumes.
+
+Run-time mode-register writes
+-----------------------------
+
+While scheduling, you change a mode register by writing ``MRW_CMD``. Its bits 28
+to 0 have the format of an MRW entry of the command list. For each selected
+rank, rank 0 first, and each selected sub-channel, the block stops scheduling
+the rank, waits for the commands already chosen to issue, issues PDX or SRX when
+the rank is in power-down or self-refresh, issues PREAB when a bank of it is
+open, and then issues the MRW. Scheduling of the rank resumes after the MRW,
+with the MRW rows of the timing rules. The other rank is scheduled throughout.
+``MRW_STATUS.BUSY`` is 1 from the write until the last MRW of the command has
+issued.
+
+A write to ``MRW_CMD`` is refused with ``PSLVERR`` and has no effect when
+``MRW_STATUS.BUSY`` or ``INIT_STATUS.BUSY`` is 1, when the block is not
+scheduling, when no rank or no sub-channel is selected, or when rank 1 is
+selected while ``GEOMETRY.TWO_RANKS`` is 0.
+
+Performance counters
+--------------------
+
+The block counts events per sub-channel and per port in 48-bit counters. A
+counter that rises by one every cycle wraps after five days at 600 MHz, and
+``LAT_SUM``, which rises by up to the number of outstanding read bursts per
+cycle, after more than an hour. Every counter is 0 after reset.
+
+You read a counter through its snapshot. Writing ``PERF_CTRL`` with
+``SNAPSHOT`` set copies every counter into its snapshot in one cycle, and the
+``_LO`` (bits 31 to 0) and ``_HI`` (bits 47 to 32) registers of a counter read
+that copy. The snapshot of all counters is therefore consistent, and you can
+read it at leisure while the counters run on. An event that reaches the DFI or
+an AXI port up to 8 cycles before the write's access phase may fall after the
+copy, so stop traffic and wait for ``STATUS.IDLE`` when you need exact counts.
+
+Setting ``PERF_CTRL.FREEZE`` stops every counter and clearing it lets them run.
+Writing ``PERF_CTRL`` with ``CLEAR`` set sets every counter to 0. The snapshots
+keep their values until the next ``SNAPSHOT``. A write with both ``CLEAR`` and
+``SNAPSHOT`` set copies the values from before the clear. ``CYCLES`` counts
+every cycle in which the counters are not frozen.
+
+Sub-channel counters
+~~~~~~~~~~~~~~~~~~~~
+
+Counter ``k`` of sub-channel ``n`` (0 for A, 1 for B) is at
+``0x0c80 + 0x80 * n + 8 * k`` (``_LO``) and 4 bytes above (``_HI``). A command
+counts once, in the cycle it issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Name
+     - Counts
+   * - 0
+     - ``RD``
+     - RD commands
+   * - 1
+     - ``WR``
+     - WR commands
+   * - 2
+     - ``ACT``
+     - ACT commands
+   * - 3
+     - ``PRE``
+     - PRE, PRESB and PREAB commands, one each
+   * - 4
+     - ``ROW_HIT``
+     - RD and WR that are not the first column command to their bank since its
+       ACT
+   * - 5
+     - ``ROW_MISS``
+     - RD and WR that are the first column command to their bank since its ACT
+   * - 6
+     - ``TURN``
+     - RD after a WR and WR after an RD, comparing each column command with the
+       one before it on the sub-channel
+   * - 7
+     - ``REFAB``
+     - REFAB commands
+   * - 8
+     - ``REFSB``
+     - REFSB commands
+   * - 9
+     - ``RFM``
+     - RFMAB and RFMSB commands
+   * - 10
+     - ``LIMIT``
+     - Cycles in which the activation limiter blocks at least one bank group of
+       the sub-channel
+   * - 11
+     - ``REPLAY``
+     - ALERT replays started on the sub-channel (0 while the replay unit is not
+       built)
+   * - 12
+     - ``DATA_PHASES``
+     - Phases in which ``dfi_wrdata_en`` or ``dfi_rddata_en`` is high, so the
+       data-bus utilization over ``c`` cycles is this count divided by ``4c``
+   * - 13
+     - ``PD_CYCLES``
+     - For each rank, the cycles from its PDE to its PDX, counting the PDX
+       cycle and not the PDE cycle
+   * - 14
+     - ``SR_CYCLES``
+     - The same for SRE and SRX
+   * - 15
+     - ``MRW``
+     - MRW commands, from the command list and from ``MRW_CMD``
+
+``ROW_HIT`` plus ``ROW_MISS`` equals ``RD`` plus ``WR``. ``TURN`` counts a
+column command only when there was one before it since reset, and ``CLEAR``
+does not forget that last command.
+
+Port counters
+~~~~~~~~~~~~~
+
+The counters of port ``p`` start at ``0x0d80 + 0x20 * p``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Counts
+   * - ``RD_LINES``
+     - Lines of the port admitted to a sub-channel queue as reads. Once the
+       block is idle, this is the number of 64-byte lines that the port's read
+       bursts with a memory access touch.
+   * - ``WR_LINES``
+     - Lines of the port admitted as writes, full or partial
+   * - ``LAT_SUM``
+     - The sum, over the read bursts of the port, of the cycles from the cycle
+       its AR is accepted to the cycle its first R beat is accepted. Each
+       cycle adds the number of read bursts accepted by then whose first beat
+       has not been accepted before it, so a burst counts while the counter
+       runs.
+   * - ``LAT_MAX``
+     - The largest such latency of a burst whose first R beat was accepted
+       while the counter ran, saturating at 65,535. First beats are paired
+       with ARs in the order the port accepted them, which is the order in
+       which this release returns read bursts.
+
+Every accepted read burst counts, including those answered with SLVERR or
+DECERR. The average idle read latency of a port is ``LAT_SUM`` divided by its
+number of read bursts, which software knows.
+
 Units not yet built
 -------------------
 
@@ -754,6 +1096,9 @@ description.
 * Writes honour ``pstrb``. ``INT_STATUS`` bits are cleared by writing 1.
 * A converted timing value that does not fit its 10-bit cycle field is clamped
   to 1023 cycles.
+* Fields marked wo are triggers. Writing 1 acts once, and they read as 0.
+* The initialization sequencer, the run-time MRW register and the counters
+  refuse the accesses that their sections list.
 
 Meeting points
 --------------
@@ -786,3 +1131,16 @@ resource, and what happens.
      - A forced refresh ends the batch; an owed one waits for an idle rank.
    * - Reset during traffic
      - Everything held is dropped without a response.
+   * - A request for a rank arrives while it enters power-down or self-refresh
+     - Before the entry command, the entry is given up. From the cycle of the
+       entry command on, the request waits for the exit and its timing.
+   * - A refresh falls due in power-down
+     - The rank leaves power-down and is refreshed, then enters again.
+   * - A refresh interval ends in self-refresh
+     - Nothing is owed for it, and the debt from before SRE is kept.
+   * - A run-time MRW meets queued requests for its rank
+     - The MRW issues after the commands already chosen, and the requests
+       follow it. The order against requests admitted while it waits is the
+       MRW first.
+   * - Two run-time MRWs or an MRW during the command list
+     - The second write is refused.

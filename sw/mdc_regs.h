@@ -13,6 +13,58 @@
 #define MDC_REGION_CFG_OFFSET(n) (0x020cu + MDC_REGION_STRIDE * (n))
 #define MDC_REGION_STATUS_OFFSET(n) (0x0210u + MDC_REGION_STRIDE * (n))
 
+/* SEQn registers, n = 0 to 63 */
+#define MDC_SEQ_COUNT 64u
+#define MDC_SEQ_STRIDE 0x0004u
+#define MDC_SEQ_ENTRY_OFFSET(n) (0x0b00u + MDC_SEQ_STRIDE * (n))
+
+/* SUBCHn registers, n = 0 to 1 */
+#define MDC_SUBCH_COUNT 2u
+#define MDC_SUBCH_STRIDE 0x0080u
+#define MDC_SUBCH_RD_LO_OFFSET(n) (0x0c80u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_RD_HI_OFFSET(n) (0x0c84u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_WR_LO_OFFSET(n) (0x0c88u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_WR_HI_OFFSET(n) (0x0c8cu + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_ACT_LO_OFFSET(n) (0x0c90u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_ACT_HI_OFFSET(n) (0x0c94u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_PRE_LO_OFFSET(n) (0x0c98u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_PRE_HI_OFFSET(n) (0x0c9cu + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_ROW_HIT_LO_OFFSET(n) (0x0ca0u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_ROW_HIT_HI_OFFSET(n) (0x0ca4u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_ROW_MISS_LO_OFFSET(n) (0x0ca8u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_ROW_MISS_HI_OFFSET(n) (0x0cacu + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_TURN_LO_OFFSET(n) (0x0cb0u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_TURN_HI_OFFSET(n) (0x0cb4u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_REFAB_LO_OFFSET(n) (0x0cb8u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_REFAB_HI_OFFSET(n) (0x0cbcu + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_REFSB_LO_OFFSET(n) (0x0cc0u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_REFSB_HI_OFFSET(n) (0x0cc4u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_RFM_LO_OFFSET(n) (0x0cc8u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_RFM_HI_OFFSET(n) (0x0cccu + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_LIMIT_LO_OFFSET(n) (0x0cd0u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_LIMIT_HI_OFFSET(n) (0x0cd4u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_REPLAY_LO_OFFSET(n) (0x0cd8u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_REPLAY_HI_OFFSET(n) (0x0cdcu + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_DATA_PHASES_LO_OFFSET(n) (0x0ce0u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_DATA_PHASES_HI_OFFSET(n) (0x0ce4u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_PD_CYCLES_LO_OFFSET(n) (0x0ce8u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_PD_CYCLES_HI_OFFSET(n) (0x0cecu + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_SR_CYCLES_LO_OFFSET(n) (0x0cf0u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_SR_CYCLES_HI_OFFSET(n) (0x0cf4u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_MRW_LO_OFFSET(n) (0x0cf8u + MDC_SUBCH_STRIDE * (n))
+#define MDC_SUBCH_MRW_HI_OFFSET(n) (0x0cfcu + MDC_SUBCH_STRIDE * (n))
+
+/* PORTn registers, n = 0 to 3 */
+#define MDC_PORT_COUNT 4u
+#define MDC_PORT_STRIDE 0x0020u
+#define MDC_PORT_RD_LINES_LO_OFFSET(n) (0x0d80u + MDC_PORT_STRIDE * (n))
+#define MDC_PORT_RD_LINES_HI_OFFSET(n) (0x0d84u + MDC_PORT_STRIDE * (n))
+#define MDC_PORT_WR_LINES_LO_OFFSET(n) (0x0d88u + MDC_PORT_STRIDE * (n))
+#define MDC_PORT_WR_LINES_HI_OFFSET(n) (0x0d8cu + MDC_PORT_STRIDE * (n))
+#define MDC_PORT_LAT_SUM_LO_OFFSET(n) (0x0d90u + MDC_PORT_STRIDE * (n))
+#define MDC_PORT_LAT_SUM_HI_OFFSET(n) (0x0d94u + MDC_PORT_STRIDE * (n))
+#define MDC_PORT_LAT_MAX_OFFSET(n) (0x0d98u + MDC_PORT_STRIDE * (n))
+
 /* Controller control */
 #define MDC_CTRL_OFFSET 0x0000u
 #define MDC_CTRL_RESET 0x00000000u
@@ -718,5 +770,1027 @@
 #define MDC_HAMMER_LIMIT_RESET 0x00000000u
 #define MDC_HAMMER_LIMIT_ACTS_SHIFT 0u
 #define MDC_HAMMER_LIMIT_ACTS_MASK 0x0000ffffu
+
+/* Idle cycles of a rank before power-down */
+#define MDC_PD_IDLE_OFFSET 0x0a00u
+#define MDC_PD_IDLE_RESET 0x00000000u
+#define MDC_PD_IDLE_CYCLES_SHIFT 0u
+#define MDC_PD_IDLE_CYCLES_MASK 0x0000ffffu
+
+/* Idle cycles of a rank before self-refresh */
+#define MDC_SR_IDLE_OFFSET 0x0a04u
+#define MDC_SR_IDLE_RESET 0x00000000u
+#define MDC_SR_IDLE_CYCLES_SHIFT 0u
+#define MDC_SR_IDLE_CYCLES_MASK 0x00ffffffu
+
+/* Power state of each rank, 0 active, 1 power-down, 2 self-refresh */
+#define MDC_POWER_STATUS_OFFSET 0x0a08u
+#define MDC_POWER_STATUS_RESET 0x00000000u
+#define MDC_POWER_STATUS_A_RANK0_SHIFT 0u
+#define MDC_POWER_STATUS_A_RANK0_MASK 0x00000003u
+#define MDC_POWER_STATUS_A_RANK1_SHIFT 2u
+#define MDC_POWER_STATUS_A_RANK1_MASK 0x0000000cu
+#define MDC_POWER_STATUS_B_RANK0_SHIFT 4u
+#define MDC_POWER_STATUS_B_RANK0_MASK 0x00000030u
+#define MDC_POWER_STATUS_B_RANK1_SHIFT 6u
+#define MDC_POWER_STATUS_B_RANK1_MASK 0x000000c0u
+
+/* Initialization sequencer control; refused while the sequencer runs */
+#define MDC_INIT_CTRL_OFFSET 0x0a10u
+#define MDC_INIT_CTRL_RESET 0x00000000u
+#define MDC_INIT_CTRL_START_SHIFT 0u
+#define MDC_INIT_CTRL_START_MASK 0x00000001u
+#define MDC_INIT_CTRL_SKIP_SHIFT 1u
+#define MDC_INIT_CTRL_SKIP_MASK 0x00000002u
+
+/* Initialization sequencer status */
+#define MDC_INIT_STATUS_OFFSET 0x0a14u
+#define MDC_INIT_STATUS_RESET 0x00000000u
+#define MDC_INIT_STATUS_BUSY_SHIFT 0u
+#define MDC_INIT_STATUS_BUSY_MASK 0x00000001u
+#define MDC_INIT_STATUS_DONE_SHIFT 1u
+#define MDC_INIT_STATUS_DONE_MASK 0x00000002u
+#define MDC_INIT_STATUS_ERR_SHIFT 2u
+#define MDC_INIT_STATUS_ERR_MASK 0x00000004u
+#define MDC_INIT_STATUS_POINTER_SHIFT 8u
+#define MDC_INIT_STATUS_POINTER_MASK 0x00003f00u
+
+/* Run-time mode-register write; a write issues it */
+#define MDC_MRW_CMD_OFFSET 0x0a20u
+#define MDC_MRW_CMD_RESET 0x00000000u
+#define MDC_MRW_CMD_DATA_SHIFT 0u
+#define MDC_MRW_CMD_DATA_MASK 0x000000ffu
+#define MDC_MRW_CMD_ADDR_SHIFT 8u
+#define MDC_MRW_CMD_ADDR_MASK 0x0000ff00u
+#define MDC_MRW_CMD_RANKS_SHIFT 24u
+#define MDC_MRW_CMD_RANKS_MASK 0x03000000u
+#define MDC_MRW_CMD_SUBCH_SHIFT 26u
+#define MDC_MRW_CMD_SUBCH_MASK 0x0c000000u
+#define MDC_MRW_CMD_RCD_SHIFT 28u
+#define MDC_MRW_CMD_RCD_MASK 0x10000000u
+
+/* Run-time mode-register write status */
+#define MDC_MRW_STATUS_OFFSET 0x0a24u
+#define MDC_MRW_STATUS_RESET 0x00000000u
+#define MDC_MRW_STATUS_BUSY_SHIFT 0u
+#define MDC_MRW_STATUS_BUSY_MASK 0x00000001u
+
+/* Command list entry 0; refused while the sequencer runs */
+#define MDC_SEQ0_ENTRY_OFFSET 0x0b00u
+#define MDC_SEQ0_ENTRY_RESET 0x00000000u
+#define MDC_SEQ0_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ0_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 1; refused while the sequencer runs */
+#define MDC_SEQ1_ENTRY_OFFSET 0x0b04u
+#define MDC_SEQ1_ENTRY_RESET 0x00000000u
+#define MDC_SEQ1_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ1_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 2; refused while the sequencer runs */
+#define MDC_SEQ2_ENTRY_OFFSET 0x0b08u
+#define MDC_SEQ2_ENTRY_RESET 0x00000000u
+#define MDC_SEQ2_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ2_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 3; refused while the sequencer runs */
+#define MDC_SEQ3_ENTRY_OFFSET 0x0b0cu
+#define MDC_SEQ3_ENTRY_RESET 0x00000000u
+#define MDC_SEQ3_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ3_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 4; refused while the sequencer runs */
+#define MDC_SEQ4_ENTRY_OFFSET 0x0b10u
+#define MDC_SEQ4_ENTRY_RESET 0x00000000u
+#define MDC_SEQ4_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ4_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 5; refused while the sequencer runs */
+#define MDC_SEQ5_ENTRY_OFFSET 0x0b14u
+#define MDC_SEQ5_ENTRY_RESET 0x00000000u
+#define MDC_SEQ5_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ5_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 6; refused while the sequencer runs */
+#define MDC_SEQ6_ENTRY_OFFSET 0x0b18u
+#define MDC_SEQ6_ENTRY_RESET 0x00000000u
+#define MDC_SEQ6_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ6_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 7; refused while the sequencer runs */
+#define MDC_SEQ7_ENTRY_OFFSET 0x0b1cu
+#define MDC_SEQ7_ENTRY_RESET 0x00000000u
+#define MDC_SEQ7_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ7_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 8; refused while the sequencer runs */
+#define MDC_SEQ8_ENTRY_OFFSET 0x0b20u
+#define MDC_SEQ8_ENTRY_RESET 0x00000000u
+#define MDC_SEQ8_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ8_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 9; refused while the sequencer runs */
+#define MDC_SEQ9_ENTRY_OFFSET 0x0b24u
+#define MDC_SEQ9_ENTRY_RESET 0x00000000u
+#define MDC_SEQ9_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ9_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 10; refused while the sequencer runs */
+#define MDC_SEQ10_ENTRY_OFFSET 0x0b28u
+#define MDC_SEQ10_ENTRY_RESET 0x00000000u
+#define MDC_SEQ10_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ10_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 11; refused while the sequencer runs */
+#define MDC_SEQ11_ENTRY_OFFSET 0x0b2cu
+#define MDC_SEQ11_ENTRY_RESET 0x00000000u
+#define MDC_SEQ11_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ11_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 12; refused while the sequencer runs */
+#define MDC_SEQ12_ENTRY_OFFSET 0x0b30u
+#define MDC_SEQ12_ENTRY_RESET 0x00000000u
+#define MDC_SEQ12_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ12_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 13; refused while the sequencer runs */
+#define MDC_SEQ13_ENTRY_OFFSET 0x0b34u
+#define MDC_SEQ13_ENTRY_RESET 0x00000000u
+#define MDC_SEQ13_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ13_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 14; refused while the sequencer runs */
+#define MDC_SEQ14_ENTRY_OFFSET 0x0b38u
+#define MDC_SEQ14_ENTRY_RESET 0x00000000u
+#define MDC_SEQ14_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ14_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 15; refused while the sequencer runs */
+#define MDC_SEQ15_ENTRY_OFFSET 0x0b3cu
+#define MDC_SEQ15_ENTRY_RESET 0x00000000u
+#define MDC_SEQ15_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ15_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 16; refused while the sequencer runs */
+#define MDC_SEQ16_ENTRY_OFFSET 0x0b40u
+#define MDC_SEQ16_ENTRY_RESET 0x00000000u
+#define MDC_SEQ16_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ16_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 17; refused while the sequencer runs */
+#define MDC_SEQ17_ENTRY_OFFSET 0x0b44u
+#define MDC_SEQ17_ENTRY_RESET 0x00000000u
+#define MDC_SEQ17_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ17_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 18; refused while the sequencer runs */
+#define MDC_SEQ18_ENTRY_OFFSET 0x0b48u
+#define MDC_SEQ18_ENTRY_RESET 0x00000000u
+#define MDC_SEQ18_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ18_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 19; refused while the sequencer runs */
+#define MDC_SEQ19_ENTRY_OFFSET 0x0b4cu
+#define MDC_SEQ19_ENTRY_RESET 0x00000000u
+#define MDC_SEQ19_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ19_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 20; refused while the sequencer runs */
+#define MDC_SEQ20_ENTRY_OFFSET 0x0b50u
+#define MDC_SEQ20_ENTRY_RESET 0x00000000u
+#define MDC_SEQ20_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ20_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 21; refused while the sequencer runs */
+#define MDC_SEQ21_ENTRY_OFFSET 0x0b54u
+#define MDC_SEQ21_ENTRY_RESET 0x00000000u
+#define MDC_SEQ21_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ21_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 22; refused while the sequencer runs */
+#define MDC_SEQ22_ENTRY_OFFSET 0x0b58u
+#define MDC_SEQ22_ENTRY_RESET 0x00000000u
+#define MDC_SEQ22_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ22_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 23; refused while the sequencer runs */
+#define MDC_SEQ23_ENTRY_OFFSET 0x0b5cu
+#define MDC_SEQ23_ENTRY_RESET 0x00000000u
+#define MDC_SEQ23_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ23_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 24; refused while the sequencer runs */
+#define MDC_SEQ24_ENTRY_OFFSET 0x0b60u
+#define MDC_SEQ24_ENTRY_RESET 0x00000000u
+#define MDC_SEQ24_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ24_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 25; refused while the sequencer runs */
+#define MDC_SEQ25_ENTRY_OFFSET 0x0b64u
+#define MDC_SEQ25_ENTRY_RESET 0x00000000u
+#define MDC_SEQ25_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ25_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 26; refused while the sequencer runs */
+#define MDC_SEQ26_ENTRY_OFFSET 0x0b68u
+#define MDC_SEQ26_ENTRY_RESET 0x00000000u
+#define MDC_SEQ26_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ26_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 27; refused while the sequencer runs */
+#define MDC_SEQ27_ENTRY_OFFSET 0x0b6cu
+#define MDC_SEQ27_ENTRY_RESET 0x00000000u
+#define MDC_SEQ27_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ27_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 28; refused while the sequencer runs */
+#define MDC_SEQ28_ENTRY_OFFSET 0x0b70u
+#define MDC_SEQ28_ENTRY_RESET 0x00000000u
+#define MDC_SEQ28_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ28_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 29; refused while the sequencer runs */
+#define MDC_SEQ29_ENTRY_OFFSET 0x0b74u
+#define MDC_SEQ29_ENTRY_RESET 0x00000000u
+#define MDC_SEQ29_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ29_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 30; refused while the sequencer runs */
+#define MDC_SEQ30_ENTRY_OFFSET 0x0b78u
+#define MDC_SEQ30_ENTRY_RESET 0x00000000u
+#define MDC_SEQ30_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ30_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 31; refused while the sequencer runs */
+#define MDC_SEQ31_ENTRY_OFFSET 0x0b7cu
+#define MDC_SEQ31_ENTRY_RESET 0x00000000u
+#define MDC_SEQ31_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ31_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 32; refused while the sequencer runs */
+#define MDC_SEQ32_ENTRY_OFFSET 0x0b80u
+#define MDC_SEQ32_ENTRY_RESET 0x00000000u
+#define MDC_SEQ32_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ32_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 33; refused while the sequencer runs */
+#define MDC_SEQ33_ENTRY_OFFSET 0x0b84u
+#define MDC_SEQ33_ENTRY_RESET 0x00000000u
+#define MDC_SEQ33_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ33_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 34; refused while the sequencer runs */
+#define MDC_SEQ34_ENTRY_OFFSET 0x0b88u
+#define MDC_SEQ34_ENTRY_RESET 0x00000000u
+#define MDC_SEQ34_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ34_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 35; refused while the sequencer runs */
+#define MDC_SEQ35_ENTRY_OFFSET 0x0b8cu
+#define MDC_SEQ35_ENTRY_RESET 0x00000000u
+#define MDC_SEQ35_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ35_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 36; refused while the sequencer runs */
+#define MDC_SEQ36_ENTRY_OFFSET 0x0b90u
+#define MDC_SEQ36_ENTRY_RESET 0x00000000u
+#define MDC_SEQ36_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ36_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 37; refused while the sequencer runs */
+#define MDC_SEQ37_ENTRY_OFFSET 0x0b94u
+#define MDC_SEQ37_ENTRY_RESET 0x00000000u
+#define MDC_SEQ37_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ37_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 38; refused while the sequencer runs */
+#define MDC_SEQ38_ENTRY_OFFSET 0x0b98u
+#define MDC_SEQ38_ENTRY_RESET 0x00000000u
+#define MDC_SEQ38_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ38_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 39; refused while the sequencer runs */
+#define MDC_SEQ39_ENTRY_OFFSET 0x0b9cu
+#define MDC_SEQ39_ENTRY_RESET 0x00000000u
+#define MDC_SEQ39_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ39_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 40; refused while the sequencer runs */
+#define MDC_SEQ40_ENTRY_OFFSET 0x0ba0u
+#define MDC_SEQ40_ENTRY_RESET 0x00000000u
+#define MDC_SEQ40_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ40_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 41; refused while the sequencer runs */
+#define MDC_SEQ41_ENTRY_OFFSET 0x0ba4u
+#define MDC_SEQ41_ENTRY_RESET 0x00000000u
+#define MDC_SEQ41_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ41_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 42; refused while the sequencer runs */
+#define MDC_SEQ42_ENTRY_OFFSET 0x0ba8u
+#define MDC_SEQ42_ENTRY_RESET 0x00000000u
+#define MDC_SEQ42_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ42_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 43; refused while the sequencer runs */
+#define MDC_SEQ43_ENTRY_OFFSET 0x0bacu
+#define MDC_SEQ43_ENTRY_RESET 0x00000000u
+#define MDC_SEQ43_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ43_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 44; refused while the sequencer runs */
+#define MDC_SEQ44_ENTRY_OFFSET 0x0bb0u
+#define MDC_SEQ44_ENTRY_RESET 0x00000000u
+#define MDC_SEQ44_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ44_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 45; refused while the sequencer runs */
+#define MDC_SEQ45_ENTRY_OFFSET 0x0bb4u
+#define MDC_SEQ45_ENTRY_RESET 0x00000000u
+#define MDC_SEQ45_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ45_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 46; refused while the sequencer runs */
+#define MDC_SEQ46_ENTRY_OFFSET 0x0bb8u
+#define MDC_SEQ46_ENTRY_RESET 0x00000000u
+#define MDC_SEQ46_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ46_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 47; refused while the sequencer runs */
+#define MDC_SEQ47_ENTRY_OFFSET 0x0bbcu
+#define MDC_SEQ47_ENTRY_RESET 0x00000000u
+#define MDC_SEQ47_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ47_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 48; refused while the sequencer runs */
+#define MDC_SEQ48_ENTRY_OFFSET 0x0bc0u
+#define MDC_SEQ48_ENTRY_RESET 0x00000000u
+#define MDC_SEQ48_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ48_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 49; refused while the sequencer runs */
+#define MDC_SEQ49_ENTRY_OFFSET 0x0bc4u
+#define MDC_SEQ49_ENTRY_RESET 0x00000000u
+#define MDC_SEQ49_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ49_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 50; refused while the sequencer runs */
+#define MDC_SEQ50_ENTRY_OFFSET 0x0bc8u
+#define MDC_SEQ50_ENTRY_RESET 0x00000000u
+#define MDC_SEQ50_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ50_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 51; refused while the sequencer runs */
+#define MDC_SEQ51_ENTRY_OFFSET 0x0bccu
+#define MDC_SEQ51_ENTRY_RESET 0x00000000u
+#define MDC_SEQ51_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ51_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 52; refused while the sequencer runs */
+#define MDC_SEQ52_ENTRY_OFFSET 0x0bd0u
+#define MDC_SEQ52_ENTRY_RESET 0x00000000u
+#define MDC_SEQ52_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ52_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 53; refused while the sequencer runs */
+#define MDC_SEQ53_ENTRY_OFFSET 0x0bd4u
+#define MDC_SEQ53_ENTRY_RESET 0x00000000u
+#define MDC_SEQ53_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ53_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 54; refused while the sequencer runs */
+#define MDC_SEQ54_ENTRY_OFFSET 0x0bd8u
+#define MDC_SEQ54_ENTRY_RESET 0x00000000u
+#define MDC_SEQ54_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ54_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 55; refused while the sequencer runs */
+#define MDC_SEQ55_ENTRY_OFFSET 0x0bdcu
+#define MDC_SEQ55_ENTRY_RESET 0x00000000u
+#define MDC_SEQ55_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ55_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 56; refused while the sequencer runs */
+#define MDC_SEQ56_ENTRY_OFFSET 0x0be0u
+#define MDC_SEQ56_ENTRY_RESET 0x00000000u
+#define MDC_SEQ56_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ56_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 57; refused while the sequencer runs */
+#define MDC_SEQ57_ENTRY_OFFSET 0x0be4u
+#define MDC_SEQ57_ENTRY_RESET 0x00000000u
+#define MDC_SEQ57_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ57_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 58; refused while the sequencer runs */
+#define MDC_SEQ58_ENTRY_OFFSET 0x0be8u
+#define MDC_SEQ58_ENTRY_RESET 0x00000000u
+#define MDC_SEQ58_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ58_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 59; refused while the sequencer runs */
+#define MDC_SEQ59_ENTRY_OFFSET 0x0becu
+#define MDC_SEQ59_ENTRY_RESET 0x00000000u
+#define MDC_SEQ59_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ59_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 60; refused while the sequencer runs */
+#define MDC_SEQ60_ENTRY_OFFSET 0x0bf0u
+#define MDC_SEQ60_ENTRY_RESET 0x00000000u
+#define MDC_SEQ60_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ60_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 61; refused while the sequencer runs */
+#define MDC_SEQ61_ENTRY_OFFSET 0x0bf4u
+#define MDC_SEQ61_ENTRY_RESET 0x00000000u
+#define MDC_SEQ61_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ61_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 62; refused while the sequencer runs */
+#define MDC_SEQ62_ENTRY_OFFSET 0x0bf8u
+#define MDC_SEQ62_ENTRY_RESET 0x00000000u
+#define MDC_SEQ62_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ62_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Command list entry 63; refused while the sequencer runs */
+#define MDC_SEQ63_ENTRY_OFFSET 0x0bfcu
+#define MDC_SEQ63_ENTRY_RESET 0x00000000u
+#define MDC_SEQ63_ENTRY_COMMAND_SHIFT 0u
+#define MDC_SEQ63_ENTRY_COMMAND_MASK 0xffffffffu
+
+/* Performance counter control */
+#define MDC_PERF_CTRL_OFFSET 0x0c00u
+#define MDC_PERF_CTRL_RESET 0x00000000u
+#define MDC_PERF_CTRL_FREEZE_SHIFT 0u
+#define MDC_PERF_CTRL_FREEZE_MASK 0x00000001u
+#define MDC_PERF_CTRL_CLEAR_SHIFT 1u
+#define MDC_PERF_CTRL_CLEAR_MASK 0x00000002u
+#define MDC_PERF_CTRL_SNAPSHOT_SHIFT 2u
+#define MDC_PERF_CTRL_SNAPSHOT_MASK 0x00000004u
+
+/* Cycles counted while not frozen, bits 31 to 0 of the snapshot */
+#define MDC_CYCLES_LO_OFFSET 0x0c08u
+#define MDC_CYCLES_LO_RESET 0x00000000u
+#define MDC_CYCLES_LO_COUNT_SHIFT 0u
+#define MDC_CYCLES_LO_COUNT_MASK 0xffffffffu
+
+/* Cycles counted while not frozen, bits 47 to 32 of the snapshot */
+#define MDC_CYCLES_HI_OFFSET 0x0c0cu
+#define MDC_CYCLES_HI_RESET 0x00000000u
+#define MDC_CYCLES_HI_COUNT_SHIFT 0u
+#define MDC_CYCLES_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 0 read commands, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH0_RD_LO_OFFSET 0x0c80u
+#define MDC_SUBCH0_RD_LO_RESET 0x00000000u
+#define MDC_SUBCH0_RD_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH0_RD_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 0 read commands, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH0_RD_HI_OFFSET 0x0c84u
+#define MDC_SUBCH0_RD_HI_RESET 0x00000000u
+#define MDC_SUBCH0_RD_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH0_RD_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 0 write commands, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH0_WR_LO_OFFSET 0x0c88u
+#define MDC_SUBCH0_WR_LO_RESET 0x00000000u
+#define MDC_SUBCH0_WR_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH0_WR_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 0 write commands, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH0_WR_HI_OFFSET 0x0c8cu
+#define MDC_SUBCH0_WR_HI_RESET 0x00000000u
+#define MDC_SUBCH0_WR_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH0_WR_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 0 activates, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH0_ACT_LO_OFFSET 0x0c90u
+#define MDC_SUBCH0_ACT_LO_RESET 0x00000000u
+#define MDC_SUBCH0_ACT_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH0_ACT_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 0 activates, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH0_ACT_HI_OFFSET 0x0c94u
+#define MDC_SUBCH0_ACT_HI_RESET 0x00000000u
+#define MDC_SUBCH0_ACT_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH0_ACT_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 0 precharges of every kind, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH0_PRE_LO_OFFSET 0x0c98u
+#define MDC_SUBCH0_PRE_LO_RESET 0x00000000u
+#define MDC_SUBCH0_PRE_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH0_PRE_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 0 precharges of every kind, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH0_PRE_HI_OFFSET 0x0c9cu
+#define MDC_SUBCH0_PRE_HI_RESET 0x00000000u
+#define MDC_SUBCH0_PRE_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH0_PRE_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 0 column commands after the first since the activate, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH0_ROW_HIT_LO_OFFSET 0x0ca0u
+#define MDC_SUBCH0_ROW_HIT_LO_RESET 0x00000000u
+#define MDC_SUBCH0_ROW_HIT_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH0_ROW_HIT_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 0 column commands after the first since the activate, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH0_ROW_HIT_HI_OFFSET 0x0ca4u
+#define MDC_SUBCH0_ROW_HIT_HI_RESET 0x00000000u
+#define MDC_SUBCH0_ROW_HIT_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH0_ROW_HIT_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 0 first column commands after an activate, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH0_ROW_MISS_LO_OFFSET 0x0ca8u
+#define MDC_SUBCH0_ROW_MISS_LO_RESET 0x00000000u
+#define MDC_SUBCH0_ROW_MISS_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH0_ROW_MISS_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 0 first column commands after an activate, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH0_ROW_MISS_HI_OFFSET 0x0cacu
+#define MDC_SUBCH0_ROW_MISS_HI_RESET 0x00000000u
+#define MDC_SUBCH0_ROW_MISS_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH0_ROW_MISS_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 0 read-write turnarounds, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH0_TURN_LO_OFFSET 0x0cb0u
+#define MDC_SUBCH0_TURN_LO_RESET 0x00000000u
+#define MDC_SUBCH0_TURN_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH0_TURN_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 0 read-write turnarounds, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH0_TURN_HI_OFFSET 0x0cb4u
+#define MDC_SUBCH0_TURN_HI_RESET 0x00000000u
+#define MDC_SUBCH0_TURN_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH0_TURN_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 0 all-bank refreshes, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH0_REFAB_LO_OFFSET 0x0cb8u
+#define MDC_SUBCH0_REFAB_LO_RESET 0x00000000u
+#define MDC_SUBCH0_REFAB_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH0_REFAB_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 0 all-bank refreshes, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH0_REFAB_HI_OFFSET 0x0cbcu
+#define MDC_SUBCH0_REFAB_HI_RESET 0x00000000u
+#define MDC_SUBCH0_REFAB_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH0_REFAB_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 0 same-bank refreshes, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH0_REFSB_LO_OFFSET 0x0cc0u
+#define MDC_SUBCH0_REFSB_LO_RESET 0x00000000u
+#define MDC_SUBCH0_REFSB_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH0_REFSB_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 0 same-bank refreshes, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH0_REFSB_HI_OFFSET 0x0cc4u
+#define MDC_SUBCH0_REFSB_HI_RESET 0x00000000u
+#define MDC_SUBCH0_REFSB_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH0_REFSB_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 0 refresh-management commands, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH0_RFM_LO_OFFSET 0x0cc8u
+#define MDC_SUBCH0_RFM_LO_RESET 0x00000000u
+#define MDC_SUBCH0_RFM_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH0_RFM_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 0 refresh-management commands, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH0_RFM_HI_OFFSET 0x0cccu
+#define MDC_SUBCH0_RFM_HI_RESET 0x00000000u
+#define MDC_SUBCH0_RFM_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH0_RFM_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 0 cycles with a bank group held by the activation limiter, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH0_LIMIT_LO_OFFSET 0x0cd0u
+#define MDC_SUBCH0_LIMIT_LO_RESET 0x00000000u
+#define MDC_SUBCH0_LIMIT_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH0_LIMIT_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 0 cycles with a bank group held by the activation limiter, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH0_LIMIT_HI_OFFSET 0x0cd4u
+#define MDC_SUBCH0_LIMIT_HI_RESET 0x00000000u
+#define MDC_SUBCH0_LIMIT_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH0_LIMIT_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 0 aLERT replays started, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH0_REPLAY_LO_OFFSET 0x0cd8u
+#define MDC_SUBCH0_REPLAY_LO_RESET 0x00000000u
+#define MDC_SUBCH0_REPLAY_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH0_REPLAY_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 0 aLERT replays started, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH0_REPLAY_HI_OFFSET 0x0cdcu
+#define MDC_SUBCH0_REPLAY_HI_RESET 0x00000000u
+#define MDC_SUBCH0_REPLAY_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH0_REPLAY_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 0 phases with data on the bus, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH0_DATA_PHASES_LO_OFFSET 0x0ce0u
+#define MDC_SUBCH0_DATA_PHASES_LO_RESET 0x00000000u
+#define MDC_SUBCH0_DATA_PHASES_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH0_DATA_PHASES_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 0 phases with data on the bus, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH0_DATA_PHASES_HI_OFFSET 0x0ce4u
+#define MDC_SUBCH0_DATA_PHASES_HI_RESET 0x00000000u
+#define MDC_SUBCH0_DATA_PHASES_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH0_DATA_PHASES_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 0 rank cycles in power-down, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH0_PD_CYCLES_LO_OFFSET 0x0ce8u
+#define MDC_SUBCH0_PD_CYCLES_LO_RESET 0x00000000u
+#define MDC_SUBCH0_PD_CYCLES_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH0_PD_CYCLES_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 0 rank cycles in power-down, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH0_PD_CYCLES_HI_OFFSET 0x0cecu
+#define MDC_SUBCH0_PD_CYCLES_HI_RESET 0x00000000u
+#define MDC_SUBCH0_PD_CYCLES_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH0_PD_CYCLES_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 0 rank cycles in self-refresh, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH0_SR_CYCLES_LO_OFFSET 0x0cf0u
+#define MDC_SUBCH0_SR_CYCLES_LO_RESET 0x00000000u
+#define MDC_SUBCH0_SR_CYCLES_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH0_SR_CYCLES_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 0 rank cycles in self-refresh, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH0_SR_CYCLES_HI_OFFSET 0x0cf4u
+#define MDC_SUBCH0_SR_CYCLES_HI_RESET 0x00000000u
+#define MDC_SUBCH0_SR_CYCLES_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH0_SR_CYCLES_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 0 mode-register writes, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH0_MRW_LO_OFFSET 0x0cf8u
+#define MDC_SUBCH0_MRW_LO_RESET 0x00000000u
+#define MDC_SUBCH0_MRW_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH0_MRW_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 0 mode-register writes, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH0_MRW_HI_OFFSET 0x0cfcu
+#define MDC_SUBCH0_MRW_HI_RESET 0x00000000u
+#define MDC_SUBCH0_MRW_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH0_MRW_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 1 read commands, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH1_RD_LO_OFFSET 0x0d00u
+#define MDC_SUBCH1_RD_LO_RESET 0x00000000u
+#define MDC_SUBCH1_RD_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH1_RD_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 1 read commands, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH1_RD_HI_OFFSET 0x0d04u
+#define MDC_SUBCH1_RD_HI_RESET 0x00000000u
+#define MDC_SUBCH1_RD_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH1_RD_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 1 write commands, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH1_WR_LO_OFFSET 0x0d08u
+#define MDC_SUBCH1_WR_LO_RESET 0x00000000u
+#define MDC_SUBCH1_WR_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH1_WR_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 1 write commands, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH1_WR_HI_OFFSET 0x0d0cu
+#define MDC_SUBCH1_WR_HI_RESET 0x00000000u
+#define MDC_SUBCH1_WR_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH1_WR_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 1 activates, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH1_ACT_LO_OFFSET 0x0d10u
+#define MDC_SUBCH1_ACT_LO_RESET 0x00000000u
+#define MDC_SUBCH1_ACT_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH1_ACT_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 1 activates, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH1_ACT_HI_OFFSET 0x0d14u
+#define MDC_SUBCH1_ACT_HI_RESET 0x00000000u
+#define MDC_SUBCH1_ACT_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH1_ACT_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 1 precharges of every kind, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH1_PRE_LO_OFFSET 0x0d18u
+#define MDC_SUBCH1_PRE_LO_RESET 0x00000000u
+#define MDC_SUBCH1_PRE_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH1_PRE_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 1 precharges of every kind, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH1_PRE_HI_OFFSET 0x0d1cu
+#define MDC_SUBCH1_PRE_HI_RESET 0x00000000u
+#define MDC_SUBCH1_PRE_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH1_PRE_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 1 column commands after the first since the activate, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH1_ROW_HIT_LO_OFFSET 0x0d20u
+#define MDC_SUBCH1_ROW_HIT_LO_RESET 0x00000000u
+#define MDC_SUBCH1_ROW_HIT_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH1_ROW_HIT_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 1 column commands after the first since the activate, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH1_ROW_HIT_HI_OFFSET 0x0d24u
+#define MDC_SUBCH1_ROW_HIT_HI_RESET 0x00000000u
+#define MDC_SUBCH1_ROW_HIT_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH1_ROW_HIT_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 1 first column commands after an activate, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH1_ROW_MISS_LO_OFFSET 0x0d28u
+#define MDC_SUBCH1_ROW_MISS_LO_RESET 0x00000000u
+#define MDC_SUBCH1_ROW_MISS_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH1_ROW_MISS_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 1 first column commands after an activate, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH1_ROW_MISS_HI_OFFSET 0x0d2cu
+#define MDC_SUBCH1_ROW_MISS_HI_RESET 0x00000000u
+#define MDC_SUBCH1_ROW_MISS_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH1_ROW_MISS_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 1 read-write turnarounds, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH1_TURN_LO_OFFSET 0x0d30u
+#define MDC_SUBCH1_TURN_LO_RESET 0x00000000u
+#define MDC_SUBCH1_TURN_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH1_TURN_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 1 read-write turnarounds, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH1_TURN_HI_OFFSET 0x0d34u
+#define MDC_SUBCH1_TURN_HI_RESET 0x00000000u
+#define MDC_SUBCH1_TURN_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH1_TURN_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 1 all-bank refreshes, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH1_REFAB_LO_OFFSET 0x0d38u
+#define MDC_SUBCH1_REFAB_LO_RESET 0x00000000u
+#define MDC_SUBCH1_REFAB_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH1_REFAB_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 1 all-bank refreshes, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH1_REFAB_HI_OFFSET 0x0d3cu
+#define MDC_SUBCH1_REFAB_HI_RESET 0x00000000u
+#define MDC_SUBCH1_REFAB_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH1_REFAB_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 1 same-bank refreshes, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH1_REFSB_LO_OFFSET 0x0d40u
+#define MDC_SUBCH1_REFSB_LO_RESET 0x00000000u
+#define MDC_SUBCH1_REFSB_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH1_REFSB_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 1 same-bank refreshes, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH1_REFSB_HI_OFFSET 0x0d44u
+#define MDC_SUBCH1_REFSB_HI_RESET 0x00000000u
+#define MDC_SUBCH1_REFSB_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH1_REFSB_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 1 refresh-management commands, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH1_RFM_LO_OFFSET 0x0d48u
+#define MDC_SUBCH1_RFM_LO_RESET 0x00000000u
+#define MDC_SUBCH1_RFM_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH1_RFM_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 1 refresh-management commands, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH1_RFM_HI_OFFSET 0x0d4cu
+#define MDC_SUBCH1_RFM_HI_RESET 0x00000000u
+#define MDC_SUBCH1_RFM_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH1_RFM_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 1 cycles with a bank group held by the activation limiter, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH1_LIMIT_LO_OFFSET 0x0d50u
+#define MDC_SUBCH1_LIMIT_LO_RESET 0x00000000u
+#define MDC_SUBCH1_LIMIT_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH1_LIMIT_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 1 cycles with a bank group held by the activation limiter, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH1_LIMIT_HI_OFFSET 0x0d54u
+#define MDC_SUBCH1_LIMIT_HI_RESET 0x00000000u
+#define MDC_SUBCH1_LIMIT_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH1_LIMIT_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 1 aLERT replays started, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH1_REPLAY_LO_OFFSET 0x0d58u
+#define MDC_SUBCH1_REPLAY_LO_RESET 0x00000000u
+#define MDC_SUBCH1_REPLAY_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH1_REPLAY_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 1 aLERT replays started, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH1_REPLAY_HI_OFFSET 0x0d5cu
+#define MDC_SUBCH1_REPLAY_HI_RESET 0x00000000u
+#define MDC_SUBCH1_REPLAY_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH1_REPLAY_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 1 phases with data on the bus, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH1_DATA_PHASES_LO_OFFSET 0x0d60u
+#define MDC_SUBCH1_DATA_PHASES_LO_RESET 0x00000000u
+#define MDC_SUBCH1_DATA_PHASES_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH1_DATA_PHASES_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 1 phases with data on the bus, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH1_DATA_PHASES_HI_OFFSET 0x0d64u
+#define MDC_SUBCH1_DATA_PHASES_HI_RESET 0x00000000u
+#define MDC_SUBCH1_DATA_PHASES_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH1_DATA_PHASES_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 1 rank cycles in power-down, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH1_PD_CYCLES_LO_OFFSET 0x0d68u
+#define MDC_SUBCH1_PD_CYCLES_LO_RESET 0x00000000u
+#define MDC_SUBCH1_PD_CYCLES_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH1_PD_CYCLES_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 1 rank cycles in power-down, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH1_PD_CYCLES_HI_OFFSET 0x0d6cu
+#define MDC_SUBCH1_PD_CYCLES_HI_RESET 0x00000000u
+#define MDC_SUBCH1_PD_CYCLES_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH1_PD_CYCLES_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 1 rank cycles in self-refresh, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH1_SR_CYCLES_LO_OFFSET 0x0d70u
+#define MDC_SUBCH1_SR_CYCLES_LO_RESET 0x00000000u
+#define MDC_SUBCH1_SR_CYCLES_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH1_SR_CYCLES_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 1 rank cycles in self-refresh, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH1_SR_CYCLES_HI_OFFSET 0x0d74u
+#define MDC_SUBCH1_SR_CYCLES_HI_RESET 0x00000000u
+#define MDC_SUBCH1_SR_CYCLES_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH1_SR_CYCLES_HI_COUNT_MASK 0x0000ffffu
+
+/* Sub-channel 1 mode-register writes, bits 31 to 0 of the snapshot */
+#define MDC_SUBCH1_MRW_LO_OFFSET 0x0d78u
+#define MDC_SUBCH1_MRW_LO_RESET 0x00000000u
+#define MDC_SUBCH1_MRW_LO_COUNT_SHIFT 0u
+#define MDC_SUBCH1_MRW_LO_COUNT_MASK 0xffffffffu
+
+/* Sub-channel 1 mode-register writes, bits 47 to 32 of the snapshot */
+#define MDC_SUBCH1_MRW_HI_OFFSET 0x0d7cu
+#define MDC_SUBCH1_MRW_HI_RESET 0x00000000u
+#define MDC_SUBCH1_MRW_HI_COUNT_SHIFT 0u
+#define MDC_SUBCH1_MRW_HI_COUNT_MASK 0x0000ffffu
+
+/* Port 0 lines admitted as reads, bits 31 to 0 of the snapshot */
+#define MDC_PORT0_RD_LINES_LO_OFFSET 0x0d80u
+#define MDC_PORT0_RD_LINES_LO_RESET 0x00000000u
+#define MDC_PORT0_RD_LINES_LO_COUNT_SHIFT 0u
+#define MDC_PORT0_RD_LINES_LO_COUNT_MASK 0xffffffffu
+
+/* Port 0 lines admitted as reads, bits 47 to 32 of the snapshot */
+#define MDC_PORT0_RD_LINES_HI_OFFSET 0x0d84u
+#define MDC_PORT0_RD_LINES_HI_RESET 0x00000000u
+#define MDC_PORT0_RD_LINES_HI_COUNT_SHIFT 0u
+#define MDC_PORT0_RD_LINES_HI_COUNT_MASK 0x0000ffffu
+
+/* Port 0 lines admitted as writes, bits 31 to 0 of the snapshot */
+#define MDC_PORT0_WR_LINES_LO_OFFSET 0x0d88u
+#define MDC_PORT0_WR_LINES_LO_RESET 0x00000000u
+#define MDC_PORT0_WR_LINES_LO_COUNT_SHIFT 0u
+#define MDC_PORT0_WR_LINES_LO_COUNT_MASK 0xffffffffu
+
+/* Port 0 lines admitted as writes, bits 47 to 32 of the snapshot */
+#define MDC_PORT0_WR_LINES_HI_OFFSET 0x0d8cu
+#define MDC_PORT0_WR_LINES_HI_RESET 0x00000000u
+#define MDC_PORT0_WR_LINES_HI_COUNT_SHIFT 0u
+#define MDC_PORT0_WR_LINES_HI_COUNT_MASK 0x0000ffffu
+
+/* Port 0 read latency sum in cycles, bits 31 to 0 of the snapshot */
+#define MDC_PORT0_LAT_SUM_LO_OFFSET 0x0d90u
+#define MDC_PORT0_LAT_SUM_LO_RESET 0x00000000u
+#define MDC_PORT0_LAT_SUM_LO_COUNT_SHIFT 0u
+#define MDC_PORT0_LAT_SUM_LO_COUNT_MASK 0xffffffffu
+
+/* Port 0 read latency sum in cycles, bits 47 to 32 of the snapshot */
+#define MDC_PORT0_LAT_SUM_HI_OFFSET 0x0d94u
+#define MDC_PORT0_LAT_SUM_HI_RESET 0x00000000u
+#define MDC_PORT0_LAT_SUM_HI_COUNT_SHIFT 0u
+#define MDC_PORT0_LAT_SUM_HI_COUNT_MASK 0x0000ffffu
+
+/* Port 0 largest read latency in cycles, from the snapshot */
+#define MDC_PORT0_LAT_MAX_OFFSET 0x0d98u
+#define MDC_PORT0_LAT_MAX_RESET 0x00000000u
+#define MDC_PORT0_LAT_MAX_COUNT_SHIFT 0u
+#define MDC_PORT0_LAT_MAX_COUNT_MASK 0x0000ffffu
+
+/* Port 1 lines admitted as reads, bits 31 to 0 of the snapshot */
+#define MDC_PORT1_RD_LINES_LO_OFFSET 0x0da0u
+#define MDC_PORT1_RD_LINES_LO_RESET 0x00000000u
+#define MDC_PORT1_RD_LINES_LO_COUNT_SHIFT 0u
+#define MDC_PORT1_RD_LINES_LO_COUNT_MASK 0xffffffffu
+
+/* Port 1 lines admitted as reads, bits 47 to 32 of the snapshot */
+#define MDC_PORT1_RD_LINES_HI_OFFSET 0x0da4u
+#define MDC_PORT1_RD_LINES_HI_RESET 0x00000000u
+#define MDC_PORT1_RD_LINES_HI_COUNT_SHIFT 0u
+#define MDC_PORT1_RD_LINES_HI_COUNT_MASK 0x0000ffffu
+
+/* Port 1 lines admitted as writes, bits 31 to 0 of the snapshot */
+#define MDC_PORT1_WR_LINES_LO_OFFSET 0x0da8u
+#define MDC_PORT1_WR_LINES_LO_RESET 0x00000000u
+#define MDC_PORT1_WR_LINES_LO_COUNT_SHIFT 0u
+#define MDC_PORT1_WR_LINES_LO_COUNT_MASK 0xffffffffu
+
+/* Port 1 lines admitted as writes, bits 47 to 32 of the snapshot */
+#define MDC_PORT1_WR_LINES_HI_OFFSET 0x0dacu
+#define MDC_PORT1_WR_LINES_HI_RESET 0x00000000u
+#define MDC_PORT1_WR_LINES_HI_COUNT_SHIFT 0u
+#define MDC_PORT1_WR_LINES_HI_COUNT_MASK 0x0000ffffu
+
+/* Port 1 read latency sum in cycles, bits 31 to 0 of the snapshot */
+#define MDC_PORT1_LAT_SUM_LO_OFFSET 0x0db0u
+#define MDC_PORT1_LAT_SUM_LO_RESET 0x00000000u
+#define MDC_PORT1_LAT_SUM_LO_COUNT_SHIFT 0u
+#define MDC_PORT1_LAT_SUM_LO_COUNT_MASK 0xffffffffu
+
+/* Port 1 read latency sum in cycles, bits 47 to 32 of the snapshot */
+#define MDC_PORT1_LAT_SUM_HI_OFFSET 0x0db4u
+#define MDC_PORT1_LAT_SUM_HI_RESET 0x00000000u
+#define MDC_PORT1_LAT_SUM_HI_COUNT_SHIFT 0u
+#define MDC_PORT1_LAT_SUM_HI_COUNT_MASK 0x0000ffffu
+
+/* Port 1 largest read latency in cycles, from the snapshot */
+#define MDC_PORT1_LAT_MAX_OFFSET 0x0db8u
+#define MDC_PORT1_LAT_MAX_RESET 0x00000000u
+#define MDC_PORT1_LAT_MAX_COUNT_SHIFT 0u
+#define MDC_PORT1_LAT_MAX_COUNT_MASK 0x0000ffffu
+
+/* Port 2 lines admitted as reads, bits 31 to 0 of the snapshot */
+#define MDC_PORT2_RD_LINES_LO_OFFSET 0x0dc0u
+#define MDC_PORT2_RD_LINES_LO_RESET 0x00000000u
+#define MDC_PORT2_RD_LINES_LO_COUNT_SHIFT 0u
+#define MDC_PORT2_RD_LINES_LO_COUNT_MASK 0xffffffffu
+
+/* Port 2 lines admitted as reads, bits 47 to 32 of the snapshot */
+#define MDC_PORT2_RD_LINES_HI_OFFSET 0x0dc4u
+#define MDC_PORT2_RD_LINES_HI_RESET 0x00000000u
+#define MDC_PORT2_RD_LINES_HI_COUNT_SHIFT 0u
+#define MDC_PORT2_RD_LINES_HI_COUNT_MASK 0x0000ffffu
+
+/* Port 2 lines admitted as writes, bits 31 to 0 of the snapshot */
+#define MDC_PORT2_WR_LINES_LO_OFFSET 0x0dc8u
+#define MDC_PORT2_WR_LINES_LO_RESET 0x00000000u
+#define MDC_PORT2_WR_LINES_LO_COUNT_SHIFT 0u
+#define MDC_PORT2_WR_LINES_LO_COUNT_MASK 0xffffffffu
+
+/* Port 2 lines admitted as writes, bits 47 to 32 of the snapshot */
+#define MDC_PORT2_WR_LINES_HI_OFFSET 0x0dccu
+#define MDC_PORT2_WR_LINES_HI_RESET 0x00000000u
+#define MDC_PORT2_WR_LINES_HI_COUNT_SHIFT 0u
+#define MDC_PORT2_WR_LINES_HI_COUNT_MASK 0x0000ffffu
+
+/* Port 2 read latency sum in cycles, bits 31 to 0 of the snapshot */
+#define MDC_PORT2_LAT_SUM_LO_OFFSET 0x0dd0u
+#define MDC_PORT2_LAT_SUM_LO_RESET 0x00000000u
+#define MDC_PORT2_LAT_SUM_LO_COUNT_SHIFT 0u
+#define MDC_PORT2_LAT_SUM_LO_COUNT_MASK 0xffffffffu
+
+/* Port 2 read latency sum in cycles, bits 47 to 32 of the snapshot */
+#define MDC_PORT2_LAT_SUM_HI_OFFSET 0x0dd4u
+#define MDC_PORT2_LAT_SUM_HI_RESET 0x00000000u
+#define MDC_PORT2_LAT_SUM_HI_COUNT_SHIFT 0u
+#define MDC_PORT2_LAT_SUM_HI_COUNT_MASK 0x0000ffffu
+
+/* Port 2 largest read latency in cycles, from the snapshot */
+#define MDC_PORT2_LAT_MAX_OFFSET 0x0dd8u
+#define MDC_PORT2_LAT_MAX_RESET 0x00000000u
+#define MDC_PORT2_LAT_MAX_COUNT_SHIFT 0u
+#define MDC_PORT2_LAT_MAX_COUNT_MASK 0x0000ffffu
+
+/* Port 3 lines admitted as reads, bits 31 to 0 of the snapshot */
+#define MDC_PORT3_RD_LINES_LO_OFFSET 0x0de0u
+#define MDC_PORT3_RD_LINES_LO_RESET 0x00000000u
+#define MDC_PORT3_RD_LINES_LO_COUNT_SHIFT 0u
+#define MDC_PORT3_RD_LINES_LO_COUNT_MASK 0xffffffffu
+
+/* Port 3 lines admitted as reads, bits 47 to 32 of the snapshot */
+#define MDC_PORT3_RD_LINES_HI_OFFSET 0x0de4u
+#define MDC_PORT3_RD_LINES_HI_RESET 0x00000000u
+#define MDC_PORT3_RD_LINES_HI_COUNT_SHIFT 0u
+#define MDC_PORT3_RD_LINES_HI_COUNT_MASK 0x0000ffffu
+
+/* Port 3 lines admitted as writes, bits 31 to 0 of the snapshot */
+#define MDC_PORT3_WR_LINES_LO_OFFSET 0x0de8u
+#define MDC_PORT3_WR_LINES_LO_RESET 0x00000000u
+#define MDC_PORT3_WR_LINES_LO_COUNT_SHIFT 0u
+#define MDC_PORT3_WR_LINES_LO_COUNT_MASK 0xffffffffu
+
+/* Port 3 lines admitted as writes, bits 47 to 32 of the snapshot */
+#define MDC_PORT3_WR_LINES_HI_OFFSET 0x0decu
+#define MDC_PORT3_WR_LINES_HI_RESET 0x00000000u
+#define MDC_PORT3_WR_LINES_HI_COUNT_SHIFT 0u
+#define MDC_PORT3_WR_LINES_HI_COUNT_MASK 0x0000ffffu
+
+/* Port 3 read latency sum in cycles, bits 31 to 0 of the snapshot */
+#define MDC_PORT3_LAT_SUM_LO_OFFSET 0x0df0u
+#define MDC_PORT3_LAT_SUM_LO_RESET 0x00000000u
+#define MDC_PORT3_LAT_SUM_LO_COUNT_SHIFT 0u
+#define MDC_PORT3_LAT_SUM_LO_COUNT_MASK 0xffffffffu
+
+/* Port 3 read latency sum in cycles, bits 47 to 32 of the snapshot */
+#define MDC_PORT3_LAT_SUM_HI_OFFSET 0x0df4u
+#define MDC_PORT3_LAT_SUM_HI_RESET 0x00000000u
+#define MDC_PORT3_LAT_SUM_HI_COUNT_SHIFT 0u
+#define MDC_PORT3_LAT_SUM_HI_COUNT_MASK 0x0000ffffu
+
+/* Port 3 largest read latency in cycles, from the snapshot */
+#define MDC_PORT3_LAT_MAX_OFFSET 0x0df8u
+#define MDC_PORT3_LAT_MAX_RESET 0x00000000u
+#define MDC_PORT3_LAT_MAX_COUNT_SHIFT 0u
+#define MDC_PORT3_LAT_MAX_COUNT_MASK 0x0000ffffu
 
 #endif /* MDC_REGS_H */

@@ -545,6 +545,849 @@ package mdc_reg_pkg;
   localparam logic [31:0] RESET_HAMMER_LIMIT = 32'h00000000;
   localparam logic [15:0] RESET_HAMMER_LIMIT_ACTS = 16'd0;
 
+  // Idle cycles of a rank before power-down
+  localparam logic [15:0] ADDR_PD_IDLE = 16'h0a00;
+  localparam logic [31:0] RESET_PD_IDLE = 32'h00000000;
+  localparam logic [15:0] RESET_PD_IDLE_CYCLES = 16'd0;
+
+  // Idle cycles of a rank before self-refresh
+  localparam logic [15:0] ADDR_SR_IDLE = 16'h0a04;
+  localparam logic [31:0] RESET_SR_IDLE = 32'h00000000;
+  localparam logic [23:0] RESET_SR_IDLE_CYCLES = 24'd0;
+
+  // Power state of each rank, 0 active, 1 power-down, 2 self-refresh
+  localparam logic [15:0] ADDR_POWER_STATUS = 16'h0a08;
+  localparam logic [31:0] RESET_POWER_STATUS = 32'h00000000;
+  localparam logic [1:0] RESET_POWER_STATUS_A_RANK0 = 2'd0;
+  localparam logic [1:0] RESET_POWER_STATUS_A_RANK1 = 2'd0;
+  localparam logic [1:0] RESET_POWER_STATUS_B_RANK0 = 2'd0;
+  localparam logic [1:0] RESET_POWER_STATUS_B_RANK1 = 2'd0;
+
+  // Initialization sequencer control; refused while the sequencer runs
+  localparam logic [15:0] ADDR_INIT_CTRL = 16'h0a10;
+  localparam logic [31:0] RESET_INIT_CTRL = 32'h00000000;
+  localparam logic [0:0] RESET_INIT_CTRL_START = 1'd0;
+  localparam logic [0:0] RESET_INIT_CTRL_SKIP = 1'd0;
+
+  // Initialization sequencer status
+  localparam logic [15:0] ADDR_INIT_STATUS = 16'h0a14;
+  localparam logic [31:0] RESET_INIT_STATUS = 32'h00000000;
+  localparam logic [0:0] RESET_INIT_STATUS_BUSY = 1'd0;
+  localparam logic [0:0] RESET_INIT_STATUS_DONE = 1'd0;
+  localparam logic [0:0] RESET_INIT_STATUS_ERR = 1'd0;
+  localparam logic [5:0] RESET_INIT_STATUS_POINTER = 6'd0;
+
+  // Run-time mode-register write; a write issues it
+  localparam logic [15:0] ADDR_MRW_CMD = 16'h0a20;
+  localparam logic [31:0] RESET_MRW_CMD = 32'h00000000;
+  localparam logic [7:0] RESET_MRW_CMD_DATA = 8'd0;
+  localparam logic [7:0] RESET_MRW_CMD_ADDR = 8'd0;
+  localparam logic [1:0] RESET_MRW_CMD_RANKS = 2'd0;
+  localparam logic [1:0] RESET_MRW_CMD_SUBCH = 2'd0;
+  localparam logic [0:0] RESET_MRW_CMD_RCD = 1'd0;
+
+  // Run-time mode-register write status
+  localparam logic [15:0] ADDR_MRW_STATUS = 16'h0a24;
+  localparam logic [31:0] RESET_MRW_STATUS = 32'h00000000;
+  localparam logic [0:0] RESET_MRW_STATUS_BUSY = 1'd0;
+
+  // Command list entry 0; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ0_ENTRY = 16'h0b00;
+  localparam logic [31:0] RESET_SEQ0_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ0_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 1; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ1_ENTRY = 16'h0b04;
+  localparam logic [31:0] RESET_SEQ1_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ1_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 2; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ2_ENTRY = 16'h0b08;
+  localparam logic [31:0] RESET_SEQ2_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ2_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 3; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ3_ENTRY = 16'h0b0c;
+  localparam logic [31:0] RESET_SEQ3_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ3_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 4; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ4_ENTRY = 16'h0b10;
+  localparam logic [31:0] RESET_SEQ4_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ4_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 5; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ5_ENTRY = 16'h0b14;
+  localparam logic [31:0] RESET_SEQ5_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ5_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 6; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ6_ENTRY = 16'h0b18;
+  localparam logic [31:0] RESET_SEQ6_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ6_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 7; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ7_ENTRY = 16'h0b1c;
+  localparam logic [31:0] RESET_SEQ7_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ7_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 8; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ8_ENTRY = 16'h0b20;
+  localparam logic [31:0] RESET_SEQ8_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ8_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 9; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ9_ENTRY = 16'h0b24;
+  localparam logic [31:0] RESET_SEQ9_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ9_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 10; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ10_ENTRY = 16'h0b28;
+  localparam logic [31:0] RESET_SEQ10_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ10_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 11; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ11_ENTRY = 16'h0b2c;
+  localparam logic [31:0] RESET_SEQ11_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ11_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 12; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ12_ENTRY = 16'h0b30;
+  localparam logic [31:0] RESET_SEQ12_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ12_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 13; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ13_ENTRY = 16'h0b34;
+  localparam logic [31:0] RESET_SEQ13_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ13_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 14; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ14_ENTRY = 16'h0b38;
+  localparam logic [31:0] RESET_SEQ14_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ14_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 15; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ15_ENTRY = 16'h0b3c;
+  localparam logic [31:0] RESET_SEQ15_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ15_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 16; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ16_ENTRY = 16'h0b40;
+  localparam logic [31:0] RESET_SEQ16_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ16_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 17; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ17_ENTRY = 16'h0b44;
+  localparam logic [31:0] RESET_SEQ17_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ17_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 18; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ18_ENTRY = 16'h0b48;
+  localparam logic [31:0] RESET_SEQ18_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ18_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 19; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ19_ENTRY = 16'h0b4c;
+  localparam logic [31:0] RESET_SEQ19_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ19_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 20; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ20_ENTRY = 16'h0b50;
+  localparam logic [31:0] RESET_SEQ20_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ20_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 21; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ21_ENTRY = 16'h0b54;
+  localparam logic [31:0] RESET_SEQ21_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ21_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 22; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ22_ENTRY = 16'h0b58;
+  localparam logic [31:0] RESET_SEQ22_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ22_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 23; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ23_ENTRY = 16'h0b5c;
+  localparam logic [31:0] RESET_SEQ23_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ23_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 24; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ24_ENTRY = 16'h0b60;
+  localparam logic [31:0] RESET_SEQ24_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ24_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 25; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ25_ENTRY = 16'h0b64;
+  localparam logic [31:0] RESET_SEQ25_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ25_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 26; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ26_ENTRY = 16'h0b68;
+  localparam logic [31:0] RESET_SEQ26_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ26_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 27; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ27_ENTRY = 16'h0b6c;
+  localparam logic [31:0] RESET_SEQ27_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ27_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 28; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ28_ENTRY = 16'h0b70;
+  localparam logic [31:0] RESET_SEQ28_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ28_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 29; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ29_ENTRY = 16'h0b74;
+  localparam logic [31:0] RESET_SEQ29_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ29_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 30; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ30_ENTRY = 16'h0b78;
+  localparam logic [31:0] RESET_SEQ30_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ30_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 31; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ31_ENTRY = 16'h0b7c;
+  localparam logic [31:0] RESET_SEQ31_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ31_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 32; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ32_ENTRY = 16'h0b80;
+  localparam logic [31:0] RESET_SEQ32_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ32_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 33; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ33_ENTRY = 16'h0b84;
+  localparam logic [31:0] RESET_SEQ33_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ33_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 34; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ34_ENTRY = 16'h0b88;
+  localparam logic [31:0] RESET_SEQ34_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ34_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 35; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ35_ENTRY = 16'h0b8c;
+  localparam logic [31:0] RESET_SEQ35_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ35_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 36; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ36_ENTRY = 16'h0b90;
+  localparam logic [31:0] RESET_SEQ36_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ36_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 37; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ37_ENTRY = 16'h0b94;
+  localparam logic [31:0] RESET_SEQ37_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ37_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 38; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ38_ENTRY = 16'h0b98;
+  localparam logic [31:0] RESET_SEQ38_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ38_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 39; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ39_ENTRY = 16'h0b9c;
+  localparam logic [31:0] RESET_SEQ39_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ39_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 40; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ40_ENTRY = 16'h0ba0;
+  localparam logic [31:0] RESET_SEQ40_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ40_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 41; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ41_ENTRY = 16'h0ba4;
+  localparam logic [31:0] RESET_SEQ41_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ41_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 42; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ42_ENTRY = 16'h0ba8;
+  localparam logic [31:0] RESET_SEQ42_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ42_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 43; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ43_ENTRY = 16'h0bac;
+  localparam logic [31:0] RESET_SEQ43_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ43_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 44; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ44_ENTRY = 16'h0bb0;
+  localparam logic [31:0] RESET_SEQ44_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ44_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 45; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ45_ENTRY = 16'h0bb4;
+  localparam logic [31:0] RESET_SEQ45_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ45_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 46; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ46_ENTRY = 16'h0bb8;
+  localparam logic [31:0] RESET_SEQ46_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ46_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 47; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ47_ENTRY = 16'h0bbc;
+  localparam logic [31:0] RESET_SEQ47_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ47_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 48; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ48_ENTRY = 16'h0bc0;
+  localparam logic [31:0] RESET_SEQ48_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ48_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 49; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ49_ENTRY = 16'h0bc4;
+  localparam logic [31:0] RESET_SEQ49_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ49_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 50; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ50_ENTRY = 16'h0bc8;
+  localparam logic [31:0] RESET_SEQ50_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ50_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 51; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ51_ENTRY = 16'h0bcc;
+  localparam logic [31:0] RESET_SEQ51_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ51_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 52; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ52_ENTRY = 16'h0bd0;
+  localparam logic [31:0] RESET_SEQ52_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ52_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 53; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ53_ENTRY = 16'h0bd4;
+  localparam logic [31:0] RESET_SEQ53_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ53_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 54; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ54_ENTRY = 16'h0bd8;
+  localparam logic [31:0] RESET_SEQ54_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ54_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 55; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ55_ENTRY = 16'h0bdc;
+  localparam logic [31:0] RESET_SEQ55_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ55_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 56; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ56_ENTRY = 16'h0be0;
+  localparam logic [31:0] RESET_SEQ56_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ56_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 57; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ57_ENTRY = 16'h0be4;
+  localparam logic [31:0] RESET_SEQ57_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ57_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 58; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ58_ENTRY = 16'h0be8;
+  localparam logic [31:0] RESET_SEQ58_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ58_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 59; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ59_ENTRY = 16'h0bec;
+  localparam logic [31:0] RESET_SEQ59_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ59_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 60; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ60_ENTRY = 16'h0bf0;
+  localparam logic [31:0] RESET_SEQ60_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ60_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 61; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ61_ENTRY = 16'h0bf4;
+  localparam logic [31:0] RESET_SEQ61_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ61_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 62; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ62_ENTRY = 16'h0bf8;
+  localparam logic [31:0] RESET_SEQ62_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ62_ENTRY_COMMAND = 32'd0;
+
+  // Command list entry 63; refused while the sequencer runs
+  localparam logic [15:0] ADDR_SEQ63_ENTRY = 16'h0bfc;
+  localparam logic [31:0] RESET_SEQ63_ENTRY = 32'h00000000;
+  localparam logic [31:0] RESET_SEQ63_ENTRY_COMMAND = 32'd0;
+
+  // Performance counter control
+  localparam logic [15:0] ADDR_PERF_CTRL = 16'h0c00;
+  localparam logic [31:0] RESET_PERF_CTRL = 32'h00000000;
+  localparam logic [0:0] RESET_PERF_CTRL_FREEZE = 1'd0;
+  localparam logic [0:0] RESET_PERF_CTRL_CLEAR = 1'd0;
+  localparam logic [0:0] RESET_PERF_CTRL_SNAPSHOT = 1'd0;
+
+  // Cycles counted while not frozen, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_CYCLES_LO = 16'h0c08;
+  localparam logic [31:0] RESET_CYCLES_LO = 32'h00000000;
+  localparam logic [31:0] RESET_CYCLES_LO_COUNT = 32'd0;
+
+  // Cycles counted while not frozen, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_CYCLES_HI = 16'h0c0c;
+  localparam logic [31:0] RESET_CYCLES_HI = 32'h00000000;
+  localparam logic [15:0] RESET_CYCLES_HI_COUNT = 16'd0;
+
+  // Sub-channel 0 read commands, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_RD_LO = 16'h0c80;
+  localparam logic [31:0] RESET_SUBCH0_RD_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH0_RD_LO_COUNT = 32'd0;
+
+  // Sub-channel 0 read commands, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_RD_HI = 16'h0c84;
+  localparam logic [31:0] RESET_SUBCH0_RD_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH0_RD_HI_COUNT = 16'd0;
+
+  // Sub-channel 0 write commands, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_WR_LO = 16'h0c88;
+  localparam logic [31:0] RESET_SUBCH0_WR_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH0_WR_LO_COUNT = 32'd0;
+
+  // Sub-channel 0 write commands, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_WR_HI = 16'h0c8c;
+  localparam logic [31:0] RESET_SUBCH0_WR_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH0_WR_HI_COUNT = 16'd0;
+
+  // Sub-channel 0 activates, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_ACT_LO = 16'h0c90;
+  localparam logic [31:0] RESET_SUBCH0_ACT_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH0_ACT_LO_COUNT = 32'd0;
+
+  // Sub-channel 0 activates, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_ACT_HI = 16'h0c94;
+  localparam logic [31:0] RESET_SUBCH0_ACT_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH0_ACT_HI_COUNT = 16'd0;
+
+  // Sub-channel 0 precharges of every kind, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_PRE_LO = 16'h0c98;
+  localparam logic [31:0] RESET_SUBCH0_PRE_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH0_PRE_LO_COUNT = 32'd0;
+
+  // Sub-channel 0 precharges of every kind, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_PRE_HI = 16'h0c9c;
+  localparam logic [31:0] RESET_SUBCH0_PRE_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH0_PRE_HI_COUNT = 16'd0;
+
+  // Sub-channel 0 column commands after the first since the activate, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_ROW_HIT_LO = 16'h0ca0;
+  localparam logic [31:0] RESET_SUBCH0_ROW_HIT_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH0_ROW_HIT_LO_COUNT = 32'd0;
+
+  // Sub-channel 0 column commands after the first since the activate, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_ROW_HIT_HI = 16'h0ca4;
+  localparam logic [31:0] RESET_SUBCH0_ROW_HIT_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH0_ROW_HIT_HI_COUNT = 16'd0;
+
+  // Sub-channel 0 first column commands after an activate, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_ROW_MISS_LO = 16'h0ca8;
+  localparam logic [31:0] RESET_SUBCH0_ROW_MISS_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH0_ROW_MISS_LO_COUNT = 32'd0;
+
+  // Sub-channel 0 first column commands after an activate, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_ROW_MISS_HI = 16'h0cac;
+  localparam logic [31:0] RESET_SUBCH0_ROW_MISS_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH0_ROW_MISS_HI_COUNT = 16'd0;
+
+  // Sub-channel 0 read-write turnarounds, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_TURN_LO = 16'h0cb0;
+  localparam logic [31:0] RESET_SUBCH0_TURN_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH0_TURN_LO_COUNT = 32'd0;
+
+  // Sub-channel 0 read-write turnarounds, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_TURN_HI = 16'h0cb4;
+  localparam logic [31:0] RESET_SUBCH0_TURN_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH0_TURN_HI_COUNT = 16'd0;
+
+  // Sub-channel 0 all-bank refreshes, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_REFAB_LO = 16'h0cb8;
+  localparam logic [31:0] RESET_SUBCH0_REFAB_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH0_REFAB_LO_COUNT = 32'd0;
+
+  // Sub-channel 0 all-bank refreshes, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_REFAB_HI = 16'h0cbc;
+  localparam logic [31:0] RESET_SUBCH0_REFAB_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH0_REFAB_HI_COUNT = 16'd0;
+
+  // Sub-channel 0 same-bank refreshes, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_REFSB_LO = 16'h0cc0;
+  localparam logic [31:0] RESET_SUBCH0_REFSB_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH0_REFSB_LO_COUNT = 32'd0;
+
+  // Sub-channel 0 same-bank refreshes, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_REFSB_HI = 16'h0cc4;
+  localparam logic [31:0] RESET_SUBCH0_REFSB_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH0_REFSB_HI_COUNT = 16'd0;
+
+  // Sub-channel 0 refresh-management commands, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_RFM_LO = 16'h0cc8;
+  localparam logic [31:0] RESET_SUBCH0_RFM_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH0_RFM_LO_COUNT = 32'd0;
+
+  // Sub-channel 0 refresh-management commands, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_RFM_HI = 16'h0ccc;
+  localparam logic [31:0] RESET_SUBCH0_RFM_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH0_RFM_HI_COUNT = 16'd0;
+
+  // Sub-channel 0 cycles with a bank group held by the activation limiter, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_LIMIT_LO = 16'h0cd0;
+  localparam logic [31:0] RESET_SUBCH0_LIMIT_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH0_LIMIT_LO_COUNT = 32'd0;
+
+  // Sub-channel 0 cycles with a bank group held by the activation limiter, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_LIMIT_HI = 16'h0cd4;
+  localparam logic [31:0] RESET_SUBCH0_LIMIT_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH0_LIMIT_HI_COUNT = 16'd0;
+
+  // Sub-channel 0 aLERT replays started, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_REPLAY_LO = 16'h0cd8;
+  localparam logic [31:0] RESET_SUBCH0_REPLAY_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH0_REPLAY_LO_COUNT = 32'd0;
+
+  // Sub-channel 0 aLERT replays started, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_REPLAY_HI = 16'h0cdc;
+  localparam logic [31:0] RESET_SUBCH0_REPLAY_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH0_REPLAY_HI_COUNT = 16'd0;
+
+  // Sub-channel 0 phases with data on the bus, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_DATA_PHASES_LO = 16'h0ce0;
+  localparam logic [31:0] RESET_SUBCH0_DATA_PHASES_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH0_DATA_PHASES_LO_COUNT = 32'd0;
+
+  // Sub-channel 0 phases with data on the bus, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_DATA_PHASES_HI = 16'h0ce4;
+  localparam logic [31:0] RESET_SUBCH0_DATA_PHASES_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH0_DATA_PHASES_HI_COUNT = 16'd0;
+
+  // Sub-channel 0 rank cycles in power-down, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_PD_CYCLES_LO = 16'h0ce8;
+  localparam logic [31:0] RESET_SUBCH0_PD_CYCLES_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH0_PD_CYCLES_LO_COUNT = 32'd0;
+
+  // Sub-channel 0 rank cycles in power-down, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_PD_CYCLES_HI = 16'h0cec;
+  localparam logic [31:0] RESET_SUBCH0_PD_CYCLES_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH0_PD_CYCLES_HI_COUNT = 16'd0;
+
+  // Sub-channel 0 rank cycles in self-refresh, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_SR_CYCLES_LO = 16'h0cf0;
+  localparam logic [31:0] RESET_SUBCH0_SR_CYCLES_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH0_SR_CYCLES_LO_COUNT = 32'd0;
+
+  // Sub-channel 0 rank cycles in self-refresh, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_SR_CYCLES_HI = 16'h0cf4;
+  localparam logic [31:0] RESET_SUBCH0_SR_CYCLES_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH0_SR_CYCLES_HI_COUNT = 16'd0;
+
+  // Sub-channel 0 mode-register writes, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_MRW_LO = 16'h0cf8;
+  localparam logic [31:0] RESET_SUBCH0_MRW_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH0_MRW_LO_COUNT = 32'd0;
+
+  // Sub-channel 0 mode-register writes, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH0_MRW_HI = 16'h0cfc;
+  localparam logic [31:0] RESET_SUBCH0_MRW_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH0_MRW_HI_COUNT = 16'd0;
+
+  // Sub-channel 1 read commands, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_RD_LO = 16'h0d00;
+  localparam logic [31:0] RESET_SUBCH1_RD_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH1_RD_LO_COUNT = 32'd0;
+
+  // Sub-channel 1 read commands, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_RD_HI = 16'h0d04;
+  localparam logic [31:0] RESET_SUBCH1_RD_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH1_RD_HI_COUNT = 16'd0;
+
+  // Sub-channel 1 write commands, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_WR_LO = 16'h0d08;
+  localparam logic [31:0] RESET_SUBCH1_WR_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH1_WR_LO_COUNT = 32'd0;
+
+  // Sub-channel 1 write commands, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_WR_HI = 16'h0d0c;
+  localparam logic [31:0] RESET_SUBCH1_WR_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH1_WR_HI_COUNT = 16'd0;
+
+  // Sub-channel 1 activates, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_ACT_LO = 16'h0d10;
+  localparam logic [31:0] RESET_SUBCH1_ACT_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH1_ACT_LO_COUNT = 32'd0;
+
+  // Sub-channel 1 activates, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_ACT_HI = 16'h0d14;
+  localparam logic [31:0] RESET_SUBCH1_ACT_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH1_ACT_HI_COUNT = 16'd0;
+
+  // Sub-channel 1 precharges of every kind, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_PRE_LO = 16'h0d18;
+  localparam logic [31:0] RESET_SUBCH1_PRE_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH1_PRE_LO_COUNT = 32'd0;
+
+  // Sub-channel 1 precharges of every kind, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_PRE_HI = 16'h0d1c;
+  localparam logic [31:0] RESET_SUBCH1_PRE_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH1_PRE_HI_COUNT = 16'd0;
+
+  // Sub-channel 1 column commands after the first since the activate, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_ROW_HIT_LO = 16'h0d20;
+  localparam logic [31:0] RESET_SUBCH1_ROW_HIT_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH1_ROW_HIT_LO_COUNT = 32'd0;
+
+  // Sub-channel 1 column commands after the first since the activate, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_ROW_HIT_HI = 16'h0d24;
+  localparam logic [31:0] RESET_SUBCH1_ROW_HIT_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH1_ROW_HIT_HI_COUNT = 16'd0;
+
+  // Sub-channel 1 first column commands after an activate, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_ROW_MISS_LO = 16'h0d28;
+  localparam logic [31:0] RESET_SUBCH1_ROW_MISS_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH1_ROW_MISS_LO_COUNT = 32'd0;
+
+  // Sub-channel 1 first column commands after an activate, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_ROW_MISS_HI = 16'h0d2c;
+  localparam logic [31:0] RESET_SUBCH1_ROW_MISS_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH1_ROW_MISS_HI_COUNT = 16'd0;
+
+  // Sub-channel 1 read-write turnarounds, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_TURN_LO = 16'h0d30;
+  localparam logic [31:0] RESET_SUBCH1_TURN_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH1_TURN_LO_COUNT = 32'd0;
+
+  // Sub-channel 1 read-write turnarounds, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_TURN_HI = 16'h0d34;
+  localparam logic [31:0] RESET_SUBCH1_TURN_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH1_TURN_HI_COUNT = 16'd0;
+
+  // Sub-channel 1 all-bank refreshes, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_REFAB_LO = 16'h0d38;
+  localparam logic [31:0] RESET_SUBCH1_REFAB_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH1_REFAB_LO_COUNT = 32'd0;
+
+  // Sub-channel 1 all-bank refreshes, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_REFAB_HI = 16'h0d3c;
+  localparam logic [31:0] RESET_SUBCH1_REFAB_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH1_REFAB_HI_COUNT = 16'd0;
+
+  // Sub-channel 1 same-bank refreshes, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_REFSB_LO = 16'h0d40;
+  localparam logic [31:0] RESET_SUBCH1_REFSB_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH1_REFSB_LO_COUNT = 32'd0;
+
+  // Sub-channel 1 same-bank refreshes, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_REFSB_HI = 16'h0d44;
+  localparam logic [31:0] RESET_SUBCH1_REFSB_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH1_REFSB_HI_COUNT = 16'd0;
+
+  // Sub-channel 1 refresh-management commands, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_RFM_LO = 16'h0d48;
+  localparam logic [31:0] RESET_SUBCH1_RFM_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH1_RFM_LO_COUNT = 32'd0;
+
+  // Sub-channel 1 refresh-management commands, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_RFM_HI = 16'h0d4c;
+  localparam logic [31:0] RESET_SUBCH1_RFM_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH1_RFM_HI_COUNT = 16'd0;
+
+  // Sub-channel 1 cycles with a bank group held by the activation limiter, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_LIMIT_LO = 16'h0d50;
+  localparam logic [31:0] RESET_SUBCH1_LIMIT_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH1_LIMIT_LO_COUNT = 32'd0;
+
+  // Sub-channel 1 cycles with a bank group held by the activation limiter, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_LIMIT_HI = 16'h0d54;
+  localparam logic [31:0] RESET_SUBCH1_LIMIT_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH1_LIMIT_HI_COUNT = 16'd0;
+
+  // Sub-channel 1 aLERT replays started, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_REPLAY_LO = 16'h0d58;
+  localparam logic [31:0] RESET_SUBCH1_REPLAY_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH1_REPLAY_LO_COUNT = 32'd0;
+
+  // Sub-channel 1 aLERT replays started, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_REPLAY_HI = 16'h0d5c;
+  localparam logic [31:0] RESET_SUBCH1_REPLAY_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH1_REPLAY_HI_COUNT = 16'd0;
+
+  // Sub-channel 1 phases with data on the bus, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_DATA_PHASES_LO = 16'h0d60;
+  localparam logic [31:0] RESET_SUBCH1_DATA_PHASES_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH1_DATA_PHASES_LO_COUNT = 32'd0;
+
+  // Sub-channel 1 phases with data on the bus, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_DATA_PHASES_HI = 16'h0d64;
+  localparam logic [31:0] RESET_SUBCH1_DATA_PHASES_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH1_DATA_PHASES_HI_COUNT = 16'd0;
+
+  // Sub-channel 1 rank cycles in power-down, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_PD_CYCLES_LO = 16'h0d68;
+  localparam logic [31:0] RESET_SUBCH1_PD_CYCLES_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH1_PD_CYCLES_LO_COUNT = 32'd0;
+
+  // Sub-channel 1 rank cycles in power-down, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_PD_CYCLES_HI = 16'h0d6c;
+  localparam logic [31:0] RESET_SUBCH1_PD_CYCLES_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH1_PD_CYCLES_HI_COUNT = 16'd0;
+
+  // Sub-channel 1 rank cycles in self-refresh, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_SR_CYCLES_LO = 16'h0d70;
+  localparam logic [31:0] RESET_SUBCH1_SR_CYCLES_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH1_SR_CYCLES_LO_COUNT = 32'd0;
+
+  // Sub-channel 1 rank cycles in self-refresh, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_SR_CYCLES_HI = 16'h0d74;
+  localparam logic [31:0] RESET_SUBCH1_SR_CYCLES_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH1_SR_CYCLES_HI_COUNT = 16'd0;
+
+  // Sub-channel 1 mode-register writes, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_MRW_LO = 16'h0d78;
+  localparam logic [31:0] RESET_SUBCH1_MRW_LO = 32'h00000000;
+  localparam logic [31:0] RESET_SUBCH1_MRW_LO_COUNT = 32'd0;
+
+  // Sub-channel 1 mode-register writes, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_SUBCH1_MRW_HI = 16'h0d7c;
+  localparam logic [31:0] RESET_SUBCH1_MRW_HI = 32'h00000000;
+  localparam logic [15:0] RESET_SUBCH1_MRW_HI_COUNT = 16'd0;
+
+  // Port 0 lines admitted as reads, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_PORT0_RD_LINES_LO = 16'h0d80;
+  localparam logic [31:0] RESET_PORT0_RD_LINES_LO = 32'h00000000;
+  localparam logic [31:0] RESET_PORT0_RD_LINES_LO_COUNT = 32'd0;
+
+  // Port 0 lines admitted as reads, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_PORT0_RD_LINES_HI = 16'h0d84;
+  localparam logic [31:0] RESET_PORT0_RD_LINES_HI = 32'h00000000;
+  localparam logic [15:0] RESET_PORT0_RD_LINES_HI_COUNT = 16'd0;
+
+  // Port 0 lines admitted as writes, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_PORT0_WR_LINES_LO = 16'h0d88;
+  localparam logic [31:0] RESET_PORT0_WR_LINES_LO = 32'h00000000;
+  localparam logic [31:0] RESET_PORT0_WR_LINES_LO_COUNT = 32'd0;
+
+  // Port 0 lines admitted as writes, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_PORT0_WR_LINES_HI = 16'h0d8c;
+  localparam logic [31:0] RESET_PORT0_WR_LINES_HI = 32'h00000000;
+  localparam logic [15:0] RESET_PORT0_WR_LINES_HI_COUNT = 16'd0;
+
+  // Port 0 read latency sum in cycles, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_PORT0_LAT_SUM_LO = 16'h0d90;
+  localparam logic [31:0] RESET_PORT0_LAT_SUM_LO = 32'h00000000;
+  localparam logic [31:0] RESET_PORT0_LAT_SUM_LO_COUNT = 32'd0;
+
+  // Port 0 read latency sum in cycles, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_PORT0_LAT_SUM_HI = 16'h0d94;
+  localparam logic [31:0] RESET_PORT0_LAT_SUM_HI = 32'h00000000;
+  localparam logic [15:0] RESET_PORT0_LAT_SUM_HI_COUNT = 16'd0;
+
+  // Port 0 largest read latency in cycles, from the snapshot
+  localparam logic [15:0] ADDR_PORT0_LAT_MAX = 16'h0d98;
+  localparam logic [31:0] RESET_PORT0_LAT_MAX = 32'h00000000;
+  localparam logic [15:0] RESET_PORT0_LAT_MAX_COUNT = 16'd0;
+
+  // Port 1 lines admitted as reads, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_PORT1_RD_LINES_LO = 16'h0da0;
+  localparam logic [31:0] RESET_PORT1_RD_LINES_LO = 32'h00000000;
+  localparam logic [31:0] RESET_PORT1_RD_LINES_LO_COUNT = 32'd0;
+
+  // Port 1 lines admitted as reads, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_PORT1_RD_LINES_HI = 16'h0da4;
+  localparam logic [31:0] RESET_PORT1_RD_LINES_HI = 32'h00000000;
+  localparam logic [15:0] RESET_PORT1_RD_LINES_HI_COUNT = 16'd0;
+
+  // Port 1 lines admitted as writes, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_PORT1_WR_LINES_LO = 16'h0da8;
+  localparam logic [31:0] RESET_PORT1_WR_LINES_LO = 32'h00000000;
+  localparam logic [31:0] RESET_PORT1_WR_LINES_LO_COUNT = 32'd0;
+
+  // Port 1 lines admitted as writes, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_PORT1_WR_LINES_HI = 16'h0dac;
+  localparam logic [31:0] RESET_PORT1_WR_LINES_HI = 32'h00000000;
+  localparam logic [15:0] RESET_PORT1_WR_LINES_HI_COUNT = 16'd0;
+
+  // Port 1 read latency sum in cycles, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_PORT1_LAT_SUM_LO = 16'h0db0;
+  localparam logic [31:0] RESET_PORT1_LAT_SUM_LO = 32'h00000000;
+  localparam logic [31:0] RESET_PORT1_LAT_SUM_LO_COUNT = 32'd0;
+
+  // Port 1 read latency sum in cycles, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_PORT1_LAT_SUM_HI = 16'h0db4;
+  localparam logic [31:0] RESET_PORT1_LAT_SUM_HI = 32'h00000000;
+  localparam logic [15:0] RESET_PORT1_LAT_SUM_HI_COUNT = 16'd0;
+
+  // Port 1 largest read latency in cycles, from the snapshot
+  localparam logic [15:0] ADDR_PORT1_LAT_MAX = 16'h0db8;
+  localparam logic [31:0] RESET_PORT1_LAT_MAX = 32'h00000000;
+  localparam logic [15:0] RESET_PORT1_LAT_MAX_COUNT = 16'd0;
+
+  // Port 2 lines admitted as reads, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_PORT2_RD_LINES_LO = 16'h0dc0;
+  localparam logic [31:0] RESET_PORT2_RD_LINES_LO = 32'h00000000;
+  localparam logic [31:0] RESET_PORT2_RD_LINES_LO_COUNT = 32'd0;
+
+  // Port 2 lines admitted as reads, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_PORT2_RD_LINES_HI = 16'h0dc4;
+  localparam logic [31:0] RESET_PORT2_RD_LINES_HI = 32'h00000000;
+  localparam logic [15:0] RESET_PORT2_RD_LINES_HI_COUNT = 16'd0;
+
+  // Port 2 lines admitted as writes, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_PORT2_WR_LINES_LO = 16'h0dc8;
+  localparam logic [31:0] RESET_PORT2_WR_LINES_LO = 32'h00000000;
+  localparam logic [31:0] RESET_PORT2_WR_LINES_LO_COUNT = 32'd0;
+
+  // Port 2 lines admitted as writes, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_PORT2_WR_LINES_HI = 16'h0dcc;
+  localparam logic [31:0] RESET_PORT2_WR_LINES_HI = 32'h00000000;
+  localparam logic [15:0] RESET_PORT2_WR_LINES_HI_COUNT = 16'd0;
+
+  // Port 2 read latency sum in cycles, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_PORT2_LAT_SUM_LO = 16'h0dd0;
+  localparam logic [31:0] RESET_PORT2_LAT_SUM_LO = 32'h00000000;
+  localparam logic [31:0] RESET_PORT2_LAT_SUM_LO_COUNT = 32'd0;
+
+  // Port 2 read latency sum in cycles, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_PORT2_LAT_SUM_HI = 16'h0dd4;
+  localparam logic [31:0] RESET_PORT2_LAT_SUM_HI = 32'h00000000;
+  localparam logic [15:0] RESET_PORT2_LAT_SUM_HI_COUNT = 16'd0;
+
+  // Port 2 largest read latency in cycles, from the snapshot
+  localparam logic [15:0] ADDR_PORT2_LAT_MAX = 16'h0dd8;
+  localparam logic [31:0] RESET_PORT2_LAT_MAX = 32'h00000000;
+  localparam logic [15:0] RESET_PORT2_LAT_MAX_COUNT = 16'd0;
+
+  // Port 3 lines admitted as reads, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_PORT3_RD_LINES_LO = 16'h0de0;
+  localparam logic [31:0] RESET_PORT3_RD_LINES_LO = 32'h00000000;
+  localparam logic [31:0] RESET_PORT3_RD_LINES_LO_COUNT = 32'd0;
+
+  // Port 3 lines admitted as reads, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_PORT3_RD_LINES_HI = 16'h0de4;
+  localparam logic [31:0] RESET_PORT3_RD_LINES_HI = 32'h00000000;
+  localparam logic [15:0] RESET_PORT3_RD_LINES_HI_COUNT = 16'd0;
+
+  // Port 3 lines admitted as writes, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_PORT3_WR_LINES_LO = 16'h0de8;
+  localparam logic [31:0] RESET_PORT3_WR_LINES_LO = 32'h00000000;
+  localparam logic [31:0] RESET_PORT3_WR_LINES_LO_COUNT = 32'd0;
+
+  // Port 3 lines admitted as writes, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_PORT3_WR_LINES_HI = 16'h0dec;
+  localparam logic [31:0] RESET_PORT3_WR_LINES_HI = 32'h00000000;
+  localparam logic [15:0] RESET_PORT3_WR_LINES_HI_COUNT = 16'd0;
+
+  // Port 3 read latency sum in cycles, bits 31 to 0 of the snapshot
+  localparam logic [15:0] ADDR_PORT3_LAT_SUM_LO = 16'h0df0;
+  localparam logic [31:0] RESET_PORT3_LAT_SUM_LO = 32'h00000000;
+  localparam logic [31:0] RESET_PORT3_LAT_SUM_LO_COUNT = 32'd0;
+
+  // Port 3 read latency sum in cycles, bits 47 to 32 of the snapshot
+  localparam logic [15:0] ADDR_PORT3_LAT_SUM_HI = 16'h0df4;
+  localparam logic [31:0] RESET_PORT3_LAT_SUM_HI = 32'h00000000;
+  localparam logic [15:0] RESET_PORT3_LAT_SUM_HI_COUNT = 16'd0;
+
+  // Port 3 largest read latency in cycles, from the snapshot
+  localparam logic [15:0] ADDR_PORT3_LAT_MAX = 16'h0df8;
+  localparam logic [31:0] RESET_PORT3_LAT_MAX = 32'h00000000;
+  localparam logic [15:0] RESET_PORT3_LAT_MAX_COUNT = 16'd0;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage
