@@ -11,11 +11,14 @@ rtl/if/mdc_refresh_if.sv
 rtl/if/mdc_qadmit_if.sv
 rtl/if/mdc_qsched_if.sv
 rtl/if/mdc_csr_if.sv
+rtl/if/mdc_power_if.sv
+rtl/if/mdc_mrw_if.sv
 rtl/common/mdc_reset_sync.sv
 rtl/common/mdc_ram_1p.sv
 rtl/regs/mdc_regs_timing.sv
 rtl/regs/mdc_regs_region_check.sv
 rtl/regs/mdc_regs.sv
+rtl/regs/mdc_init_seq.sv
 rtl/map/mdc_addr_map.sv
 rtl/port/mdc_port_fifo.sv
 rtl/port/mdc_port_decode.sv
@@ -33,6 +36,7 @@ rtl/subch/mdc_sched_oldest.sv
 rtl/subch/mdc_sched_col.sv
 rtl/subch/mdc_sched_row.sv
 rtl/subch/mdc_sched.sv
+rtl/subch/mdc_power.sv
 rtl/subch/mdc_timing_counter.sv
 rtl/subch/mdc_timing_bank.sv
 rtl/subch/mdc_timing_rank.sv

@@ -9,15 +9,8 @@ lint_off -rule UNUSEDPARAM -file "*mdc_subch.sv" -match "*SUBCH_INDEX*"
 // ALERT replay is not built, so the ALERT input has no load yet
 lint_off -rule UNUSEDSIGNAL -file "*mdc_top.sv" -match "*dfi_alert_n*"
 
-// Power states are not built, so the per-rank idle flags have no load yet
-lint_off -rule UNUSEDSIGNAL -file "*mdc_subch.sv" -match "*rank_idle*"
-
 // The error manager is not built, so decode status and tag details have no load yet
 lint_off -rule UNUSEDSIGNAL -file "*mdc_dpath_if.sv" -match "*dec_*"
-
-// Mode-register writes and power commands are not issued yet
-lint_off -rule UNUSEDSIGNAL -file "*mdc_timing_if.sv" -match "*rank_mrw_ok*"
-lint_off -rule UNUSEDSIGNAL -file "*mdc_timing_if.sv" -match "*rank_pd_ok*"
 
 // The replay, error, power and counter units are not built, so their register windows have no load yet
 lint_off -rule UNUSEDSIGNAL -file "*mdc_csr_if.sv"

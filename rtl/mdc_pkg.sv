@@ -105,6 +105,26 @@ package mdc_pkg;
   localparam int RAA_W = 10;
   localparam int HAMMER_W = 16;
 
+  // Power management
+  localparam int IDLE_COUNT_W = 24;
+  localparam int PD_IDLE_W = 16;
+
+  typedef enum logic [1:0] {
+    POWER_ACTIVE = 2'd0,
+    POWER_DOWN = 2'd1,
+    POWER_SELF_REFRESH = 2'd2
+  } power_state_e;
+
+  // Initialization command list
+  localparam int SEQ_DEPTH = 64;
+  localparam int SEQ_IDX_W = 6;
+  localparam int SEQ_WAIT_W = 24;
+
+  // Performance counters
+  localparam int PERF_W = 48;
+  localparam int PERF_LOW_W = 24;
+  localparam int PERF_LAT_W = 16;
+
   // Interrupt status bits
   localparam int NUM_INTERRUPTS = 9;
   localparam int INT_CFG_ERR = 0;

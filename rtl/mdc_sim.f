@@ -4,6 +4,8 @@ rtl/sva/mdc_addr_map_sva.sv
 rtl/sva/mdc_axi_port_sva.sv
 rtl/sva/mdc_dfi_subch_sva.sv
 rtl/sva/mdc_ecc_dec_sva.sv
+rtl/sva/mdc_init_seq_sva.sv
+rtl/sva/mdc_power_sva.sv
 rtl/sva/mdc_refresh_sva.sv
 rtl/sva/mdc_regs_sva.sv
 rtl/sva/mdc_sched_sva.sv

@@ -225,6 +225,16 @@ module mdc_top
   mdc_csr_if csr_power_if ();
   mdc_csr_if csr_perf_if ();
 
+  // Power management and initialization
+  sched_cfg_t subch_cfg;
+  logic sched_go;
+  logic dram_reset_level;
+  logic regs_dram_reset_n;
+  logic [PD_IDLE_W-1:0] pd_idle;
+  logic [IDLE_COUNT_W-1:0] sr_idle;
+  power_state_e [NUM_SUBCH-1:0][NUM_RANKS-1:0] rank_state;
+  mdc_mrw_if mrw_if[NUM_SUBCH] ();
+
   // Reset synchronizer
   mdc_reset_sync u_reset_sync (
       .clk      (clk),
@@ -250,7 +260,7 @@ module mdc_top
       .sched_cfg        (sched_cfg),
       .tcyc             (tcyc),
       .dfi_init_start   (dfi_init_start),
-      .dfi_reset_n      (dfi_reset_n),
+      .dfi_reset_n      (regs_dram_reset_n),
       .dfi_init_complete(dfi_init_complete),
       .idle             (block_idle),
       .int_set          (int_set),
@@ -273,12 +283,33 @@ module mdc_top
   assign csr_error_if.hit = 1'b0;
   assign csr_error_if.rdata = '0;
   assign csr_error_if.refuse = 1'b0;
-  assign csr_power_if.hit = 1'b0;
-  assign csr_power_if.rdata = '0;
-  assign csr_power_if.refuse = 1'b0;
   assign csr_perf_if.hit = 1'b0;
   assign csr_perf_if.rdata = '0;
   assign csr_perf_if.refuse = 1'b0;
+
+  // Initialization sequencer, run-time mode-register writes and power registers
+  mdc_init_seq u_init_seq (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .csr              (csr_power_if),
+      .dfi_init_complete(dfi_init_complete),
+      .two_ranks        (sched_cfg.two_ranks),
+      .rank_state       (rank_state),
+      .mrw_a            (mrw_if[0]),
+      .mrw_b            (mrw_if[1]),
+      .sched_go         (sched_go),
+      .dram_reset_level (dram_reset_level),
+      .pd_idle          (pd_idle),
+      .sr_idle          (sr_idle)
+  );
+
+  // Hold the sub-channels until the command list is done or skipped
+  always_comb begin
+    subch_cfg = sched_cfg;
+    subch_cfg.enable = sched_cfg.enable && sched_go;
+  end
+
+  assign dfi_reset_n = regs_dram_reset_n && dram_reset_level;
 
   // Mappers, one per port
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_map
@@ -515,7 +546,7 @@ module mdc_top
   ) u_subch_a (
       .clk             (clk),
       .rst_n           (rst_sync_n),
-      .sched_cfg       (sched_cfg),
+      .sched_cfg       (subch_cfg),
       .tcyc            (tcyc),
       .port0           (admit_a_if[0]),
       .port1           (admit_a_if[1]),
@@ -537,7 +568,11 @@ module mdc_top
       .dfi_rddata_en   (dfi_rddata_en[0]),
       .dfi_rddata_valid(dfi_rddata_valid[0]),
       .dfi_rddata      (dfi_rddata[0]),
-      .idle            (subch_idle[0])
+      .idle            (subch_idle[0]),
+      .pd_idle         (pd_idle),
+      .sr_idle         (sr_idle),
+      .mrw             (mrw_if[0]),
+      .rank_state      (rank_state[0])
   );
 
   // Sub-channel B engine
@@ -546,7 +581,7 @@ module mdc_top
   ) u_subch_b (
       .clk             (clk),
       .rst_n           (rst_sync_n),
-      .sched_cfg       (sched_cfg),
+      .sched_cfg       (subch_cfg),
       .tcyc            (tcyc),
       .port0           (admit_b_if[0]),
       .port1           (admit_b_if[1]),
@@ -568,7 +603,11 @@ module mdc_top
       .dfi_rddata_en   (dfi_rddata_en[1]),
       .dfi_rddata_valid(dfi_rddata_valid[1]),
       .dfi_rddata      (dfi_rddata[1]),
-      .idle            (subch_idle[1])
+      .idle            (subch_idle[1]),
+      .pd_idle         (pd_idle),
+      .sr_idle         (sr_idle),
+      .mrw             (mrw_if[1]),
+      .rank_state      (rank_state[1])
   );
 
 endmodule

@@ -883,6 +883,9 @@ module mdc_regs
       .t_xs(timing_tck[timing_slot(ADDR_T_XS)]),
       .t_pd(timing_tck[timing_slot(ADDR_T_PD)]),
       .t_cksre(timing_tck[timing_slot(ADDR_T_CKSRE)]),
+      .t_cpded(timing_tck[timing_slot(ADDR_T_CPDED)]),
+      .t_cksrx(timing_tck[timing_slot(ADDR_T_CKSRX)]),
+      .t_mrw(timing_tck[timing_slot(ADDR_T_MRW)]),
       .tcyc(tcyc)
   );
 

@@ -35,6 +35,9 @@ module mdc_regs_timing
     input logic [TCK_W-1:0] t_xs,
     input logic [TCK_W-1:0] t_pd,
     input logic [TCK_W-1:0] t_cksre,
+    input logic [TCK_W-1:0] t_cpded,
+    input logic [TCK_W-1:0] t_cksrx,
+    input logic [TCK_W-1:0] t_mrw,
 
     output timing_cyc_t tcyc
 );
@@ -47,7 +50,7 @@ module mdc_regs_timing
   localparam int ROW_AFTER_COL_TCK = ROW_PHASE - COL_PHASE;
   localparam logic [TCYC_W-1:0] COL_GAP_MIN = TCYC_W'(BURST_CYCLES);
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     CONV_ACT_TO_COL,
     CONV_ACT_TO_PRE,
     CONV_ACT_TO_ACT_BANK,
@@ -78,6 +81,8 @@ module mdc_regs_timing
     CONV_SR_EXIT,
     CONV_PD_MIN,
     CONV_SR_MIN,
+    CONV_CPDED,
+    CONV_MRW_TO_MRW,
     CONV_COUNT
   } conversion_e;
 
@@ -96,6 +101,12 @@ module mdc_regs_timing
 
   function automatic logic signed [SUM_W-1:0] widen(input logic [TCK_W-1:0] value);
     return SUM_W'(value);
+  endfunction
+
+  // Rounding up is monotonic, so the larger of two rounded rules is the rounded larger rule
+  function automatic logic [TCYC_W-1:0] later(input logic [TCYC_W-1:0] first,
+                                              input logic [TCYC_W-1:0] second);
+    return (first > second) ? first : second;
   endfunction
 
   // Form each distance in tCK, rounded up to whole cycles later
@@ -133,7 +144,9 @@ module mdc_regs_timing
     tck_sum[CONV_PD_EXIT] = widen(t_xp);
     tck_sum[CONV_SR_EXIT] = widen(t_xs);
     tck_sum[CONV_PD_MIN] = widen(t_pd);
-    tck_sum[CONV_SR_MIN] = widen(t_cksre);
+    tck_sum[CONV_SR_MIN] = widen(t_cksre) + widen(t_cksrx);
+    tck_sum[CONV_CPDED] = widen(t_cpded);
+    tck_sum[CONV_MRW_TO_MRW] = widen(t_mrw);
   end
 
   // Keep column-to-column distances at one burst or more
@@ -210,11 +223,11 @@ module mdc_regs_timing
       tcyc.refsb_to_any <= cycles[CONV_REFSB_TO_ANY];
       tcyc.rfmab_to_any <= cycles[CONV_RFMAB_TO_ANY];
       tcyc.rfmsb_to_any <= cycles[CONV_RFMSB_TO_ANY];
-      tcyc.mrw_to_any <= cycles[CONV_MRW_TO_ANY];
+      tcyc.mrw_to_any <= later(cycles[CONV_MRW_TO_ANY], cycles[CONV_MRW_TO_MRW]);
       tcyc.pd_exit <= cycles[CONV_PD_EXIT];
       tcyc.sr_exit <= cycles[CONV_SR_EXIT];
-      tcyc.pd_min <= cycles[CONV_PD_MIN];
-      tcyc.sr_min <= cycles[CONV_SR_MIN];
+      tcyc.pd_min <= later(cycles[CONV_PD_MIN], cycles[CONV_CPDED]);
+      tcyc.sr_min <= later(cycles[CONV_SR_MIN], cycles[CONV_CPDED]);
       tcyc.refi <= refi_q;
       tcyc.rl_tck <= rl_q;
       tcyc.wl_tck <= wl_q;

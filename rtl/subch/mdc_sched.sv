@@ -12,7 +12,8 @@ module mdc_sched
     mdc_timing_if.sched timing,
     mdc_refresh_if.sched refresh,
     mdc_issue_if.src issue,
-    mdc_qsched_if.sched queue
+    mdc_qsched_if.sched queue,
+    mdc_power_if.sched power
 );
 
   localparam int NUM_GROUPS = NUM_RANKS * NUM_BG;
@@ -156,10 +157,12 @@ module mdc_sched
       pre_blocked = issued_banks[bank] || issued_all_bank_ranks[rank] || row_act_banks_q[bank];
 
       force_pre = write_mode ? queue.bank_force_write[bank] : queue.bank_force_read[bank];
-      bank_col_ok[bank] = run && timing_col && !col_blocked && !drain_q[rank] && !force_pre;
-      bank_act_ok[bank] = run && timing_act && !act_blocked && !drain_q[rank];
+      bank_col_ok[bank] = run && timing_col && !col_blocked && !drain_q[rank] && !force_pre
+          && !power.rank_hold[rank];
+      bank_act_ok[bank] = run && timing_act && !act_blocked && !drain_q[rank]
+          && !power.rank_hold[rank];
       // Only hits of the current direction keep a row open, so a batch is never held by the other
-      pre_ok = run && timing.bank_pre_ok[rank][in_rank] && !pre_blocked
+      pre_ok = run && timing.bank_pre_ok[rank][in_rank] && !pre_blocked && !power.rank_hold[rank]
           && (!(write_mode ? queue.bank_write_hits[bank] : queue.bank_read_hits[bank])
           || force_pre);
       bank_row_ok[bank] = queue.bank_is_open[bank] ? pre_ok : bank_act_ok[bank];
@@ -180,7 +183,7 @@ module mdc_sched
       manage_wanted[rank] = refresh.bank_act_block[rank] != '0
           || (refresh.rfm_req[rank] != '0 && queue.rank_idle[rank]);
       refresh_wanted[rank] = refreshed_q[rank] == '0 && (drain_q[rank] || refresh_owed[rank]
-          || manage_wanted[rank]);
+          || manage_wanted[rank]) && !power.rank_hold[rank];
     end
   end
 
@@ -381,6 +384,14 @@ module mdc_sched
       row_valid_d = spare_any;
     end
     row_valid_d = row_valid_d && run;
+
+    // Give the row slot to power and mode-register commands first
+    if (power.inject_valid) begin
+      row_valid_d = 1'b1;
+      row_cmd_d = power.inject_cmd;
+      row_bank_hot_d = '0;
+      row_rank_hot_d = NUM_RANKS'(1) << power.inject_cmd.rank;
+    end
   end
 
   // Load the command register

@@ -36,7 +36,13 @@ module mdc_subch
     input logic [NUM_PHASES-1:0] dfi_rddata_valid,
     input logic [NUM_PHASES-1:0][PHASE_DATA_W-1:0] dfi_rddata,
 
-    output logic idle
+    output logic idle,
+
+    // Power management and mode-register writes
+    input logic [PD_IDLE_W-1:0] pd_idle,
+    input logic [IDLE_COUNT_W-1:0] sr_idle,
+    mdc_mrw_if.dst mrw,
+    output power_state_e [NUM_RANKS-1:0] rank_state
 );
 
   mdc_admit_if scrub_if ();
@@ -47,6 +53,7 @@ module mdc_subch
   mdc_refresh_if refresh_if ();
   mdc_qadmit_if qadmit_if ();
   mdc_qsched_if qsched_if ();
+  mdc_power_if power_if ();
 
   logic [NUM_RANKS-1:0] rank_idle;
   logic wr_ack_valid;
@@ -99,7 +106,26 @@ module mdc_subch
       .timing (timing_if),
       .refresh(refresh_if),
       .issue  (issue_if),
-      .queue  (qsched_if)
+      .queue  (qsched_if),
+      .power  (power_if)
+  );
+
+  // Rank power states and mode-register writes
+  mdc_power u_power (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .scheduling  (sched_cfg.enable),
+      .two_ranks   (sched_cfg.two_ranks),
+      .pd_idle     (pd_idle),
+      .sr_idle     (sr_idle),
+      .rank_idle   (rank_idle),
+      .bank_is_open(qsched_if.bank_is_open),
+      .timing      (timing_if),
+      .refresh     (refresh_if),
+      .issue       (issue_if),
+      .mrw         (mrw),
+      .power       (power_if),
+      .rank_state  (rank_state)
   );
 
   // Timing engine

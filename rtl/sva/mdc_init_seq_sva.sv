@@ -1,0 +1,71 @@
+// Initialization sequencer checker
+
+module mdc_init_seq_sva
+  import mdc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic busy,
+    input logic done,
+    input logic err,
+    input logic mrw_busy,
+    input logic list_write,
+    input logic [NUM_SUBCH-1:0] mrw_valid,
+    input logic [NUM_SUBCH-1:0] mrw_done,
+    input logic [RANK_W-1:0] mrw_rank,
+    input logic [7:0] mrw_addr,
+    input logic [7:0] mrw_data
+);
+
+  // Status bits exclude each other
+  a_busy_not_done :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) busy |-> !done && !err)
+  else $error("sequencer busy with done or error set");
+
+  a_done_not_err :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(done && err))
+  else $error("sequencer done and in error");
+
+  // The list and the run-time write never overlap
+  a_one_user :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(busy && mrw_busy))
+  else $error("run-time write accepted while the list runs");
+
+  a_list_stable :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) list_write |-> !busy)
+  else $error("command list written while it runs");
+
+  // Hold each request until its sub-channel answers
+  for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
+    a_request_held :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        mrw_valid[s] && !mrw_done[s] |=> mrw_valid[s] && $stable(
+        mrw_rank
+    ) && $stable(
+        mrw_addr
+    ) && $stable(
+        mrw_data
+    ))
+    else $error("sub-channel %0d request dropped before its answer", s);
+
+    a_done_once :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) mrw_done[s] |=> !mrw_done[s])
+    else $error("sub-channel %0d answered twice", s);
+  end
+
+endmodule
+
+bind mdc_init_seq mdc_init_seq_sva u_init_seq_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .busy(busy_q),
+    .done(done_q),
+    .err(err_q),
+    .mrw_busy(mrw_busy_q),
+    .list_write(write_commit && access_seq),
+    .mrw_valid(pending_q),
+    .mrw_done(done_in),
+    .mrw_rank(rank_now),
+    .mrw_addr(addr_q),
+    .mrw_data(data_q)
+);

@@ -1,0 +1,142 @@
+// Rank power state checker
+
+module mdc_power_sva
+  import mdc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_RANKS-1:0] hold,
+    input logic inject_valid,
+    input dfi_cmd_t inject_cmd,
+    input logic issue_row_valid,
+    input dfi_cmd_t issue_row_cmd,
+    input logic issue_col_valid,
+    input dfi_cmd_t issue_col_cmd,
+    input power_state_e [NUM_RANKS-1:0] rank_state,
+    input logic [NUM_BANKS_TOTAL-1:0] bank_is_open,
+    input logic mrw_valid,
+    input logic mrw_done
+);
+
+  localparam int SPACING = 3;
+
+  // Ranks held in each of the last cycles
+  logic [NUM_RANKS-1:0][SPACING-1:0] held_q;
+  logic [NUM_RANKS-1:0] held_long;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        held_q[r] <= {held_q[r][SPACING-2:0], hold[r]};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      held_long[r] = hold[r] && held_q[r] == '1;
+    end
+  end
+
+  // Injected command reaches the command register in the next cycle
+  a_inject_taken :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      inject_valid |=> issue_row_valid && issue_row_cmd == $past(
+      inject_cmd
+  ))
+  else $error("injected %s was not issued in the next cycle", $past(inject_cmd.kind));
+
+  // Only held ranks receive injected commands
+  a_inject_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      inject_valid |-> hold[inject_cmd.rank])
+  else $error("%s injected to rank %0d, which is not held", inject_cmd.kind, inject_cmd.rank);
+
+  // Injected commands are spaced for the timing bits to follow
+  a_inject_spacing :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      inject_valid |=> !inject_valid [* SPACING])
+  else $error("injected commands closer than %0d cycles", SPACING + 1);
+
+  // Only power, precharge-all and mode-register commands are injected
+  a_inject_kind :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      inject_valid |-> inject_cmd.kind inside {CMD_PREAB, CMD_MRW, CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX})
+  else $error("injected command kind %s", inject_cmd.kind);
+
+  // Entries, mode-register writes and refreshes find every bank closed
+  a_closed_entry :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      issue_row_valid && issue_row_cmd.kind inside {CMD_PDE, CMD_SRE, CMD_MRW}
+      |-> bank_is_open[issue_row_cmd.rank*BANKS_PER_RANK+:BANKS_PER_RANK] == '0)
+  else $error("%s to rank %0d with a bank open", issue_row_cmd.kind, issue_row_cmd.rank);
+
+  // Keep ranks in power-down and self-refresh free of other commands
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+    a_power_down_quiet :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        rank_state[r] == POWER_DOWN && issue_row_valid && int'(issue_row_cmd.rank) == r
+        |-> issue_row_cmd.kind == CMD_PDX)
+    else $error("%s to rank %0d in power-down", issue_row_cmd.kind, r);
+
+    a_self_refresh_quiet :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        rank_state[r] == POWER_SELF_REFRESH && issue_row_valid && int'(issue_row_cmd.rank) == r
+        |-> issue_row_cmd.kind == CMD_SRX)
+    else $error("%s to rank %0d in self-refresh", issue_row_cmd.kind, r);
+
+    a_column_awake :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        issue_col_valid && int'(issue_col_cmd.rank) == r |-> rank_state[r] == POWER_ACTIVE)
+    else $error("column command to rank %0d while it sleeps", r);
+
+    a_exit_from_state :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        issue_row_valid && int'(issue_row_cmd.rank) == r && issue_row_cmd.kind == CMD_PDX
+        |-> rank_state[r] == POWER_DOWN)
+    else $error("PDX to rank %0d outside power-down", r);
+
+    a_entry_from_active :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        issue_row_valid && int'(issue_row_cmd.rank) == r
+        && issue_row_cmd.kind inside {CMD_PDE, CMD_SRE} |-> rank_state[r] == POWER_ACTIVE)
+    else $error("%s to rank %0d outside the active state", issue_row_cmd.kind, r);
+
+    // Scheduler commands stay off a rank held for the drain time
+    a_hold_column :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        held_long[r] && issue_col_valid |-> int'(issue_col_cmd.rank) != r)
+    else $error("column command to held rank %0d", r);
+
+    a_hold_row :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        held_long[r] && issue_row_valid && int'(issue_row_cmd.rank) == r |-> $past(
+        inject_valid
+    ))
+    else $error("scheduler %s to held rank %0d", issue_row_cmd.kind, r);
+  end
+
+  // A done answers a waiting write
+  a_mrw_done :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) mrw_done |-> $past(mrw_valid))
+  else $error("mode-register write done without a request");
+
+endmodule
+
+bind mdc_power mdc_power_sva u_power_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .hold(hold_q),
+    .inject_valid(inject_valid_q),
+    .inject_cmd(inject_cmd_q),
+    .issue_row_valid(issue.row_valid),
+    .issue_row_cmd(issue.row_cmd),
+    .issue_col_valid(issue.col_valid),
+    .issue_col_cmd(issue.col_cmd),
+    .rank_state(rank_state),
+    .bank_is_open(bank_is_open),
+    .mrw_valid(mrw.valid),
+    .mrw_done(mrw.done)
+);
