@@ -248,7 +248,10 @@ class Env:
             sub.bg_window_tck = 8 * sub_cycles * 4 if sub_cycles and acts else 0
             sub.bg_window_limit = acts if sub_cycles else 0
 
-    async def enable(self):
+    async def enable(self, skip_init=True):
+        """Enable the controller, by default scheduling without the initialization command list."""
+        if skip_init and "INIT_CTRL" in self.regmap:
+            await self.write_reg("INIT_CTRL", self.regmap.pack("INIT_CTRL", SKIP=1))
         ctrl = self.regmap.pack("CTRL", DRAM_RESET_N=1, INIT_START=1, ENABLE=1)
         await self.write_reg("CTRL", ctrl)
         self.phy.dimm.set_enabled(self.now())
