@@ -11,7 +11,7 @@ module mdc_power_sva
     input logic issue_row_valid,
     input dfi_cmd_t issue_row_cmd,
     input logic issue_col_valid,
-    input dfi_cmd_t issue_col_cmd,
+    input logic [RANK_W-1:0] issue_col_rank,
     input power_state_e [NUM_RANKS-1:0] rank_state,
     input logic [NUM_BANKS_TOTAL-1:0] bank_is_open,
     input logic mrw_valid,
@@ -89,7 +89,7 @@ module mdc_power_sva
 
     a_column_awake :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        issue_col_valid && int'(issue_col_cmd.rank) == r |-> rank_state[r] == POWER_ACTIVE)
+        issue_col_valid && int'(issue_col_rank) == r |-> rank_state[r] == POWER_ACTIVE)
     else $error("column command to rank %0d while it sleeps", r);
 
     a_exit_from_state :
@@ -107,7 +107,7 @@ module mdc_power_sva
     // Scheduler commands stay off a rank held for the drain time
     a_hold_column :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        held_long[r] && issue_col_valid |-> int'(issue_col_cmd.rank) != r)
+        held_long[r] && issue_col_valid |-> int'(issue_col_rank) != r)
     else $error("column command to held rank %0d", r);
 
     a_hold_row :
@@ -134,7 +134,7 @@ bind mdc_power mdc_power_sva u_power_sva (
     .issue_row_valid(issue.row_valid),
     .issue_row_cmd(issue.row_cmd),
     .issue_col_valid(issue.col_valid),
-    .issue_col_cmd(issue.col_cmd),
+    .issue_col_rank(issue.col_cmd.rank),
     .rank_state(rank_state),
     .bank_is_open(bank_is_open),
     .mrw_valid(mrw.valid),
