@@ -19,6 +19,10 @@ rtl/regs/mdc_regs_timing.sv
 rtl/regs/mdc_regs_region_check.sv
 rtl/regs/mdc_regs.sv
 rtl/regs/mdc_init_seq.sv
+rtl/regs/mdc_perf_counter.sv
+rtl/regs/mdc_perf_latency.sv
+rtl/regs/mdc_perf_probe.sv
+rtl/regs/mdc_perf.sv
 rtl/map/mdc_addr_map.sv
 rtl/port/mdc_port_fifo.sv
 rtl/port/mdc_port_decode.sv

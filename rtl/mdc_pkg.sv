@@ -125,6 +125,26 @@ package mdc_pkg;
   localparam int PERF_LOW_W = 24;
   localparam int PERF_LAT_W = 16;
 
+  // Events of one sub-channel in one cycle
+  typedef struct packed {
+    logic rd;
+    logic wr;
+    logic act;
+    logic pre;
+    logic row_hit;
+    logic row_miss;
+    logic turn;
+    logic refab;
+    logic refsb;
+    logic rfm;
+    logic limit;
+    logic replay;
+    logic [2:0] data_phases;
+    logic [1:0] pd_ranks;
+    logic [1:0] sr_ranks;
+    logic mrw;
+  } subch_events_t;
+
   // Interrupt status bits
   localparam int NUM_INTERRUPTS = 9;
   localparam int INT_CFG_ERR = 0;

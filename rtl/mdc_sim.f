@@ -5,6 +5,8 @@ rtl/sva/mdc_axi_port_sva.sv
 rtl/sva/mdc_dfi_subch_sva.sv
 rtl/sva/mdc_ecc_dec_sva.sv
 rtl/sva/mdc_init_seq_sva.sv
+rtl/sva/mdc_perf_latency_sva.sv
+rtl/sva/mdc_perf_probe_sva.sv
 rtl/sva/mdc_power_sva.sv
 rtl/sva/mdc_refresh_sva.sv
 rtl/sva/mdc_regs_sva.sv

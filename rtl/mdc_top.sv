@@ -235,6 +235,14 @@ module mdc_top
   power_state_e [NUM_SUBCH-1:0][NUM_RANKS-1:0] rank_state;
   mdc_mrw_if mrw_if[NUM_SUBCH] ();
 
+  // Performance counter events
+  subch_events_t [NUM_SUBCH-1:0] subch_events;
+  logic [NUM_PORTS-1:0][NUM_SUBCH-1:0] read_lines;
+  logic [NUM_PORTS-1:0][NUM_SUBCH-1:0] write_lines;
+  logic [NUM_PORTS-1:0] ar_fire;
+  logic [NUM_PORTS-1:0] r_fire;
+  logic [NUM_PORTS-1:0] r_last;
+
   // Reset synchronizer
   mdc_reset_sync u_reset_sync (
       .clk      (clk),
@@ -283,9 +291,6 @@ module mdc_top
   assign csr_error_if.hit = 1'b0;
   assign csr_error_if.rdata = '0;
   assign csr_error_if.refuse = 1'b0;
-  assign csr_perf_if.hit = 1'b0;
-  assign csr_perf_if.rdata = '0;
-  assign csr_perf_if.refuse = 1'b0;
 
   // Initialization sequencer, run-time mode-register writes and power registers
   mdc_init_seq u_init_seq (
@@ -310,6 +315,46 @@ module mdc_top
   end
 
   assign dfi_reset_n = regs_dram_reset_n && dram_reset_level;
+
+  // Performance counters
+  mdc_perf u_perf (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .csr         (csr_perf_if),
+      .subch_events(subch_events),
+      .read_lines  (read_lines),
+      .write_lines (write_lines),
+      .ar_fire     (ar_fire),
+      .r_fire      (r_fire),
+      .r_last      (r_last)
+  );
+
+  // Collect admitted lines per port
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_lines
+    assign read_lines[port][0] = admit_a_if[port].valid && admit_a_if[port].grant
+        && admit_a_if[port].line.kind == LINE_READ;
+    assign read_lines[port][1] = admit_b_if[port].valid && admit_b_if[port].grant
+        && admit_b_if[port].line.kind == LINE_READ;
+    assign write_lines[port][0] = admit_a_if[port].valid && admit_a_if[port].grant
+        && (admit_a_if[port].line.kind == LINE_WRITE || admit_a_if[port].line.kind == LINE_RMW);
+    assign write_lines[port][1] = admit_b_if[port].valid && admit_b_if[port].grant
+        && (admit_b_if[port].line.kind == LINE_WRITE || admit_b_if[port].line.kind == LINE_RMW);
+  end
+
+  // Collect read handshakes per port
+  assign ar_fire = {
+    s3_axi_arvalid && s3_axi_arready,
+    s2_axi_arvalid && s2_axi_arready,
+    s1_axi_arvalid && s1_axi_arready,
+    s0_axi_arvalid && s0_axi_arready
+  };
+  assign r_fire = {
+    s3_axi_rvalid && s3_axi_rready,
+    s2_axi_rvalid && s2_axi_rready,
+    s1_axi_rvalid && s1_axi_rready,
+    s0_axi_rvalid && s0_axi_rready
+  };
+  assign r_last = {s3_axi_rlast, s2_axi_rlast, s1_axi_rlast, s0_axi_rlast};
 
   // Mappers, one per port
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_map
@@ -572,7 +617,8 @@ module mdc_top
       .pd_idle         (pd_idle),
       .sr_idle         (sr_idle),
       .mrw             (mrw_if[0]),
-      .rank_state      (rank_state[0])
+      .rank_state      (rank_state[0]),
+      .events          (subch_events[0])
   );
 
   // Sub-channel B engine
@@ -607,7 +653,8 @@ module mdc_top
       .pd_idle         (pd_idle),
       .sr_idle         (sr_idle),
       .mrw             (mrw_if[1]),
-      .rank_state      (rank_state[1])
+      .rank_state      (rank_state[1]),
+      .events          (subch_events[1])
   );
 
 endmodule

@@ -113,7 +113,8 @@ module mdc_init_seq
   assign scheduling = running && (done_q || skip_q);
 
   // Decode the setup-phase address and return its word
-  assign setup_seq = (csr.addr >> SEQ_WINDOW_SHIFT) == (SEQ_WINDOW >> SEQ_WINDOW_SHIFT);
+  assign setup_seq = (csr.addr >> SEQ_WINDOW_SHIFT) == (SEQ_WINDOW >> SEQ_WINDOW_SHIFT)
+      && csr.addr[1:0] == '0;
 
   always_comb begin
     csr.hit   = 1'b1;

@@ -42,7 +42,10 @@ module mdc_subch
     input logic [PD_IDLE_W-1:0] pd_idle,
     input logic [IDLE_COUNT_W-1:0] sr_idle,
     mdc_mrw_if.dst mrw,
-    output power_state_e [NUM_RANKS-1:0] rank_state
+    output power_state_e [NUM_RANKS-1:0] rank_state,
+
+    // Events for the performance counters
+    output subch_events_t events
 );
 
   mdc_admit_if scrub_if ();
@@ -126,6 +129,19 @@ module mdc_subch
       .mrw         (mrw),
       .power       (power_if),
       .rank_state  (rank_state)
+  );
+
+  // Performance events
+  mdc_perf_probe u_perf_probe (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .issue       (issue_if),
+      .refresh     (refresh_if),
+      .wrdata_en   (dfi_wrdata_en),
+      .rddata_en   (dfi_rddata_en),
+      .rank_state  (rank_state),
+      .replay_start(1'b0),
+      .events      (events)
   );
 
   // Timing engine
