@@ -292,9 +292,10 @@ The first command after a WAIT of ``n`` cycles appears on the DFI at least
 ``n`` cycles after the last command before it. A WAIT of 0 has no effect.
 
 ``dfi_reset_n`` is low while ``CTRL.DRAM_RESET_N`` is 0 or the sequencer's
-reset level is 0. The level is 1 after reset, and a RESET entry changes
-``dfi_reset_n`` within 2 cycles of the end of the entry before it. Follow a
-RESET entry with a WAIT for the DRAM's reset timing.
+reset level is 0. The level is 1 after reset. A RESET entry changes
+``dfi_reset_n`` within 4 cycles of the end of the entry before it, and a WAIT of
+``n`` cycles right after it holds the next command for at least ``n`` cycles
+after ``dfi_reset_n`` changes. Use such a WAIT for the DRAM's reset timing.
 
 The sequence also ends, with ``INIT_STATUS.ERR`` set and ``DONE`` left at 0,
 after entry 63 when it is not DONE and at an illegal opcode. Scheduling then
