@@ -12,8 +12,9 @@ module mdc_sched_sva
     input dfi_cmd_t col_cmd,
     input col_tag_t col_tag,
     input logic row_valid,
-    input dfi_cmd_t row_cmd
+    input dfi_cmd_t row_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic injected
 );
 
   logic [BANK_ID_W-1:0] col_bank;
@@ -36,11 +37,19 @@ module mdc_sched_sva
 
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid |-> (row_cmd.kind == CMD_ACT || row_cmd.kind == CMD_PRE
-      || row_cmd.kind == CMD_PREAB || row_cmd.kind == CMD_REFAB || row_cmd.kind == CMD_RFMAB))
+      || row_cmd.kind == CMD_PREAB || row_cmd.kind == CMD_REFAB || row_cmd.kind == CMD_RFMAB
+      || row_cmd.kind inside {CMD_MRW, CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX}))
   else $error("row command of a wrong kind");
 
-  // Check the run bit
-  assert property (@(posedge clk) disable iff (!rst_n) (col_valid || row_valid) |-> $past(enable))
+  // Power and mode-register commands come only from the power unit
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && row_cmd.kind inside {CMD_MRW, CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX}
+      |-> $past(injected))
+  else $error("power or mode-register command not injected");
+
+  // Check the run bit, which the command list does not need
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (col_valid || (row_valid && !$past(injected))) |-> $past(enable))
   else $error("command issued while disabled");
 
   // Check column spacing
@@ -126,5 +135,6 @@ bind mdc_sched mdc_sched_sva u_sched_sva (
     .col_cmd(col_cmd_q),
     .col_tag(col_tag_q),
     .row_valid(row_valid_q),
-    .row_cmd(row_cmd_q)
+    .row_cmd(row_cmd_q),
+    .injected(power.inject_valid)
 );
