@@ -93,6 +93,9 @@ NEVER = -(1 << 40)
 # Allow for the APB write that sets CTRL.ENABLE to reach STATUS.RUNNING
 REFRESH_SLACK_CYCLES = 4
 
+# Allow the interval counter to resume up to tXS and a few cycles after SRX
+EXIT_SLACK_CYCLES = 16
+
 
 @dataclass
 class Bank:
@@ -120,7 +123,14 @@ class Rank:
     exit_ready: int = NEVER
     last_mrw: int = NEVER
     refreshes: int = 0
-    refresh_credit: int = 0
+    # Same-bank refresh, power states and mode-register writes
+    last_same_bank: list = field(default_factory=lambda: [NEVER] * NUM_BANK)
+    bank_refreshes: list = field(default_factory=lambda: [0] * NUM_BANK)
+    bank_credit: list = field(default_factory=lambda: [0] * NUM_BANK)
+    refresh_set: set = field(default_factory=set)
+    last_exit: int = NEVER
+    selfrefresh_tck: int = 0
+    selfrefresh_entries: int = 0
     bg_window: list = field(default_factory=lambda: [deque() for _ in range(NUM_BG)])
 
 
@@ -154,6 +164,11 @@ class SubchannelModel:
         self.bg_window_tck = 0
         self.bg_window_limit = 0
         self.row_activate_limit = 0
+        self.refresh_sets = True
+        self.entry_needs_idle = False
+        self.cksrx_in_residency = False
+        self.mode_writes = []
+        self.powerdown_tck = [0] * ranks
 
     # Error reporting
     def error(self, t, message):
@@ -178,7 +193,8 @@ class SubchannelModel:
         rank = self.ranks[cmd.rank]
         self.check_unused_fields(t, cmd)
         self.check_rank_ready(t, cmd, rank)
-        self.require(t, rank.last_mrw, self.timing.MRD, "tMRD", f"{cmd.kind.name} rank {cmd.rank}")
+        if cmd.kind != Cmd.MRW:
+            self.require(t, rank.last_mrw, self.timing.MRD, "tMRD", f"{cmd.kind.name} rank {cmd.rank}")
         handler = getattr(self, "do_" + cmd.kind.name.lower())
         handler(t, cmd, rank)
 
@@ -212,6 +228,9 @@ class SubchannelModel:
             self.error(t, f"{where} to a bank with row {bank.open_row} open")
         if t < bank.busy_until:
             self.error(t, f"{where} {bank.busy_until - t} tCK before the bank's refresh ends")
+        for index in range(NUM_BANK):
+            if index != cmd.bank:
+                self.require(t, rank.last_same_bank[index], timing.REFSBRD, "tREFSBRD", where)
         self.require(t, bank.act_time, timing.RC, "tRC", where)
         self.require(t, bank.closed_at, timing.RP, "tRP", where)
         for bg in range(NUM_BG):
@@ -300,12 +319,32 @@ class SubchannelModel:
         rank.busy_reason = "tRFC"
         rank.refreshes += 1
 
-    def do_refsb(self, t, cmd, rank):
+    def same_bank_command(self, t, cmd, rank, cycle_time):
+        """Bank-index state and spacing shared by REFSB and RFMSB."""
         banks = self.same_banks(cmd.rank, cmd.bank)
-        self.banks_idle(t, cmd, banks, "REFSB")
+        self.banks_idle(t, cmd, banks, cmd.kind.name)
+        where = f"{cmd.kind.name} rank {cmd.rank} bank {cmd.bank}"
+        for index in range(NUM_BANK):
+            if index != cmd.bank:
+                self.require(t, rank.last_same_bank[index], self.timing.REFSBRD, "tREFSBRD", where)
         for key in banks:
-            self.banks[key].busy_until = t + self.timing.RFCSB
+            self.banks[key].busy_until = t + cycle_time
+        rank.last_same_bank[cmd.bank] = t
+        return banks
+
+    def do_refsb(self, t, cmd, rank):
+        self.same_bank_command(t, cmd, rank, self.timing.RFCSB)
         self.stats[f"REFSB_bank{cmd.bank}_rank{cmd.rank}"] += 1
+        rank.bank_refreshes[cmd.bank] += 1
+
+        # Check that every bank index is refreshed once before any is refreshed again
+        if self.refresh_sets:
+            if cmd.bank in rank.refresh_set:
+                self.error(t, f"REFSB rank {cmd.rank} bank {cmd.bank} again before bank indexes "
+                              f"{sorted(set(range(NUM_BANK)) - rank.refresh_set)} were refreshed")
+            rank.refresh_set.add(cmd.bank)
+            if len(rank.refresh_set) == NUM_BANK:
+                rank.refresh_set.clear()
 
     def do_rfmab(self, t, cmd, rank):
         banks = self.rank_banks(cmd.rank)
@@ -316,38 +355,60 @@ class SubchannelModel:
             self.banks[key].activates_since_rfm.clear()
 
     def do_rfmsb(self, t, cmd, rank):
-        banks = self.same_banks(cmd.rank, cmd.bank)
-        self.banks_idle(t, cmd, banks, "RFMSB")
-        for key in banks:
-            self.banks[key].busy_until = t + self.timing.RFMSB
+        for key in self.same_bank_command(t, cmd, rank, self.timing.RFMSB):
             self.banks[key].activates_since_rfm.clear()
 
     def do_mrw(self, t, cmd, rank):
+        self.require(t, rank.last_mrw, self.timing.MRW, "tMRW", f"MRW rank {cmd.rank}")
         rank.last_mrw = t
+        self.mode_writes.append((t, cmd.rank, bool(cmd.mr_rcd), cmd.mr_addr, cmd.mr_data))
 
     # Power commands
-    def do_pde(self, t, cmd, rank):
-        rank.power = "powerdown"
+    def power_entry(self, t, cmd, rank):
+        """Data transfers end and write recovery is met before PDE or SRE."""
+        timing = self.timing
+        where = f"{cmd.kind.name} rank {cmd.rank}"
+        self.require(t, rank.last_rd, timing.CL + BURST_PHASES + 1, "RD to power-down entry (CL + 8 + 1)", where)
+        self.require(t, rank.last_wr, timing.wr_to_pre(), "WR to power-down entry (CWL + 8 + tWR)", where)
+        if self.entry_needs_idle and cmd.kind == Cmd.PDE:
+            for key in self.rank_banks(cmd.rank):
+                if self.banks[key].open_row is not None:
+                    self.error(t, f"{where} with bg {key[1]} bank {key[2]} open")
         rank.power_entry = t
 
-    def do_pdx(self, t, cmd, rank):
-        if rank.power != "powerdown":
-            self.error(t, f"PDX rank {cmd.rank} while not in power-down")
-        self.require(t, rank.power_entry, self.timing.PD, "tPD", f"PDX rank {cmd.rank}")
+    def power_exit(self, t, cmd, rank, state, minimum, rule):
+        where = f"{cmd.kind.name} rank {cmd.rank}"
+        if rank.power != state:
+            self.error(t, f"{where} while not in {state}")
+            return False
+        self.require(t, rank.power_entry, minimum, rule, where)
+        self.require(t, rank.power_entry, self.timing.CPDED, "tCPDED", where)
         rank.power = "active"
+        rank.last_exit = t
+        return True
+
+    def do_pde(self, t, cmd, rank):
+        self.power_entry(t, cmd, rank)
+        rank.power = "powerdown"
+        self.stats[f"PDE_rank{cmd.rank}"] += 1
+
+    def do_pdx(self, t, cmd, rank):
+        self.power_exit(t, cmd, rank, "powerdown", self.timing.PD, "tPD")
         rank.exit_ready = t + self.timing.XP
+        self.powerdown_tck[cmd.rank] += t - rank.power_entry
 
     def do_sre(self, t, cmd, rank):
         self.banks_idle(t, cmd, self.rank_banks(cmd.rank), "SRE")
+        self.power_entry(t, cmd, rank)
         rank.power = "selfrefresh"
-        rank.power_entry = t
+        rank.selfrefresh_entries += 1
+        self.stats[f"SRE_rank{cmd.rank}"] += 1
 
     def do_srx(self, t, cmd, rank):
-        if rank.power != "selfrefresh":
-            self.error(t, f"SRX rank {cmd.rank} while not in self-refresh")
-        self.require(t, rank.power_entry, self.timing.CKSRE, "tCKSRE", f"SRX rank {cmd.rank}")
-        rank.refresh_credit += (t - rank.power_entry) // (self.timing.REFI // PHASES * PHASES)
-        rank.power = "active"
+        minimum = self.timing.CKSRE + (self.timing.CKSRX if self.cksrx_in_residency else 0)
+        rule = "tCKSRE + tCKSRX" if self.cksrx_in_residency else "tCKSRE"
+        if self.power_exit(t, cmd, rank, "selfrefresh", minimum, rule):
+            rank.selfrefresh_tck += t - rank.power_entry
         rank.exit_ready = t + self.timing.XS
 
     # Column commands
@@ -533,6 +594,7 @@ class DimmModel:
         self.enable_cycle = None
         self.refresh_enable = True
         self.postpone_max = 4
+        self.pullin_max = 4
         self.extra_errors = []
 
     @property
@@ -552,7 +614,10 @@ class DimmModel:
         for sub in self.subch:
             for rank in sub.ranks:
                 rank.refreshes = 0
-                rank.refresh_credit = 0
+                rank.bank_refreshes = [0] * NUM_BANK
+                rank.bank_credit = [0] * NUM_BANK
+                rank.selfrefresh_tck = 0
+                rank.selfrefresh_entries = 0
 
     def command(self, subch, t, cmd):
         if self.enable_cycle is None:
@@ -560,22 +625,38 @@ class DimmModel:
         self.subch[subch].command(t, cmd)
 
     def check_refresh(self, cycle):
-        """Every rank has floor(T / floor(tREFI / 4)) - POSTPONE_MAX refreshes by cycle T after enable."""
+        """Every rank and bank index keeps its refresh count within the debt limits.
+
+        By cycle T after enable, not counting cycles in self-refresh, each bank index of a rank has
+        at least floor(T / floor(tREFI / 4)) - POSTPONE_MAX refreshes (a REFAB counts for all four)
+        and at most PULLIN_MAX more than it owes.
+        """
         if not self.refresh_enable or self.enable_cycle is None:
             return
-        elapsed = cycle - self.enable_cycle - REFRESH_SLACK_CYCLES
-        due = elapsed // (self.timing.REFI // PHASES) - self.postpone_max
-        if due <= 0:
-            return
+        interval = self.timing.REFI // PHASES
         for sub in self.subch:
             for index, rank in enumerate(sub.ranks):
                 if rank.power == "selfrefresh":
                     continue
-                done = rank.refreshes + rank.refresh_credit
-                if done < due:
-                    text = f"rank {index} has {done} refreshes, {due} are due {elapsed} cycles after enable"
-                    sub.error(PHASES * cycle, text)
-                    rank.refresh_credit += due - done
+                paused = rank.selfrefresh_tck // PHASES
+                running = cycle - self.enable_cycle - paused
+                exit_slack = self.timing.XS // PHASES + EXIT_SLACK_CYCLES
+                elapsed = running - REFRESH_SLACK_CYCLES - rank.selfrefresh_entries * exit_slack
+                due = elapsed // interval - self.postpone_max
+                if self.pullin_max is not None:
+                    ahead = (running + REFRESH_SLACK_CYCLES) // interval + self.pullin_max + 1
+                for bank in range(NUM_BANK):
+                    where = f"rank {index} bank index {bank}"
+                    done = rank.refreshes + rank.bank_refreshes[bank]
+                    owed = done + rank.bank_credit[bank]
+                    if owed < due:
+                        sub.error(PHASES * cycle, f"{where} has {owed} refreshes, {due} are due "
+                                                  f"{running} cycles after enable outside self-refresh")
+                        rank.bank_credit[bank] += due - owed
+                    if self.pullin_max is not None and done > ahead:
+                        sub.error(PHASES * cycle, f"{where} has {done} refreshes {running} cycles after enable "
+                                                  f"outside self-refresh, more than {ahead} allowed with pull-in")
+                        self.pullin_max = None
 
     def reset(self):
         """DRAM reset: storage, bank state and bookkeeping are lost."""
@@ -589,4 +670,7 @@ class DimmModel:
             new.bg_window_tck = previous.bg_window_tck
             new.bg_window_limit = previous.bg_window_limit
             new.row_activate_limit = previous.row_activate_limit
+            new.refresh_sets = previous.refresh_sets
+            new.entry_needs_idle = previous.entry_needs_idle
+            new.cksrx_in_residency = previous.cksrx_in_residency
         self.enable_cycle = None

@@ -220,6 +220,7 @@ class Env:
         refresh = self.reg_values.get("REFRESH", self.regmap["REFRESH"].reset)
         self.phy.dimm.refresh_enable = bool(self.regmap.get_field("REFRESH", "ENABLE", refresh))
         self.phy.dimm.postpone_max = self.regmap.get_field("REFRESH", "POSTPONE_MAX", refresh)
+        self.phy.dimm.pullin_max = self.regmap.get_field("REFRESH", "PULLIN_MAX", refresh)
         self.configure_hammer_checks()
         two_ranks = self.regmap.get_field("GEOMETRY", "TWO_RANKS", geometry)
         row_bits = self.regmap.get_field("GEOMETRY", "ROW_BITS", geometry)

@@ -2,7 +2,7 @@
 
 import pytest
 
-from mdc_tb.ddr5 import Cmd, Command, SubchannelModel, Timing, apply_device_fault, device_mask
+from mdc_tb.ddr5 import Cmd, Command, DimmModel, SubchannelModel, Timing, apply_device_fault, device_mask
 from mdc_tb.regs import RegisterMap
 
 TIMING = RegisterMap().timing_tck()
@@ -143,3 +143,267 @@ def test_read_auto_precharge_meets_write_recovery():
     read_time = write_time + TIMING["CWL"] + 8 + TIMING["WTR_L"]
     column(model, read_time, Cmd.RD, ap=True)
     assert any("WR to PRE" in e for e in model.errors), model.errors
+
+
+# Same-bank refresh and refresh management
+def refsb(model, t, bank, rank=0, kind=Cmd.REFSB):
+    model.command(t, Command(kind, rank=rank, bank=bank))
+
+
+def test_same_bank_refresh_legal_sequence():
+    model = fresh()
+    refsb(model, 0, bank=0)
+    refsb(model, TIMING["REFSBRD"], bank=1)
+    act(model, 2 * TIMING["REFSBRD"], bg=3, bank=2)
+    act(model, TIMING["RFCSB"], bg=0, bank=0)
+    assert model.errors == []
+
+
+@pytest.mark.parametrize(
+    "first, second, gap_name, rule",
+    [
+        (Cmd.REFSB, lambda m, t: act(m, t, bg=5, bank=1), "REFSBRD", "tREFSBRD"),
+        (Cmd.REFSB, lambda m, t: refsb(m, t, bank=1), "REFSBRD", "tREFSBRD"),
+        (Cmd.RFMSB, lambda m, t: refsb(m, t, bank=2, kind=Cmd.RFMSB), "REFSBRD", "tREFSBRD"),
+        (Cmd.REFSB, lambda m, t: act(m, t, bg=7, bank=0), "RFCSB", "refresh ends"),
+        (Cmd.RFMSB, lambda m, t: act(m, t, bg=2, bank=0), "RFMSB", "refresh ends"),
+        (Cmd.REFSB, lambda m, t: m.command(t, Command(Cmd.REFAB)), "RFCSB", "refresh ends"),
+        (Cmd.RFMSB, lambda m, t: m.command(t, Command(Cmd.RFMAB)), "RFMSB", "refresh ends"),
+    ],
+)
+def test_same_bank_spacing_caught(first, second, gap_name, rule):
+    model = fresh()
+    refsb(model, 100, bank=0, kind=first)
+    second(model, 100 + TIMING[gap_name] - 1)
+    assert any(rule in e for e in model.errors), model.errors
+    model = fresh()
+    refsb(model, 100, bank=0, kind=first)
+    second(model, 100 + TIMING[gap_name])
+    assert model.errors == []
+
+
+def test_same_bank_index_must_be_closed():
+    model = fresh()
+    act(model, 0, bg=6, bank=2)
+    refsb(model, 200, bank=2)
+    assert any("with the bank open" in e for e in model.errors), model.errors
+    model = fresh()
+    act(model, 0, bg=6, bank=2)
+    model.command(TIMING["RAS"], Command(Cmd.PRESB, bank=2))
+    refsb(model, TIMING["RAS"] + TIMING["RP"] - 1, bank=2)
+    assert any("tRP" in e for e in model.errors), model.errors
+    model = fresh()
+    act(model, 0, bg=6, bank=2)
+    refsb(model, 200, bank=1)
+    assert model.errors == []
+
+
+def test_same_bank_refresh_rounds():
+    model = fresh()
+    t = 0
+    for bank in (2, 0, 3, 1, 1, 3):
+        refsb(model, t, bank=bank)
+        t += TIMING["RFCSB"]
+    assert model.errors == []
+    refsb(model, t, bank=1)
+    assert any("again before bank indexes [0, 2]" in e for e in model.errors), model.errors
+
+
+def test_rfmsb_lowers_its_index_only():
+    model = fresh()
+    model.row_activate_limit = 1
+    act(model, 0, bg=1, bank=0, row=7)
+    act(model, 20, bg=2, bank=1, row=7)
+    model.command(200, Command(Cmd.PREAB))
+    refsb(model, 200 + TIMING["RP"], bank=0, kind=Cmd.RFMSB)
+    act(model, 200 + TIMING["RP"] + TIMING["RFMSB"], bg=1, bank=0, row=7)
+    assert model.errors == []
+    act(model, 200 + TIMING["RP"] + TIMING["RFMSB"] + 20, bg=2, bank=1, row=7)
+    assert any("got 2 activates" in e for e in model.errors), model.errors
+
+
+def refresh_dimm():
+    dimm = DimmModel(TIMING)
+    dimm.set_enabled(0)
+    return dimm
+
+
+INTERVAL = TIMING["REFI"] // 4
+
+
+def test_refresh_debt_per_bank_index():
+    dimm = refresh_dimm()
+    sub = dimm.subch[0]
+    t = 0
+    for round_index in range(3):
+        for bank in range(3):
+            refsb(sub, t, bank=bank)
+            refsb(sub, t + 1, bank=bank, rank=1)
+            t += TIMING["RFCSB"]
+        if round_index < 2:
+            refsb(sub, t, bank=3)
+            refsb(sub, t + 1, bank=3, rank=1)
+            t += TIMING["RFCSB"]
+    sub.ranks[0].refreshes = 0
+    dimm.subch[1].ranks[0].refreshes = 3
+    dimm.subch[1].ranks[1].refreshes = 3
+    dimm.check_refresh(6 * INTERVAL + 10)
+    assert dimm.errors == []
+    dimm.check_refresh(7 * INTERVAL + 10)
+    assert len(dimm.errors) == 2 and all("bank index 3 has 2 refreshes, 3 are due" in e for e in dimm.errors)
+
+
+def test_refab_counts_for_every_bank_index():
+    dimm = refresh_dimm()
+    for sub in dimm.subch:
+        for index, rank in enumerate(sub.ranks):
+            for count in range(4):
+                sub.command(count * TIMING["RFC"] + index, Command(Cmd.REFAB, rank=index))
+    dimm.check_refresh(8 * INTERVAL + 10)
+    assert dimm.errors == []
+
+
+def test_refresh_pull_in_limit():
+    dimm = refresh_dimm()
+    dimm.pullin_max = 2
+    sub = dimm.subch[0]
+    for count in range(3):
+        sub.command(count * TIMING["RFC"], Command(Cmd.REFAB))
+    dimm.check_refresh(INTERVAL - 20)
+    assert dimm.errors == []
+    sub.command(3 * TIMING["RFC"], Command(Cmd.REFAB))
+    dimm.check_refresh(INTERVAL - 10)
+    assert any("more than 3 allowed with pull-in" in e for e in dimm.errors), dimm.errors
+
+
+def self_refresh_dimm(refreshes_after):
+    """Three refreshes postponed at SRE, ten intervals in self-refresh, then refreshes_after REFABs."""
+    dimm = refresh_dimm()
+    dimm.pullin_max = None
+    for sub in dimm.subch:
+        for rank in sub.ranks:
+            rank.refreshes = 100
+    sub = dimm.subch[0]
+    sub.ranks[0].refreshes = 0
+    entry_cycle = 5 * INTERVAL
+    sub.command(4 * (entry_cycle - 600), Command(Cmd.REFAB))
+    sub.command(4 * (entry_cycle - 300), Command(Cmd.REFAB))
+    sub.command(4 * entry_cycle, Command(Cmd.SRE))
+    dimm.check_refresh(entry_cycle + 5 * INTERVAL)
+    exit_cycle = entry_cycle + 10 * INTERVAL
+    sub.command(4 * exit_cycle, Command(Cmd.SRX))
+    t = 4 * exit_cycle + TIMING["XS"]
+    for count in range(refreshes_after):
+        sub.command(t, Command(Cmd.REFAB))
+        t += TIMING["RFC"]
+    return dimm, exit_cycle
+
+
+def test_refresh_debt_carried_through_self_refresh():
+    dimm, exit_cycle = self_refresh_dimm(refreshes_after=4)
+    dimm.check_refresh(exit_cycle + 4 * INTERVAL)
+    assert dimm.errors == []
+
+
+def test_refresh_debt_cleared_at_self_refresh_exit_caught():
+    dimm, exit_cycle = self_refresh_dimm(refreshes_after=1)
+    dimm.check_refresh(exit_cycle + 4 * INTERVAL)
+    assert any("rank 0 bank index 0 has 3 refreshes, 4 are due" in e for e in dimm.errors), dimm.errors
+
+
+# Power-down, self-refresh and mode-register writes
+def power(model, t, kind, rank=0):
+    model.command(t, Command(kind, rank=rank))
+
+
+def test_power_down_cycle_legal():
+    model = fresh()
+    power(model, 0, Cmd.PDE)
+    act(model, 4, rank=1)
+    power(model, TIMING["PD"] + TIMING["CPDED"], Cmd.PDX)
+    act(model, TIMING["PD"] + TIMING["CPDED"] + TIMING["XP"])
+    assert model.errors == []
+    assert model.powerdown_tck[0] == TIMING["PD"] + TIMING["CPDED"]
+
+
+@pytest.mark.parametrize(
+    "steps, rule",
+    [
+        ([(0, Cmd.PDE), ("PD", Cmd.PDX, -1)], "tPD"),
+        ([(0, Cmd.PDE), ("CPDED", Cmd.PDX, -1)], "tCPDED"),
+        ([(0, Cmd.PDE), (100, Cmd.PDX), (100, "XP", Cmd.ACT, -1)], "power exit time"),
+        ([(0, Cmd.SRE), ("CKSRE", Cmd.SRX, -1)], "tCKSRE"),
+        ([(0, Cmd.SRE), (100, Cmd.SRX), (100, "XS", Cmd.ACT, -1)], "power exit time"),
+        ([(0, Cmd.PDE), (50, Cmd.ACT)], "while the rank is in power-down"),
+        ([(0, Cmd.SRE), (50, Cmd.REFAB)], "while the rank is in self-refresh"),
+        ([(0, Cmd.SRE), (50, Cmd.PDX)], "while the rank is in self-refresh"),
+        ([(0, Cmd.PDX)], "PDX rank 0 while not in powerdown"),
+        ([(0, Cmd.SRX)], "SRX rank 0 while not in selfrefresh"),
+        ([(0, Cmd.PDE), (50, Cmd.PDE)], "while the rank is in power-down"),
+    ],
+)
+def test_power_rules_caught(steps, rule):
+    model = fresh()
+    for step in steps:
+        kind = next(item for item in step if isinstance(item, Cmd))
+        t = sum(TIMING[item] if isinstance(item, str) else item for item in step if not isinstance(item, Cmd))
+        if kind == Cmd.ACT:
+            act(model, t)
+        else:
+            power(model, t, kind)
+    assert any(rule in e for e in model.errors), model.errors
+
+
+def test_power_entry_waits_for_data_and_recovery():
+    model = fresh()
+    act(model, 0)
+    column(model, TIMING["RCD"], Cmd.RD)
+    power(model, TIMING["RCD"] + TIMING["CL"] + 8, Cmd.PDE)
+    assert any("RD to power-down entry" in e for e in model.errors), model.errors
+    model = fresh()
+    act(model, 0)
+    column(model, TIMING["RCD"], Cmd.WR)
+    power(model, TIMING["RCD"] + TIMING["CWL"] + 8 + TIMING["WR"] - 1, Cmd.PDE)
+    assert any("WR to power-down entry" in e for e in model.errors), model.errors
+    model = fresh()
+    act(model, 0)
+    column(model, TIMING["RCD"], Cmd.RD)
+    power(model, TIMING["RCD"] + TIMING["CL"] + 9, Cmd.PDE)
+    assert model.errors == []
+
+
+def test_self_refresh_needs_closed_banks():
+    model = fresh()
+    act(model, 0, bg=4, bank=3)
+    power(model, 400, Cmd.SRE)
+    assert any("SRE rank 0 (bg 4 bank 3) with the bank open" in e for e in model.errors), model.errors
+    model = fresh()
+    model.command(0, Command(Cmd.REFAB))
+    power(model, TIMING["RFC"] - 1, Cmd.SRE)
+    assert any("tRFC" in e for e in model.errors), model.errors
+    model = fresh()
+    act(model, 0, bg=4, bank=3)
+    model.command(TIMING["RAS"], Command(Cmd.PREAB))
+    power(model, TIMING["RAS"] + TIMING["RP"], Cmd.SRE)
+    power(model, TIMING["RAS"] + TIMING["RP"] + TIMING["CKSRE"] + TIMING["CPDED"], Cmd.SRX)
+    assert model.errors == []
+
+
+def test_mode_register_write_spacing():
+    model = fresh()
+    mrw = Command(Cmd.MRW, mr_addr=0x0D, mr_data=0x21)
+    model.command(0, mrw)
+    model.command(TIMING["MRW"], mrw)
+    act(model, TIMING["MRW"] + TIMING["MRD"])
+    assert model.errors == []
+    model.command(1000, mrw)
+    model.command(1000 + TIMING["MRW"] - 1, mrw)
+    assert any("tMRW" in e for e in model.errors), model.errors
+    model = fresh()
+    model.command(0, mrw)
+    act(model, TIMING["MRD"] - 1)
+    assert any("tMRD" in e for e in model.errors), model.errors
+    model = fresh()
+    model.command(0, mrw)
+    act(model, 1, rank=1)
+    assert model.errors == []
