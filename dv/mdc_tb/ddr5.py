@@ -93,8 +93,8 @@ NEVER = -(1 << 40)
 # Allow for the APB write that sets CTRL.ENABLE to reach STATUS.RUNNING
 REFRESH_SLACK_CYCLES = 4
 
-# Allow the interval counter to resume up to tXS and a few cycles after SRX
-EXIT_SLACK_CYCLES = 16
+# An interval that ends within 2 cycles of SRE or SRX may count on either side
+SELFREFRESH_SLACK_CYCLES = 4
 
 
 @dataclass
@@ -165,10 +165,9 @@ class SubchannelModel:
         self.bg_window_limit = 0
         self.row_activate_limit = 0
         self.refresh_sets = True
-        self.entry_needs_idle = False
-        self.cksrx_in_residency = False
         self.mode_writes = []
-        self.powerdown_tck = [0] * ranks
+        self.powerdown_cycles = [0] * ranks
+        self.selfrefresh_cycles = [0] * ranks
 
     # Error reporting
     def error(self, t, message):
@@ -193,8 +192,7 @@ class SubchannelModel:
         rank = self.ranks[cmd.rank]
         self.check_unused_fields(t, cmd)
         self.check_rank_ready(t, cmd, rank)
-        if cmd.kind != Cmd.MRW:
-            self.require(t, rank.last_mrw, self.timing.MRD, "tMRD", f"{cmd.kind.name} rank {cmd.rank}")
+        self.require(t, rank.last_mrw, self.timing.MRD, "tMRD", f"{cmd.kind.name} rank {cmd.rank}")
         handler = getattr(self, "do_" + cmd.kind.name.lower())
         handler(t, cmd, rank)
 
@@ -307,6 +305,14 @@ class SubchannelModel:
             if t < bank.busy_until:
                 self.error(t, f"{where} {bank.busy_until - t} tCK before the bank's refresh ends")
 
+    def banks_closed(self, t, cmd):
+        for key in self.rank_banks(cmd.rank):
+            bank = self.banks[key]
+            where = f"{cmd.kind.name} rank {cmd.rank} (bg {key[1]} bank {key[2]})"
+            if bank.open_row is not None:
+                self.error(t, f"{where} with the bank open")
+            self.require(t, bank.closed_at, self.timing.RP, "tRP", where)
+
     def rank_banks(self, rank_index):
         return [(rank_index, g, b) for g in range(NUM_BG) for b in range(NUM_BANK)]
 
@@ -360,20 +366,18 @@ class SubchannelModel:
 
     def do_mrw(self, t, cmd, rank):
         self.require(t, rank.last_mrw, self.timing.MRW, "tMRW", f"MRW rank {cmd.rank}")
+        self.banks_closed(t, cmd)
         rank.last_mrw = t
         self.mode_writes.append((t, cmd.rank, bool(cmd.mr_rcd), cmd.mr_addr, cmd.mr_data))
 
     # Power commands
     def power_entry(self, t, cmd, rank):
-        """Data transfers end and write recovery is met before PDE or SRE."""
+        """PDE and SRE keep the rules of a refresh, and the data of the rank has left the bus."""
         timing = self.timing
         where = f"{cmd.kind.name} rank {cmd.rank}"
+        self.banks_idle(t, cmd, self.rank_banks(cmd.rank), cmd.kind.name)
         self.require(t, rank.last_rd, timing.CL + BURST_PHASES + 1, "RD to power-down entry (CL + 8 + 1)", where)
         self.require(t, rank.last_wr, timing.wr_to_pre(), "WR to power-down entry (CWL + 8 + tWR)", where)
-        if self.entry_needs_idle and cmd.kind == Cmd.PDE:
-            for key in self.rank_banks(cmd.rank):
-                if self.banks[key].open_row is not None:
-                    self.error(t, f"{where} with bg {key[1]} bank {key[2]} open")
         rank.power_entry = t
 
     def power_exit(self, t, cmd, rank, state, minimum, rule):
@@ -393,22 +397,21 @@ class SubchannelModel:
         self.stats[f"PDE_rank{cmd.rank}"] += 1
 
     def do_pdx(self, t, cmd, rank):
-        self.power_exit(t, cmd, rank, "powerdown", self.timing.PD, "tPD")
+        if self.power_exit(t, cmd, rank, "powerdown", self.timing.PD, "tPD"):
+            self.powerdown_cycles[cmd.rank] += t // PHASES - rank.power_entry // PHASES
         rank.exit_ready = t + self.timing.XP
-        self.powerdown_tck[cmd.rank] += t - rank.power_entry
 
     def do_sre(self, t, cmd, rank):
-        self.banks_idle(t, cmd, self.rank_banks(cmd.rank), "SRE")
         self.power_entry(t, cmd, rank)
         rank.power = "selfrefresh"
         rank.selfrefresh_entries += 1
         self.stats[f"SRE_rank{cmd.rank}"] += 1
 
     def do_srx(self, t, cmd, rank):
-        minimum = self.timing.CKSRE + (self.timing.CKSRX if self.cksrx_in_residency else 0)
-        rule = "tCKSRE + tCKSRX" if self.cksrx_in_residency else "tCKSRE"
-        if self.power_exit(t, cmd, rank, "selfrefresh", minimum, rule):
+        minimum = self.timing.CKSRE + self.timing.CKSRX
+        if self.power_exit(t, cmd, rank, "selfrefresh", minimum, "tCKSRE + tCKSRX"):
             rank.selfrefresh_tck += t - rank.power_entry
+            self.selfrefresh_cycles[cmd.rank] += t // PHASES - rank.power_entry // PHASES
         rank.exit_ready = t + self.timing.XS
 
     # Column commands
@@ -640,11 +643,11 @@ class DimmModel:
                     continue
                 paused = rank.selfrefresh_tck // PHASES
                 running = cycle - self.enable_cycle - paused
-                exit_slack = self.timing.XS // PHASES + EXIT_SLACK_CYCLES
-                elapsed = running - REFRESH_SLACK_CYCLES - rank.selfrefresh_entries * exit_slack
+                slack = rank.selfrefresh_entries * SELFREFRESH_SLACK_CYCLES
+                elapsed = running - REFRESH_SLACK_CYCLES - slack
                 due = elapsed // interval - self.postpone_max
                 if self.pullin_max is not None:
-                    ahead = (running + REFRESH_SLACK_CYCLES) // interval + self.pullin_max + 1
+                    ahead = (running + REFRESH_SLACK_CYCLES + slack) // interval + self.pullin_max + 1
                 for bank in range(NUM_BANK):
                     where = f"rank {index} bank index {bank}"
                     done = rank.refreshes + rank.bank_refreshes[bank]
@@ -671,6 +674,143 @@ class DimmModel:
             new.bg_window_limit = previous.bg_window_limit
             new.row_activate_limit = previous.row_activate_limit
             new.refresh_sets = previous.refresh_sets
-            new.entry_needs_idle = previous.entry_needs_idle
-            new.cksrx_in_residency = previous.cksrx_in_residency
         self.enable_cycle = None
+
+
+# Initialization command list
+SEQ_DONE = 0
+SEQ_MRW = 1
+SEQ_WAIT = 2
+SEQ_RESET = 3
+
+
+def seq_mrw(address, data, ranks=0b11, subch=0b11, rcd=False):
+    return (SEQ_MRW << 29) | (int(rcd) << 28) | (subch << 26) | (ranks << 24) | (address << 8) | data
+
+
+def seq_wait(cycles):
+    return (SEQ_WAIT << 29) | cycles
+
+
+def seq_reset(level):
+    return (SEQ_RESET << 29) | level
+
+
+def seq_done():
+    return SEQ_DONE << 29
+
+
+class InitChecker:
+    """Checks the DFI against a loaded command list: order, waits, reset level and nothing else before done.
+
+    Times are controller cycles. Every entry may take up to ENTRY_SLACK cycles beyond its own
+    length, which only loosens the upper bound on a RESET entry.
+    """
+
+    ENTRY_SLACK = 2
+
+    def __init__(self, entries, two_ranks=True, log=None):
+        self.log = log
+        self.errors = []
+        self.steps = []
+        for entry in entries:
+            opcode = entry >> 29
+            if opcode == SEQ_DONE:
+                break
+            if opcode == SEQ_WAIT:
+                self.steps.append(("wait", entry & 0xFFFFFF))
+            elif opcode == SEQ_RESET:
+                self.steps.append(("reset", entry & 1))
+            elif opcode == SEQ_MRW:
+                fields = ((entry >> 28) & 1, (entry >> 8) & 0xFF, entry & 0xFF)
+                subch = [s for s in range(2) if (entry >> (26 + s)) & 1]
+                for rank in range(2 if two_ranks else 1):
+                    if (entry >> (24 + rank)) & 1 and subch:
+                        self.steps.append(("mrw", rank, {s: fields for s in subch}))
+            else:
+                raise ValueError(f"entry {entry:#010x} has an illegal opcode")
+        self.index = 0
+        self.pending = None
+        self.last_event = None
+        self.waited = 0
+        self.skipped = 0
+
+    def error(self, text):
+        self.errors.append(text)
+        if self.log is not None and len(self.errors) <= 10:
+            self.log.error(text)
+
+    def consume_waits(self):
+        while self.index < len(self.steps) and self.steps[self.index][0] == "wait":
+            self.waited += self.steps[self.index][1]
+            self.skipped += 1
+            self.index += 1
+
+    def check_wait(self, cycle, what):
+        if self.last_event is not None and cycle - self.last_event < self.waited:
+            self.error(f"cycle {cycle}: {what} {cycle - self.last_event} cycles after the previous list "
+                       f"command, the WAIT entries before it need {self.waited}")
+
+    def event_done(self, cycle):
+        self.last_event = cycle
+        self.waited = 0
+        self.skipped = 0
+
+    @property
+    def done(self):
+        return all(step[0] == "wait" for step in self.steps[self.index:]) and not self.pending
+
+    def schedule_from(self):
+        """First cycle in which the list allows a scheduled command."""
+        remaining = sum(step[1] for step in self.steps[self.index:] if step[0] == "wait")
+        return (self.last_event or 0) + self.waited + remaining
+
+    def command(self, subch, t, cmd):
+        cycle = t // PHASES
+        what = f"{cmd.kind.name} rank {cmd.rank} on sub-channel {'AB'[subch]}"
+        if cmd.kind != Cmd.MRW:
+            if not self.done or cycle < self.schedule_from():
+                self.error(f"cycle {cycle}: {what} before the command list was done")
+            return
+        if self.done:
+            return
+        if not self.pending:
+            self.consume_waits()
+            step = self.steps[self.index] if self.index < len(self.steps) else ("end",)
+            if step[0] != "mrw":
+                self.error(f"cycle {cycle}: {what} where the list expects {step[0]} {step[1:]}")
+                return
+            self.check_wait(cycle, what)
+            self.pending = dict(step[2])
+            self.pending_rank = step[1]
+            self.index += 1
+        expected = self.pending.pop(subch, None)
+        seen = (int(cmd.mr_rcd), cmd.mr_addr, cmd.mr_data)
+        if expected is None or cmd.rank != self.pending_rank or seen != expected:
+            self.error(f"cycle {cycle}: {what} rcd {seen[0]} address {seen[1]:#04x} data {seen[2]:#04x}, "
+                       f"the list expects rank {self.pending_rank} {expected}")
+        self.event_done(cycle)
+
+    def reset_level(self, cycle, level):
+        """dfi_reset_n changed to level in cycle."""
+        if self.pending:
+            self.error(f"cycle {cycle}: dfi_reset_n went {level} before the MRWs of entry were issued")
+            self.pending = None
+        self.consume_waits()
+        step = self.steps[self.index] if self.index < len(self.steps) else ("end",)
+        if step[0] != "reset" or step[1] != level:
+            self.error(f"cycle {cycle}: dfi_reset_n went {level} where the list expects {step}")
+            return
+        self.check_wait(cycle, f"dfi_reset_n {level}")
+        latest = (self.last_event or cycle) + self.waited + 2 + self.ENTRY_SLACK * (self.skipped + 1)
+        if self.last_event is not None and cycle > latest:
+            self.error(f"cycle {cycle}: dfi_reset_n went {level} {cycle - latest} cycles later than the entry "
+                       f"before it allows")
+        self.index += 1
+        self.event_done(cycle)
+
+    def finish(self):
+        if not self.done:
+            self.error(f"the list stopped at step {self.index} of {len(self.steps)}: "
+                       f"{self.steps[self.index] if self.index < len(self.steps) else self.pending}")
+        return self.errors

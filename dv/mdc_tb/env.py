@@ -187,7 +187,7 @@ class Env:
         raise TestbenchError(f"{name}.{field} did not become {value} within {limit} reads")
 
     # Bring-up
-    async def bring_up(self, registers=None, map_cfg=None, reset=True):
+    async def bring_up(self, registers=None, map_cfg=None, reset=True, skip_init=True):
         """Reset, program the registers, start DFI init and enable the controller."""
         if reset:
             await self.apply_reset()
@@ -233,6 +233,8 @@ class Env:
         ctrl = self.regmap.pack("CTRL", DRAM_RESET_N=1, INIT_START=1)
         await self.write_reg("CTRL", ctrl)
         await self.poll_field("STATUS", "INIT_COMPLETE", 1)
+        if skip_init:
+            await self.skip_init_list()
         await self.enable()
 
     def configure_hammer_checks(self):
@@ -248,6 +250,17 @@ class Env:
             sub.row_activate_limit = self.regmap.get_field("RAA", "BLOCK", raa)
             sub.bg_window_tck = 8 * sub_cycles * 4 if sub_cycles and acts else 0
             sub.bg_window_limit = acts if sub_cycles else 0
+
+    async def skip_init_list(self):
+        """Set INIT_CTRL.SKIP so that scheduling begins with STATUS.RUNNING."""
+        if "INIT_CTRL" not in self.regmap:
+            return
+        value = self.regmap.pack("INIT_CTRL", SKIP=1)
+        _, refused = await self.apb_access(self.regmap.offset("INIT_CTRL"), True, value)
+        if refused:
+            self.log.warning("INIT_CTRL refused: the block has no initialization sequencer yet")
+        else:
+            self.reg_values["INIT_CTRL"] = value
 
     async def enable(self):
         ctrl = self.regmap.pack("CTRL", DRAM_RESET_N=1, INIT_START=1, ENABLE=1)

@@ -320,10 +320,11 @@ def test_power_down_cycle_legal():
     model = fresh()
     power(model, 0, Cmd.PDE)
     act(model, 4, rank=1)
-    power(model, TIMING["PD"] + TIMING["CPDED"], Cmd.PDX)
-    act(model, TIMING["PD"] + TIMING["CPDED"] + TIMING["XP"])
+    exit_time = max(TIMING["PD"], TIMING["CPDED"])
+    power(model, exit_time, Cmd.PDX)
+    act(model, exit_time + TIMING["XP"])
     assert model.errors == []
-    assert model.powerdown_tck[0] == TIMING["PD"] + TIMING["CPDED"]
+    assert model.powerdown_cycles == [exit_time // 4, 0]
 
 
 @pytest.mark.parametrize(
@@ -357,19 +358,30 @@ def test_power_rules_caught(steps, rule):
 def test_power_entry_waits_for_data_and_recovery():
     model = fresh()
     act(model, 0)
-    column(model, TIMING["RCD"], Cmd.RD)
+    column(model, TIMING["RCD"], Cmd.RD, ap=True)
     power(model, TIMING["RCD"] + TIMING["CL"] + 8, Cmd.PDE)
     assert any("RD to power-down entry" in e for e in model.errors), model.errors
     model = fresh()
     act(model, 0)
-    column(model, TIMING["RCD"], Cmd.WR)
-    power(model, TIMING["RCD"] + TIMING["CWL"] + 8 + TIMING["WR"] - 1, Cmd.PDE)
+    column(model, TIMING["RCD"], Cmd.WR, ap=True)
+    power(model, TIMING["RCD"] + TIMING["CWL"] + 8 + TIMING["WR"] - 1, Cmd.SRE)
     assert any("WR to power-down entry" in e for e in model.errors), model.errors
     model = fresh()
     act(model, 0)
-    column(model, TIMING["RCD"], Cmd.RD)
-    power(model, TIMING["RCD"] + TIMING["CL"] + 9, Cmd.PDE)
+    column(model, TIMING["RCD"], Cmd.RD, ap=True)
+    power(model, TIMING["RCD"] + TIMING["RTP"] + TIMING["RP"], Cmd.PDE)
     assert model.errors == []
+
+
+def test_power_down_needs_closed_banks():
+    model = fresh()
+    act(model, 0, bg=2, bank=1)
+    power(model, 400, Cmd.PDE)
+    assert any("PDE rank 0 (bg 2 bank 1) with the bank open" in e for e in model.errors), model.errors
+    model = fresh()
+    refsb(model, 0, bank=1)
+    power(model, TIMING["RFCSB"] - 1, Cmd.PDE)
+    assert any("refresh ends" in e for e in model.errors), model.errors
 
 
 def test_self_refresh_needs_closed_banks():
@@ -392,13 +404,15 @@ def test_self_refresh_needs_closed_banks():
 def test_mode_register_write_spacing():
     model = fresh()
     mrw = Command(Cmd.MRW, mr_addr=0x0D, mr_data=0x21)
+    spacing = max(TIMING["MRD"], TIMING["MRW"])
     model.command(0, mrw)
-    model.command(TIMING["MRW"], mrw)
-    act(model, TIMING["MRW"] + TIMING["MRD"])
+    model.command(spacing, mrw)
+    act(model, 2 * spacing)
     assert model.errors == []
-    model.command(1000, mrw)
-    model.command(1000 + TIMING["MRW"] - 1, mrw)
-    assert any("tMRW" in e for e in model.errors), model.errors
+    model = fresh()
+    model.command(0, mrw)
+    model.command(spacing - 1, mrw)
+    assert any("tMRD" in e for e in model.errors), model.errors
     model = fresh()
     model.command(0, mrw)
     act(model, TIMING["MRD"] - 1)
@@ -407,3 +421,13 @@ def test_mode_register_write_spacing():
     model.command(0, mrw)
     act(model, 1, rank=1)
     assert model.errors == []
+
+
+def test_mode_register_write_rules_with_short_mrd():
+    model = SubchannelModel(0, Timing({**TIMING, "MRD": 4, "MRW": 20}))
+    mrw = Command(Cmd.MRW, mr_addr=0x02, mr_data=0x01)
+    model.command(0, mrw)
+    act(model, 4)
+    model.command(19, mrw)
+    assert any("tMRW" in e for e in model.errors), model.errors
+    assert any("MRW rank 0 (bg 0 bank 0) with the bank open" in e for e in model.errors), model.errors
