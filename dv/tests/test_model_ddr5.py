@@ -2,7 +2,20 @@
 
 import pytest
 
-from mdc_tb.ddr5 import Cmd, Command, DimmModel, SubchannelModel, Timing, apply_device_fault, device_mask
+from mdc_tb.ddr5 import (
+    Cmd,
+    Command,
+    DimmModel,
+    InitChecker,
+    SubchannelModel,
+    Timing,
+    apply_device_fault,
+    device_mask,
+    seq_done,
+    seq_mrw,
+    seq_reset,
+    seq_wait,
+)
 from mdc_tb.regs import RegisterMap
 
 TIMING = RegisterMap().timing_tck()
@@ -431,3 +444,98 @@ def test_mode_register_write_rules_with_short_mrd():
     model.command(19, mrw)
     assert any("tMRW" in e for e in model.errors), model.errors
     assert any("MRW rank 0 (bg 0 bank 0) with the bank open" in e for e in model.errors), model.errors
+
+
+# Initialization list checker
+BRING_UP = [
+    seq_reset(0), seq_wait(100), seq_reset(1), seq_wait(50),
+    seq_mrw(0x00, 0x08), seq_mrw(0x02, 0x01, ranks=0b01, subch=0b10), seq_wait(30),
+    seq_mrw(0x05, 0x42, rcd=True), seq_wait(20), seq_done(),
+]
+
+
+def mrw_command(rank, address, data, rcd=False):
+    return Command(Cmd.MRW, rank=rank, mr_rcd=rcd, mr_addr=address, mr_data=data)
+
+
+def legal_bring_up(checker, start=10):
+    checker.reset_level(start, 0)
+    checker.reset_level(start + 101, 1)
+    cycle = start + 160
+    for rank in (0, 1):
+        checker.command(0, 4 * cycle + 2, mrw_command(rank, 0x00, 0x08))
+        checker.command(1, 4 * cycle + 2, mrw_command(rank, 0x00, 0x08))
+        cycle += 9
+    checker.command(1, 4 * cycle + 2, mrw_command(0, 0x02, 0x01))
+    cycle += 40
+    for rank in (0, 1):
+        checker.command(1, 4 * cycle + 2, mrw_command(rank, 0x05, 0x42, rcd=True))
+        checker.command(0, 4 * cycle + 6, mrw_command(rank, 0x05, 0x42, rcd=True))
+        cycle += 10
+    return cycle
+
+
+def test_init_list_in_order_passes():
+    checker = InitChecker(BRING_UP)
+    cycle = legal_bring_up(checker)
+    assert checker.done and checker.schedule_from() == cycle - 10 + 1 + 20
+    checker.command(0, 4 * (cycle + 30), Command(Cmd.ACT, bg=1, row=3))
+    assert checker.finish() == []
+
+
+def test_init_list_one_rank_skips_rank_one():
+    checker = InitChecker([seq_mrw(0x00, 0x08), seq_done()], two_ranks=False)
+    checker.command(0, 8, mrw_command(0, 0x00, 0x08))
+    checker.command(1, 8, mrw_command(0, 0x00, 0x08))
+    assert checker.finish() == []
+
+
+@pytest.mark.parametrize(
+    "mistake, message",
+    [
+        (lambda c: c.command(0, 4 * 200, Command(Cmd.REFAB)), "before the command list was done"),
+        (lambda c: c.command(0, 4 * 200, mrw_command(1, 0x00, 0x08)), "the list expects rank 0"),
+        (lambda c: c.command(0, 4 * 200, mrw_command(0, 0x00, 0x09)), "data 0x09"),
+        (lambda c: c.command(0, 4 * 200, mrw_command(0, 0x02, 0x01)), "address 0x02"),
+        (lambda c: c.reset_level(200, 0), "where the list expects ('mrw'"),
+    ],
+)
+def test_init_list_mistakes_caught(mistake, message):
+    checker = InitChecker(BRING_UP)
+    checker.reset_level(10, 0)
+    checker.reset_level(111, 1)
+    mistake(checker)
+    assert any(message in e for e in checker.errors), checker.errors
+
+
+@pytest.mark.parametrize(
+    "cycle, level, message",
+    [
+        (60, 1, "WAIT entries before it need 100"),
+        (200, 1, "later than the entry before it allows"),
+        (200, 0, "where the list expects ('reset', 1)"),
+    ],
+)
+def test_init_list_reset_level_caught(cycle, level, message):
+    checker = InitChecker(BRING_UP)
+    checker.reset_level(10, 0)
+    checker.reset_level(cycle, level)
+    assert any(message in e for e in checker.errors), checker.errors
+    checker = InitChecker(BRING_UP)
+    checker.command(0, 4 * 20, mrw_command(0, 0x00, 0x08))
+    assert any("where the list expects reset" in e for e in checker.errors), checker.errors
+
+
+def test_init_list_wait_and_early_schedule_caught():
+    checker = InitChecker(BRING_UP)
+    checker.reset_level(10, 0)
+    checker.reset_level(111, 1)
+    checker.command(0, 4 * 150, mrw_command(0, 0x00, 0x08))
+    assert any("need 50" in e for e in checker.errors), checker.errors
+    checker = InitChecker(BRING_UP)
+    cycle = legal_bring_up(checker)
+    checker.command(1, 4 * (cycle + 5), Command(Cmd.ACT))
+    assert any("before the command list was done" in e for e in checker.errors), checker.errors
+    checker = InitChecker(BRING_UP)
+    checker.reset_level(10, 0)
+    assert any("stopped at step" in e for e in checker.finish())
