@@ -500,11 +500,11 @@ offset of the two commands of the rule (``cdiv(n) = ceil(n / 4)``, never below
    * - ACT, ACT
      - rank, other bank group
      - ``T_RRD_S``
-     - ``cdiv(RRD_S)``
+     - ``max(2, cdiv(RRD_S))``
    * - ACT, ACT
      - bank group
      - ``T_RRD_L``
-     - ``cdiv(RRD_L)``
+     - ``max(3, cdiv(RRD_L))``
    * - Five ACT
      - rank
      - ``T_FAW`` from the first to the fifth
@@ -565,16 +565,28 @@ offset of the two commands of the rule (``cdiv(n) = ceil(n / 4)``, never below
      - rank
      - ``T_RFC``
      - ``cdiv(RFC)``
-   * - REFSB, ACT
-     - bank index
-     - ``T_RFCSB``
-     - ``cdiv(RFCSB)``
    * - RFMAB, any
      - rank
      - ``T_RFM``
      - ``cdiv(RFM)``
-   * - RFMSB, ACT
+   * - REFSB; ACT, REFSB or RFMSB
      - bank index
+     - ``T_RFCSB``
+     - ``cdiv(RFCSB)``
+   * - RFMSB; ACT, REFSB or RFMSB
+     - bank index
+     - ``T_RFMSB``
+     - ``cdiv(RFMSB)``
+   * - REFSB or RFMSB; ACT, REFSB or RFMSB
+     - rank, other bank index
+     - ``T_REFSBRD``
+     - ``cdiv(REFSBRD)``
+   * - REFSB; REFAB or RFMAB
+     - rank
+     - ``T_RFCSB``
+     - ``cdiv(RFCSB)``
+   * - RFMSB; REFAB or RFMAB
+     - rank
      - ``T_RFMSB``
      - ``cdiv(RFMSB)``
    * - MRW, any
@@ -599,28 +611,69 @@ offset of the two commands of the rule (``cdiv(n) = ceil(n / 4)``, never below
      - ``cdiv(CKSRE)``
 
 REFAB is issued only when every bank of the rank has been closed for at least
-``T_RP``. RD or WR with ``ap`` is issued only when a PRE to its bank would be
+``T_RP``, and REFSB or RFMSB only when every bank of its index in the rank has
+been closed for at least ``T_RP`` (or the recovery of an auto-precharge, as for
+ACT). The block keeps an ACT that follows another ACT of its rank by two cycles
+in another bank group, which is where the 3 in the ``T_RRD_L`` row comes from.
+RD or WR with ``ap`` is issued only when a PRE to its bank would be
 legal at the same time, because the DRAM's internal precharge must also meet
 ``T_RAS`` and the write recovery of earlier writes. The data bus carries one burst every two cycles at most, so two column
 commands of one sub-channel are at least 8 tCK apart. ``CL`` must lie between
 16 and 123 and ``CWL`` between 16 and 83.
 
 Bank state: ACT goes only to a closed bank, RD and WR only to an open bank at
-its open row, and PRE only to an open bank. PREAB closes every bank of the rank.
+its open row, and PRE only to an open bank. PREAB closes every bank of the rank,
+and PRESB every open bank of its index in the rank. PREAB and PRESB are issued
+only when a PRE to each open bank that they close would be legal at the same
+time.
 
 Refresh
 ~~~~~~~
 
-With ``REFRESH.ENABLE`` set, each rank owes one all-bank refresh every
-``floor(T_REFI / 4)`` cycles of ``STATUS.RUNNING``. The block issues a refresh
-early, up to ``REFRESH.PULLIN_MAX`` ahead, when no queued request targets the
-rank, and postpones it under load up to ``REFRESH.POSTPONE_MAX``. At that debt
-it stops activating the rank, closes its banks and refreshes. A device model may
-therefore check that the refreshes of a rank issued by cycle ``T`` after enable
-are at least ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``. A rank that has no
-queued request when a refresh becomes owed is refreshed at once, whatever the
-other rank is doing, so its count falls at most one behind. Same-bank refresh
-(``REFRESH.SAME_BANK``) is not yet built.
+The block keeps a refresh debt per rank and bank index (bank ``b`` of every
+bank group of the rank, eight banks). With ``REFRESH.ENABLE`` set, every debt
+grows by one every ``floor(T_REFI / 4)`` cycles of ``STATUS.RUNNING``. A REFAB
+lowers the four debts of its rank by one, and a REFSB lowers the debt of its
+own rank and bank index by one. ``REFRESH.SAME_BANK`` selects the command.
+
+In all-bank mode (``SAME_BANK`` 0) a rank is refreshed with REFAB as soon as no
+queued request targets it, while its largest debt is at least 1 or its smallest
+debt is above ``-PULLIN_MAX``. In the normal case the four debts are equal, so
+this is one refresh owed per interval, pulled in up to ``PULLIN_MAX`` ahead when
+the rank is idle and postponed under load. When the largest debt reaches
+``POSTPONE_MAX`` the refresh is forced: the block stops activating the rank and
+issuing column commands to it, closes its banks with PREAB and issues REFAB.
+
+In same-bank mode (``SAME_BANK`` 1) each rank and bank index is refreshed on
+its own with REFSB to that index. It is refreshed as soon as no queued request
+targets one of its eight banks, while its debt is above ``-PULLIN_MAX``. When
+its debt reaches ``POSTPONE_MAX`` the refresh is forced. Only the eight banks of
+that index are affected: no ACT, RD or WR goes to them, open ones are closed
+with PRESB, and the REFSB follows. The other bank indexes of the rank and the
+other rank keep serving requests, subject to ``T_REFSBRD`` after the REFSB.
+
+REFSB visits the bank indexes of a rank in rounds. A REFSB goes only to an
+index that has received the fewest REFSB commands of its rank since reset, so
+every index is refreshed once before any index is refreshed again. The order
+within a round is free. A REFAB does not count toward the round.
+
+Because the debts grow together, the index that a round has not reached yet
+always carries the largest debt, and a forced refresh never waits for the
+round. A device model may therefore check, for every rank and bank index, that
+the refreshes issued by cycle ``T`` after enable (a REFAB counts once for each
+of the four indexes of its rank, a REFSB for its own index) number at least
+``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``. A rank or bank index that has
+no queued request when a refresh becomes owed is refreshed as soon as the
+timing rules allow, whatever the other rank is doing, so its count falls at
+most one behind.
+
+``REFRESH`` is a static register, so the mode can change only while
+``CTRL.ENABLE`` is 0. The debts and the round are kept across a switch. After a
+switch to all-bank mode the rank is refreshed on its largest debt, so a round
+left incomplete is finished by the next REFAB, which also refreshes the indexes
+that the round had already reached once more. Those indexes can then be up to
+one refresh further ahead than ``PULLIN_MAX``. After a switch to same-bank mode
+the round goes on where it stopped.
 
 Chipkill ECC
 ------------
@@ -684,12 +737,24 @@ ordinary refresh leaves it unchanged, because otherwise a row activated just
 below the first threshold in every refresh interval would collect activates
 without any refresh-management event.
 
-When a counter of a rank reaches ``RAA.MANAGE``, the block issues RFMAB to the
-rank as soon as no queued request targets it. When a counter reaches
-``RAA.BLOCK``, the block issues no ACT to that bank, closes the rank and issues
-RFMAB. No row therefore receives more than ``RAA.BLOCK`` activates between two
+In all-bank mode, when a counter of a rank reaches ``RAA.MANAGE``, the block
+issues RFMAB to the rank as soon as no queued request targets it. When a
+counter reaches ``RAA.BLOCK``, the block issues no ACT to that bank, closes the
+rank and issues RFMAB.
+
+In same-bank mode the block uses RFMSB to the bank index of the bank instead,
+and RFMSB lowers the counters of all eight banks of that index in the rank.
+When a counter reaches ``RAA.MANAGE``, RFMSB is issued as soon as no queued
+request targets a bank of that index in the rank, after a PRESB if one of them
+is open. When a counter reaches ``RAA.BLOCK``, the request is blocked: no ACT
+goes to that bank, no ACT, RD or WR goes to the other banks of its index in the
+rank, open ones are closed with PRESB, and RFMSB follows. The rest of the rank
+keeps working, subject to ``T_REFSBRD`` after the RFMSB.
+
+In both modes no row receives more than ``RAA.BLOCK`` activates between two
 refresh-management commands to its bank. A threshold of 0 turns its function
-off, which is the reset value.
+off, which is the reset value. Neither RFMAB nor RFMSB lowers a refresh debt,
+and a mode switch lowers no counter.
 
 Each bank group also has an activation limiter. It counts the ACTs of the bank
 group in sub-windows of ``HAMMER_WINDOW.SUB_CYCLES`` cycles and admits an ACT
@@ -697,8 +762,22 @@ only while the count of the current and the last eight sub-windows is below
 ``HAMMER_LIMIT.ACTS``. A value of 0 in either register turns the limiter off.
 The limiter works independently of the four-activate window.
 
-A forced refresh outranks a blocked refresh-management request, which outranks
-a write batch. Same-bank refresh and RFMSB are not yet issued.
+Refresh, refresh management and ordinary traffic share the row command slot
+of a sub-channel. In every cycle the slot takes the first of these that has a
+command ready, across both ranks:
+
+#. a forced refresh of either rank, with its PREAB or PRESB,
+#. a blocked refresh-management request of either rank, with its PREAB or
+   PRESB,
+#. ACT and PRE for queued requests,
+#. owed refreshes and refresh management of idle banks, in otherwise empty
+   slots.
+
+A forced refresh therefore outranks a blocked refresh-management request, which
+outranks a write batch. When a refresh becomes forced or a refresh-management
+request becomes blocked, on either rank, a write batch in progress ends at once
+if a read is waiting. Column commands to the banks concerned have
+stopped already. Between two requests of the same class the order is free.
 
 Units not yet built
 -------------------
@@ -783,6 +862,8 @@ resource, and what happens.
      - The younger waits on the older, although the older is still in its
        second admission stage (the queue model showed a stale read otherwise).
    * - A refresh becomes due during a write batch
-     - A forced refresh ends the batch; an owed one waits for an idle rank.
+     - A forced refresh or a blocked refresh-management request, on either
+       rank, ends the batch when a read waits. An owed refresh waits for idle
+       banks.
    * - Reset during traffic
      - Everything held is dropped without a response.
