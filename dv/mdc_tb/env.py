@@ -233,9 +233,7 @@ class Env:
         ctrl = self.regmap.pack("CTRL", DRAM_RESET_N=1, INIT_START=1)
         await self.write_reg("CTRL", ctrl)
         await self.poll_field("STATUS", "INIT_COMPLETE", 1)
-        if skip_init:
-            await self.skip_init_list()
-        await self.enable()
+        await self.enable(skip_init=skip_init)
 
     def configure_hammer_checks(self):
         """Check the activate limits that the row-hammer registers program, when they are set."""
@@ -251,18 +249,10 @@ class Env:
             sub.bg_window_tck = 8 * sub_cycles * 4 if sub_cycles and acts else 0
             sub.bg_window_limit = acts if sub_cycles else 0
 
-    async def skip_init_list(self):
-        """Set INIT_CTRL.SKIP so that scheduling begins with STATUS.RUNNING."""
-        if "INIT_CTRL" not in self.regmap:
-            return
-        value = self.regmap.pack("INIT_CTRL", SKIP=1)
-        _, refused = await self.apb_access(self.regmap.offset("INIT_CTRL"), True, value)
-        if refused:
-            self.log.warning("INIT_CTRL refused: the block has no initialization sequencer yet")
-        else:
-            self.reg_values["INIT_CTRL"] = value
-
-    async def enable(self):
+    async def enable(self, skip_init=True):
+        """Enable the controller, by default scheduling without the initialization command list."""
+        if skip_init and "INIT_CTRL" in self.regmap:
+            await self.write_reg("INIT_CTRL", self.regmap.pack("INIT_CTRL", SKIP=1))
         ctrl = self.regmap.pack("CTRL", DRAM_RESET_N=1, INIT_START=1, ENABLE=1)
         await self.write_reg("CTRL", ctrl)
         self.phy.dimm.set_enabled(self.now())
