@@ -156,6 +156,7 @@ async def random_write_and_read_back(dut):
     await env.bring_up(reset=False)
     for name, value in env.reg_values.items():
         shadow.write(name, value)
+    shadow.values["STATUS"] = regmap.pack("STATUS", RUNNING=1, IDLE=1)
 
     # Refuse every static register while enabled
     static = [name for name, reg in regmap.registers.items() if reg.static and reg.writable_mask]

@@ -1,0 +1,347 @@
+"""Same-bank refresh, RFMSB and the refresh corner cases at the top level."""
+
+import random
+from collections import defaultdict
+
+import cocotb
+from cocotb.triggers import Combine
+
+from mdc_tb.commands import ROW_KINDS, CommandLog, cycle_of, line_address, rank_traffic
+from mdc_tb.ddr5 import NUM_BANK, Cmd
+from mdc_tb.env import Env
+from mdc_tb.traffic import Outstanding, map_with_frames, motion_fetch, random_bytes, random_lines, tiled_frames
+
+LINE = 64
+
+
+def cdiv(value):
+    return max(0, -(-value // 4))
+
+
+class DebtMonitor:
+    """Refresh debt per sub-channel, rank and bank index, from the DFI and the interval count.
+
+    Records when each debt first reaches POSTPONE_MAX (the refresh becomes forced) and whether
+    port 3 then had a read waiting for longer than the admission path takes.
+    """
+
+    def __init__(self, env, postpone_max):
+        self.env = env
+        self.postpone_max = postpone_max
+        self.start = env.phy.dimm.enable_cycle
+        self.interval = env.phy.dimm.timing.REFI // 4
+        self.counts = defaultdict(int)
+        self.max_debt = defaultdict(lambda: -99)
+        self.forced = []
+        self.pending = {}
+        env.phy.command_listeners.append(self.on_command)
+        self.task = cocotb.start_soon(self.run())
+
+    def on_command(self, subch, t, command):
+        if command.kind == Cmd.REFAB:
+            for bank in range(NUM_BANK):
+                self.counts[(subch, command.rank, bank)] += 1
+        elif command.kind == Cmd.REFSB:
+            self.counts[(subch, command.rank, command.bank)] += 1
+
+    def debt(self, key, cycle):
+        return (cycle - self.start) // self.interval - self.counts[key]
+
+    def read_waiting(self, cycle):
+        return any(burst.first_beat is None and burst.accepted <= cycle - 20
+                   for port in self.env.scoreboard.ports for burst in port.reads)
+
+    async def run(self):
+        while True:
+            await self.env.cycles(1)
+            cycle = self.env.now()
+            for subch in range(2):
+                for rank in range(2):
+                    for bank in range(NUM_BANK):
+                        key = (subch, rank, bank)
+                        debt = self.debt(key, cycle)
+                        self.max_debt[key] = max(self.max_debt[key], debt)
+                        if debt >= self.postpone_max and key not in self.pending:
+                            self.pending[key] = cycle
+                            self.forced.append([cycle, key, self.read_waiting(cycle), None])
+                        elif debt < self.postpone_max and key in self.pending:
+                            del self.pending[key]
+                            for entry in self.forced:
+                                if entry[1] == key and entry[3] is None:
+                                    entry[3] = cycle
+
+
+def check_forced(env, log, monitor, same_bank, bound):
+    """Each forced refresh issues within bound, and a waiting read ends a write batch at once."""
+    for forced_at, (subch, rank, bank), read_waiting, served in monitor.forced:
+        where = f"sub-channel {subch} rank {rank} bank index {bank}"
+        if served is None or served - forced_at > bound:
+            env.scoreboard.error(f"{where}: refresh forced at cycle {forced_at} was "
+                                 f"{'not issued' if served is None else f'issued {served - forced_at} cycles later'}, "
+                                 f"bound {bound}")
+        if read_waiting:
+            writes = log.select((Cmd.WR,), subch, since=4 * (forced_at + 4), until=4 * (forced_at + 12))
+            if writes:
+                env.scoreboard.error(f"{where}: {len(writes)} WR in the 8 cycles after the refresh was forced at "
+                                     f"cycle {forced_at + 4} with a read waiting")
+        if same_bank and served is not None:
+            stopped = log.select(ROW_KINDS, subch, rank, bank, since=4 * (forced_at + 4), until=4 * served)
+            if stopped:
+                env.scoreboard.error(f"{where}: {stopped[0][2].kind.name} to the forced bank index at cycle "
+                                     f"{cycle_of(stopped[0][1])}, after the refresh was forced at {forced_at}")
+    return len(monitor.forced)
+
+
+def refresh_registers(regmap, same_bank, postpone, pullin, refi=4000, **extra):
+    registers = {
+        "REFRESH": regmap.pack("REFRESH", SAME_BANK=int(same_bank), POSTPONE_MAX=postpone, PULLIN_MAX=pullin),
+        "T_REFI": refi,
+    }
+    registers.update(extra)
+    return registers
+
+
+def mode_commands(env, log, same_bank):
+    """Same-bank mode uses REFSB, RFMSB and PRESB; all-bank mode REFAB and RFMAB."""
+    wrong = (Cmd.REFAB, Cmd.RFMAB) if same_bank else (Cmd.REFSB, Cmd.RFMSB, Cmd.PRESB)
+    found = log.select(wrong)
+    if found:
+        kinds = sorted({command.kind.name for _, _, command in found})
+        env.scoreboard.error(f"{'same-bank' if same_bank else 'all-bank'} mode issued {kinds}")
+
+
+async def hammer_reads(env, port, rng, until, rank, rows=3, identifier=0):
+    """Reads to a few rows of bank group 0 of one rank."""
+    window = Outstanding(8)
+    while env.now() < until:
+        await window.admit()
+        address = line_address(subch=rng.randrange(2), rank=rank, bg=0, bank=rng.randrange(4),
+                               row=rng.randrange(rows), col=rng.randrange(128))
+        window.add(env.masters[port].init_read(address, LINE, arid=identifier))
+    await window.finish()
+
+
+async def write_stream(env, port, rng, until, rank):
+    window = Outstanding(32)
+    while env.now() < until:
+        await window.admit()
+        address = line_address(subch=rng.randrange(2), rank=rank, bg=rng.randrange(8), bank=rng.randrange(4),
+                               row=rng.randrange(64, 4096), col=rng.randrange(128))
+        window.add(env.masters[port].init_write(address, random_bytes(rng, LINE), awid=port))
+    await window.finish()
+
+
+async def corner_case(dut, name, same_bank, write_rank, seed):
+    """A refresh deadline meets a blocked refresh-management request and a long write batch."""
+    env = Env(dut, name)
+    regmap = env.regmap
+    postpone = 2
+    registers = refresh_registers(
+        regmap, same_bank, postpone, 0,
+        RAA=regmap.pack("RAA", MANAGE=6, BLOCK=12),
+        RAA_DECREMENT=regmap.pack("RAA_DECREMENT", VALUE=6),
+        BATCH=regmap.pack("BATCH", WR_HIGH=48, WR_LOW=4),
+        BATCH_LIMIT=regmap.pack("BATCH_LIMIT", WR_MAX=128, CYCLES_MAX=2000),
+    )
+    await env.bring_up(registers=registers)
+    log = CommandLog(env)
+    monitor = DebtMonitor(env, postpone)
+    rng = random.Random(seed)
+    cycles = 7000
+    until = env.now() + cycles
+    env.log.info("%s mode: writes to rank %d, hammer and reads on rank 0 for %d cycles",
+                 "same-bank" if same_bank else "all-bank", write_rank, cycles)
+    tasks = [
+        cocotb.start_soon(write_stream(env, 0, random.Random(rng.random()), until, write_rank)),
+        cocotb.start_soon(write_stream(env, 1, random.Random(rng.random()), until, write_rank)),
+        cocotb.start_soon(hammer_reads(env, 2, random.Random(rng.random()), until, 0)),
+        cocotb.start_soon(rank_traffic(env, 3, random.Random(rng.random()), until, [0], read_share=1.0)),
+    ]
+    await Combine(*tasks)
+    await env.drain()
+
+    # Check every forced refresh and the mode's command set
+    timing = env.phy.dimm.timing
+    bound = cdiv(max(timing.RFM, timing.RFC)) + cdiv(timing.CWL + 8 + timing.WR + timing.RP) + 32
+    forced = check_forced(env, log, monitor, same_bank, bound)
+    mode_commands(env, log, same_bank)
+    management = len(log.select((Cmd.RFMAB, Cmd.RFMSB)))
+    env.log.info("%d forced refreshes, %d refresh-management commands, at most %d activates to one row",
+                 forced, management, max(sub.max_row_activates for sub in env.phy.dimm.subch))
+    if not forced or not management:
+        env.scoreboard.error(f"the corner case was not reached: {forced} forced refreshes, "
+                             f"{management} refresh-management commands")
+    env.finish()
+
+
+@cocotb.test()
+async def deadline_meets_rfm_and_write_batch_one_rank(dut):
+    """Same-bank mode, all on rank 0."""
+    await corner_case(dut, "corner_one_rank", True, 0, 601)
+
+
+@cocotb.test()
+async def deadline_meets_rfm_and_write_batch_both_ranks(dut):
+    """Same-bank mode, the write batch on rank 1 and the deadline and hammer on rank 0."""
+    await corner_case(dut, "corner_both_ranks", True, 1, 602)
+
+
+@cocotb.test()
+async def deadline_meets_rfm_and_write_batch_all_bank(dut):
+    """All-bank mode, the write batch on rank 1 and the deadline and hammer on rank 0."""
+    await corner_case(dut, "corner_all_bank", False, 1, 603)
+
+
+@cocotb.test()
+async def same_bank_under_tiled_and_random_traffic(dut):
+    """Same-bank refresh with the tiled fetch workload, then uniformly random reads and writes."""
+    env = Env(dut, "sb_traffic")
+    regmap = env.regmap
+    frames = tiled_frames(4, first_line=0x100000, pitch_lines=64, rows=256, tile_w_log2=3, tile_h_log2=4)
+    await env.bring_up(map_cfg=map_with_frames(frames), registers={
+        "REFRESH": regmap.pack("REFRESH", SAME_BANK=1),
+        "HAMMER_WINDOW": regmap.pack("HAMMER_WINDOW", SUB_CYCLES=292),
+        "HAMMER_LIMIT": regmap.pack("HAMMER_LIMIT", ACTS=64),
+    })
+    log = CommandLog(env)
+    rng = random.Random(604)
+    interval = env.phy.dimm.timing.REFI // 4
+
+    until = env.now() + 3 * interval
+    env.log.info("tiled fetch for %d cycles", 3 * interval)
+    await Combine(*[cocotb.start_soon(motion_fetch(env, port, random.Random(rng.random()), frames[port], until))
+                    for port in range(4)])
+    until = env.now() + 3 * interval
+    env.log.info("random reads and writes for %d cycles", 3 * interval)
+    await Combine(*[cocotb.start_soon(random_lines(env, port, random.Random(rng.random()), until,
+                                                   env.model.capacity, outstanding=16))
+                    for port in range(4)])
+    await env.drain()
+    mode_commands(env, log, True)
+    for subch in range(2):
+        for rank in range(2):
+            counts = [len(log.select((Cmd.REFSB,), subch, rank, bank)) for bank in range(NUM_BANK)]
+            env.log.info("sub-channel %d rank %d: REFSB per bank index %s", subch, rank, counts)
+            if max(counts) - min(counts) > 1:
+                env.scoreboard.error(f"sub-channel {subch} rank {rank}: REFSB counts {counts} differ by more than "
+                                     f"one round")
+    env.finish()
+
+
+@cocotb.test()
+async def four_ports_hammer_one_bank_group_same_bank(dut):
+    """Four ports hammer bank group 0 in same-bank mode; other bank groups still progress."""
+    env = Env(dut, "sb_hammer")
+    regmap = env.regmap
+    await env.bring_up(registers={
+        "REFRESH": regmap.pack("REFRESH", SAME_BANK=1),
+        "RAA": regmap.pack("RAA", MANAGE=8, BLOCK=16),
+        "RAA_DECREMENT": regmap.pack("RAA_DECREMENT", VALUE=8),
+    })
+    log = CommandLog(env)
+    rng = random.Random(605)
+    until = env.now() + 6000
+    progress = {"other": 0}
+
+    async def elsewhere():
+        local = random.Random(rng.random())
+        while env.now() < until:
+            address = line_address(subch=local.randrange(2), rank=local.randrange(2), bg=local.randrange(1, 8),
+                                   bank=local.randrange(4), row=local.randrange(1 << 10), col=local.randrange(128))
+            await env.read(3, address, LINE, arid=9)
+            progress["other"] += 1
+
+    tasks = [cocotb.start_soon(hammer_reads(env, port, random.Random(rng.random()), until, port % 2, identifier=port))
+             for port in range(4)]
+    await Combine(*tasks, cocotb.start_soon(elsewhere()))
+    await env.drain()
+    rfmsb = len(log.select((Cmd.RFMSB,)))
+    env.log.info("%d RFMSB, other bank groups served %d reads, at most %d activates to one row", rfmsb,
+                 progress["other"], max(sub.max_row_activates for sub in env.phy.dimm.subch))
+    mode_commands(env, log, True)
+    if not rfmsb:
+        env.scoreboard.error("no RFMSB issued while four ports hammered one bank group")
+    if progress["other"] < 50:
+        env.scoreboard.error(f"only {progress['other']} reads to other bank groups completed")
+    env.finish()
+
+
+@cocotb.test()
+async def pull_in_on_idle_bank_index(dut):
+    """Idle bank indexes and an idle rank are refreshed ahead, up to PULLIN_MAX."""
+    env = Env(dut, "sb_pull_in")
+    regmap = env.regmap
+    pullin = 3
+    await env.bring_up(registers=refresh_registers(regmap, True, 4, pullin))
+    log = CommandLog(env)
+    rng = random.Random(606)
+    start = env.phy.dimm.enable_cycle
+    interval = env.phy.dimm.timing.REFI // 4
+
+    # Keep bank indexes 0 to 2 of rank 0 busy, leave index 3 and rank 1 idle
+    async def busy(port):
+        local = random.Random(rng.random())
+        window = Outstanding(24)
+        while env.now() < start + 2 * interval + interval // 2:
+            await window.admit()
+            address = line_address(subch=local.randrange(2), rank=0, bg=local.randrange(8),
+                                   bank=local.randrange(3), row=local.randrange(4096), col=local.randrange(128))
+            window.add(env.masters[port].init_read(address, LINE, arid=port))
+        await window.finish()
+
+    await Combine(*[cocotb.start_soon(busy(port)) for port in range(4)])
+    end = env.now()
+    await env.drain()
+    owed = (end - start) // interval
+    for subch in range(2):
+        first = log.select((Cmd.REFSB,), subch, 0, 3)
+        if not first or cycle_of(first[0][1]) - start > 400:
+            env.scoreboard.error(f"sub-channel {subch}: idle bank index 3 of busy rank 0 was not refreshed ahead, "
+                                 f"first REFSB at {None if not first else cycle_of(first[0][1]) - start} cycles")
+        for bank in range(NUM_BANK):
+            count = len(log.select((Cmd.REFSB,), subch, 1, bank, until=4 * end))
+            if count < owed + pullin - 1:
+                env.scoreboard.error(f"sub-channel {subch}: idle rank 1 bank index {bank} has {count} refreshes "
+                                     f"after {owed} intervals, pull-in allows {owed + pullin}")
+    env.finish()
+
+
+@cocotb.test()
+async def postponed_to_limit_then_forced(dut):
+    """Under load each bank index is postponed to POSTPONE_MAX and then refreshed on its own."""
+    env = Env(dut, "sb_forced")
+    regmap = env.regmap
+    postpone = 3
+    await env.bring_up(registers=refresh_registers(regmap, True, postpone, 0))
+    log = CommandLog(env)
+    monitor = DebtMonitor(env, postpone)
+    rng = random.Random(607)
+    interval = env.phy.dimm.timing.REFI // 4
+    until = env.now() + 6 * interval
+    tasks = [cocotb.start_soon(rank_traffic(env, port, random.Random(rng.random()), until, [0], outstanding=32))
+             for port in range(4)]
+    await Combine(*tasks)
+    await env.drain()
+
+    # Every index of the loaded rank reached the limit; the rest of the rank kept working meanwhile
+    timing = env.phy.dimm.timing
+    bound = cdiv(timing.CWL + 8 + timing.WR + timing.RP) + 32
+    check_forced(env, log, monitor, True, bound)
+    mode_commands(env, log, True)
+    for subch in range(2):
+        reached = [monitor.max_debt[(subch, 0, bank)] for bank in range(NUM_BANK)]
+        env.log.info("sub-channel %d rank 0: largest debt per bank index %s", subch, reached)
+        if max(reached) != postpone:
+            env.scoreboard.error(f"sub-channel {subch} rank 0: largest debts {reached}, the limit is {postpone}")
+        if log.select((Cmd.PREAB,), subch, 0):
+            env.scoreboard.error(f"sub-channel {subch}: PREAB to rank 0 in same-bank mode with no refresh "
+                                 f"management")
+    for forced_at, (subch, rank, bank), _, served in monitor.forced:
+        if served is None or rank != 0:
+            continue
+        others = [c for _, _, c in log.select(ROW_KINDS, subch, rank, since=4 * forced_at, until=4 * served)
+                  if c.bank != bank]
+        if served - forced_at > 8 and not others:
+            env.scoreboard.error(f"sub-channel {subch}: no ACT, RD or WR to other bank indexes of rank 0 while "
+                                 f"bank index {bank} waited {served - forced_at} cycles for its forced refresh")
+    env.finish()
