@@ -32,4 +32,14 @@ echo "sim: $top <- $modules ($filelist)"
   exit 1
 }
 grep -E "PASS|FAIL" "$build/sim.log" | grep -E "^\s+\*\*|TESTS=" | sed 's/^ *//' || true
-python3 "$root/tools/cocotb_results.py" "$build/results.xml"
+status=0
+python3 "$root/tools/cocotb_results.py" "$build/results.xml" || status=1
+
+# A failed concurrent assertion only prints, so count the simulator's error lines
+fired=$(grep -cE '^(ERROR|FATAL): ' "$build/sim.log" || true)
+if [ "$fired" -gt 0 ]; then
+  echo "sim: $fired assertion errors in $build/sim.log:"
+  grep -E '^(ERROR|FATAL): ' "$build/sim.log" | sort | uniq -c | sort -rn | head -n 5
+  status=1
+fi
+exit $status
