@@ -6,7 +6,7 @@ import random
 import cocotb
 from cocotb.triggers import Combine
 
-from mdc_tb import mapping
+from mdc_tb import counters, mapping
 from mdc_tb.env import Env
 from mdc_tb.traffic import map_with_frames, motion_fetch, random_lines, tiled_frames
 
@@ -27,69 +27,106 @@ def verdict(value, target, higher_is_better=True):
     return "met" if met else "MISSED"
 
 
-async def measured_window(env, cycles):
+async def measured_window(env, cycles, label):
+    """Utilization and turnarounds from the PHY and device models, checked against the counters."""
     await env.cycles(WARMUP)
+    await counters.clear(env)
+    before = counters.model_stats(env)
     env.phy.start_measure()
     turnarounds = sum(sub.stats["turnarounds"] for sub in env.phy.dimm.subch)
     await env.cycles(cycles)
     env.phy.stop_measure()
     turnarounds = sum(sub.stats["turnarounds"] for sub in env.phy.dimm.subch) - turnarounds
-    return env.phy.utilization, turnarounds
+
+    # Cross-check with the counters; events of the last 8 cycles may fall on either side of a copy
+    await counters.take_snapshot(env)
+    after = counters.model_stats(env)
+    values = await counters.read_snapshot(env)
+    check = counters.CounterCheck(env, label)
+    counted = check.utilization(values, env.phy.window_phases, env.phy.window_cycles)
+    check.commands(values, before, after, tolerance=16)
+    check.compare("turnarounds", values[(0, "TURN")] + values[(1, "TURN")], turnarounds, 16)
+    for line in check.lines:
+        env.log.info("%s", line)
+    return env.phy.utilization, turnarounds, counted
+
+
+async def tile_run(env, same_bank):
+    rng = random.Random(201)
+    frames = tiled_frames(4, first_line=0x100000, pitch_lines=64, rows=256, tile_w_log2=3, tile_h_log2=4)
+
+    # Limit each bank group to 64 activates in a window of about one refresh interval
+    registers = {
+        "HAMMER_WINDOW": env.regmap.pack("HAMMER_WINDOW", SUB_CYCLES=292),
+        "HAMMER_LIMIT": env.regmap.pack("HAMMER_LIMIT", ACTS=64),
+        "REFRESH": env.regmap.pack("REFRESH", SAME_BANK=int(same_bank)),
+    }
+    await env.bring_up(map_cfg=map_with_frames(frames), registers=registers)
+    mode = "same-bank" if same_bank else "all-bank"
+    until = env.now() + WARMUP + CYCLES
+    env.log.info("fetching blocks from %d tiled frames for %d cycles, %s refresh", len(frames), CYCLES, mode)
+    tasks = [
+        cocotb.start_soon(motion_fetch(env, port, random.Random(rng.random()), frames[port], until))
+        for port in range(4)
+    ]
+    utilization, turnarounds, counted = await measured_window(env, CYCLES, f"perf_tile {mode}")
+    await Combine(*tasks)
+    await env.drain()
+    refreshes = sum(sub.stats["REFAB"] + sub.stats["REFSB"] for sub in env.phy.dimm.subch)
+    if same_bank:
+        target = "reported beside the all-bank target"
+    else:
+        target = f"target >= 85 % ({verdict(utilization, 0.85)})"
+    return [
+        f"perf_tile {mode}: data-bus utilization {100 * utilization:.1f} % over {CYCLES} cycles "
+        f"(counters {100 * counted:.1f} %), {target}",
+        f"perf_tile {mode}: {refreshes} refreshes, {turnarounds} read-write turnarounds, "
+        f"at most {max(sub.max_bg_window for sub in env.phy.dimm.subch)} activates per bank group window",
+    ]
 
 
 @cocotb.test()
 async def perf_tile(dut):
     """Four ports fetch 2D reference blocks from tiled frames with refresh and the hammer limiter on."""
     env = Env(dut, "perf_tile")
-    rng = random.Random(201)
-    frames = tiled_frames(4, first_line=0x100000, pitch_lines=64, rows=256, tile_w_log2=3, tile_h_log2=4)
-
-    # Limit each bank group to 64 activates in a window of about one refresh interval
-    limiter = {
-        "HAMMER_WINDOW": env.regmap.pack("HAMMER_WINDOW", SUB_CYCLES=292),
-        "HAMMER_LIMIT": env.regmap.pack("HAMMER_LIMIT", ACTS=64),
-    }
-    await env.bring_up(map_cfg=map_with_frames(frames), registers=limiter)
-    until = env.now() + WARMUP + CYCLES
-    env.log.info("fetching blocks from %d tiled frames for %d cycles", len(frames), CYCLES)
-    tasks = [
-        cocotb.start_soon(motion_fetch(env, port, random.Random(rng.random()), frames[port], until))
-        for port in range(4)
-    ]
-    utilization, turnarounds = await measured_window(env, CYCLES)
-    await Combine(*tasks)
-    await env.drain()
-    refreshes = sum(rank.refreshes for sub in env.phy.dimm.subch for rank in sub.ranks)
-    record(env, "tile", [
-        f"perf_tile: data-bus utilization {100 * utilization:.1f} % over {CYCLES} cycles, "
-        f"target >= 85 % ({verdict(utilization, 0.85)})",
-        f"perf_tile: {refreshes} all-bank refreshes, {turnarounds} read-write turnarounds, "
-        f"at most {max(sub.max_bg_window for sub in env.phy.dimm.subch)} activates per bank group window",
-    ])
+    lines = await tile_run(env, same_bank=False)
+    lines += await tile_run(env, same_bank=True)
+    record(env, "tile", lines)
     env.finish()
 
 
-@cocotb.test()
-async def perf_random(dut):
-    """Uniformly random 64-byte reads and writes, two reads per write, on four ports."""
-    env = Env(dut, "perf_random")
+async def random_run(env, same_bank):
     rng = random.Random(202)
-    await env.bring_up()
+    await env.bring_up(registers={"REFRESH": env.regmap.pack("REFRESH", SAME_BANK=int(same_bank))})
+    mode = "same-bank" if same_bank else "all-bank"
     until = env.now() + WARMUP + CYCLES
     capacity = env.model.capacity
     tasks = [
         cocotb.start_soon(random_lines(env, port, random.Random(rng.random()), until, capacity))
         for port in range(4)
     ]
-    utilization, turnarounds = await measured_window(env, CYCLES)
+    utilization, turnarounds, counted = await measured_window(env, CYCLES, f"perf_random {mode}")
     await Combine(*tasks)
     await env.drain()
-    record(env, "random", [
-        f"perf_random: data-bus utilization {100 * utilization:.1f} % over {CYCLES} cycles, "
-        f"target >= 65 % ({verdict(utilization, 0.65)})",
-        f"perf_random: {turnarounds} read-write turnarounds, "
+    if same_bank:
+        target = "reported beside the all-bank target"
+    else:
+        target = f"target >= 65 % ({verdict(utilization, 0.65)})"
+    return [
+        f"perf_random {mode}: data-bus utilization {100 * utilization:.1f} % over {CYCLES} cycles "
+        f"(counters {100 * counted:.1f} %), {target}",
+        f"perf_random {mode}: {turnarounds} read-write turnarounds, "
         f"{turnarounds / max(CYCLES, 1) * 1000:.1f} per 1000 cycles",
-    ])
+    ]
+
+
+@cocotb.test()
+async def perf_random(dut):
+    """Uniformly random 64-byte reads and writes, two reads per write, on four ports."""
+    env = Env(dut, "perf_random")
+    lines = await random_run(env, same_bank=False)
+    lines += await random_run(env, same_bank=True)
+    record(env, "random", lines)
     env.finish()
 
 
@@ -120,6 +157,9 @@ async def perf_latency(dut):
     refresh_off = env.regmap.pack("REFRESH", ENABLE=0)
     page_open = env.regmap.pack("SCHED", AUTO_PRECHARGE=0)
     await env.bring_up(map_cfg=map_with_frames(frames), registers={"REFRESH": refresh_off, "SCHED": page_open})
+    await counters.clear(env)
+    before = counters.model_stats(env)
+    first_read = len(env.scoreboard.read_latencies)
     timing = env.phy.dimm.timing
     device_closed = (timing.RCD + timing.CL) / 4
     device_hit = timing.CL / 4
@@ -139,17 +179,72 @@ async def perf_latency(dut):
 
     used = set()
     lines = []
+    closed_all = []
     for name, candidates in (("linear", linear), ("tiled", tiled)):
         closed, hits = [], []
         for line, mate in list(fresh_bank_lines(env.map_cfg, candidates, used))[:8]:
             closed.append(await idle_read(env, 0, line) - device_closed)
             hits.append(await idle_read(env, 0, mate) - device_hit)
+        closed_all += closed
         for kind, values in (("closed bank", closed), ("open-row hit", hits)):
             worst = max(values)
             lines.append(
                 f"perf_latency {name} {kind}: added latency mean {sum(values) / len(values):.1f}, "
                 f"max {worst:.1f} cycles over {len(values)} reads, target <= 20 ({verdict(worst, 20, False)})"
             )
+
+    # Check the latency counters of port 0 over every read so far, with the block idle
+    await env.drain()
+    await env.wait_idle()
+    await counters.take_snapshot(env)
+    after = counters.model_stats(env)
+    values = await counters.read_snapshot(env)
+    latencies = env.scoreboard.read_latencies[first_read:]
+    check = counters.CounterCheck(env, "perf_latency")
+    check.compare("port 0 LAT_SUM", values[(0, "LAT_SUM")], sum(latencies), 0)
+    check.compare("port 0 LAT_MAX", values[(0, "LAT_MAX")], max(latencies), 0)
+    check.compare("port 0 RD_LINES", values[(0, "RD_LINES")], len(latencies), 0)
+    check.commands(values, before, after)
+    lines.append(f"perf_latency counters: mean latency {values[(0, 'LAT_SUM')] / max(len(latencies), 1):.1f} "
+                 f"cycles, max {values[(0, 'LAT_MAX')]}, monitors {sum(latencies) / max(len(latencies), 1):.1f} "
+                 f"and {max(latencies)} ({'agree' if all('agree' in text for text in check.lines) else 'DISAGREE'})")
+
+    # Measure the wake-up from power-down and from self-refresh beyond an idle closed-bank read
+    idle_closed = sum(closed_all) / len(closed_all)
+    spare = list(fresh_bank_lines(env.map_cfg, linear, used))
+    for state, registers, code, exit_tck in (
+        ("power-down", {"PD_IDLE": 8, "SR_IDLE": 0}, 1, timing.XP),
+        ("self-refresh", {"PD_IDLE": 8, "SR_IDLE": 32}, 2, timing.XS),
+    ):
+        for name, value in registers.items():
+            await env.write_reg(name, value)
+        added = []
+        for line, _ in spare[:4] if code == 1 else spare[4:8]:
+            location = mapping.map_line(env.map_cfg, line)
+            field = f"{'AB'[location.subch]}_RANK{location.rank}"
+            await env.drain()
+            for _ in range(100):
+                status = await env.read_reg("POWER_STATUS")
+                if env.regmap.get_field("POWER_STATUS", field, status) == code:
+                    break
+                await env.cycles(8)
+            else:
+                env.scoreboard.error(f"POWER_STATUS.{field} never showed {state}")
+            before_read = len(env.scoreboard.read_latencies)
+            await env.read(0, line * LINE, LINE, arid=0)
+            added.append(env.scoreboard.read_latencies[before_read] - device_closed - idle_closed)
+        estimate = 2 + -(-exit_tck // 4)
+        worst = max(added)
+        lines.append(
+            f"perf_latency wake-up from {state}: added mean {sum(added) / len(added):.1f}, max {worst:.1f} cycles "
+            f"over {len(added)} reads beyond an idle closed-bank read, specification about {estimate} "
+            f"({verdict(worst, estimate + 2, False)})"
+        )
+        if worst > estimate + 2:
+            env.scoreboard.error(f"wake-up from {state} adds {worst:.1f} cycles, the specification gives about "
+                                 f"{estimate}")
+    await env.write_reg("PD_IDLE", 0)
+    await env.write_reg("SR_IDLE", 0)
     record(env, "latency", lines)
     await env.drain()
     env.finish()
