@@ -24,8 +24,13 @@ the simulator. Its parts sit in ``dv/mdc_tb``:
    * - Device model
      - ``ddr5.py``
      - Decodes every DFI phase, checks every timing rule of the specification
-       in tCK, bank state and refresh debt, counts activates per row, stores
-       bursts as codeword symbols and injects device faults
+       in tCK, bank state, power state and refresh debt, counts activates per
+       row, stores bursts as codeword symbols and injects device faults. Its
+       ``InitChecker`` compares the DFI with a loaded command list
+   * - Command log and counters
+     - ``commands.py``, ``counters.py``
+     - Every DFI command with its time, power episodes per rank, and the
+       performance counters read over APB beside the models' own figures
    * - PHY model
      - ``phy.py``
      - Checks the data enables against CL and CWL and returns read data, with
@@ -45,7 +50,46 @@ the simulator. Its parts sit in ``dv/mdc_tb``:
 
 Every RTL unit also carries concurrent assertions in a bound checker module in
 ``rtl/sva``. The simulation file list ``rtl/mdc_sim.f`` includes them, so they
-are on in every top-level test.
+are on in every top-level test. The simulator only prints a failed assertion,
+so the test runner fails a run whose log holds an assertion error.
+
+Device model rules
+------------------
+
+Beyond the activate, column and data-bus rules of the timing table, the device
+model checks these rules of the specification on every command it sees:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commands
+     - Checks
+   * - REFSB, RFMSB
+     - The eight banks of the index closed for ``T_RP``, ``T_RFCSB`` or
+       ``T_RFMSB`` before the next ACT, REFSB or RFMSB to the index and before
+       REFAB or RFMAB, ``T_REFSBRD`` before an ACT, REFSB or RFMSB to another
+       index, every index refreshed once before any is refreshed again, RFMSB
+       clearing the row counts of its index only
+   * - Refresh debt
+     - Per rank and bank index (a REFAB counts for all four), at least
+       ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX`` refreshes and at most
+       ``PULLIN_MAX`` more than owed, with the intervals that end in
+       self-refresh not counted
+   * - PDE, SRE
+     - Every bank of the rank closed for ``T_RP`` and out of its refresh,
+       read data off the bus and write recovery met, every "any" row of the
+       timing table
+   * - PDX, SRX
+     - Only from the matching state, after ``max(T_PD, T_CPDED)`` or
+       ``max(T_CKSRE + T_CKSRX, T_CPDED)``, then ``T_XP`` or ``T_XS`` before
+       any command. No other command reaches a rank in either state
+   * - MRW
+     - Every bank of the rank closed for ``T_RP``, ``max(T_MRD, T_MRW)`` to the
+       next command of the rank, MRW included
+   * - Command list
+     - List MRWs in entry and rank order with the entry's fields, the WAIT
+       distances and the reset level changes, and no other command before the
+       list is done
 
 Tests
 -----
@@ -61,7 +105,9 @@ Tests
        SLVERR for FIXED, WRAP and oversized bursts, exclusive accesses,
        requests held until enable, a PHY with added read delay
    * - ``dv/tests/test_top_ordering.py``
-     - Per-ID order, read after write across ports, three ports on one line
+     - Per-ID order, read after write across ports, three ports on one line, a
+       read waiting behind writes to the other rank issued at the rank-switch
+       time
    * - ``dv/tests/test_top_random.py``
      - Four ports of random mixed traffic with backpressure, refresh under
        load, tiled regions with a fold
@@ -74,8 +120,30 @@ Tests
      - Refresh management at the programmed thresholds, bank-group limiter
    * - ``dv/tests/test_top_review.py``
      - One directed case for each review case of the design review
+   * - ``dv/tests/test_top_refresh_sb.py``
+     - A refresh deadline meeting a blocked refresh-management request and a
+       long write batch, on one rank and across both, in both modes; same-bank
+       refresh under tiled and random traffic; four ports hammering one bank
+       group; pull-in on an idle bank index; postponement to the limit and the
+       forced REFSB
+   * - ``dv/tests/test_top_power.py``
+     - Power-down and self-refresh under traffic that starts and stops, on one
+       rank and both; a refresh due in power-down; debt carried through
+       self-refresh; reads meeting a power-down entry; reset in self-refresh
+       and an access in the first cycle after it
+   * - ``dv/tests/test_top_init.py``
+     - A DDR5 bring-up list with the list checker, refusals while it runs, a
+       one-rank list, an illegal entry and a list without DONE, run-time MRW
+       under traffic and to sleeping ranks
+   * - ``dv/tests/test_top_regs.py``
+     - Every register after reset, random writes with random strobes and
+       read-back of every writable field, static registers refused while
+       enabled, unmapped and unaligned addresses refused
    * - ``dv/tests/test_perf.py``
-     - The three stated performance targets
+     - The three stated performance targets, with a same-bank line beside the
+       tiled and random ones, utilization, turnarounds and latency checked
+       against the performance counters, and the wake-up latency from
+       power-down and self-refresh
    * - ``dv/unit/ecc``
      - Encoder and decoder against galois, every single-symbol error, whole
        devices, double errors, poison, erasure mode
@@ -136,8 +204,9 @@ these survived:
        finish
    * - 32
      - Converted write-to-read rank-switch time
-     - Survives: no test yet measures a read right after a write to the other
-       rank
+     - Caught by ``test_top_ordering.read_right_after_write_to_other_rank``
+       (the device model reports the shortened rank switch), run on its own
+       against a mutated copy. The full top-level set has not been run on it
 
 Coverage
 --------
