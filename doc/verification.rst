@@ -181,7 +181,9 @@ them is caught, except row 2, which ``make equiv`` proves equivalent with eqy.
 The rows checked by the top-level tests run outside CI with
 ``make mutants-check MUTANT_TESTS=top,policy``. In the last full run, 24 rows
 were caught, row 33 was caught afterwards by
-``test_top_policy.reads_progress_beside_write_streams`` (run on its own), and
+``test_top_policy.reads_progress_beside_write_streams`` and row 32 by
+``test_top_ordering.read_right_after_write_to_other_rank`` (each run on its
+own against a mutated copy), and
 these survived:
 
 .. list-table::
@@ -202,11 +204,6 @@ these survived:
      - Survives: the one-cycle error delays an idle rank's refresh by a cycle at
        most, which no test can see; an equivalence proof was tried and did not
        finish
-   * - 32
-     - Converted write-to-read rank-switch time
-     - Caught by ``test_top_ordering.read_right_after_write_to_other_rank``
-       (the device model reports the shortened rank switch), run on its own
-       against a mutated copy. The full top-level set has not been run on it
 
 Coverage
 --------
