@@ -197,7 +197,11 @@ module mdc_perf
     if (in_subch) begin
       selected = subch_snap[subch_offset[SUBCH_STRIDE_SHIFT]][subch_offset[SUBCH_STRIDE_SHIFT-1:3]];
     end else if (in_port) begin
-      selected = port_snap[csr.addr[PORT_SPAN_SHIFT-1:PORT_STRIDE_SHIFT]][port_slot>>1];
+      unique case (port_slot[2:1])
+        2'd0: selected = port_snap[csr.addr[PORT_SPAN_SHIFT-1:PORT_STRIDE_SHIFT]][0];
+        2'd1: selected = port_snap[csr.addr[PORT_SPAN_SHIFT-1:PORT_STRIDE_SHIFT]][1];
+        default: selected = port_snap[csr.addr[PORT_SPAN_SHIFT-1:PORT_STRIDE_SHIFT]][2];
+      endcase
     end
   end
 
