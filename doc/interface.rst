@@ -293,9 +293,11 @@ The first command after a WAIT of ``n`` cycles appears on the DFI at least
 
 ``dfi_reset_n`` is low while ``CTRL.DRAM_RESET_N`` is 0 or the sequencer's
 reset level is 0. The level is 1 after reset. A RESET entry changes
-``dfi_reset_n`` within 4 cycles of the end of the entry before it, and a WAIT of
-``n`` cycles right after it holds the next command for at least ``n`` cycles
-after ``dfi_reset_n`` changes. Use such a WAIT for the DRAM's reset timing.
+``dfi_reset_n`` at most 4 cycles after the last MRW command or the last change
+of ``dfi_reset_n`` before it, plus ``n + 2`` cycles for each WAIT of ``n`` cycles
+in between. A WAIT of ``n`` cycles right after a RESET entry holds the next
+command for at least ``n`` cycles after ``dfi_reset_n`` changes. Use such a WAIT
+for the DRAM's reset timing.
 
 The sequence also ends, with ``INIT_STATUS.ERR`` set and ``DONE`` left at 0,
 after entry 63 when it is not DONE and at an illegal opcode. Scheduling then
@@ -957,10 +959,11 @@ the rank is woken with PDX and refreshed. It enters power-down again as soon as
 the entry conditions hold, which is normally right after ``T_RFC``, because the
 wake-up does not clear its idle count.
 
-In self-refresh the DRAM refreshes itself. A refresh interval that ends while the
-rank is in self-refresh adds nothing to its debt, so the interval count of the
-rank pauses from its SRE to its SRX. An interval that ends within 2 cycles of
-either command may count on either side. The debt at SRE, including refreshes
+In self-refresh the DRAM refreshes itself. Each rank has its own interval
+count, which stops at its SRE and continues from the same value at its SRX, so
+the time in self-refresh adds nothing to the debt and the intervals after SRX
+end where they would have ended without the stay. Each stay may shift the
+intervals that follow by up to 2 cycles either way. The debt at SRE, including refreshes
 pulled in ahead (a negative debt), is carried unchanged to SRX, so the
 postponement limit holds across self-refresh as DDR5 requires. The
 refresh-management counts of the banks are kept. A device model may check, for

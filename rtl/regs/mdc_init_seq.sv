@@ -34,7 +34,6 @@ module mdc_init_seq
 
   typedef enum logic [2:0] {
     SEQ_IDLE,
-    SEQ_FETCH,
     SEQ_EXEC,
     SEQ_WAIT,
     SEQ_MRW,
@@ -208,15 +207,12 @@ module mdc_init_seq
       unique case (seq_q)
         SEQ_IDLE: begin
           if (start_commit) begin
-            seq_q <= SEQ_FETCH;
+            seq_q <= SEQ_EXEC;
             busy_q <= 1'b1;
             err_q <= 1'b0;
             pointer_q <= '0;
+            entry_q <= list_q[0];
           end
-        end
-        SEQ_FETCH: begin
-          entry_q <= list_q[pointer_q];
-          seq_q   <= SEQ_EXEC;
         end
         SEQ_EXEC: begin
           unique case (opcode_e'(entry_q[31:OPCODE_LSB]))
@@ -227,7 +223,7 @@ module mdc_init_seq
             end
             OP_MRW: seq_q <= SEQ_MRW;
             OP_WAIT: begin
-              seq_q  <= SEQ_WAIT;
+              seq_q  <= entry_q[SEQ_WAIT_W-1:0] == '0 ? SEQ_NEXT : SEQ_WAIT;
               wait_q <= entry_q[SEQ_WAIT_W-1:0];
             end
             OP_RESET: begin
@@ -242,7 +238,7 @@ module mdc_init_seq
           endcase
         end
         SEQ_WAIT: begin
-          if (wait_q == '0) begin
+          if (wait_q <= SEQ_WAIT_W'(1)) begin
             seq_q <= SEQ_NEXT;
           end else begin
             wait_q <= wait_q - 1'b1;
@@ -259,8 +255,9 @@ module mdc_init_seq
             busy_q <= 1'b0;
             err_q  <= 1'b1;
           end else begin
-            seq_q <= SEQ_FETCH;
+            seq_q <= SEQ_EXEC;
             pointer_q <= pointer_q + 1'b1;
+            entry_q <= list_q[pointer_q+1'b1];
           end
         end
       endcase
