@@ -65,19 +65,23 @@ class HammerModel:
 
 
 class RefreshModel:
-    """Debt per rank: one refresh owed per completed interval of running cycles."""
+    """Debt per rank: one refresh owed per completed interval of running cycles outside self-refresh."""
 
     def __init__(self):
         self.debt = [0] * NUM_RANKS
         self.self_refresh = [False] * NUM_RANKS
-        self.running_cycles = 0
+        self.running_cycles = [0] * NUM_RANKS
         self.outputs = (0, 0, 0)
 
     def cycle(self, run, refi, postpone, pullin, kind, rank):
-        tick = run and refi > 0 and (self.running_cycles + 1) % refi == 0
-        self.running_cycles = self.running_cycles + 1 if run else 0
         for r in range(NUM_RANKS):
-            if tick and not self.self_refresh[r]:
+            counting = run and not self.self_refresh[r]
+            tick = counting and refi > 0 and (self.running_cycles[r] + 1) % refi == 0
+            if not run:
+                self.running_cycles[r] = 0
+            elif counting:
+                self.running_cycles[r] += 1
+            if tick:
                 self.debt[r] += 1
             if kind == REFAB and rank == r:
                 self.debt[r] -= 1
