@@ -93,8 +93,10 @@ or run that covers it. Tests named ``test_*`` are in ``dv/tests``.
      - Refresh debt was cleared on self-refresh exit, so seven refreshes were
        outstanding against a limit of four.
      - Refresh requirement broken
-     - Debt is carried through self-refresh and the interval counter pauses.
-     - Power states not built
+     - Debt is carried through self-refresh and the interval count of the rank
+       pauses.
+     - ``test_top_power.self_refresh_keeps_refresh_debt``, the device model's
+       refresh check across power-down and self-refresh
    * - R-1
      - A tiled region 192 lines long with 8 by 8 tiles and a pitch of 3 tiles
        passes every stated check, yet maps a line onto the first line after the
