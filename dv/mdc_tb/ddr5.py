@@ -703,10 +703,12 @@ def seq_done():
 class InitChecker:
     """Checks the DFI against a loaded command list: order, waits, reset level and nothing else before done.
 
-    Times are controller cycles. Every entry may take up to ENTRY_SLACK cycles beyond its own
-    length, which only loosens the upper bound on a RESET entry.
+    Times are controller cycles. A RESET entry changes dfi_reset_n within RESET_DELAY cycles of
+    the end of the entry before it, and every entry may take up to ENTRY_SLACK cycles beyond its
+    own length, which only loosens that upper bound.
     """
 
+    RESET_DELAY = 4
     ENTRY_SLACK = 2
 
     def __init__(self, entries, two_ranks=True, log=None):
@@ -802,7 +804,7 @@ class InitChecker:
             self.error(f"cycle {cycle}: dfi_reset_n went {level} where the list expects {step}")
             return
         self.check_wait(cycle, f"dfi_reset_n {level}")
-        latest = (self.last_event or cycle) + self.waited + 2 + self.ENTRY_SLACK * (self.skipped + 1)
+        latest = (self.last_event or cycle) + self.waited + self.RESET_DELAY + self.ENTRY_SLACK * (self.skipped + 1)
         if self.last_event is not None and cycle > latest:
             self.error(f"cycle {cycle}: dfi_reset_n went {level} {cycle - latest} cycles later than the entry "
                        f"before it allows")

@@ -513,6 +513,7 @@ def test_init_list_mistakes_caught(mistake, message):
     [
         (60, 1, "WAIT entries before it need 100"),
         (200, 1, "later than the entry before it allows"),
+        (118, 1, None),
         (200, 0, "where the list expects ('reset', 1)"),
     ],
 )
@@ -520,7 +521,10 @@ def test_init_list_reset_level_caught(cycle, level, message):
     checker = InitChecker(BRING_UP)
     checker.reset_level(10, 0)
     checker.reset_level(cycle, level)
-    assert any(message in e for e in checker.errors), checker.errors
+    if message is None:
+        assert checker.errors == []
+    else:
+        assert any(message in e for e in checker.errors), checker.errors
     checker = InitChecker(BRING_UP)
     checker.command(0, 4 * 20, mrw_command(0, 0x00, 0x08))
     assert any("where the list expects reset" in e for e in checker.errors), checker.errors

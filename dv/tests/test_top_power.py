@@ -185,6 +185,11 @@ async def self_refresh_keeps_refresh_debt(dut):
                 env.scoreboard.error(f"sub-channel {subch} rank {rank}: refresh issued in self-refresh")
 
     # Load rank 0 for ten intervals so that its refreshes are postponed to the limit
+    outstanding_at = {}
+    env.phy.command_listeners.append(
+        lambda subch, t, command: outstanding_at.setdefault((subch, t), env.scoreboard.outstanding())
+        if command.kind in REFRESH_KINDS else None
+    )
     env.log.info("loading rank 0 for %d cycles", 10 * interval)
     until = env.now() + 10 * interval
     tasks = [cocotb.start_soon(rank_traffic(env, port, random.Random(rng.random()), until, [0], outstanding=32))
@@ -207,8 +212,11 @@ async def self_refresh_keeps_refresh_debt(dut):
                      "first refresh after SRX at cycle %s", subch, debt, cycle_of(t_sre), cycle_of(t_srx), due_cycle,
                      first)
         if first is not None and first < due_cycle - 3:
-            env.scoreboard.error(f"sub-channel {subch} rank 0: refreshed at cycle {first} under load, before the "
-                                 f"debt of {debt} carried through self-refresh reached {postpone} at cycle {due_cycle}")
+            preceding = [(cycle_of(t), c.kind.name) for _, t, c in log.select(None, subch, 0, until=after[0][1])][-6:]
+            env.scoreboard.error(f"sub-channel {subch} rank 0: refreshed at cycle {first} under load with "
+                                 f"{outstanding_at.get((subch, after[0][1]))} bursts outstanding, before the debt of "
+                                 f"{debt} carried through self-refresh reached {postpone} at cycle {due_cycle}; "
+                                 f"commands before it {preceding}")
         if log.select((Cmd.SRX,), subch, 1):
             env.scoreboard.error(f"sub-channel {subch} rank 1 left self-refresh with no request for it")
     env.finish()
