@@ -211,7 +211,8 @@ async def perf_latency(dut):
 
     # Measure the wake-up from power-down and from self-refresh beyond an idle closed-bank read
     idle_closed = sum(closed_all) / len(closed_all)
-    spare = list(fresh_bank_lines(env.map_cfg, linear, used))
+    # Entry closes every bank of the rank, so any line is a closed-bank read after wake-up
+    spare = linear[-8:]
     for state, registers, code, exit_tck in (
         ("power-down", {"PD_IDLE": 8, "SR_IDLE": 0}, 1, timing.XP),
         ("self-refresh", {"PD_IDLE": 8, "SR_IDLE": 32}, 2, timing.XS),
