@@ -240,6 +240,7 @@ package mdc_pkg;
     logic [TCYC_W-1:0] refsb_to_any;
     logic [TCYC_W-1:0] rfmab_to_any;
     logic [TCYC_W-1:0] rfmsb_to_any;
+    logic [TCYC_W-1:0] refsb_to_other;
     logic [TCYC_W-1:0] mrw_to_any;
     logic [TCYC_W-1:0] pd_exit;
     logic [TCYC_W-1:0] sr_exit;

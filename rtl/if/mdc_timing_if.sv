@@ -22,6 +22,10 @@ interface mdc_timing_if;
   logic [NUM_RANKS-1:0] rank_mrw_ok;
   logic [NUM_RANKS-1:0] rank_pd_ok;
 
+  // Same-bank refresh and an activate two cycles after an activate issuing now
+  logic [NUM_RANKS-1:0] rank_refsb_ok;
+  logic [NUM_RANKS-1:0] rank_act_spaced_ok;
+
   modport engine(
       output bank_act_ok,
       output bank_pre_ok,
@@ -35,7 +39,9 @@ interface mdc_timing_if;
       output rank_wr_ok,
       output rank_ref_ok,
       output rank_mrw_ok,
-      output rank_pd_ok
+      output rank_pd_ok,
+      output rank_refsb_ok,
+      output rank_act_spaced_ok
   );
 
   modport sched(
@@ -51,6 +57,8 @@ interface mdc_timing_if;
       input rank_wr_ok,
       input rank_ref_ok,
       input rank_mrw_ok,
-      input rank_pd_ok
+      input rank_pd_ok,
+      input rank_refsb_ok,
+      input rank_act_spaced_ok
   );
 endinterface

@@ -883,6 +883,7 @@ module mdc_regs
       .t_xs(timing_tck[timing_slot(ADDR_T_XS)]),
       .t_pd(timing_tck[timing_slot(ADDR_T_PD)]),
       .t_cksre(timing_tck[timing_slot(ADDR_T_CKSRE)]),
+      .t_refsbrd(timing_tck[timing_slot(ADDR_T_REFSBRD)]),
       .tcyc(tcyc)
   );
 

@@ -35,6 +35,7 @@ module mdc_regs_timing
     input logic [TCK_W-1:0] t_xs,
     input logic [TCK_W-1:0] t_pd,
     input logic [TCK_W-1:0] t_cksre,
+    input logic [TCK_W-1:0] t_refsbrd,
 
     output timing_cyc_t tcyc
 );
@@ -73,6 +74,7 @@ module mdc_regs_timing
     CONV_REFSB_TO_ANY,
     CONV_RFMAB_TO_ANY,
     CONV_RFMSB_TO_ANY,
+    CONV_REFSB_TO_OTHER,
     CONV_MRW_TO_ANY,
     CONV_PD_EXIT,
     CONV_SR_EXIT,
@@ -129,6 +131,7 @@ module mdc_regs_timing
     tck_sum[CONV_REFSB_TO_ANY] = widen(t_rfcsb);
     tck_sum[CONV_RFMAB_TO_ANY] = widen(t_rfm);
     tck_sum[CONV_RFMSB_TO_ANY] = widen(t_rfmsb);
+    tck_sum[CONV_REFSB_TO_OTHER] = widen(t_refsbrd);
     tck_sum[CONV_MRW_TO_ANY] = widen(t_mrd);
     tck_sum[CONV_PD_EXIT] = widen(t_xp);
     tck_sum[CONV_SR_EXIT] = widen(t_xs);
@@ -210,6 +213,7 @@ module mdc_regs_timing
       tcyc.refsb_to_any <= cycles[CONV_REFSB_TO_ANY];
       tcyc.rfmab_to_any <= cycles[CONV_RFMAB_TO_ANY];
       tcyc.rfmsb_to_any <= cycles[CONV_RFMSB_TO_ANY];
+      tcyc.refsb_to_other <= cycles[CONV_REFSB_TO_OTHER];
       tcyc.mrw_to_any <= cycles[CONV_MRW_TO_ANY];
       tcyc.pd_exit <= cycles[CONV_PD_EXIT];
       tcyc.sr_exit <= cycles[CONV_SR_EXIT];

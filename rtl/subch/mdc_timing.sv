@@ -44,6 +44,7 @@ module mdc_timing
     logic [TCYC_W-1:0] refsb_to_any;
     logic [TCYC_W-1:0] rfmab_to_any;
     logic [TCYC_W-1:0] rfmsb_to_any;
+    logic [TCYC_W-1:0] refsb_to_other;
     logic [TCYC_W-1:0] mrw_to_any;
     logic [TCYC_W-1:0] pd_exit;
     logic [TCYC_W-1:0] sr_exit;
@@ -56,6 +57,7 @@ module mdc_timing
   endfunction
 
   start_t start_q;
+  logic act_s_short;
 
   logic col_rd;
   logic col_wr;
@@ -95,6 +97,8 @@ module mdc_timing
   logic [NUM_RANKS-1:0] rank_wr_ready;
   logic [NUM_RANKS-1:0] rank_ref_ready;
   logic [NUM_RANKS-1:0] rank_pd_ready;
+  logic [NUM_RANKS-1:0] rank_refsb_ready;
+  logic [NUM_RANKS-1:0] rank_act_spaced_ready;
 
   // Register the counter start values
   always_ff @(posedge clk) begin
@@ -126,6 +130,7 @@ module mdc_timing
       start_q.refsb_to_any <= start_of(tcyc.refsb_to_any);
       start_q.rfmab_to_any <= start_of(tcyc.rfmab_to_any);
       start_q.rfmsb_to_any <= start_of(tcyc.rfmsb_to_any);
+      start_q.refsb_to_other <= start_of(tcyc.refsb_to_other);
       start_q.mrw_to_any <= start_of(tcyc.mrw_to_any);
       start_q.pd_exit <= start_of(tcyc.pd_exit);
       start_q.sr_exit <= start_of(tcyc.sr_exit);
@@ -133,6 +138,9 @@ module mdc_timing
       start_q.sr_min <= start_of(tcyc.sr_min);
     end
   end
+
+  // Note whether tRRD_S fits in the lookahead, so an activate may follow another in two cycles
+  assign act_s_short = tcyc.act_to_act_s <= TCYC_W'(TIMING_LOOKAHEAD);
 
   // Decode the column command; nothing loads while frozen
   assign col_rd = issue.col_valid && !freeze && (issue.col_cmd.kind == CMD_RD);
@@ -301,8 +309,11 @@ module mdc_timing
         .rd_value(rank_rd_value[r]),
         .wr_load(col_rd || col_wr),
         .wr_value(rank_wr_value[r]),
-        .ref_row_load((row_pre || row_presb || row_preab) && row_rank_hit[r]),
-        .ref_row_value(start_q.pre_to_act),
+        .ref_row_load((row_pre || row_presb || row_preab || row_refsb_like) && row_rank_hit[r]),
+        .ref_row_value(act_row_value),
+        .sb_load(row_refsb_like && row_rank_hit[r]),
+        .sb_value(start_q.refsb_to_other),
+        .act_s_short(act_s_short),
         .ref_col_load(col_ap && col_rank_hit[r]),
         .ref_col_value(ap_value),
         .pd_row_load(row_pd_entry && row_rank_hit[r]),
@@ -314,7 +325,9 @@ module mdc_timing
         .rd_ready_next(rank_rd_ready[r]),
         .wr_ready_next(rank_wr_ready[r]),
         .ref_ready_next(rank_ref_ready[r]),
-        .pd_ready_next(rank_pd_ready[r])
+        .pd_ready_next(rank_pd_ready[r]),
+        .refsb_ready_next(rank_refsb_ready[r]),
+        .act_spaced_ready_next(rank_act_spaced_ready[r])
     );
   end
 
@@ -334,6 +347,8 @@ module mdc_timing
       ok.rank_ref_ok <= '0;
       ok.rank_mrw_ok <= '0;
       ok.rank_pd_ok <= '0;
+      ok.rank_refsb_ok <= '0;
+      ok.rank_act_spaced_ok <= '0;
     end else begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         ok.bank_act_ok[r] <= bank_act_ready[r];
@@ -350,6 +365,8 @@ module mdc_timing
       ok.rank_ref_ok <= rank_ref_ready;
       ok.rank_mrw_ok <= rank_any_ready;
       ok.rank_pd_ok <= rank_pd_ready;
+      ok.rank_refsb_ok <= rank_refsb_ready;
+      ok.rank_act_spaced_ok <= rank_act_spaced_ready;
     end
   end
 

@@ -23,12 +23,17 @@ module mdc_timing_rank
     input logic [TCYC_W-1:0] pd_row_value,
     input logic pd_col_load,
     input logic [TCYC_W-1:0] pd_col_value,
+    input logic sb_load,
+    input logic [TCYC_W-1:0] sb_value,
+    input logic act_s_short,
     output logic any_ready_next,
     output logic act_ready_next,
     output logic rd_ready_next,
     output logic wr_ready_next,
     output logic ref_ready_next,
-    output logic pd_ready_next
+    output logic pd_ready_next,
+    output logic refsb_ready_next,
+    output logic act_spaced_ready_next
 );
 
   localparam int FAW_ACTS = 4;
@@ -37,6 +42,8 @@ module mdc_timing_rank
   logic rd_gap_ready;
   logic wr_gap_ready;
   logic faw_ready;
+  logic faw_spaced_ready;
+  logic sb_gap_ready;
   logic ref_row_ready;
   logic ref_col_ready;
   logic pd_row_ready;
@@ -124,6 +131,16 @@ module mdc_timing_rank
       .ready_next(pd_col_ready)
   );
 
+  // Activate or same-bank refresh after same-bank refresh, for every bank of the rank
+  mdc_timing_counter u_sb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .freeze(freeze),
+      .load(sb_load),
+      .load_value(sb_value),
+      .ready_next(sb_gap_ready)
+  );
+
   // Count down the last four activates
   always_comb begin
     for (int i = 0; i < FAW_ACTS; i++) begin
@@ -155,7 +172,21 @@ module mdc_timing_rank
     end
   end
 
-  assign act_ready_next = act_gap_ready && faw_ready && any_ready_next;
+  // Check the third-last activate, for an activate issuing now and another two cycles later
+  always_comb begin
+    if (freeze) begin
+      faw_spaced_ready = (window_q[FAW_ACTS-2] == '0);
+    end else if (act_load) begin
+      faw_spaced_ready = (window_q[FAW_ACTS-3] <= TCYC_W'(1));
+    end else begin
+      faw_spaced_ready = (window_q[FAW_ACTS-2] <= TCYC_W'(1));
+    end
+  end
+
+  assign act_ready_next = act_gap_ready && faw_ready && sb_gap_ready && any_ready_next;
+  assign act_spaced_ready_next = act_s_short && act_gap_ready && faw_spaced_ready && sb_gap_ready
+      && any_ready_next;
+  assign refsb_ready_next = sb_gap_ready && any_ready_next;
   assign rd_ready_next  = rd_gap_ready && any_ready_next;
   assign wr_ready_next  = wr_gap_ready && any_ready_next;
   assign ref_ready_next = ref_row_ready && ref_col_ready && any_ready_next;

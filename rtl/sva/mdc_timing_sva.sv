@@ -60,6 +60,14 @@ module mdc_timing_sva
     RULE_RD_TO_RD_RANK,
     RULE_WR_TO_WR_RANK,
     RULE_WR_TO_RD_RANK,
+    RULE_SB_AFTER_PRE,
+    RULE_SB_AFTER_RDA,
+    RULE_SB_AFTER_WRA,
+    RULE_REFSB_TO_SB,
+    RULE_RFMSB_TO_SB,
+    RULE_SB_TO_OTHER,
+    RULE_REF_AFTER_REFSB,
+    RULE_REF_AFTER_RFMSB,
     NUM_RULES
   } rule_e;
 
@@ -195,6 +203,12 @@ module mdc_timing_sva
           fail[RULE_ACT_TO_ACT_L] = early(h.bg_act[r][cmd.bg], now, t.act_to_act_l);
           fail[RULE_ACT_TO_ACT_S] = early(h.rank_act[r], now, t.act_to_act_s);
           fail[RULE_FAW] = early(h.act_window[r][FAW_ACTS-1], now, t.faw);
+          for (int i = 0; i < NUM_BANK; i++) begin
+            if (i != int'(cmd.bank)) begin
+              fail[RULE_SB_TO_OTHER] |= early(h.refsb[r][i], now, t.refsb_to_other)
+                  || early(h.rfmsb[r][i], now, t.refsb_to_other);
+            end
+          end
         end
         CMD_RD: begin
           fail[RULE_ACT_TO_COL] = early(h.act[r][bank], now, t.act_to_col);
@@ -228,6 +242,25 @@ module mdc_timing_sva
             fail[RULE_REF_AFTER_PRE] |= early(h.pre[r][i], now, t.pre_to_act);
             fail[RULE_REF_AFTER_RDA] |= early(h.rda[r][i], now, t.rda_to_act);
             fail[RULE_REF_AFTER_WRA] |= early(h.wra[r][i], now, t.wra_to_act);
+          end
+          for (int i = 0; i < NUM_BANK; i++) begin
+            fail[RULE_REF_AFTER_REFSB] |= early(h.refsb[r][i], now, t.refsb_to_any);
+            fail[RULE_REF_AFTER_RFMSB] |= early(h.rfmsb[r][i], now, t.rfmsb_to_any);
+          end
+        end
+        CMD_REFSB, CMD_RFMSB: begin
+          for (int g = 0; g < NUM_BG; g++) begin
+            fail[RULE_SB_AFTER_PRE] |= early(h.pre[r][g*NUM_BANK+int'(cmd.bank)], now, t.pre_to_act);
+            fail[RULE_SB_AFTER_RDA] |= early(h.rda[r][g*NUM_BANK+int'(cmd.bank)], now, t.rda_to_act);
+            fail[RULE_SB_AFTER_WRA] |= early(h.wra[r][g*NUM_BANK+int'(cmd.bank)], now, t.wra_to_act);
+          end
+          fail[RULE_REFSB_TO_SB] = early(h.refsb[r][cmd.bank], now, t.refsb_to_any);
+          fail[RULE_RFMSB_TO_SB] = early(h.rfmsb[r][cmd.bank], now, t.rfmsb_to_any);
+          for (int i = 0; i < NUM_BANK; i++) begin
+            if (i != int'(cmd.bank)) begin
+              fail[RULE_SB_TO_OTHER] |= early(h.refsb[r][i], now, t.refsb_to_other)
+                  || early(h.rfmsb[r][i], now, t.refsb_to_other);
+            end
           end
         end
         CMD_PDE, CMD_SRE: begin

@@ -81,6 +81,7 @@ def timing_cycles(t):
         "refsb_to_any": cdiv(t["RFCSB"]),
         "rfmab_to_any": cdiv(t["RFM"]),
         "rfmsb_to_any": cdiv(t["RFMSB"]),
+        "refsb_to_other": cdiv(t["REFSBRD"]),
         "mrw_to_any": cdiv(t["MRD"]),
         "pd_exit": cdiv(t["XP"]),
         "sr_exit": cdiv(t["XS"]),

@@ -30,7 +30,9 @@ module tb_timing
     output logic [NUM_RANKS-1:0] rank_wr_ok,
     output logic [NUM_RANKS-1:0] rank_ref_ok,
     output logic [NUM_RANKS-1:0] rank_mrw_ok,
-    output logic [NUM_RANKS-1:0] rank_pd_ok
+    output logic [NUM_RANKS-1:0] rank_pd_ok,
+    output logic [NUM_RANKS-1:0] rank_refsb_ok,
+    output logic [NUM_RANKS-1:0] rank_act_spaced_ok
 );
 
   timing_cyc_t tcyc;
@@ -84,5 +86,7 @@ module tb_timing
   assign rank_ref_ok = ok.rank_ref_ok;
   assign rank_mrw_ok = ok.rank_mrw_ok;
   assign rank_pd_ok = ok.rank_pd_ok;
+  assign rank_refsb_ok = ok.rank_refsb_ok;
+  assign rank_act_spaced_ok = ok.rank_act_spaced_ok;
 
 endmodule

@@ -144,7 +144,7 @@ class Bench:
     def compare_outputs(self):
         expected = self.model.expected_outputs()
         self.outputs = {}
-        for name in OUTPUT_RULES:
+        for name in expected:
             got = int(getattr(self.dut, name).value)
             self.outputs[name] = got
             if got != expected[name]:
@@ -393,3 +393,59 @@ async def test_random_illegal(dut):
     assert total > 100, f"only {total} cycles with broken rules"
     await bench.reset(2)
     checker.checks_off.value = 0
+
+
+@cocotb.test()
+async def test_directed_same_bank(dut):
+    """A same-bank refresh holds its own index for tRFCsb and the rank for tREFSBRD."""
+    layout = timing_layout()
+    timing = {name: 0 for name, _ in layout}
+    timing.update(refsb_to_any=20, refsb_to_other=9, rfmsb_to_any=14, pre_to_act=4)
+    bench = Bench(dut, timing, seed=5)
+    await bench.start()
+    dut._log.info("refresh bank index 1 of rank 0")
+    await bench.step(row=Cmd(REFSB, 0, 0, 1))
+    seen = []
+    for _ in range(24):
+        await bench.step()
+        out = bench.outputs
+        seen.append((out["rank_act_ok"] & 1, out["rank_refsb_ok"] & 1, out["bank_act_ok"] >> 1 & 1,
+                     out["rank_ref_ok"] & 1))
+    rises = [next(i for i, bits in enumerate(seen) if bits[k]) + 1 for k in range(4)]
+    dut._log.info("rank activate, same-bank refresh, own index and all-bank refresh ready after %s", rises)
+    assert rises == [9 - 2, 9 - 2, 20 - 2, 20 - 2], rises
+
+    dut._log.info("refresh management of bank index 3 of rank 1, then an activate beside it")
+    await bench.step(row=Cmd(RFMSB, 1, 0, 3))
+    for _ in range(8):
+        await bench.step()
+    await bench.step(row=Cmd(ACT, 1, 2, 0))
+    for _ in range(16):
+        await bench.step()
+    dut._log.info("checked %d cycles against the model", bench.checked)
+
+
+@cocotb.test()
+async def test_directed_spaced_activates(dut):
+    """The spaced-activate bit follows tRRD_S and the four-activate window."""
+    layout = timing_layout()
+    timing = {name: 0 for name, _ in layout}
+    timing.update(act_to_act_s=2, act_to_act_l=3, faw=8)
+    bench = Bench(dut, timing, seed=6)
+    await bench.start()
+    spaced = []
+    for g in range(6):
+        spaced.append(bench.outputs.get("rank_act_spaced_ok", 0) & 1)
+        await bench.step(row=Cmd(ACT, 0, g, 0))
+        await bench.step()
+    dut._log.info("spaced bit before each activate two cycles apart: %s", spaced)
+    for _ in range(12):
+        await bench.step()
+    dut._log.info("tRRD_S of three cycles turns the spaced bit off")
+    timing["act_to_act_s"] = 3
+    bench.model.timing["act_to_act_s"] = 3
+    await bench.retime()
+    for _ in range(4):
+        await bench.step()
+    assert bench.outputs["rank_act_spaced_ok"] == 0, bench.outputs
+    dut._log.info("checked %d cycles against the model", bench.checked)

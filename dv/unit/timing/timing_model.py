@@ -32,7 +32,20 @@ RULE_FIELD = {
     "ref_after_wra": "wra_to_act",
     "pd_after_rd": "rd_to_pre",
     "pd_after_wr": "wr_to_pre",
+    "sb_after_pre": "pre_to_act",
+    "sb_after_rda": "rda_to_act",
+    "sb_after_wra": "wra_to_act",
+    "refsb_to_sb": "refsb_to_any",
+    "rfmsb_to_sb": "rfmsb_to_any",
+    "sb_to_other": "refsb_to_other",
+    "sb_gap_rank": "refsb_to_other",
+    "ref_after_refsb": "refsb_to_any",
+    "ref_after_rfmsb": "rfmsb_to_any",
 }
+
+# The engine keeps tREFSBRD before every activate and same-bank refresh of the rank, the
+# bank index of the last one included. The issue-point checker has no such rule.
+ENGINE_ONLY_RULES = {"sb_gap_rank"}
 
 ANY = set(ANY_RULES)
 
@@ -45,13 +58,18 @@ OUTPUT_RULES = {
     "bg_act_ok": {"act_to_act_l"},
     "bg_rd_ok": {"rd_to_rd_l", "wr_to_rd_l"},
     "bg_wr_ok": {"wr_to_wr_l"},
-    "rank_act_ok": {"act_to_act_s", "faw"} | ANY,
+    "rank_act_ok": {"act_to_act_s", "faw", "sb_gap_rank"} | ANY,
     "rank_rd_ok": {"rd_to_rd_s", "wr_to_rd_s", "rd_to_rd_rank", "wr_to_rd_rank"} | ANY,
     "rank_wr_ok": {"wr_to_wr_s", "wr_to_wr_rank", "rd_to_wr"} | ANY,
-    "rank_ref_ok": {"ref_after_pre", "ref_after_rda", "ref_after_wra"} | ANY,
+    "rank_ref_ok": {"ref_after_pre", "ref_after_rda", "ref_after_wra", "ref_after_refsb",
+                    "ref_after_rfmsb"} | ANY,
     "rank_mrw_ok": set(ANY),
     "rank_pd_ok": {"pd_after_rd", "pd_after_wr", "pd_min", "sr_min"} | ANY,
+    "rank_refsb_ok": {"sb_gap_rank"} | ANY,
 }
+
+# Rules of an activate two cycles after one issuing now, checked by rank_act_spaced_ok
+SPACED_RULES = {"act_to_act_s", "faw", "sb_gap_rank"} | ANY
 
 OUTPUT_KINDS = {
     "bank_act_ok": (ACT,),
@@ -67,6 +85,7 @@ OUTPUT_KINDS = {
     "rank_ref_ok": (REFAB,),
     "rank_mrw_ok": (MRW,),
     "rank_pd_ok": (PDE, PDX, SRE, SRX),
+    "rank_refsb_ok": (REFSB,),
 }
 
 
@@ -98,7 +117,7 @@ def stamps_of(cmd):
         keys += [("pre", r, gg, bb) for gg in range(NUM_BG) for bb in range(NUM_BANK)]
         keys += [("pre_rank", r)]
     elif cmd.kind in (REFSB, RFMSB):
-        keys += [("refsb" if cmd.kind == REFSB else "rfmsb", r, b)]
+        keys += [("refsb" if cmd.kind == REFSB else "rfmsb", r, b), ("sb_rank", r)]
     else:
         keys += [({REFAB: "refab", RFMAB: "rfmab", MRW: "mrw", PDE: "pde", PDX: "pdx", SRE: "sre", SRX: "srx"}[cmd.kind], r)]
     return keys
@@ -155,6 +174,11 @@ class TimingModel:
             check("rfmsb_to_act", ("rfmsb", r, b))
             check("act_to_act_l", ("act_bg", r, g))
             check("act_to_act_s", ("act_rank", r))
+            check("sb_gap_rank", ("sb_rank", r))
+            for other_index in range(NUM_BANK):
+                if other_index != b:
+                    check("sb_to_other", ("refsb", r, other_index))
+                    check("sb_to_other", ("rfmsb", r, other_index))
             if rules is None or "faw" in rules:
                 acts = list(self.acts[r])
                 if beside is not None and beside.kind == ACT and beside.rank == r:
@@ -190,6 +214,21 @@ class TimingModel:
             check("ref_after_pre", ("pre_rank", r))
             check("ref_after_rda", ("rda_rank", r))
             check("ref_after_wra", ("wra_rank", r))
+            for index in range(NUM_BANK):
+                check("ref_after_refsb", ("refsb", r, index))
+                check("ref_after_rfmsb", ("rfmsb", r, index))
+        elif cmd.kind in (REFSB, RFMSB):
+            for gg in range(NUM_BG):
+                check("sb_after_pre", ("pre", r, gg, b))
+                check("sb_after_rda", ("rda", r, gg, b))
+                check("sb_after_wra", ("wra", r, gg, b))
+            check("refsb_to_sb", ("refsb", r, b))
+            check("rfmsb_to_sb", ("rfmsb", r, b))
+            check("sb_gap_rank", ("sb_rank", r))
+            for other_index in range(NUM_BANK):
+                if other_index != b:
+                    check("sb_to_other", ("refsb", r, other_index))
+                    check("sb_to_other", ("rfmsb", r, other_index))
         elif cmd.kind in (PDE, SRE):
             check("pd_after_rd", ("rd_rank", r))
             check("pd_after_wr", ("wr_rank", r))
@@ -209,7 +248,7 @@ class TimingModel:
             broken |= self.violations(col, self.now, beside=row)
         if row is not None:
             broken |= self.violations(row, self.now, beside=col)
-        return broken
+        return broken - ENGINE_ONLY_RULES
 
     def expected_outputs(self):
         """Readiness bits for commands LOOKAHEAD cycles after the current one."""
@@ -228,4 +267,13 @@ class TimingModel:
                 if all(not self.violations(Cmd(kind, r, g, b), at, rules) for kind in kinds):
                     value |= 1 << index
             out[name] = value
+        out["rank_act_spaced_ok"] = sum(self.spaced_ok(r) << r for r in range(NUM_RANKS))
         return out
+
+    def spaced_ok(self, rank):
+        """An activate LOOKAHEAD cycles after one issued to the rank now, in another bank group."""
+        saved_last, saved_acts = dict(self.last), [list(acts) for acts in self.acts]
+        self.record(Cmd(ACT, rank, 0, 0))
+        ok = not self.violations(Cmd(ACT, rank, 1, 0), self.now + LOOKAHEAD, SPACED_RULES)
+        self.last, self.acts = saved_last, saved_acts
+        return int(ok)
