@@ -8,6 +8,10 @@ interface mdc_refresh_if;
   logic [NUM_RANKS-1:0] ref_pullin;
   logic [NUM_RANKS-1:0] ref_force;
 
+  // Same-bank refresh per rank and bank index
+  logic [NUM_RANKS-1:0][NUM_BANK-1:0] sb_pullin;
+  logic [NUM_RANKS-1:0][NUM_BANK-1:0] sb_force;
+
   // Row-hammer management per bank and bank group
   logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] rfm_req;
   logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_act_block;
@@ -17,6 +21,8 @@ interface mdc_refresh_if;
       output ref_due,
       output ref_pullin,
       output ref_force,
+      output sb_pullin,
+      output sb_force,
       output rfm_req,
       output bank_act_block,
       output bg_act_block
@@ -26,6 +32,8 @@ interface mdc_refresh_if;
       input ref_due,
       input ref_pullin,
       input ref_force,
+      input sb_pullin,
+      input sb_force,
       input rfm_req,
       input bank_act_block,
       input bg_act_block

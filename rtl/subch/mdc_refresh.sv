@@ -20,9 +20,12 @@ module mdc_refresh
   localparam logic signed [DEBT_W-1:0] DEBT_LOW = {1'b1, {(DEBT_W - 1) {1'b0}}};
 
   logic run;
+  logic all_bank_run;
+  logic same_bank_run;
   logic [REFI_W-1:0] interval_q;
   logic tick;
   logic row_refab;
+  logic row_refsb;
   logic row_act;
   logic row_rfmab;
   logic row_rfmsb;
@@ -35,10 +38,15 @@ module mdc_refresh
   logic [NUM_RANKS-1:0] self_refresh_q;
   logic signed [DEBT_W-1:0] postpone_limit;
   logic signed [DEBT_W-1:0] pullin_limit;
-  logic signed [DEBT_W-1:0] debt_q[NUM_RANKS];
-  logic signed [DEBT_W-1:0] debt_d[NUM_RANKS];
+  logic [NUM_BANK-1:0] row_index_hit;
+  logic signed [DEBT_W-1:0] debt_q[NUM_RANKS][NUM_BANK];
+  logic signed [DEBT_W-1:0] debt_d[NUM_RANKS][NUM_BANK];
+  logic [NUM_RANKS-1:0][NUM_BANK-1:0] visited_q;
+  logic [NUM_RANKS-1:0][NUM_BANK-1:0] visited_d;
 
   assign run = cfg.enable && cfg.refresh_enable;
+  assign all_bank_run = run && !cfg.refresh_same_bank;
+  assign same_bank_run = run && cfg.refresh_same_bank;
   assign postpone_limit = DEBT_W'(cfg.ref_postpone_max);
   assign pullin_limit = -DEBT_W'(cfg.ref_pullin_max);
 
@@ -58,6 +66,7 @@ module mdc_refresh
   // Decode refresh, refresh management and self-refresh commands
   always_comb begin
     row_refab = issue.row_valid && (issue.row_cmd.kind == CMD_REFAB);
+    row_refsb = issue.row_valid && (issue.row_cmd.kind == CMD_REFSB);
     row_act   = issue.row_valid && (issue.row_cmd.kind == CMD_ACT);
     row_rfmab = issue.row_valid && (issue.row_cmd.kind == CMD_RFMAB);
     row_rfmsb = issue.row_valid && (issue.row_cmd.kind == CMD_RFMSB);
@@ -65,6 +74,9 @@ module mdc_refresh
     row_srx   = issue.row_valid && (issue.row_cmd.kind == CMD_SRX);
     for (int r = 0; r < NUM_RANKS; r++) begin
       row_rank_hit[r] = (issue.row_cmd.rank == RANK_W'(r));
+    end
+    for (int i = 0; i < NUM_BANK; i++) begin
+      row_index_hit[i] = (issue.row_cmd.bank == BANK_W'(i));
     end
   end
 
@@ -83,18 +95,20 @@ module mdc_refresh
     end
   end
 
-  // Add owed intervals and take off issued refreshes
+  // Add owed intervals and take off issued refreshes, per rank and bank index
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      logic grow;
-      logic shrink;
-      grow = tick && !self_refresh_q[r];
-      shrink = row_refab && row_rank_hit[r];
-      debt_d[r] = debt_q[r];
-      if (grow && !shrink && (debt_q[r] != DEBT_HIGH)) begin
-        debt_d[r] = debt_q[r] + 1'b1;
-      end else if (shrink && !grow && (debt_q[r] != DEBT_LOW)) begin
-        debt_d[r] = debt_q[r] - 1'b1;
+      for (int i = 0; i < NUM_BANK; i++) begin
+        logic grow;
+        logic shrink;
+        grow = tick && !self_refresh_q[r];
+        shrink = row_rank_hit[r] && (row_refab || (row_refsb && row_index_hit[i]));
+        debt_d[r][i] = debt_q[r][i];
+        if (grow && !shrink && (debt_q[r][i] != DEBT_HIGH)) begin
+          debt_d[r][i] = debt_q[r][i] + 1'b1;
+        end else if (shrink && !grow && (debt_q[r][i] != DEBT_LOW)) begin
+          debt_d[r][i] = debt_q[r][i] - 1'b1;
+        end
       end
     end
   end
@@ -102,14 +116,37 @@ module mdc_refresh
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
-        debt_q[r] <= '0;
+        for (int i = 0; i < NUM_BANK; i++) begin
+          debt_q[r][i] <= '0;
+        end
       end
     end else begin
       debt_q <= debt_d;
     end
   end
 
-  // Register the requests from the new debt
+  // Mark bank indexes refreshed in this round and start a new round after the last
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      visited_d[r] = visited_q[r];
+      if (row_refsb && row_rank_hit[r]) begin
+        visited_d[r] = visited_q[r] | row_index_hit;
+      end
+      if (visited_d[r] == '1) begin
+        visited_d[r] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      visited_q <= '0;
+    end else begin
+      visited_q <= visited_d;
+    end
+  end
+
+  // Register the all-bank requests from the largest and smallest new debt
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req.ref_due <= '0;
@@ -117,9 +154,37 @@ module mdc_refresh
       req.ref_force <= '0;
     end else begin
       for (int r = 0; r < NUM_RANKS; r++) begin
-        req.ref_due[r] <= run && (debt_d[r] >= DEBT_W'(1));
-        req.ref_pullin[r] <= run && (debt_d[r] > pullin_limit);
-        req.ref_force[r] <= run && (debt_d[r] >= postpone_limit);
+        logic any_due;
+        logic all_above_pullin;
+        logic any_forced;
+        any_due = 1'b0;
+        all_above_pullin = 1'b1;
+        any_forced = 1'b0;
+        for (int i = 0; i < NUM_BANK; i++) begin
+          any_due = any_due || (debt_d[r][i] >= DEBT_W'(1));
+          all_above_pullin = all_above_pullin && (debt_d[r][i] > pullin_limit);
+          any_forced = any_forced || (debt_d[r][i] >= postpone_limit);
+        end
+        req.ref_due[r] <= all_bank_run && any_due;
+        req.ref_pullin[r] <= all_bank_run && (any_due || all_above_pullin);
+        req.ref_force[r] <= all_bank_run && any_forced;
+      end
+    end
+  end
+
+  // Register the same-bank requests of the indexes the round has not reached
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req.sb_pullin <= '0;
+      req.sb_force <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int i = 0; i < NUM_BANK; i++) begin
+          req.sb_pullin[r][i] <= same_bank_run && !visited_d[r][i]
+              && (debt_d[r][i] > pullin_limit);
+          req.sb_force[r][i] <= same_bank_run && !visited_d[r][i]
+              && (debt_d[r][i] >= postpone_limit);
+        end
       end
     end
   end

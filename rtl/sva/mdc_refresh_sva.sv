@@ -12,11 +12,12 @@ module mdc_refresh_sva
     /* verilator lint_off UNUSEDSIGNAL */
     input sched_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic signed [DEBT_W-1:0] debt[NUM_RANKS],
+    input logic signed [DEBT_W-1:0] debt[NUM_RANKS][NUM_BANK],
     input logic [NUM_RANKS-1:0] ref_due,
     input logic [NUM_RANKS-1:0] ref_force,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_act,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_manage,
+    input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][RAA_W-1:0] raa_count,
     input logic [NUM_RANKS-1:0][NUM_BG-1:0] bg_act,
     input logic limiter_active,
     input logic [NUM_RANKS-1:0][NUM_BG-1:0][SUM_W-1:0] limiter_sum
@@ -57,6 +58,20 @@ module mdc_refresh_sva
                 since_manage_q[r][i]
             )
         );
+
+      // Check that no activate raises a rolling counter past the blocking threshold
+      a_hammer_counter :
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+          (cfg.raa_block != '0) && bank_act[r][i] |-> raa_count[r][i] < cfg.raa_block)
+      else
+        $error(
+            "rank %0d bank %0d activated with its counter at %0d",
+            r,
+            i,
+            $sampled(
+                raa_count[r][i]
+            )
+        );
     end
 
     for (genvar g = 0; g < NUM_BG; g++) begin : g_bg
@@ -78,19 +93,39 @@ module mdc_refresh_sva
   logic signed [DEBT_W:0] postpone_bound;
   logic signed [DEBT_W:0] pullin_bound;
 
+  // A REFAB after a mode switch can take an index one below the pull-in limit
   assign postpone_bound = (DEBT_W + 1)'(cfg.ref_postpone_max) + 1'sb1;
-  assign pullin_bound   = -(DEBT_W + 1)'(cfg.ref_pullin_max);
+  assign pullin_bound   = -(DEBT_W + 1)'(cfg.ref_pullin_max) - 1'sb1;
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
-    a_debt_postponed :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        (DEBT_W + 1)'(debt[r]) <= postpone_bound)
-    else $error("rank %0d owes %0d refreshes, more than %0d", r, $sampled(debt[r]), postpone_bound);
+    for (genvar i = 0; i < NUM_BANK; i++) begin : g_index
+      a_debt_postponed :
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+          (DEBT_W + 1)'(debt[r][i]) <= postpone_bound)
+      else
+        $error(
+            "rank %0d bank index %0d owes %0d refreshes, more than %0d",
+            r,
+            i,
+            $sampled(
+                debt[r][i]
+            ),
+            postpone_bound
+        );
 
-    a_debt_pulled_in :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        (DEBT_W + 1)'(debt[r]) >= pullin_bound)
-    else $error("rank %0d is %0d refreshes ahead, more than allowed", r, -$sampled(debt[r]));
+      a_debt_pulled_in :
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+          (DEBT_W + 1)'(debt[r][i]) >= pullin_bound)
+      else
+        $error(
+            "rank %0d bank index %0d is %0d refreshes ahead, more than allowed",
+            r,
+            i,
+            -$sampled(
+                debt[r][i]
+            )
+        );
+    end
 
     a_force_is_due :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -111,6 +146,7 @@ bind mdc_refresh mdc_refresh_sva #(
     .ref_force(req.ref_force),
     .bank_act(bank_act),
     .bank_manage(bank_manage),
+    .raa_count(u_raa.count_q),
     .bg_act(bg_act),
     .limiter_active(u_limiter.active),
     .limiter_sum(u_limiter.sum_q)

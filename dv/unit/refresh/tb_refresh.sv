@@ -7,6 +7,7 @@ module tb_refresh
     input logic rst_n,
     input logic enable,
     input logic refresh_enable,
+    input logic same_bank,
     input logic [3:0] postpone_max,
     input logic [3:0] pullin_max,
     input logic [REFI_W-1:0] refi,
@@ -23,6 +24,8 @@ module tb_refresh
     output logic [NUM_RANKS-1:0] ref_due,
     output logic [NUM_RANKS-1:0] ref_pullin,
     output logic [NUM_RANKS-1:0] ref_force,
+    output logic [NUM_RANKS*NUM_BANK-1:0] sb_pullin,
+    output logic [NUM_RANKS*NUM_BANK-1:0] sb_force,
     output logic [NUM_RANKS*BANKS_PER_RANK-1:0] rfm_req,
     output logic [NUM_RANKS*BANKS_PER_RANK-1:0] bank_act_block,
     output logic [NUM_RANKS*NUM_BG-1:0] bg_act_block
@@ -38,6 +41,7 @@ module tb_refresh
     cfg = '0;
     cfg.enable = enable;
     cfg.refresh_enable = refresh_enable;
+    cfg.refresh_same_bank = same_bank;
     cfg.ref_postpone_max = postpone_max;
     cfg.ref_pullin_max = pullin_max;
     cfg.raa_manage = raa_manage;
@@ -74,6 +78,8 @@ module tb_refresh
   assign ref_due = req.ref_due;
   assign ref_pullin = req.ref_pullin;
   assign ref_force = req.ref_force;
+  assign sb_pullin = req.sb_pullin;
+  assign sb_force = req.sb_force;
   assign rfm_req = req.rfm_req;
   assign bank_act_block = req.bank_act_block;
   assign bg_act_block = req.bg_act_block;

@@ -1,4 +1,4 @@
-"""Unit tests of the refresh debt and the row-hammer management of the refresh manager."""
+"""Unit tests of the refresh debt, in all-bank and same-bank mode, and the row-hammer management."""
 
 import random
 
@@ -17,6 +17,7 @@ RAA_MAX = (1 << 10) - 1
 # Command kinds as coded on the DFI command interface
 ACT = 1
 REFAB = 7
+REFSB = 8
 RFMAB = 9
 RFMSB = 10
 SRE = 14
@@ -65,31 +66,50 @@ class HammerModel:
 
 
 class RefreshModel:
-    """Debt per rank: one refresh owed per completed interval of running cycles."""
+    """Debt per rank and bank index: one refresh owed per completed interval of running cycles.
+
+    A REFAB pays one refresh of every bank index of its rank, a REFSB one of its own index.
+    REFSB goes in rounds: only to an index with the fewest REFSB commands of its rank.
+    """
 
     def __init__(self):
-        self.debt = [0] * NUM_RANKS
+        self.debt = [[0] * NUM_BANK for _ in range(NUM_RANKS)]
+        self.same_bank_count = [[0] * NUM_BANK for _ in range(NUM_RANKS)]
         self.self_refresh = [False] * NUM_RANKS
         self.running_cycles = 0
-        self.outputs = (0, 0, 0)
+        self.outputs = (0, 0, 0, 0, 0)
 
-    def cycle(self, run, refi, postpone, pullin, kind, rank):
+    def in_round(self, rank, index):
+        counts = self.same_bank_count[rank]
+        return counts[index] == min(counts)
+
+    def cycle(self, run, same_bank, refi, postpone, pullin, kind, rank, bank=0):
         tick = run and refi > 0 and (self.running_cycles + 1) % refi == 0
         self.running_cycles = self.running_cycles + 1 if run else 0
+        if kind == REFSB:
+            assert self.in_round(rank, bank), f"REFSB to bank index {bank} of rank {rank} outside its round"
+            self.same_bank_count[rank][bank] += 1
         for r in range(NUM_RANKS):
-            if tick and not self.self_refresh[r]:
-                self.debt[r] += 1
-            if kind == REFAB and rank == r:
-                self.debt[r] -= 1
+            for i in range(NUM_BANK):
+                if tick and not self.self_refresh[r]:
+                    self.debt[r][i] += 1
+                if rank == r and (kind == REFAB or (kind == REFSB and bank == i)):
+                    self.debt[r][i] -= 1
         if kind in (SRE, SRX):
             self.self_refresh[rank] = kind == SRE
-        due = pull = force = 0
+        due = pull = force = sb_pull = sb_force = 0
         for r in range(NUM_RANKS):
-            if run:
-                due |= (self.debt[r] >= 1) << r
-                pull |= (self.debt[r] > -pullin) << r
-                force |= (self.debt[r] >= postpone) << r
-        self.outputs = (due, pull, force)
+            debts = self.debt[r]
+            if run and not same_bank:
+                due |= (max(debts) >= 1) << r
+                pull |= (max(debts) >= 1 or min(debts) > -pullin) << r
+                force |= (max(debts) >= postpone) << r
+            for i in range(NUM_BANK):
+                if run and same_bank and self.in_round(r, i):
+                    bit = r * NUM_BANK + i
+                    sb_pull |= (debts[i] > -pullin) << bit
+                    sb_force |= (debts[i] >= postpone) << bit
+        self.outputs = (due, pull, force, sb_pull, sb_force)
 
 
 class Bench:
@@ -101,6 +121,7 @@ class Bench:
         self.config = {
             "enable": 0,
             "refresh_enable": 1,
+            "same_bank": 0,
             "postpone_max": 4,
             "pullin_max": 2,
             "refi": 10,
@@ -114,6 +135,7 @@ class Bench:
         self.last_act = {}
         self.cycle = 0
         self.refreshes = [0] * NUM_RANKS
+        self.same_bank_refreshes = [[0] * NUM_BANK for _ in range(NUM_RANKS)]
 
     async def start(self):
         dut = self.dut
@@ -139,7 +161,8 @@ class Bench:
 
     def outputs(self):
         dut = self.dut
-        return int(dut.ref_due.value), int(dut.ref_pullin.value), int(dut.ref_force.value)
+        return (int(dut.ref_due.value), int(dut.ref_pullin.value), int(dut.ref_force.value),
+                int(dut.sb_pullin.value), int(dut.sb_force.value))
 
     def hammer_state(self):
         dut = self.dut
@@ -149,7 +172,8 @@ class Bench:
         await FallingEdge(self.dut.clk)
         got = self.outputs()
         if got != self.model.outputs:
-            raise AssertionError(f"cycle {self.cycle}: due, pullin, force {got}, model says {self.model.outputs}")
+            raise AssertionError(f"cycle {self.cycle}: due, pullin, force, same-bank pull-in and force {got}, "
+                                 f"model says {self.model.outputs}")
         self.hammer_outputs = self.hammer_state()
         for name, value, expected in zip(("rfm_req", "bank_act_block", "bg_act_block"),
                                          self.hammer_outputs, self.hammer.outputs):
@@ -159,10 +183,13 @@ class Bench:
         self.drive(kind, rank, bg, bank)
         config = self.config
         run = config["enable"] and config["refresh_enable"]
-        self.model.cycle(run, config["refi"], config["postpone_max"], config["pullin_max"], kind, rank)
+        self.model.cycle(run, config["same_bank"], config["refi"], config["postpone_max"], config["pullin_max"],
+                         kind, rank, bank)
         self.hammer.cycle(config, kind, rank, bg, bank)
         if kind == REFAB:
             self.refreshes[rank] += 1
+        if kind == REFSB:
+            self.same_bank_refreshes[rank][bank] += 1
         self.cycle += 1
         return got
 
@@ -175,7 +202,7 @@ async def test_directed_debt(dut):
     bench.config.update(enable=1, refi=10, postpone_max=3, pullin_max=2)
     rises = {}
     for cycle in range(40):
-        due, _, force = await bench.step()
+        due, _, force, _, _ = await bench.step()
         for name, value in (("due", due), ("force", force)):
             if value & 1 and name not in rises:
                 rises[name] = cycle
@@ -186,10 +213,10 @@ async def test_directed_debt(dut):
     # Four intervals are owed by now, so six refreshes reach the pull-in limit of two.
     for _ in range(6):
         await bench.step(REFAB, 0)
-    due, pullin, _ = await bench.step()
+    due, pullin, _, _, _ = await bench.step()
     dut._log.info("after six refreshes: due %d, pull-in %d", due, pullin)
     assert (due & 1, pullin & 1) == (0, 0), (due, pullin)
-    assert bench.model.debt[0] == -2
+    assert bench.model.debt[0] == [-2] * NUM_BANK
 
 
 @cocotb.test()
@@ -208,7 +235,7 @@ async def test_random_policy(dut):
             if rng.random() < 0.005:
                 bench.config["enable"] ^= 1
             kind, rank = None, rng.randrange(NUM_RANKS)
-            due, pullin, force = got
+            due, pullin, force, _, _ = got
             # Serve a forced rank first, as the scheduler must.
             forced = [r for r in range(NUM_RANKS) if force >> r & 1 and not in_self_refresh[r]]
             if forced:
@@ -299,3 +326,95 @@ async def test_random_hammer(dut):
             await bench.step(kind, rank, bg, bank)
         dut._log.info("round %d (sub-window %d, limit %d): %s", round_index, sub, limit, issued)
         assert issued["act"] > 200 and issued["rfm"] > 10, issued
+
+
+@cocotb.test()
+async def test_directed_same_bank(dut):
+    """Same-bank debt per index: the round, the force at the limit and the pull-in limit."""
+    bench = Bench(dut, seed=5)
+    await bench.start()
+    # Program the mode and the interval while disabled, as the registers require
+    bench.config.update(same_bank=1, refi=30, postpone_max=3, pullin_max=1)
+    await bench.step()
+    bench.config["enable"] = 1
+    rise = None
+    for cycle in range(100):
+        due, _, force, _, sb_force = await bench.step()
+        assert due == 0 and force == 0, "all-bank requests in same-bank mode"
+        if sb_force == 0xFF and rise is None:
+            rise = cycle
+    dut._log.info("every bank index forced in cycle %s", rise)
+    assert rise == 90, rise
+
+    dut._log.info("refresh bank index 2 of rank 0; it leaves the round")
+    await bench.step(REFSB, 0, 0, 2)
+    _, _, _, sb_pullin, sb_force = await bench.step()
+    assert (sb_pullin >> 2 & 1, sb_force >> 2 & 1) == (0, 0), (sb_pullin, sb_force)
+    assert sb_force & 0xF == 0b1011, sb_force
+
+    dut._log.info("finish the round of rank 0; index 2 comes back")
+    for index in (0, 3, 1):
+        await bench.step(REFSB, 0, 0, index)
+    _, _, _, sb_pullin, sb_force = await bench.step()
+    assert sb_pullin & 0xF == 0xF, sb_pullin
+
+    dut._log.info("pull rank 1 in to the limit, one round at a time")
+    while bench.model.debt[1] != [-1] * NUM_BANK:
+        _, _, _, sb_pullin, _ = bench.model.outputs
+        index = next(i for i in range(NUM_BANK) if sb_pullin >> (NUM_BANK + i) & 1)
+        await bench.step(REFSB, 1, 0, index)
+        await bench.step()
+    _, _, _, sb_pullin, _ = await bench.step()
+    assert sb_pullin >> NUM_BANK == 0, sb_pullin
+    dut._log.info("rank 1 refreshed %s times per index", bench.same_bank_refreshes[1])
+
+
+@cocotb.test()
+async def test_random_both_modes(dut):
+    """A stand-in scheduler in both modes, switching only while disabled, keeps every debt bounded."""
+    bench = Bench(dut, seed=6)
+    await bench.start()
+    rng = bench.rng
+    # Keep the limits, because lowering them leaves a debt past the new limit
+    postpone = rng.randint(1, 6)
+    pullin = rng.randint(0, 4)
+    for round_index in range(8):
+        same_bank = round_index % 2
+        bench.config.update(enable=0, same_bank=same_bank, refi=rng.choice((24, 37, 50)), postpone_max=postpone,
+                            pullin_max=pullin)
+        got = await bench.step()
+        bench.config["enable"] = 1
+        issued = {"refab": 0, "refsb": 0, "forced": 0}
+        for _ in range(1200):
+            kind, rank, bank = None, rng.randrange(NUM_RANKS), 0
+            _, pull, force, sb_pull, sb_force = got
+            if same_bank:
+                forced = [bit for bit in range(NUM_RANKS * NUM_BANK) if sb_force >> bit & 1]
+                offered = [bit for bit in range(NUM_RANKS * NUM_BANK) if sb_pull >> bit & 1]
+                if forced and rng.random() < 0.7:
+                    rank, bank = divmod(rng.choice(forced), NUM_BANK)
+                    kind = REFSB
+                    issued["forced"] += 1
+                elif offered and rng.random() < 0.08:
+                    rank, bank = divmod(rng.choice(offered), NUM_BANK)
+                    kind = REFSB
+            else:
+                if force >> rank & 1 and rng.random() < 0.7:
+                    kind = REFAB
+                    issued["forced"] += 1
+                elif pull >> rank & 1 and rng.random() < 0.04:
+                    kind = REFAB
+            if kind == REFAB:
+                issued["refab"] += 1
+            elif kind == REFSB:
+                issued["refsb"] += 1
+                # Leave room for the manager to lower the request it has just served.
+                got = await bench.step(kind, rank, 0, bank)
+                kind = None
+            got = await bench.step(kind, rank, 0, bank)
+            for r in range(NUM_RANKS):
+                for i in range(NUM_BANK):
+                    debt = bench.model.debt[r][i]
+                    assert -pullin - 1 <= debt <= postpone + 1, (r, i, debt)
+        dut._log.info("round %d (%s, postpone %d, pull-in %d): %s, debt %s", round_index,
+                      "same-bank" if same_bank else "all-bank", postpone, pullin, issued, bench.model.debt)
