@@ -42,6 +42,8 @@ module mdc_sched
   logic [NUM_RANKS-1:0] row_all_bank_ranks_q;
   logic [NUM_BANKS_TOTAL-1:0] row_act_banks_q;
   logic [NUM_BANKS_TOTAL-1:0] row_pre_banks_q;
+  logic [NUM_RANKS-1:0] row_sb_ranks_q;
+  logic [NUM_GROUPS-1:0] row_act_groups;
 
   // Batching
   batch_mode_e mode_q;
@@ -59,16 +61,33 @@ module mdc_sched
   logic [NUM_BANKS_TOTAL-1:0] bank_auto_pre;
 
   // Refresh
+  logic same_bank;
   logic [NUM_RANKS-1:0][REFRESH_HOLD-1:0] refreshed_q;
   logic [NUM_RANKS-1:0] drain_q;
   logic drain_start_q;
   logic [NUM_RANKS-1:0] refresh_wanted;
-  logic [NUM_RANKS-1:0] preab_q;
-  logic [NUM_RANKS-1:0] refab_q;
-  logic [NUM_RANKS-1:0] forced_q;
   logic [NUM_RANKS-1:0] refresh_owed;
   logic [NUM_RANKS-1:0] manage_wanted;
-  logic [NUM_RANKS-1:0] manage_q;
+  logic [NUM_RANKS-1:0] manage_blocked;
+
+  // Same-bank refresh per rank and bank index
+  logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_idle_q;
+  logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_drain_q;
+  logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_blocked;
+  logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_owed;
+  logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_manage;
+  logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_wanted;
+
+  // Maintenance command for the row slot, chosen a cycle ahead
+  logic maint_valid_d;
+  logic maint_urgent_d;
+  dfi_cmd_t maint_cmd_d;
+  logic [NUM_BANKS_TOTAL-1:0] maint_banks_d;
+  logic maint_valid_q;
+  logic maint_urgent_q;
+  dfi_cmd_t maint_cmd_q;
+  logic [NUM_BANKS_TOTAL-1:0] maint_banks_q;
+  logic [NUM_RANKS-1:0] maint_rank_hot_q;
 
   // Admitted line as an early activate
   logic new_act_q;
@@ -107,6 +126,7 @@ module mdc_sched
 
   assign run = cfg.enable;
   assign write_mode = mode_q == MODE_WRITE;
+  assign same_bank = cfg.refresh_same_bank;
 
   // Combine the decoded command register
   always_comb begin
@@ -120,6 +140,9 @@ module mdc_sched
         issued_closing_banks[bank] = 1'b1;
       end
     end
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      row_act_groups[group] = row_act_banks_q[group*NUM_BANK+:NUM_BANK] != '0;
+    end
   end
 
   // Stage one: combine timing, blind-cycle and refresh limits per bank
@@ -128,6 +151,7 @@ module mdc_sched
       int   rank;
       int   group;
       int   in_rank;
+      logic [BANK_W-1:0] index;
       logic timing_col;
       logic timing_act;
       logic col_spaced;
@@ -139,6 +163,7 @@ module mdc_sched
       rank = bank >> BANK_IN_RANK_W;
       in_rank = bank & (BANKS_PER_RANK - 1);
       group = in_rank >> BANK_W;
+      index = BANK_W'(bank);
       timing_col = write_mode ?
           timing.bank_wr_ok[rank][in_rank] && timing.bg_wr_ok[rank][group] && timing.rank_wr_ok[rank]
           : timing.bank_rd_ok[rank][in_rank] && timing.bg_rd_ok[rank][group]
@@ -151,13 +176,19 @@ module mdc_sched
       col_spaced = col_cmd_q.kind == (write_mode ? CMD_WR : CMD_RD) && col_rank_hot_q[rank]
           && !last_group_q[rank*NUM_BG+group];
       col_blocked = (col_valid_q && !col_spaced) || issued_closing_banks[bank];
-      // Keep activates of one rank three cycles apart, because tRRD_S is not visible here
-      act_blocked = issued_act_ranks[rank] || issued_all_bank_ranks[rank] || row_pre_banks_q[bank];
+      // An activate issuing now is not yet in the timing counters. Another may follow it in
+      // two cycles only in another bank group, where the timing engine has checked tRRD_S and
+      // the four-activate window for the pair.
+      act_blocked = (issued_act_ranks[rank] && (!timing.rank_act_spaced_ok[rank]
+          || row_sb_ranks_q[rank] || row_act_groups[rank*NUM_BG+group]))
+          || issued_all_bank_ranks[rank] || row_pre_banks_q[bank];
       pre_blocked = issued_banks[bank] || issued_all_bank_ranks[rank] || row_act_banks_q[bank];
 
       force_pre = write_mode ? queue.bank_force_write[bank] : queue.bank_force_read[bank];
-      bank_col_ok[bank] = run && timing_col && !col_blocked && !drain_q[rank] && !force_pre;
-      bank_act_ok[bank] = run && timing_act && !act_blocked && !drain_q[rank];
+      bank_col_ok[bank] = run && timing_col && !col_blocked && !drain_q[rank]
+          && !index_drain_q[rank][index] && !force_pre;
+      bank_act_ok[bank] = run && timing_act && !act_blocked && !drain_q[rank]
+          && !index_drain_q[rank][index];
       // Only hits of the current direction keep a row open, so a batch is never held by the other
       pre_ok = run && timing.bank_pre_ok[rank][in_rank] && !pre_blocked
           && (!(write_mode ? queue.bank_write_hits[bank] : queue.bank_read_hits[bank])
@@ -169,7 +200,7 @@ module mdc_sched
     end
   end
 
-  // Stage one: refresh and refresh-management candidates per rank
+  // Stage one: all-bank refresh and refresh-management candidates per rank
   // Requests are ignored for a few cycles after a refresh, because the refresh manager
   // lowers them only after it has seen the command. Refresh management of a rank is
   // issued as RFMAB when the rank is idle, or forced once a bank of it is blocked.
@@ -177,10 +208,63 @@ module mdc_sched
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       refresh_owed[rank] = refresh.ref_force[rank]
           || ((refresh.ref_due[rank] || refresh.ref_pullin[rank]) && queue.rank_idle[rank]);
-      manage_wanted[rank] = refresh.bank_act_block[rank] != '0
-          || (refresh.rfm_req[rank] != '0 && queue.rank_idle[rank]);
-      refresh_wanted[rank] = refreshed_q[rank] == '0 && (drain_q[rank] || refresh_owed[rank]
-          || manage_wanted[rank]);
+      manage_blocked[rank] = !same_bank && refresh.bank_act_block[rank] != '0;
+      manage_wanted[rank] = manage_blocked[rank]
+          || (!same_bank && refresh.rfm_req[rank] != '0 && queue.rank_idle[rank]);
+      refresh_wanted[rank] = refreshed_q[rank] == '0
+          && (refresh_owed[rank] || manage_wanted[rank]);
+    end
+  end
+
+  // Stage one: same-bank candidates per rank and bank index
+  always_comb begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int index = 0; index < NUM_BANK; index++) begin
+        logic block_any;
+        logic request_any;
+        block_any   = 1'b0;
+        request_any = 1'b0;
+        for (int group = 0; group < NUM_BG; group++) begin
+          block_any   = block_any || refresh.bank_act_block[rank][group*NUM_BANK+index];
+          request_any = request_any || refresh.rfm_req[rank][group*NUM_BANK+index];
+        end
+        index_blocked[rank][index] = same_bank && block_any;
+        index_owed[rank][index] = refresh.sb_force[rank][index]
+            || (refresh.sb_pullin[rank][index] && index_idle_q[rank][index]);
+        index_manage[rank][index] = index_blocked[rank][index]
+            || (same_bank && request_any && index_idle_q[rank][index]);
+        index_wanted[rank][index] = refreshed_q[rank] == '0
+            && (index_owed[rank][index] || index_manage[rank][index]);
+      end
+    end
+  end
+
+  // Find bank indexes without queued requests
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      index_idle_q <= '1;
+    end else begin
+      logic [NUM_RANKS-1:0][NUM_BANK-1:0] busy;
+      busy = '0;
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        for (int rank = 0; rank < NUM_RANKS; rank++) begin
+          for (int index = 0; index < NUM_BANK; index++) begin
+            if ((queue.col_read[entry] || queue.col_write[entry])
+                && queue.rank[entry] == RANK_W'(rank) && queue.bank[entry] == BANK_W'(index)) begin
+              busy[rank][index] = 1'b1;
+            end
+          end
+        end
+      end
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        for (int index = 0; index < NUM_BANK; index++) begin
+          if (queue.new_valid && queue.new_rank == RANK_W'(rank)
+              && queue.new_bank == BANK_W'(index)) begin
+            busy[rank][index] = 1'b1;
+          end
+        end
+      end
+      index_idle_q <= ~busy;
     end
   end
 
@@ -191,39 +275,138 @@ module mdc_sched
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
         refreshed_q[rank] <= {
           refreshed_q[rank][REFRESH_HOLD-2:0],
-          row_valid_q && (row_cmd_q.kind == CMD_REFAB || row_cmd_q.kind == CMD_RFMAB)
+          row_valid_q && (row_cmd_q.kind == CMD_REFAB || row_cmd_q.kind == CMD_RFMAB
+              || row_cmd_q.kind == CMD_REFSB || row_cmd_q.kind == CMD_RFMSB)
               && int'(row_cmd_q.rank) == rank
         };
       end
     end
   end
 
+  // Stop column commands and activates to the banks that a forced refresh or a blocked
+  // refresh-management request must close; a new one ends a write batch on either rank.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       drain_q <= '0;
+      index_drain_q <= '0;
       drain_start_q <= 1'b0;
-      preab_q <= '0;
-      refab_q <= '0;
-      forced_q <= '0;
-      manage_q <= '0;
     end else begin
+      logic [NUM_RANKS-1:0] drain_now;
+      logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_drain_now;
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
-        drain_q[rank] <= refresh.ref_force[rank] || refresh.bank_act_block[rank] != '0;
+        drain_now[rank] = refresh.ref_force[rank] || manage_blocked[rank];
+        for (int index = 0; index < NUM_BANK; index++) begin
+          index_drain_now[rank][index] = refresh.sb_force[rank][index]
+              || index_blocked[rank][index];
+        end
       end
-      drain_start_q <= (refresh.ref_force & ~drain_q) != '0;
-      for (int rank = 0; rank < NUM_RANKS; rank++) begin
-        logic any_open;
-        logic all_pre_ok;
-        // Wait for every bank, because a bank closed by auto-precharge may still be recovering
-        any_open   = queue.bank_is_open[rank*BANKS_PER_RANK+:BANKS_PER_RANK] != '0;
-        all_pre_ok = timing.bank_pre_ok[rank] == '1;
-        preab_q[rank] <= run && refresh_wanted[rank] && any_open && all_pre_ok
-            && !issued_ranks[rank];
-        refab_q[rank] <= run && refresh_wanted[rank] && !any_open && timing.rank_ref_ok[rank]
-            && !issued_ranks[rank];
-        forced_q[rank] <= drain_q[rank];
-        manage_q[rank] <= !refresh_owed[rank];
+      drain_q <= drain_now;
+      index_drain_q <= index_drain_now;
+      drain_start_q <= (drain_now & ~drain_q) != '0 || (index_drain_now & ~index_drain_q) != '0;
+    end
+  end
+
+  // Stage one: choose one maintenance command, forced refresh first, then blocked
+  // refresh management, then the rest. The issue stage only checks its rank.
+  always_comb begin
+    logic found_forced;
+    logic found_blocked;
+    logic found_any;
+    dfi_cmd_t forced_cmd;
+    dfi_cmd_t blocked_cmd;
+    dfi_cmd_t any_cmd;
+    logic [NUM_BANKS_TOTAL-1:0] forced_banks;
+    logic [NUM_BANKS_TOTAL-1:0] blocked_banks;
+    logic [NUM_BANKS_TOTAL-1:0] any_banks;
+    found_forced = 1'b0;
+    found_blocked = 1'b0;
+    found_any = 1'b0;
+    forced_cmd = '0;
+    blocked_cmd = '0;
+    any_cmd = '0;
+    forced_banks = '0;
+    blocked_banks = '0;
+    any_banks = '0;
+    for (int rank = NUM_RANKS - 1; rank >= 0; rank--) begin
+      for (int slot = NUM_BANK; slot >= 0; slot--) begin
+        logic ready;
+        logic forced;
+        logic blocked;
+        logic [BANKS_PER_RANK-1:0] members;
+        dfi_cmd_t cmd;
+        cmd = '0;
+        cmd.rank = RANK_W'(rank);
+        members = '0;
+        if (slot == NUM_BANK) begin
+          // All-bank candidate of the rank
+          logic any_open;
+          logic all_pre_ok;
+          // Wait for every bank, because a bank closed by auto-precharge may still be recovering
+          any_open = queue.bank_is_open[rank*BANKS_PER_RANK+:BANKS_PER_RANK] != '0;
+          all_pre_ok = timing.bank_pre_ok[rank] == '1;
+          ready = refresh_wanted[rank] && (any_open ? all_pre_ok : timing.rank_ref_ok[rank]);
+          cmd.kind = any_open ? CMD_PREAB : refresh_owed[rank] ? CMD_REFAB : CMD_RFMAB;
+          forced = refresh.ref_force[rank];
+          blocked = manage_blocked[rank];
+          members = '1;
+        end else begin
+          // Same-bank candidate of one bank index
+          logic any_open;
+          logic all_pre_ok;
+          logic all_act_ok;
+          any_open = 1'b0;
+          all_pre_ok = 1'b1;
+          all_act_ok = 1'b1;
+          for (int group = 0; group < NUM_BG; group++) begin
+            members[group*NUM_BANK+slot] = 1'b1;
+            any_open = any_open || queue.bank_is_open[rank*BANKS_PER_RANK+group*NUM_BANK+slot];
+            all_pre_ok = all_pre_ok && timing.bank_pre_ok[rank][group*NUM_BANK+slot];
+            all_act_ok = all_act_ok && timing.bank_act_ok[rank][group*NUM_BANK+slot];
+          end
+          ready = index_wanted[rank][slot]
+              && (any_open ? all_pre_ok : all_act_ok && timing.rank_refsb_ok[rank]);
+          cmd.kind = any_open ? CMD_PRESB : index_owed[rank][slot] ? CMD_REFSB : CMD_RFMSB;
+          cmd.bank = BANK_W'(slot);
+          forced = refresh.sb_force[rank][slot];
+          blocked = index_blocked[rank][slot];
+        end
+        ready = ready && run && !issued_ranks[rank];
+        if (ready && forced) begin
+          found_forced = 1'b1;
+          forced_cmd = cmd;
+          forced_banks = NUM_BANKS_TOTAL'(members) << (rank * BANKS_PER_RANK);
+        end
+        if (ready && blocked) begin
+          found_blocked = 1'b1;
+          blocked_cmd = cmd;
+          blocked_banks = NUM_BANKS_TOTAL'(members) << (rank * BANKS_PER_RANK);
+        end
+        if (ready) begin
+          found_any = 1'b1;
+          any_cmd = cmd;
+          any_banks = NUM_BANKS_TOTAL'(members) << (rank * BANKS_PER_RANK);
+        end
       end
+    end
+    maint_valid_d = found_any;
+    maint_urgent_d = found_forced || found_blocked;
+    maint_cmd_d = found_forced ? forced_cmd : found_blocked ? blocked_cmd : any_cmd;
+    maint_banks_d = found_forced ? forced_banks : found_blocked ? blocked_banks : any_banks;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      maint_valid_q <= 1'b0;
+      maint_urgent_q <= 1'b0;
+      maint_cmd_q <= '0;
+      maint_banks_q <= '0;
+      maint_rank_hot_q <= '0;
+    end else begin
+      maint_valid_q <= maint_valid_d;
+      maint_urgent_q <= maint_urgent_d;
+      maint_cmd_q <= maint_cmd_d;
+      maint_banks_q <= maint_banks_d;
+      maint_rank_hot_q <= maint_valid_d ? NUM_RANKS'(1) << maint_cmd_d.rank : '0;
     end
   end
 
@@ -319,30 +502,17 @@ module mdc_sched
 
   // Stage two: choose the row command
   always_comb begin
-    logic forced_any;
-    logic spare_any;
-    logic [NUM_RANKS-1:0] refresh_ok;
-    cmd_kind_e [NUM_RANKS-1:0] all_bank_kind;
+    logic maint_ok;
     row_cmd_d = '0;
     row_valid_d = 1'b0;
     row_bank_hot_d = '0;
     row_rank_hot_d = '0;
-    forced_any = 1'b0;
-    spare_any = 1'b0;
-    refresh_ok = (preab_q | refab_q) & ~issued_ranks;
-    for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      all_bank_kind[rank] = preab_q[rank] ? CMD_PREAB : manage_q[rank] ? CMD_RFMAB : CMD_REFAB;
-    end
-    for (int rank = NUM_RANKS - 1; rank >= 0; rank--) begin
-      if (refresh_ok[rank] && forced_q[rank]) begin
-        forced_any = 1'b1;
-        row_cmd_d.rank = RANK_W'(rank);
-        row_rank_hot_d = NUM_RANKS'(1) << rank;
-        row_cmd_d.kind = all_bank_kind[rank];
-      end
-    end
-    if (forced_any) begin
+    maint_ok = maint_valid_q && (maint_rank_hot_q & issued_ranks) == '0;
+    if (maint_ok && maint_urgent_q) begin
       row_valid_d = 1'b1;
+      row_cmd_d = maint_cmd_q;
+      row_bank_hot_d = maint_banks_q;
+      row_rank_hot_d = maint_rank_hot_q;
     end else if (row_pick_valid) begin
       row_valid_d = 1'b1;
       row_cmd_d.kind = row_pick_act ? CMD_ACT : CMD_PRE;
@@ -369,16 +539,11 @@ module mdc_sched
       row_cmd_d.bg = new_bg_q;
       row_cmd_d.bank = new_bank_q;
       row_cmd_d.row = new_row_q;
-    end else begin
-      for (int rank = NUM_RANKS - 1; rank >= 0; rank--) begin
-        if (refresh_ok[rank]) begin
-          spare_any = 1'b1;
-          row_cmd_d.rank = RANK_W'(rank);
-          row_rank_hot_d = NUM_RANKS'(1) << rank;
-          row_cmd_d.kind = all_bank_kind[rank];
-        end
-      end
-      row_valid_d = spare_any;
+    end else if (maint_ok) begin
+      row_valid_d = 1'b1;
+      row_cmd_d = maint_cmd_q;
+      row_bank_hot_d = maint_banks_q;
+      row_rank_hot_d = maint_rank_hot_q;
     end
     row_valid_d = row_valid_d && run;
   end
@@ -419,18 +584,23 @@ module mdc_sched
       row_all_bank_ranks_q <= '0;
       row_act_banks_q <= '0;
       row_pre_banks_q <= '0;
+      row_sb_ranks_q <= '0;
     end else begin
       logic row_act;
+      logic row_same_bank;
       logic row_pre;
       logic row_all_bank;
       row_act = row_valid_d && row_cmd_d.kind == CMD_ACT;
-      row_pre = row_valid_d && row_cmd_d.kind == CMD_PRE;
+      row_same_bank = row_valid_d && (row_cmd_d.kind == CMD_REFSB || row_cmd_d.kind == CMD_RFMSB);
+      row_pre = row_valid_d && (row_cmd_d.kind == CMD_PRE || row_cmd_d.kind == CMD_PRESB);
       row_all_bank = row_valid_d && (row_cmd_d.kind == CMD_PREAB || row_cmd_d.kind == CMD_REFAB
           || row_cmd_d.kind == CMD_RFMAB);
       col_banks_q <= col_valid_d ? col_bank_hot_d : '0;
       col_ranks_q <= col_valid_d ? col_rank_hot_d : '0;
       row_ranks_q <= row_valid_d ? row_rank_hot_d : '0;
-      row_act_ranks_q <= row_act ? row_rank_hot_d : '0;
+      // A same-bank refresh holds off activates of its rank like an activate does
+      row_act_ranks_q <= (row_act || row_same_bank) ? row_rank_hot_d : '0;
+      row_sb_ranks_q <= row_same_bank ? row_rank_hot_d : '0;
       row_all_bank_ranks_q <= row_all_bank ? row_rank_hot_d : '0;
       row_act_banks_q <= row_act ? row_bank_hot_d : '0;
       row_pre_banks_q <= row_pre ? row_bank_hot_d : '0;

@@ -89,6 +89,11 @@ module mdc_txq_bank
         close_vec[int'(issue.row_cmd.rank)*BANKS_PER_RANK+bank] = 1'b1;
       end
     end
+    if (issue.row_valid && issue.row_cmd.kind == CMD_PRESB) begin
+      for (int group = 0; group < NUM_BG; group++) begin
+        close_vec[{issue.row_cmd.rank, BG_W'(group), issue.row_cmd.bank}] = 1'b1;
+      end
+    end
     if (issue.col_valid && issue.col_cmd.ap) begin
       close_vec[{issue.col_cmd.rank, issue.col_cmd.bg, issue.col_cmd.bank}] = 1'b1;
     end

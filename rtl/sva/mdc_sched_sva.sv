@@ -21,12 +21,17 @@ module mdc_sched_sva
   logic row_act;
   logic row_pre;
   logic row_all_bank;
+  logic row_presb;
+  logic row_maint;
 
   assign col_bank = {col_cmd.rank, col_cmd.bg, col_cmd.bank};
   assign row_bank = {row_cmd.rank, row_cmd.bg, row_cmd.bank};
   assign row_act = row_valid && row_cmd.kind == CMD_ACT;
   assign row_pre = row_valid && row_cmd.kind == CMD_PRE;
   assign row_all_bank = row_valid && (row_cmd.kind == CMD_PREAB || row_cmd.kind == CMD_REFAB);
+  assign row_presb = row_valid && row_cmd.kind == CMD_PRESB;
+  assign row_maint = row_valid && (row_cmd.kind inside {CMD_PREAB, CMD_REFAB, CMD_RFMAB, CMD_PRESB,
+      CMD_REFSB, CMD_RFMSB});
 
   // Check command kinds
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -35,8 +40,7 @@ module mdc_sched_sva
   else $error("column command of a wrong kind");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_valid |-> (row_cmd.kind == CMD_ACT || row_cmd.kind == CMD_PRE
-      || row_cmd.kind == CMD_PREAB || row_cmd.kind == CMD_REFAB || row_cmd.kind == CMD_RFMAB))
+      row_valid |-> (row_cmd.kind == CMD_ACT || row_cmd.kind == CMD_PRE || row_maint))
   else $error("row command of a wrong kind");
 
   // Check the run bit
@@ -62,10 +66,12 @@ module mdc_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       col_valid && row_valid |-> !(row_pre && row_bank == col_bank)
       && !(row_all_bank && row_cmd.rank == col_cmd.rank)
+      && !(row_presb && row_cmd.rank == col_cmd.rank && row_cmd.bank == col_cmd.bank)
       && !(row_act && row_bank == col_bank))
   else $error("row command meets the column command of its cycle");
 
-  // Check activates against the blind cycles
+  // Check activates against the blind cycles; an activate may follow another of its
+  // rank by the whole lookahead when it goes to another bank group
   for (genvar back = 1; back <= TIMING_LOOKAHEAD; back++) begin : g_blind
     assert property (@(posedge clk) disable iff (!rst_n) row_act && $past(
         row_valid, back
@@ -75,8 +81,21 @@ module mdc_sched_sva
         row_cmd.kind, back
     ) == CMD_PRE && $past(
         row_bank, back
-    ) != row_bank)
+    ) != row_bank || back == TIMING_LOOKAHEAD && $past(
+        row_cmd.kind, back
+    ) == CMD_ACT && $past(
+        row_cmd.bg, back
+    ) != row_cmd.bg)
     else $error("activate inside the blind window of a command to its rank");
+
+    assert property (@(posedge clk) disable iff (!rst_n) row_act && $past(
+        row_presb, back
+    ) |-> !($past(
+        row_cmd.rank, back
+    ) == row_cmd.rank && $past(
+        row_cmd.bank, back
+    ) == row_cmd.bank))
+    else $error("activate inside the blind window of a same-bank precharge");
 
     assert property (@(posedge clk) disable iff (!rst_n) row_pre |-> !($past(
         col_valid, back
@@ -101,10 +120,16 @@ module mdc_sched_sva
         row_all_bank, back
     ) && $past(
         row_cmd.rank, back
-    ) == col_cmd.rank))
+    ) == col_cmd.rank) && !($past(
+        row_presb, back
+    ) && $past(
+        row_cmd.rank, back
+    ) == col_cmd.rank && $past(
+        row_cmd.bank, back
+    ) == col_cmd.bank))
     else $error("column command right after a precharge of its bank");
 
-    assert property (@(posedge clk) disable iff (!rst_n) row_all_bank |-> !($past(
+    assert property (@(posedge clk) disable iff (!rst_n) row_maint |-> !($past(
         col_valid, back
     ) && $past(
         col_cmd.rank, back
@@ -113,7 +138,7 @@ module mdc_sched_sva
     ) && $past(
         row_cmd.rank, back
     ) == row_cmd.rank))
-    else $error("all-bank command inside the blind window of a command to its rank");
+    else $error("refresh or rank precharge inside the blind window of a command to its rank");
   end
 
 endmodule
