@@ -615,6 +615,8 @@ REFAB is issued only when every bank of the rank has been closed for at least
 been closed for at least ``T_RP`` (or the recovery of an auto-precharge, as for
 ACT). The block keeps an ACT that follows another ACT of its rank by two cycles
 in another bank group, which is where the 3 in the ``T_RRD_L`` row comes from.
+After a REFSB or RFMSB it waits ``cdiv(REFSBRD)`` cycles before any ACT, REFSB or
+RFMSB of the rank, its own bank index included.
 RD or WR with ``ap`` is issued only when a PRE to its bank would be
 legal at the same time, because the DRAM's internal precharge must also meet
 ``T_RAS`` and the write recovery of earlier writes. The data bus carries one burst every two cycles at most, so two column
