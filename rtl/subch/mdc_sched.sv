@@ -12,7 +12,8 @@ module mdc_sched
     mdc_timing_if.sched timing,
     mdc_refresh_if.sched refresh,
     mdc_issue_if.src issue,
-    mdc_qsched_if.sched queue
+    mdc_qsched_if.sched queue,
+    mdc_power_if.sched power
 );
 
   localparam int NUM_GROUPS = NUM_RANKS * NUM_BG;
@@ -186,11 +187,11 @@ module mdc_sched
 
       force_pre = write_mode ? queue.bank_force_write[bank] : queue.bank_force_read[bank];
       bank_col_ok[bank] = run && timing_col && !col_blocked && !drain_q[rank]
-          && !index_drain_q[rank][index] && !force_pre;
+          && !index_drain_q[rank][index] && !force_pre && !power.rank_hold[rank];
       bank_act_ok[bank] = run && timing_act && !act_blocked && !drain_q[rank]
-          && !index_drain_q[rank][index];
+          && !index_drain_q[rank][index] && !power.rank_hold[rank];
       // Only hits of the current direction keep a row open, so a batch is never held by the other
-      pre_ok = run && timing.bank_pre_ok[rank][in_rank] && !pre_blocked
+      pre_ok = run && timing.bank_pre_ok[rank][in_rank] && !pre_blocked && !power.rank_hold[rank]
           && (!(write_mode ? queue.bank_write_hits[bank] : queue.bank_read_hits[bank])
           || force_pre);
       bank_row_ok[bank] = queue.bank_is_open[bank] ? pre_ok : bank_act_ok[bank];
@@ -212,7 +213,7 @@ module mdc_sched
       manage_wanted[rank] = manage_blocked[rank]
           || (!same_bank && refresh.rfm_req[rank] != '0 && queue.rank_idle[rank]);
       refresh_wanted[rank] = refreshed_q[rank] == '0
-          && (refresh_owed[rank] || manage_wanted[rank]);
+          && (refresh_owed[rank] || manage_wanted[rank]) && !power.rank_hold[rank];
     end
   end
 
@@ -234,7 +235,7 @@ module mdc_sched
         index_manage[rank][index] = index_blocked[rank][index]
             || (same_bank && request_any && index_idle_q[rank][index]);
         index_wanted[rank][index] = refreshed_q[rank] == '0
-            && (index_owed[rank][index] || index_manage[rank][index]);
+            && (index_owed[rank][index] || index_manage[rank][index]) && !power.rank_hold[rank];
       end
     end
   end
@@ -546,6 +547,14 @@ module mdc_sched
       row_rank_hot_d = maint_rank_hot_q;
     end
     row_valid_d = row_valid_d && run;
+
+    // Give the row slot to power and mode-register commands first
+    if (power.inject_valid) begin
+      row_valid_d = 1'b1;
+      row_cmd_d = power.inject_cmd;
+      row_bank_hot_d = '0;
+      row_rank_hot_d = NUM_RANKS'(1) << power.inject_cmd.rank;
+    end
   end
 
   // Load the command register
