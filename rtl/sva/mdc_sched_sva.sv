@@ -79,8 +79,8 @@ module mdc_sched_sva
       && !(row_act && row_bank == col_bank))
   else $error("row command meets the column command of its cycle");
 
-  // Check activates against the blind cycles; an activate may follow another of its
-  // rank by the whole lookahead when it goes to another bank group
+  // Check activates against the blind cycles; an activate may follow a precharge of
+  // another bank, or another activate of its rank by the whole lookahead in another bank group
   for (genvar back = 1; back <= TIMING_LOOKAHEAD; back++) begin : g_blind
     assert property (@(posedge clk) disable iff (!rst_n) row_act && $past(
         row_valid, back
@@ -90,7 +90,11 @@ module mdc_sched_sva
         row_cmd.kind, back
     ) == CMD_PRE && $past(
         row_bank, back
-    ) != row_bank || back == TIMING_LOOKAHEAD && $past(
+    ) != row_bank || $past(
+        row_cmd.kind, back
+    ) == CMD_PRESB && $past(
+        row_cmd.bank, back
+    ) != row_cmd.bank || back == TIMING_LOOKAHEAD && $past(
         row_cmd.kind, back
     ) == CMD_ACT && $past(
         row_cmd.bg, back
