@@ -703,9 +703,9 @@ def seq_done():
 class InitChecker:
     """Checks the DFI against a loaded command list: order, waits, reset level and nothing else before done.
 
-    Times are controller cycles. A RESET entry changes dfi_reset_n within RESET_DELAY cycles of
-    the end of the entry before it, and every entry may take up to ENTRY_SLACK cycles beyond its
-    own length, which only loosens that upper bound.
+    Times are controller cycles. A RESET entry changes dfi_reset_n at most RESET_DELAY cycles
+    after the last MRW or reset level change before it, plus n + ENTRY_SLACK for each WAIT of n
+    cycles in between.
     """
 
     RESET_DELAY = 4
@@ -804,7 +804,7 @@ class InitChecker:
             self.error(f"cycle {cycle}: dfi_reset_n went {level} where the list expects {step}")
             return
         self.check_wait(cycle, f"dfi_reset_n {level}")
-        latest = (self.last_event or cycle) + self.waited + self.RESET_DELAY + self.ENTRY_SLACK * (self.skipped + 1)
+        latest = (self.last_event or cycle) + self.waited + self.RESET_DELAY + self.ENTRY_SLACK * self.skipped
         if self.last_event is not None and cycle > latest:
             self.error(f"cycle {cycle}: dfi_reset_n went {level} {cycle - latest} cycles later than the entry "
                        f"before it allows")

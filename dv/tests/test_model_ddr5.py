@@ -513,7 +513,8 @@ def test_init_list_mistakes_caught(mistake, message):
     [
         (60, 1, "WAIT entries before it need 100"),
         (200, 1, "later than the entry before it allows"),
-        (118, 1, None),
+        (116, 1, None),
+        (117, 1, "later than the entry before it allows"),
         (200, 0, "where the list expects ('reset', 1)"),
     ],
 )

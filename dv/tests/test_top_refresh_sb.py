@@ -71,6 +71,11 @@ class DebtMonitor:
                                     entry[3] = cycle
 
 
+# The interval count starts when scheduling begins, up to 4 cycles from the enable write that the
+# testbench sees, and commands already picked may issue 2 cycles after the refresh is forced
+FORCED_SLACK = 6
+
+
 def check_forced(env, log, monitor, same_bank, bound):
     """Each forced refresh issues within bound, and a waiting read ends a write batch at once."""
     for forced_at, (subch, rank, bank), read_waiting, served in monitor.forced:
@@ -80,12 +85,13 @@ def check_forced(env, log, monitor, same_bank, bound):
                                  f"{'not issued' if served is None else f'issued {served - forced_at} cycles later'}, "
                                  f"bound {bound}")
         if read_waiting:
-            writes = log.select((Cmd.WR,), subch, since=4 * (forced_at + 4), until=4 * (forced_at + 12))
+            quiet = forced_at + FORCED_SLACK
+            writes = log.select((Cmd.WR,), subch, since=4 * quiet, until=4 * (quiet + 8))
             if writes:
-                env.scoreboard.error(f"{where}: {len(writes)} WR in the 8 cycles after the refresh was forced at "
-                                     f"cycle {forced_at + 4} with a read waiting")
+                env.scoreboard.error(f"{where}: {len(writes)} WR in the 8 cycles from cycle {quiet} after the "
+                                     f"refresh was forced at cycle {forced_at} with a read waiting")
         if same_bank and served is not None:
-            stopped = log.select(ROW_KINDS, subch, rank, bank, since=4 * (forced_at + 4), until=4 * served)
+            stopped = log.select(ROW_KINDS, subch, rank, bank, since=4 * (forced_at + FORCED_SLACK), until=4 * served)
             if stopped:
                 env.scoreboard.error(f"{where}: {stopped[0][2].kind.name} to the forced bank index at cycle "
                                      f"{cycle_of(stopped[0][1])}, after the refresh was forced at {forced_at}")
