@@ -717,6 +717,8 @@ or RFMSB is issued only when every bank of its index in the rank has been
 closed for at least ``T_RP`` (or the recovery of an auto-precharge, as for
 ACT). The block keeps an ACT that follows another ACT of its rank by two cycles
 in another bank group, which is where the 3 in the ``T_RRD_L`` row comes from.
+After a REFSB or RFMSB it waits ``cdiv(REFSBRD)`` cycles before any ACT, REFSB or
+RFMSB of the rank, its own bank index included.
 RD or WR with ``ap`` is issued only when a PRE to its bank would be
 legal at the same time, because the DRAM's internal precharge must also meet
 ``T_RAS`` and the write recovery of earlier writes. The data bus carries one burst every two cycles at most, so two column
@@ -910,8 +912,10 @@ Entry and exit
 ~~~~~~~~~~~~~~
 
 An active rank whose target is power-down or self-refresh enters it when it also
-owes no refresh (refresh debt below 1) and none of its banks has a
-refresh-management request or a blocked activate. The block then stops
+owes no refresh and none of its banks has a refresh-management request or a
+blocked activate. In all-bank mode a rank owes a refresh while its largest debt
+is 1 or more, and in same-bank mode while the debt of one of its bank indexes
+has reached ``POSTPONE_MAX``. The block then stops
 scheduling the rank and issues, in this order:
 
 #. PREAB, when a bank of the rank is open,
@@ -927,8 +931,7 @@ A rank leaves power-down with PDX when any of these holds:
 
 * its idle count is 0 (a request is queued for it),
 * its target is no longer power-down (a timer was written),
-* it owes a refresh (debt 1 or more), or one of its banks has a
-  refresh-management request,
+* it owes a refresh, or one of its banks has a refresh-management request,
 * a run-time MRW for it is waiting.
 
 A rank leaves self-refresh with SRX when its idle count is 0, when its target is
@@ -954,10 +957,11 @@ entry or exit command issues.
 Refresh in power-down and self-refresh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In power-down the refresh debt of the rank grows as usual. When it reaches 1,
-the rank is woken with PDX and refreshed. It enters power-down again as soon as
-the entry conditions hold, which is normally right after ``T_RFC``, because the
-wake-up does not clear its idle count.
+In power-down the refresh debts of the rank grow as usual. When the rank owes a
+refresh, it is woken with PDX and refreshed, in same-bank mode as a forced
+refresh of that bank index. It enters power-down again as soon as the entry
+conditions hold, which is normally right after the refresh, because the wake-up
+does not clear its idle count.
 
 In self-refresh the DRAM refreshes itself. Each rank has its own interval
 count, which stops at its SRE and continues from the same value at its SRX, so
