@@ -964,15 +964,16 @@ conditions hold, which is normally right after the refresh, because the wake-up
 does not clear its idle count.
 
 In self-refresh the DRAM refreshes itself. Each rank has its own interval
-count, which stops at its SRE and continues from the same value at its SRX, so
-the time in self-refresh adds nothing to the debt and the intervals after SRX
-end where they would have ended without the stay. Each stay may shift the
-intervals that follow by up to 2 cycles either way. The debt at SRE, including refreshes
-pulled in ahead (a negative debt), is carried unchanged to SRX, so the
-postponement limit holds across self-refresh as DDR5 requires. The
-refresh-management counts of the banks are kept. A device model may check, for
-each rank, that the refreshes issued by cycle ``T`` are at least the number of
-intervals that ended outside self-refresh, minus ``POSTPONE_MAX``.
+count, which stops at its SRE and continues from the same value at its SRX. The
+time in self-refresh therefore adds nothing to the debt, and the interval that
+was running at SRE ends once its remaining cycles have passed after SRX. Each
+stay may shift the intervals that follow by up to 2 cycles either way. The debt
+at SRE, including refreshes pulled in ahead (a negative debt), is carried
+unchanged to SRX, so the postponement limit holds across self-refresh as DDR5
+requires. The refresh-management counts of the banks are kept. A device model
+may check, for each rank, that the refreshes issued by cycle ``T`` are at least
+the number of intervals that the rank's count has completed by then, minus
+``POSTPONE_MAX``.
 
 Reset and disable
 ~~~~~~~~~~~~~~~~~
