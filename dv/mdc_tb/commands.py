@@ -70,14 +70,14 @@ def cycle_of(t):
 
 
 async def rank_traffic(env, port, rng, until_cycle, ranks, subch=(0, 1), read_share=0.67, outstanding=16,
-                       ids=range(4), rows=1 << 12):
-    """Random single-line reads and writes to the given ranks until a cycle number."""
+                       ids=range(4), rows=1 << 12, banks=range(4)):
+    """Random single-line reads and writes to the given ranks and banks until a cycle number."""
     master = env.masters[port]
     window = Outstanding(outstanding)
     issued = 0
     while env.now() < until_cycle:
         await window.admit()
-        address = line_address(rng.choice(subch), rng.choice(ranks), rng.randrange(8), rng.randrange(4),
+        address = line_address(rng.choice(subch), rng.choice(ranks), rng.randrange(8), rng.choice(list(banks)),
                                rng.randrange(rows), rng.randrange(128))
         identifier = rng.choice(list(ids))
         if rng.random() < read_share:

@@ -318,20 +318,24 @@ async def postponed_to_limit_then_forced(dut):
     env = Env(dut, "sb_forced")
     regmap = env.regmap
     postpone = 3
-    await env.bring_up(registers=refresh_registers(regmap, True, postpone, 0))
+    await env.bring_up(registers=refresh_registers(regmap, True, postpone, 1))
     log = CommandLog(env)
     monitor = DebtMonitor(env, postpone)
     rng = random.Random(607)
     interval = env.phy.dimm.timing.REFI // 4
+
+    # Load bank indexes 0 and 1 first so that 2 and 3 are pulled in and fall due one interval later
+    until = env.now() + 300
+    await Combine(*[cocotb.start_soon(rank_traffic(env, port, random.Random(rng.random()), until, [0],
+                                                   banks=(0, 1), outstanding=32)) for port in range(4)])
     until = env.now() + 6 * interval
-    tasks = [cocotb.start_soon(rank_traffic(env, port, random.Random(rng.random()), until, [0], outstanding=32))
-             for port in range(4)]
-    await Combine(*tasks)
+    await Combine(*[cocotb.start_soon(rank_traffic(env, port, random.Random(rng.random()), until, [0],
+                                                   outstanding=32)) for port in range(4)])
     await env.drain()
 
-    # Every index of the loaded rank reached the limit; the rest of the rank kept working meanwhile
+    # Every index of the loaded rank reached the limit
     timing = env.phy.dimm.timing
-    bound = cdiv(timing.CWL + 8 + timing.WR + timing.RP) + 32
+    bound = cdiv(timing.CWL + 8 + timing.WR + timing.RP) + (NUM_BANK - 1) * cdiv(timing.REFSBRD) + 32
     check_forced(env, log, monitor, True, bound)
     mode_commands(env, log, True)
     for subch in range(2):
@@ -342,12 +346,24 @@ async def postponed_to_limit_then_forced(dut):
         if log.select((Cmd.PREAB,), subch, 0):
             env.scoreboard.error(f"sub-channel {subch}: PREAB to rank 0 in same-bank mode with no refresh "
                                  f"management")
+
+    # While an index waits for its forced refresh, the indexes that are not forced keep working
+    checked = 0
     for forced_at, (subch, rank, bank), _, served in monitor.forced:
         if served is None or rank != 0:
             continue
+        waiting = {key[2] for at, key, _, done in monitor.forced
+                   if key[:2] == (subch, rank) and at <= served and (done is None or done >= forced_at)}
+        free = set(range(NUM_BANK)) - waiting
+        if not free or served - forced_at <= 8:
+            continue
+        checked += 1
         others = [c for _, _, c in log.select(ROW_KINDS, subch, rank, since=4 * forced_at, until=4 * served)
-                  if c.bank != bank]
-        if served - forced_at > 8 and not others:
-            env.scoreboard.error(f"sub-channel {subch}: no ACT, RD or WR to other bank indexes of rank 0 while "
-                                 f"bank index {bank} waited {served - forced_at} cycles for its forced refresh")
+                  if c.bank in free]
+        if not others:
+            env.scoreboard.error(f"sub-channel {subch}: no ACT, RD or WR to bank indexes {sorted(free)} of rank 0 "
+                                 f"while bank index {bank} waited {served - forced_at} cycles for its forced refresh")
+    env.log.info("%d forced refreshes met another bank index that was free to work", checked)
+    if not checked:
+        env.scoreboard.error("no forced refresh met a bank index that was not forced, so the case was not reached")
     env.finish()
