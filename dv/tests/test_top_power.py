@@ -14,6 +14,7 @@ from mdc_tb.commands import (
     line_address,
     rank_traffic,
 )
+from mdc_tb import counters
 from mdc_tb.ddr5 import Cmd
 from mdc_tb.env import Env
 from mdc_tb.traffic import random_bytes
@@ -71,7 +72,11 @@ async def start_and_stop(dut, name, ranks, seed):
     """Traffic to some ranks in bursts with idle gaps of every length; every rule is checked at the DFI."""
     env = Env(dut, name)
     pd_idle, sr_idle = 32, 800
-    await env.bring_up(registers={"PD_IDLE": pd_idle, "SR_IDLE": sr_idle})
+    await env.bring_up()
+    await counters.clear(env)
+    before = counters.model_stats(env)
+    await env.write_reg("PD_IDLE", pd_idle)
+    await env.write_reg("SR_IDLE", sr_idle)
     log = CommandLog(env)
     rng = random.Random(seed)
     all_keys = list(RANK_FIELDS)
@@ -105,6 +110,23 @@ async def start_and_stop(dut, name, ranks, seed):
             if not wanted <= kinds:
                 env.scoreboard.error(f"sub-channel {subch} rank {rank}: no {sorted(k.name for k in wanted - kinds)}")
     env.log.info("%d power entries checked against the idle timers", entries)
+
+    # Wake every rank, then compare the exact counts and the cycles spent asleep
+    await env.write_reg("PD_IDLE", 0)
+    await env.write_reg("SR_IDLE", 0)
+    await wait_power_status(env, {key: STATUS_CODE["active"] for key in RANK_FIELDS})
+    await env.drain()
+    await env.wait_idle()
+    await counters.take_snapshot(env)
+    after = counters.model_stats(env)
+    values = await counters.read_snapshot(env)
+    check = counters.CounterCheck(env, name)
+    check.commands(values, before, after)
+    for subch, sub in enumerate(env.phy.dimm.subch):
+        check.compare(f"sub-channel {subch} PD_CYCLES", values[(subch, "PD_CYCLES")], sum(sub.powerdown_cycles), 0)
+        check.compare(f"sub-channel {subch} SR_CYCLES", values[(subch, "SR_CYCLES")], sum(sub.selfrefresh_cycles), 0)
+    for line in check.lines:
+        env.log.info("%s", line)
     await env.drain()
     env.finish()
 
