@@ -16,6 +16,9 @@ interface mdc_replay_if;
   logic rollback_valid;
   logic [REPLAY_HISTORY_W-1:0] rollback_depth;
 
+  // Start of each replay, for the performance counters
+  logic started;
+
   modport replay(
       output freeze,
       output wr_ack_valid,
@@ -23,7 +26,8 @@ interface mdc_replay_if;
       output cmd_gate,
       output failed,
       output rollback_valid,
-      output rollback_depth
+      output rollback_depth,
+      output started
   );
 
   modport subch(
@@ -33,6 +37,7 @@ interface mdc_replay_if;
       input cmd_gate,
       input failed,
       input rollback_valid,
-      input rollback_depth
+      input rollback_depth,
+      input started
   );
 endinterface

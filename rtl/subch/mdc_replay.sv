@@ -180,6 +180,7 @@ module mdc_replay
   assign ctrl_a.failed = failed;
   assign ctrl_a.rollback_valid = rollback_valid;
   assign ctrl_a.rollback_depth = rollback_depth;
+  assign ctrl_a.started = rollback_valid;
   assign ctrl_b.freeze = freeze;
   assign ctrl_b.wr_ack_valid = ack_valid[1];
   assign ctrl_b.wr_ack_qidx = ack_qidx[1];
@@ -187,6 +188,7 @@ module mdc_replay
   assign ctrl_b.failed = failed;
   assign ctrl_b.rollback_valid = rollback_valid;
   assign ctrl_b.rollback_depth = rollback_depth;
+  assign ctrl_b.started = rollback_valid;
 
   assign replay_failed = failed;
 
