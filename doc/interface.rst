@@ -1081,8 +1081,8 @@ counts once, in the cycle it issues.
        the sub-channel
    * - 11
      - ``REPLAY``
-     - ALERT replays started on the sub-channel (0 while the replay unit is not
-       built)
+     - ALERT replays started, counted on both sub-channels in the cycle of the
+       clear word
    * - 12
      - ``DATA_PHASES``
      - Phases in which ``dfi_wrdata_en`` or ``dfi_rddata_en`` is high, so the
