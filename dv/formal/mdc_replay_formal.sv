@@ -158,7 +158,6 @@ module mdc_replay_formal
       .stream_tau(stream_tau),
       .ack_age   (ack_age),
       .hold      (ack_hold),
-      .flush     (failed),
       .ack_valid (ack_valid),
       .ack_qidx  (ack_qidx),
       .full      (ack_full)
@@ -294,7 +293,7 @@ module mdc_replay_formal
         stamp_q[u_ctrl.stream_q[RING_W-1:0]] <= u_ctrl.stream_q;
         stamped_q[u_ctrl.stream_q[RING_W-1:0]] <= 1'b1;
       end
-      if (u_ctrl.start_now) begin
+      if (u_ctrl.start_now || u_ctrl.fail_now) begin
         next_copy_q <= u_ctrl.window_tau;
       end else if (u_ctrl.take_copy) begin
         next_copy_q <= next_copy_q + TAU_W'(1);

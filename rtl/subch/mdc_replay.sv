@@ -153,7 +153,6 @@ module mdc_replay
         .stream_tau(stream_tau),
         .ack_age   (ack_age),
         .hold      (ack_hold),
-        .flush     (failed),
         .ack_valid (ack_valid[subch]),
         .ack_qidx  (ack_qidx[subch]),
         .full      (ack_full[subch])

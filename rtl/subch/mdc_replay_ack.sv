@@ -18,7 +18,6 @@ module mdc_replay_ack
     input logic [TAU_W-1:0] stream_tau,
     input logic [TAU_W-1:0] ack_age,
     input logic hold,
-    input logic flush,
 
     output logic ack_valid,
     output logic [QIDX_W-1:0] ack_qidx,
@@ -48,7 +47,7 @@ module mdc_replay_ack
   // Pop the oldest write once it is acknowledged
   // The limit lags the stream by one cycle, which only delays an acknowledgement.
   assign head_age = acked_limit_q - tau_q[read_ptr_q];
-  assign pop = count_q != '0 && (flush || (!hold && !head_age[TAU_W-1]));
+  assign pop = count_q != '0 && !hold && !head_age[TAU_W-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

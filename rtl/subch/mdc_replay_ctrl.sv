@@ -354,12 +354,10 @@ module mdc_replay_ctrl
       if (!floor_lag[TAU_W-1] && floor_lag >= TAU_W'(RING_CYCLES)) begin
         floor_valid_q <= 1'b0;
       end
-      if (fail_now) begin
-        failed_q <= 1'b1;
-        replay_q <= 1'b0;
-        pending_q <= 1'b0;
-        stream_q <= stream_q + TAU_W'(1);
-      end else if (start_now) begin
+      if (fail_now || start_now) begin
+        // A failed replay still runs its window through the data paths, hidden
+        // from the DFI, so that every discarded request completes.
+        failed_q <= fail_now;
         replay_q <= 1'b1;
         pending_q <= 1'b1;
         if (!replay_q) begin
@@ -391,7 +389,7 @@ module mdc_replay_ctrl
         end
       end else begin
         stream_q <= stream_q + TAU_W'(1);
-        if (pending_q && stream_q == done_at_q) begin
+        if (pending_q && !failed_q && stream_q == done_at_q) begin
           pending_q <= 1'b0;
           consecutive_q <= '0;
         end
@@ -412,7 +410,7 @@ module mdc_replay_ctrl
       out_clear_q <= 1'b0;
       out_col_valid_q <= '0;
       out_row_valid_q <= '0;
-      if (start_now) begin
+      if (fail_now || start_now) begin
         out_clear_q <= 1'b1;
         out_row_valid_q <= '1;
         for (int subch = 0; subch < NUM_SUBCH; subch++) begin
@@ -437,7 +435,7 @@ module mdc_replay_ctrl
   // shows none of them, so that every request completes.
   always_comb begin
     logic pass;
-    pass = !alert_q || fail_now || failed_q;
+    pass = !alert_q || failed_q;
     if (replay_q) begin
       out_col_valid = alert_q ? '0 : out_col_valid_q;
       out_col_cmd = out_col_cmd_q;
@@ -462,7 +460,7 @@ module mdc_replay_ctrl
 
   assign stream_tau = stream_q;
   assign ack_age = ack_age_q;
-  assign ack_hold = alert_q;
+  assign ack_hold = alert_q && !failed_q;
   assign wr_push_allowed = !replay_q;
 
   assign active = replay_q || pending_q || alert_q;

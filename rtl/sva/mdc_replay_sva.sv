@@ -53,14 +53,11 @@ module mdc_replay_sva
         record_seen_q <= 1'b1;
         next_record_q <= stream_q + TAU_W'(1);
       end
-      if (start_now) begin
+      if (start_now || fail_now) begin
         copy_expected_q <= 1'b1;
         next_copy_q <= window_tau;
       end else if (take_copy) begin
         next_copy_q <= next_copy_q + TAU_W'(1);
-      end
-      if (fail_now) begin
-        copy_expected_q <= 1'b0;
       end
     end
   end
@@ -77,7 +74,7 @@ module mdc_replay_sva
   // Keep a new window inside the buffer
   a_window_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_now |-> window_size != '0 && window_size <= TAU_W'(RING_CYCLES));
+      start_now || fail_now |-> window_size != '0 && window_size <= TAU_W'(RING_CYCLES));
 
   // Copy every slot of the window once, in order, from the cycle it was recorded in
   a_copy_in_order :
@@ -91,7 +88,7 @@ module mdc_replay_sva
   // End a replay only after the whole window, and resume recording where it ended
   a_replay_covers_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(replay_q) && !$past(fail_now) |-> next_copy_q == end_q && stream_q == end_q);
+      $fell(replay_q) |-> next_copy_q == end_q && stream_q == end_q);
 
   // Never drop a write acknowledgement for want of room
   a_ack_room :

@@ -101,7 +101,7 @@ class ReplayModel:
         return Command(subch, "row", cmd, clear=True)
 
     def frozen(self, cycle):
-        return not self.failed and cycle < self.resume
+        return cycle < self.resume
 
     def sample_alert(self, cycle, alert_n):
         """Find the first falling edge of the cycle; it takes effect in the next cycle."""
@@ -138,10 +138,8 @@ class ReplayModel:
 
     def take_alert(self, cycle, edge, expected):
         alert_cycle, alert_phase = edge
-        if self.consecutive + 1 >= self.limit:
-            self.failed = True
-            self.pending = {}
-            return
+        # A failed replay runs its window hidden, so the freeze and the rollback stay
+        failing = self.consecutive + 1 >= self.limit
         bad = PHASES * alert_cycle + alert_phase - self.latency
         bad_cycle = bad // PHASES
         first = alert_cycle + 2 + self.gap
@@ -165,9 +163,12 @@ class ReplayModel:
                 moved.setdefault(pending_cycle + shift, []).append(command)
         self.pending = moved
         self.resume = max(self.resume, cycle + 1) + shift
+        expected.rollback = (alert_cycle + 2, sorted(discarded_reads))
+        if failing:
+            self.failed = True
+            return
         for subch in range(2):
             self.pending.setdefault(alert_cycle + 2, []).append(self.clear_word(subch))
         self.consecutive = min(self.consecutive + 1, 15)
         self.done_at = alert_cycle + 1 + shift + self.ack_age
         self.replays += 1
-        expected.rollback = (alert_cycle + 2, sorted(discarded_reads))
