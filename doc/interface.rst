@@ -1245,8 +1245,8 @@ Failed replay
 ~~~~~~~~~~~~~
 
 An ALERT whose falling edge arrives while ``REPLAY_STATUS.CONSECUTIVE + 1`` is
-at least ``REPLAY_CFG.ALERT_LIMIT`` fails the replay. The block writes no clear
-word and replays nothing. Until the next reset:
+at least ``REPLAY_CFG.ALERT_LIMIT`` fails the replay. The DFI shows no clear
+word and no replayed command. Until the next reset:
 
 * every DFI command phase carries NOP from cycle ``A + 1``,
 * the data enables of commands shown up to cycle ``A`` still appear as
@@ -1255,9 +1255,12 @@ word and replays nothing. Until the next reset:
 * ``REPLAY_STATUS.FAILED`` reads 1 and ``INT_STATUS.REPLAY_FAIL`` is set in
   cycle ``A + 2``.
 
-The queues keep draining at full rate, so every request held anywhere in the
-block (in the AR and AW queues, the staging buffers or the transaction queues)
-completes, and so does every request accepted later. Once ``FAILED`` is 1,
+The discarded commands of the failing ALERT are still taken again in order,
+with the freeze and the shift of a replay, but none of them is shown. This
+completes every request that they belong to. The queues then keep draining at
+full rate, so every request held anywhere in the block (in the AR and AW
+queues, the staging buffers or the transaction queues) completes, and so does
+every request accepted later. Once ``FAILED`` is 1,
 every R beat and every B that a port presents carries SLVERR, and R data is 0.
 A beat already presented when ``FAILED`` is set completes unchanged. Responses
 keep the per-ID order of Response order. Every unacknowledged command is
