@@ -434,7 +434,9 @@ module mdc_dfi_subch
     end
   end
 
-  assign force_pop = failed && !dec_valid && !captured_valid_q
+  // The failing ALERT rolls the queue back in the first failed cycle, so no read is
+  // taken in that cycle, or a discarded read could be both taken and dropped.
+  assign force_pop = failed && !rollback_valid && !dec_valid && !captured_valid_q
       && decode_busy_q == '0 && read_tag_count_q != '0;
 
   // Register the line for its consumer
