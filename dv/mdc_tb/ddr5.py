@@ -140,6 +140,9 @@ class SubchannelModel:
         self.memory = {}
         self.device_faults = {}
         self.read_faults = {}
+        self.transient_faults = {}
+        self.read_listeners = []
+        self.write_listeners = []
         self.errors = []
         self.last_rd = (NEVER, None, None)
         self.last_wr = (NEVER, None, None)
@@ -395,6 +398,8 @@ class SubchannelModel:
         bank.last_rd = t
         key = (cmd.rank, cmd.bg, cmd.bank, bank.open_row, cmd.col >> 4)
         burst = self.read_burst(key)
+        for listener in self.read_listeners:
+            listener(self.index, t, key, burst)
         self.claim_data(t, t + timing.CL, f"RD at tCK {t}")
         self.read_returns[t + timing.CL] = (burst, t)
         if cmd.ap:
@@ -444,7 +449,29 @@ class SubchannelModel:
             burst = apply_device_fault(burst, device, mode, value)
         if key in self.read_faults:
             burst ^= self.read_faults[key]
+        if key in self.transient_faults:
+            burst ^= self.transient_faults.pop(key)
         return burst
+
+    # Fault injection
+    def set_device_fault(self, rank, device, mode="flip", value=0x5):
+        """Corrupt one device of a rank on every read until cleared."""
+        self.device_faults.setdefault(rank, {})[device] = (mode, value)
+
+    def clear_device_faults(self, rank=None):
+        if rank is None:
+            self.device_faults = {}
+        else:
+            self.device_faults.pop(rank, None)
+
+    def add_line_fault(self, key, mask, transient=False):
+        """XOR a mask into every read of one burst, or into its next read only."""
+        table = self.transient_faults if transient else self.read_faults
+        table[key] = table.get(key, 0) ^ mask
+
+    def corrupt_stored(self, key, mask):
+        """XOR a mask into the stored burst, so the next write of the line repairs it."""
+        self.memory[key] = self.memory.get(key, 0) ^ mask
 
     def write_phase(self, t, data80):
         """Collect one phase of write data at absolute time t; True if a burst expects it."""
@@ -460,6 +487,8 @@ class SubchannelModel:
         entry[2] += 1
         if entry[2] == BURST_PHASES:
             self.memory[entry[0]] = entry[1]
+            for listener in self.write_listeners:
+                listener(self.index, entry[3], entry[0], entry[1])
             del self.write_bursts[start]
             self.stats["bursts_written"] += 1
         return True
@@ -500,6 +529,7 @@ class SubchannelModel:
     def clear_storage(self):
         self.memory.clear()
         self.read_faults.clear()
+        self.transient_faults.clear()
 
 
 def apply_device_fault(burst, device, mode, value):
@@ -589,4 +619,6 @@ class DimmModel:
             new.bg_window_tck = previous.bg_window_tck
             new.bg_window_limit = previous.bg_window_limit
             new.row_activate_limit = previous.row_activate_limit
+            new.read_listeners = previous.read_listeners
+            new.write_listeners = previous.write_listeners
         self.enable_cycle = None

@@ -3,6 +3,8 @@
 import importlib
 import sys
 
+import numpy as np
+
 
 def _import_unrewritten(name):
     """Import a module past pytest's assertion rewriting.
@@ -131,24 +133,44 @@ def decode_codeword(symbols, erase_device=None, library_result=None):
     if s1 == 0 and s2 == 0:
         return symbols, CLEAN, None, (s1, s2)
 
-    # Erasure at a known device: one unknown value, the second syndrome checks it
-    if erase_device is not None:
-        x = _position(erase_device)
-        if s2 != _mul(s1, x):
-            return symbols, UNCORRECTABLE, None, (s1, s2)
-        fixed = list(symbols)
-        fixed[erase_device] ^= _div(s1, x)
-        return fixed, CORRECTED, erase_device, (s1, s2)
-
-    # Let the library decide on one error
+    # Let the library decide, on one error or on one erasure at the retired device
     if library_result is None:
-        library_result = RS.decode(GF(symbols), output="codeword", errors=True)
+        library_result = library_decode([symbols], erase_device)[0]
     decoded, count = library_result
-    if count != 1:
+    if count < 0 or (erase_device is None and count != 1):
         return symbols, UNCORRECTABLE, None, (s1, s2)
     fixed = [int(v) for v in decoded]
-    device = [d for d in range(DEVICES) if fixed[d] != symbols[d]][0]
-    return fixed, CORRECTED, device, (s1, s2)
+    changed = [d for d in range(DEVICES) if fixed[d] != symbols[d]]
+    if len(changed) != 1:
+        return symbols, UNCORRECTABLE, None, (s1, s2)
+    return fixed, CORRECTED, changed[0], (s1, s2)
+
+
+def library_decode(words, erase_device=None):
+    """Decode codewords with the galois library; a retired device is passed as an erasure."""
+    received = GF([list(word) for word in words])
+    if erase_device is None:
+        decoded, counts = RS.decode(received, output="codeword", errors=True)
+    else:
+        erasures = np.zeros((len(words), DEVICES), dtype=bool)
+        erasures[:, erase_device] = True
+        decoded, counts = RS.decode(received, erasures=erasures, output="codeword", errors=True)
+    return [(word, int(count)) for word, count in zip(decoded, counts)]
+
+
+def erasure_by_syndromes(symbols, erase_device):
+    """Erasure decoding from the two syndromes alone, as a second view beside the library.
+
+    Returns (corrected symbols or None when uncorrectable, error value).
+    """
+    s1, s2 = syndromes(symbols)
+    x = _position(erase_device)
+    if s2 != _mul(s1, x):
+        return None, None
+    value = _div(s1, x)
+    fixed = [int(v) for v in symbols]
+    fixed[erase_device] ^= value
+    return fixed, value
 
 
 class CodewordResult:
@@ -173,10 +195,9 @@ def decode_burst(burst, erase_device=None):
 
     # Decode only the codewords with a nonzero syndrome, in one library call
     dirty = [k for k, symbols in enumerate(codewords) if syndromes(symbols) != (0, 0)]
-    if erase_device is None and dirty:
-        decoded, counts = RS.decode(GF([codewords[k] for k in dirty]), output="codeword", errors=True)
-        for k, word, count in zip(dirty, decoded, counts):
-            library[k] = (word, count)
+    if dirty:
+        for k, result in zip(dirty, library_decode([codewords[k] for k in dirty], erase_device)):
+            library[k] = result
     for k, symbols in enumerate(codewords):
         fixed, status, device, syndrome = decode_codeword(symbols, erase_device, library[k])
         data += bytes(fixed[:DATA_DEVICES])

@@ -143,3 +143,71 @@ def test_read_auto_precharge_meets_write_recovery():
     read_time = write_time + TIMING["CWL"] + 8 + TIMING["WTR_L"]
     column(model, read_time, Cmd.RD, ap=True)
     assert any("WR to PRE" in e for e in model.errors), model.errors
+
+
+def reads_of(model, key, count, start=1000):
+    """Issue count reads of one stored burst, far apart, and return what each one carried."""
+    rank, bg, bank, row, col = key
+    seen = []
+    model.read_listeners.append(lambda subch, t, where, burst: seen.append((where, burst)))
+    act(model, start, rank=rank, bg=bg, bank=bank, row=row)
+    for index in range(count):
+        column(model, start + TIMING["RCD"] + 100 * index, Cmd.RD, rank=rank, bg=bg, bank=bank, col=col)
+    assert all(where == key for where, _ in seen)
+    return [burst for _, burst in seen]
+
+
+def test_transient_fault_gone_after_first_read():
+    model = fresh()
+    key = (0, 2, 1, 5, 9)
+    model.memory[key] = 0x1234
+    mask = device_mask([6], codewords=[3])
+    model.add_line_fault(key, mask, transient=True)
+    assert reads_of(model, key, 3) == [0x1234 ^ mask, 0x1234, 0x1234]
+    assert model.errors == []
+
+
+def test_persistent_line_fault_and_stored_corruption():
+    model = fresh()
+    key = (1, 0, 3, 5, 2)
+    model.memory[key] = 0x77
+    line_mask = device_mask([1])
+    model.add_line_fault(key, line_mask)
+    model.corrupt_stored(key, 0x100)
+    assert reads_of(model, key, 2) == [0x177 ^ line_mask] * 2
+    assert model.memory[key] == 0x177
+
+
+def test_device_fault_per_rank_and_second_device():
+    model = fresh()
+    for rank in (0, 1):
+        for bank in range(3):
+            model.memory[(rank, 0, bank, 5, 0)] = 0
+    model.set_device_fault(1, 4, "flip", 0x3)
+    first = device_mask([4], nibble=0x3)
+    assert reads_of(model, (0, 0, 0, 5, 0), 1) == [0]
+    assert reads_of(model, (1, 0, 0, 5, 0), 1, start=2000) == [first]
+    other = fresh()
+    other.memory[(1, 0, 0, 5, 0)] = 0
+    assert reads_of(other, (1, 0, 0, 5, 0), 1) == [0]
+
+    # Add a second device on the same rank, then clear both
+    model.set_device_fault(1, 7, "flip", 0x1)
+    both = first | device_mask([7], nibble=0x1)
+    assert reads_of(model, (1, 0, 1, 5, 0), 1, start=3000) == [both]
+    model.clear_device_faults(1)
+    assert reads_of(model, (1, 0, 2, 5, 0), 1, start=4000) == [0]
+    assert model.errors == []
+
+
+def test_write_listener_sees_whole_burst():
+    model = fresh()
+    written = []
+    model.write_listeners.append(lambda subch, t, key, burst: written.append((t, key, burst)))
+    act(model, 0)
+    column(model, TIMING["RCD"], Cmd.WR, col=4)
+    first = TIMING["RCD"] + TIMING["CWL"]
+    for phase in range(8):
+        model.write_phase(first + phase, phase + 1)
+    expected = sum((phase + 1) << (80 * phase) for phase in range(8))
+    assert written == [(TIMING["RCD"], (0, 0, 0, 5, 4), expected)]

@@ -132,3 +132,52 @@ def test_erasure_detects_second_device(rng):
             _, status, _, per_codeword = ecc.decode_burst(bad, erase_device=retired)
             assert status == ecc.UNCORRECTABLE
             assert per_codeword[k].status == ecc.UNCORRECTABLE
+
+
+def test_library_erasure_agrees_with_syndromes(rng):
+    for _ in range(400):
+        message = [rng.getrandbits(8) for _ in range(8)]
+        symbols = ecc.encode_codeword(message)
+        retired = rng.randrange(10)
+        symbols[retired] ^= rng.randrange(0, 256)
+        second = rng.random() < 0.5
+        if second:
+            other = rng.choice([d for d in range(10) if d != retired])
+            symbols[other] ^= rng.randrange(1, 256)
+        fixed, status, device, _ = ecc.decode_codeword(symbols, erase_device=retired)
+        by_syndromes, _ = ecc.erasure_by_syndromes(symbols, retired)
+        if second:
+            assert status == ecc.UNCORRECTABLE and by_syndromes is None
+        else:
+            assert fixed == ecc.encode_codeword(message) == by_syndromes
+            assert status in (ecc.CLEAN, ecc.CORRECTED)
+            assert device in (None, retired)
+
+
+def test_erasure_whole_second_device_never_good(rng):
+    data = ecc.random_line(rng)
+    burst = ecc.encode_line(data)
+    for retired in range(10):
+        for other in range(10):
+            if other == retired:
+                continue
+            bad = ecc.corrupt_device(burst, retired, [rng.randrange(256) for _ in range(8)])
+            bad = ecc.corrupt_device(bad, other, [rng.randrange(1, 256) for _ in range(8)])
+            decoded, status, _, per_codeword = ecc.decode_burst(bad, erase_device=retired)
+            assert status == ecc.UNCORRECTABLE
+            assert all(r.status == ecc.UNCORRECTABLE for r in per_codeword)
+
+
+def test_erasure_localizes_retired_device(rng):
+    data = ecc.random_line(rng)
+    burst = ecc.encode_line(data)
+    bad = ecc.corrupt_device(burst, 4, [rng.randrange(1, 256) for _ in range(8)])
+    decoded, status, device, _ = ecc.decode_burst(bad, erase_device=4)
+    assert (decoded, status, device) == (data, ecc.CORRECTED, 4)
+
+
+def test_poison_uncorrectable_under_erasure(rng):
+    data = ecc.random_line(rng)
+    for retired in range(10):
+        _, status, _, _ = ecc.decode_burst(ecc.encode_line(data, poison=True), erase_device=retired)
+        assert status == ecc.UNCORRECTABLE
