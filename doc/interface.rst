@@ -652,27 +652,338 @@ Decoding
 ~~~~~~~~
 
 Each codeword has the syndromes ``S1 = c(alpha)`` and ``S2 = c(alpha^2)``. A
-codeword is clean when both are 0 and corrected when one symbol is wrong. It is
-uncorrectable otherwise. A line is uncorrectable when any of its codewords is,
-corrected when any codeword was corrected, and clean otherwise. A faulty device
-is localized only when all eight codewords corrected the same device. An error
-that hits two or more symbols of a codeword can be miscorrected, as with any
+symbol error of value ``e`` at the symbol with power ``i`` (the coefficient of
+``x^i``, so device ``d`` has ``i = 9 - d``) gives ``S1 = e * alpha^i`` and
+``S2 = S1 * alpha^i``. The single-error rule therefore locates device ``d``
+when ``S1`` is not 0 and ``S2 = S1 * alpha^(9-d)``.
+
+In normal decoding a codeword is clean when both syndromes are 0, and corrected
+when the single-error rule locates a device. It is uncorrectable otherwise. A
+line is uncorrectable when any of its codewords is, corrected when any codeword
+was corrected, and clean otherwise. A faulty device is localized when the
+single-error rule locates the same device in all eight codewords. An error that
+hits two or more symbols of a codeword can be miscorrected, as with any
 distance-3 code. A single faulty device never returns data without an error
 status.
+
+Erasure decoding is used for every line of a rank and sub-channel that has a
+retired device ``r`` (see Device retirement). A codeword is then clean when both
+syndromes are 0, corrected only when the single-error rule locates device ``r``
+(the erased symbol is restored from ``S1``), and uncorrectable otherwise. Any
+error in a device other than ``r``, alone or beside an error in ``r``, is
+therefore detected as uncorrectable, and is never corrected. Localization uses
+the single-error rule alone, so a line with a retired device can still localize
+a second device while the line itself is uncorrectable.
 
 Poison
 ~~~~~~
 
 A poisoned line has ``0x01`` XORed into both check symbols of every codeword.
 On an otherwise clean read every codeword is uncorrectable, because
-``S2 / S1 = alpha + 1 = alpha^25`` matches no single-symbol error.
+``S2 / S1 = alpha + 1 = alpha^25`` matches no single-symbol error. This holds in
+erasure decoding too, and with one faulty device beside the poison when that
+device is retired. A poisoned line is written only by a read-modify-write whose
+old data stayed uncorrectable (see Actions).
 
-Uncorrectable lines
-~~~~~~~~~~~~~~~~~~~
+Error handling
+--------------
 
-In this release an uncorrectable read line returns SLVERR on its beats at the
-first read. The re-read, write-back, device retirement, erasure decoding, scrub
-and the error log are not yet built (see the known issues in the README).
+Every line read from the DRAM passes the decoder, and its verdict decides what
+happens to the queue entry that read it. An entry changes kind in place instead
+of being freed and admitted again, so it keeps its place behind and ahead of
+every other access to the same line. The error manager counts the verdicts,
+logs the lines that did not decode clean, counts localized faults per device
+and retires devices.
+
+A line is read by one of three kinds of entry: a read (of an AXI read burst), an
+RMW read (the old data of a partial write) and a scrub read (see Patrol scrub).
+Each entry reads its line once, and a second time only after an uncorrectable
+first read. The second read is the re-read. In this section a corrected verdict
+means a corrected line in normal decoding. A line decoded with erasure whose
+only corrections are at the retired device counts as clean for every rule
+below: it is not written back, counted or logged, because erasure decoding
+corrects it on every read.
+
+Actions
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Verdict
+     - Action
+   * - Read
+     - Clean
+     - The line is returned with OKAY and the entry is freed.
+   * - Read
+     - Corrected
+     - The corrected line is returned with OKAY. The entry becomes a write of
+       the corrected line (write-back).
+   * - Scrub read
+     - Clean
+     - The entry is freed.
+   * - Scrub read
+     - Corrected
+     - The entry becomes a write-back.
+   * - RMW read
+     - Clean or corrected
+     - The new bytes are merged into the corrected old line and the entry
+       becomes a write of the whole line.
+   * - Any, first read
+     - Uncorrectable
+     - Nothing is returned. The entry is armed again for the re-read.
+   * - Read, re-read
+     - Uncorrectable
+     - The line's beats return SLVERR with zero data and the entry is freed.
+   * - Scrub read, re-read
+     - Uncorrectable
+     - The entry is freed. The line is left as it is.
+   * - RMW read, re-read
+     - Uncorrectable
+     - The merged line is written with the poison pattern.
+   * - Read, after a failed ALERT replay
+     - Any
+     - The line's beats return SLVERR and the entry is freed. It is never
+       re-read, counted or logged.
+
+A re-read that is clean or corrected is handled like a first read with that
+verdict. Only the line whose verdict is uncorrectable returns SLVERR. The other
+lines of the burst return their data with OKAY, so a burst can mix OKAY and
+SLVERR beats. The merged bytes of a poisoned write are not defined, and every
+later read of the line returns SLVERR until the line is written again with a
+full write.
+
+Re-read
+~~~~~~~
+
+The re-read keeps the entry's place in the per-line order, so no later access to
+the line runs between the two reads. It is issued in the highest scheduling
+class, the class of entries past ``SCHED.AGE_CAP``, so it can end a write batch
+after ``BATCH.BATCH_MIN`` commands like any starved read. Returned lines keep
+their per-ID order: the beats of a re-read line, the rest of its burst and the
+later bursts of its ID wait for the re-read, while bursts of other IDs and other
+ports may pass. A re-read never takes a request past the completion bound.
+
+Write-back
+~~~~~~~~~~
+
+The write-back writes the corrected line, with new check symbols, to the same
+DRAM location. It is ordered like a write admitted at the place of the read, so
+every access to the line admitted after the read sees the corrected line, and a
+write admitted after the read is never overwritten by it. After the write-back a
+read of the line decodes clean, unless the fault is permanent.
+
+Device counts and retirement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each sub-channel, rank and device has an 8-bit fault count. It rises by one for
+every decoded line of that rank (any kind, first read or re-read) that localizes
+the device, except when the device is the retired device of its rank and
+sub-channel. The count stops at 255.
+
+Each rank and sub-channel has one mark slot (``DEVSTATEn``). When a count rises
+to exactly ``ERR_CTRL.MARK_COUNT`` (0 never marks):
+
+* If the slot is empty, the device is marked (``MARKED``, ``DEVICE``) and
+  ``INT_STATUS.DEV_MARKED`` is set. With ``ERR_CTRL.AUTO_RETIRE`` the device is
+  also retired at once (``RETIRED``) and ``INT_STATUS.DEV_RETIRED`` is set.
+* If the slot holds another device, marked or retired, the device becomes the
+  candidate (``CANDIDATE``, ``CANDIDATE_DEVICE``, the latest one wins),
+  ``INT_STATUS.DEV_CANDIDATE`` is set, and nothing is retired.
+* If the slot already holds the device, nothing happens.
+
+Software retires a device by writing ``RETIRE`` with the sub-channel, rank and
+device. The device is marked and retired in the slot, replacing a marked device
+that is not retired, and ``INT_STATUS.DEV_RETIRED`` is set. The write is refused
+with ``PSLVERR``, and has no effect, when a device is already retired in that
+slot or ``DEVICE`` is above 9. When a software retirement and a count that
+reaches ``MARK_COUNT`` meet on one slot in the same cycle, the software
+retirement is applied first. A retirement holds until reset. At most one device
+per rank and sub-channel is ever retired.
+
+A retired device switches the decoding of its rank and sub-channel to erasure
+decoding. Each line takes its decoding mode from the retirement state in the
+cycle after its last read-data phase (the last phase with ``dfi_rddata_valid``
+of its burst) arrives, so the rule for lines already in flight is exact:
+
+* A software retirement applies to every line of its rank and sub-channel whose
+  last read-data phase arrives in the cycle of the APB access phase that writes
+  ``RETIRE``, or later. Earlier lines are decoded normally.
+* An automatic retirement applies to every line whose last read-data phase
+  arrives at least 5 cycles after the last read-data phase of the line that
+  raised the count to ``MARK_COUNT``. Earlier lines are decoded normally.
+
+A line decoded normally after its device was retired is handled by the normal
+rules, so a line corrected at that device is written back and logged once more.
+No line is decoded in a mixed mode, and no scrub or read is lost or repeated by a
+retirement.
+
+Patrol scrub
+~~~~~~~~~~~~
+
+Each sub-channel has a scrubber that reads every line of its populated DRAM in
+turn through the sub-channel's queue. The walk visits the lines in this order,
+the first field changing fastest: bank group, column, bank, rank (only with
+``GEOMETRY.TWO_RANKS``) and row. It covers rows 0 to the smaller of
+``SCRUB_ROWS.LAST`` and ``2^ROW_BITS - 1`` and then starts again at row 0. The
+walk runs on DRAM locations, so the regions and the XOR fold do not change it.
+
+While ``STATUS.RUNNING`` is 1 and ``SCRUB_CTRL.INTERVAL`` is not 0, the scrubber
+gains one credit every ``INTERVAL`` cycles, and it offers a line to admission
+while it holds a credit. Each admitted scrub line takes one credit, so at most
+``floor(T / INTERVAL)`` scrub lines are admitted in ``T`` running cycles. The
+credit count stops at 65,535. Writing ``INTERVAL`` to 0 stops the scrubber and
+clears its credits, and the walk keeps its position.
+
+A scrub line is admitted at the lowest priority, after every port. Once its
+credits reach ``SCRUB_CTRL.PROMOTE`` (0 never promotes), the scrubber is
+promoted: its lines take part in the first admission class with lines past the
+age cap, and they are starved entries in the queue. A walk of ``n`` lines
+therefore completes within about ``n * INTERVAL`` cycles plus the completion
+bound under any traffic. Scrub lines obey the occupancy cap and the same-line
+order like any other line.
+
+A walk is complete when its last line has been admitted. The walk count of the
+sub-channel (``SCRUB_WALKS``) then rises by one. The last lines of a walk can
+still be in the queue at that time, and they finish within the completion bound.
+
+Error log
+~~~~~~~~~
+
+The error log is a first-in, first-out list of 16 entries for both
+sub-channels. An entry is written for every line whose final verdict is
+corrected or uncorrectable, and for every line that was re-read, whatever its
+final verdict. A line gives one entry, written after its final read. The first
+read of a re-read line writes none. Entries of the two sub-channels in one cycle
+are stored A first.
+
+``LOG_INFO``, ``LOG_LOC``, ``LOG_SYNDROME``, ``LOG_ADDR_LO`` and ``LOG_ADDR_HI``
+show the oldest entry, and read 0 when the log is empty. Writing 1 to
+``LOG_STATUS.POP`` removes the oldest entry, and does nothing on an empty log.
+``LOG_STATUS.COUNT`` gives the number of entries. An entry that arrives while
+the log holds 16 entries is dropped, and ``LOG_STATUS.OVERFLOW`` and
+``INT_STATUS.LOG_OVF`` are set. A pop and new entries in the same cycle apply the
+pop first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``SOURCE``
+     - 0 read, 1 RMW read, 2 scrub read
+   * - ``VERDICT``
+     - Verdict of the final read: 0 clean, 1 corrected, 2 uncorrectable
+   * - ``RETRIED``
+     - The first read was uncorrectable and the line was re-read
+   * - ``LOCALIZED``, ``DEVICE``
+     - The final read localized ``DEVICE``. Without ``LOCALIZED``, ``DEVICE``
+       is the device located in the reported codeword, or 0.
+   * - ``CODEWORD``, ``S1``, ``S2``
+     - The lowest-numbered codeword with a syndrome that is not 0, and its
+       syndromes (all 0 for a clean final read)
+   * - ``SUBCH``, ``RANK``, ``BG``, ``BANK``, ``ROW``, ``COL``
+     - DRAM location of the line (``COL`` is the line column)
+   * - ``ADDR_VALID``, ``ADDR``
+     - AXI byte address of the line (bits 39 to 6) for a read, 0 with
+       ``ADDR_VALID`` clear for an RMW read and a scrub read
+
+Error counters
+~~~~~~~~~~~~~~
+
+Each sub-channel has four 32-bit counters that wrap at ``2^32`` (``ERRCNTn``,
+``n`` the sub-channel). They count lines at their final read and never count the
+first read of a re-read line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Lines counted
+   * - ``CORRECTED``
+     - Final verdict corrected, every kind
+   * - ``UNCORR``
+     - Final verdict uncorrectable, every kind
+   * - ``RETRY_GOOD``
+     - Re-read lines whose re-read was clean or corrected
+   * - ``SCRUB_CORRECTED``
+     - Scrub reads whose final verdict is corrected
+
+Interrupts
+~~~~~~~~~~
+
+``irq`` is high while any ``INT_STATUS`` bit is set with its ``INT_ENABLE``
+bit. A status bit is set by its event and cleared by writing 1 to it. An event
+in the cycle of the clearing write leaves the bit set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set when
+   * - ``CFG_ERR``
+     - A region setting is refused
+   * - ``CORR``
+     - A line is counted in ``CORRECTED``
+   * - ``UNCORR``
+     - A line is counted in ``UNCORR``
+   * - ``POISON``
+     - A read line returns SLVERR after its re-read
+   * - ``DEV_MARKED``
+     - A device is marked by its count
+   * - ``DEV_RETIRED``
+     - A device is retired, automatically or by software
+   * - ``LOG_OVF``
+     - An error log entry is dropped
+   * - ``REPLAY_FAIL``
+     - An ALERT replay fails
+   * - ``DEV_CANDIDATE``
+     - A second device of a rank and sub-channel reaches ``MARK_COUNT``
+
+Error registers
+~~~~~~~~~~~~~~~
+
+The error registers sit at ``0x0800`` to ``0x09ff`` and can be written at any
+time. The register reference gives their fields and reset values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Offset
+     - Use
+   * - ``ERR_CTRL``
+     - ``0x0800``
+     - ``MARK_COUNT`` and ``AUTO_RETIRE``
+   * - ``SCRUB_CTRL``
+     - ``0x0804``
+     - Scrub ``INTERVAL`` in cycles and ``PROMOTE`` in credits
+   * - ``SCRUB_ROWS``
+     - ``0x0808``
+     - Last row of the walk
+   * - ``RETIRE``
+     - ``0x080c``
+     - Software retirement. A read returns the last value written.
+   * - ``LOG_STATUS``
+     - ``0x0810``
+     - Entry count, overflow flag and pop
+   * - ``LOG_INFO`` to ``LOG_ADDR_HI``
+     - ``0x0814`` to ``0x0824``
+     - Oldest log entry
+   * - ``SCRUB_WALKS``
+     - ``0x0830``
+     - Completed walks of sub-channels A and B, 16 bits each, wrapping
+   * - ``ERRCNTn_*``
+     - ``0x0840 + 0x10 * n``
+     - Error counters of sub-channel ``n``
+   * - ``DEVSTATEn``
+     - ``0x0880 + 0x4 * n``
+     - Mark slot of sub-channel ``n / 2``, rank ``n mod 2``
+   * - ``DEVCOUNTn_*``
+     - ``0x0900 + 0x10 * n``
+     - Fault counts of sub-channel ``n / 2``, rank ``n mod 2``, four devices
+       per word
 
 Row-hammer management
 ---------------------
@@ -786,3 +1097,11 @@ resource, and what happens.
      - A forced refresh ends the batch; an owed one waits for an idle rank.
    * - Reset during traffic
      - Everything held is dropped without a response.
+   * - A device is retired while lines of its rank are in the decoder
+     - Each line is decoded in the one mode given by the cycle of its last
+       read-data phase (see Device counts and retirement).
+   * - A scrub read and a port access meet on one line
+     - They complete in admission order, and a write-back of either is ordered
+       at its place.
+   * - A line is re-read while later accesses to it wait
+     - The later accesses wait for the re-read and any write-back.

@@ -545,6 +545,245 @@ package mdc_reg_pkg;
   localparam logic [31:0] RESET_HAMMER_LIMIT = 32'h00000000;
   localparam logic [15:0] RESET_HAMMER_LIMIT_ACTS = 16'd0;
 
+  // Device fault marking
+  localparam logic [15:0] ADDR_ERR_CTRL = 16'h0800;
+  localparam logic [31:0] RESET_ERR_CTRL = 32'h00000010;
+  localparam logic [7:0] RESET_ERR_CTRL_MARK_COUNT = 8'd16;
+  localparam logic [0:0] RESET_ERR_CTRL_AUTO_RETIRE = 1'd0;
+
+  // Patrol scrub rate
+  localparam logic [15:0] ADDR_SCRUB_CTRL = 16'h0804;
+  localparam logic [31:0] RESET_SCRUB_CTRL = 32'h00400000;
+  localparam logic [15:0] RESET_SCRUB_CTRL_INTERVAL = 16'd0;
+  localparam logic [15:0] RESET_SCRUB_CTRL_PROMOTE = 16'd64;
+
+  // Patrol scrub range
+  localparam logic [15:0] ADDR_SCRUB_ROWS = 16'h0808;
+  localparam logic [31:0] RESET_SCRUB_ROWS = 32'h0003ffff;
+  localparam logic [17:0] RESET_SCRUB_ROWS_LAST = 18'd262143;
+
+  // Software device retirement, applied when written
+  localparam logic [15:0] ADDR_RETIRE = 16'h080c;
+  localparam logic [31:0] RESET_RETIRE = 32'h00000000;
+  localparam logic [3:0] RESET_RETIRE_DEVICE = 4'd0;
+  localparam logic [0:0] RESET_RETIRE_RANK = 1'd0;
+  localparam logic [0:0] RESET_RETIRE_SUBCH = 1'd0;
+
+  // Error log status
+  localparam logic [15:0] ADDR_LOG_STATUS = 16'h0810;
+  localparam logic [31:0] RESET_LOG_STATUS = 32'h00000000;
+  localparam logic [4:0] RESET_LOG_STATUS_COUNT = 5'd0;
+  localparam logic [0:0] RESET_LOG_STATUS_OVERFLOW = 1'd0;
+  localparam logic [0:0] RESET_LOG_STATUS_POP = 1'd0;
+
+  // Oldest log entry, kind and verdict
+  localparam logic [15:0] ADDR_LOG_INFO = 16'h0814;
+  localparam logic [31:0] RESET_LOG_INFO = 32'h00000000;
+  localparam logic [0:0] RESET_LOG_INFO_VALID = 1'd0;
+  localparam logic [1:0] RESET_LOG_INFO_SOURCE = 2'd0;
+  localparam logic [1:0] RESET_LOG_INFO_VERDICT = 2'd0;
+  localparam logic [0:0] RESET_LOG_INFO_RETRIED = 1'd0;
+  localparam logic [0:0] RESET_LOG_INFO_LOCALIZED = 1'd0;
+  localparam logic [0:0] RESET_LOG_INFO_ADDR_VALID = 1'd0;
+  localparam logic [0:0] RESET_LOG_INFO_SUBCH = 1'd0;
+  localparam logic [0:0] RESET_LOG_INFO_RANK = 1'd0;
+  localparam logic [3:0] RESET_LOG_INFO_DEVICE = 4'd0;
+  localparam logic [2:0] RESET_LOG_INFO_CODEWORD = 3'd0;
+
+  // Oldest log entry, DRAM location
+  localparam logic [15:0] ADDR_LOG_LOC = 16'h0818;
+  localparam logic [31:0] RESET_LOG_LOC = 32'h00000000;
+  localparam logic [6:0] RESET_LOG_LOC_COL = 7'd0;
+  localparam logic [1:0] RESET_LOG_LOC_BANK = 2'd0;
+  localparam logic [2:0] RESET_LOG_LOC_BG = 3'd0;
+  localparam logic [17:0] RESET_LOG_LOC_ROW = 18'd0;
+
+  // Oldest log entry, syndromes of the reported codeword
+  localparam logic [15:0] ADDR_LOG_SYNDROME = 16'h081c;
+  localparam logic [31:0] RESET_LOG_SYNDROME = 32'h00000000;
+  localparam logic [7:0] RESET_LOG_SYNDROME_S1 = 8'd0;
+  localparam logic [7:0] RESET_LOG_SYNDROME_S2 = 8'd0;
+
+  // Oldest log entry, AXI address low
+  localparam logic [15:0] ADDR_LOG_ADDR_LO = 16'h0820;
+  localparam logic [31:0] RESET_LOG_ADDR_LO = 32'h00000000;
+  localparam logic [25:0] RESET_LOG_ADDR_LO_ADDR = 26'd0;
+
+  // Oldest log entry, AXI address high
+  localparam logic [15:0] ADDR_LOG_ADDR_HI = 16'h0824;
+  localparam logic [31:0] RESET_LOG_ADDR_HI = 32'h00000000;
+  localparam logic [7:0] RESET_LOG_ADDR_HI_ADDR = 8'd0;
+
+  // Completed patrol scrub walks
+  localparam logic [15:0] ADDR_SCRUB_WALKS = 16'h0830;
+  localparam logic [31:0] RESET_SCRUB_WALKS = 32'h00000000;
+  localparam logic [15:0] RESET_SCRUB_WALKS_A = 16'd0;
+  localparam logic [15:0] RESET_SCRUB_WALKS_B = 16'd0;
+
+  // Error counter of sub-channel 0 lines with a corrected final verdict
+  localparam logic [15:0] ADDR_ERRCNT0_CORRECTED = 16'h0840;
+  localparam logic [31:0] RESET_ERRCNT0_CORRECTED = 32'h00000000;
+  localparam logic [31:0] RESET_ERRCNT0_CORRECTED_COUNT = 32'd0;
+
+  // Error counter of sub-channel 0 lines with an uncorrectable final verdict
+  localparam logic [15:0] ADDR_ERRCNT0_UNCORR = 16'h0844;
+  localparam logic [31:0] RESET_ERRCNT0_UNCORR = 32'h00000000;
+  localparam logic [31:0] RESET_ERRCNT0_UNCORR_COUNT = 32'd0;
+
+  // Error counter of sub-channel 0 re-read lines whose re-read was not uncorrectable
+  localparam logic [15:0] ADDR_ERRCNT0_RETRY_GOOD = 16'h0848;
+  localparam logic [31:0] RESET_ERRCNT0_RETRY_GOOD = 32'h00000000;
+  localparam logic [31:0] RESET_ERRCNT0_RETRY_GOOD_COUNT = 32'd0;
+
+  // Error counter of sub-channel 0 scrub lines with a corrected final verdict
+  localparam logic [15:0] ADDR_ERRCNT0_SCRUB_CORRECTED = 16'h084c;
+  localparam logic [31:0] RESET_ERRCNT0_SCRUB_CORRECTED = 32'h00000000;
+  localparam logic [31:0] RESET_ERRCNT0_SCRUB_CORRECTED_COUNT = 32'd0;
+
+  // Error counter of sub-channel 1 lines with a corrected final verdict
+  localparam logic [15:0] ADDR_ERRCNT1_CORRECTED = 16'h0850;
+  localparam logic [31:0] RESET_ERRCNT1_CORRECTED = 32'h00000000;
+  localparam logic [31:0] RESET_ERRCNT1_CORRECTED_COUNT = 32'd0;
+
+  // Error counter of sub-channel 1 lines with an uncorrectable final verdict
+  localparam logic [15:0] ADDR_ERRCNT1_UNCORR = 16'h0854;
+  localparam logic [31:0] RESET_ERRCNT1_UNCORR = 32'h00000000;
+  localparam logic [31:0] RESET_ERRCNT1_UNCORR_COUNT = 32'd0;
+
+  // Error counter of sub-channel 1 re-read lines whose re-read was not uncorrectable
+  localparam logic [15:0] ADDR_ERRCNT1_RETRY_GOOD = 16'h0858;
+  localparam logic [31:0] RESET_ERRCNT1_RETRY_GOOD = 32'h00000000;
+  localparam logic [31:0] RESET_ERRCNT1_RETRY_GOOD_COUNT = 32'd0;
+
+  // Error counter of sub-channel 1 scrub lines with a corrected final verdict
+  localparam logic [15:0] ADDR_ERRCNT1_SCRUB_CORRECTED = 16'h085c;
+  localparam logic [31:0] RESET_ERRCNT1_SCRUB_CORRECTED = 32'h00000000;
+  localparam logic [31:0] RESET_ERRCNT1_SCRUB_CORRECTED_COUNT = 32'd0;
+
+  // Device mark slot 0
+  localparam logic [15:0] ADDR_DEVSTATE0 = 16'h0880;
+  localparam logic [31:0] RESET_DEVSTATE0 = 32'h00000000;
+  localparam logic [0:0] RESET_DEVSTATE0_MARKED = 1'd0;
+  localparam logic [0:0] RESET_DEVSTATE0_RETIRED = 1'd0;
+  localparam logic [3:0] RESET_DEVSTATE0_DEVICE = 4'd0;
+  localparam logic [0:0] RESET_DEVSTATE0_CANDIDATE = 1'd0;
+  localparam logic [3:0] RESET_DEVSTATE0_CANDIDATE_DEVICE = 4'd0;
+
+  // Device mark slot 1
+  localparam logic [15:0] ADDR_DEVSTATE1 = 16'h0884;
+  localparam logic [31:0] RESET_DEVSTATE1 = 32'h00000000;
+  localparam logic [0:0] RESET_DEVSTATE1_MARKED = 1'd0;
+  localparam logic [0:0] RESET_DEVSTATE1_RETIRED = 1'd0;
+  localparam logic [3:0] RESET_DEVSTATE1_DEVICE = 4'd0;
+  localparam logic [0:0] RESET_DEVSTATE1_CANDIDATE = 1'd0;
+  localparam logic [3:0] RESET_DEVSTATE1_CANDIDATE_DEVICE = 4'd0;
+
+  // Device mark slot 2
+  localparam logic [15:0] ADDR_DEVSTATE2 = 16'h0888;
+  localparam logic [31:0] RESET_DEVSTATE2 = 32'h00000000;
+  localparam logic [0:0] RESET_DEVSTATE2_MARKED = 1'd0;
+  localparam logic [0:0] RESET_DEVSTATE2_RETIRED = 1'd0;
+  localparam logic [3:0] RESET_DEVSTATE2_DEVICE = 4'd0;
+  localparam logic [0:0] RESET_DEVSTATE2_CANDIDATE = 1'd0;
+  localparam logic [3:0] RESET_DEVSTATE2_CANDIDATE_DEVICE = 4'd0;
+
+  // Device mark slot 3
+  localparam logic [15:0] ADDR_DEVSTATE3 = 16'h088c;
+  localparam logic [31:0] RESET_DEVSTATE3 = 32'h00000000;
+  localparam logic [0:0] RESET_DEVSTATE3_MARKED = 1'd0;
+  localparam logic [0:0] RESET_DEVSTATE3_RETIRED = 1'd0;
+  localparam logic [3:0] RESET_DEVSTATE3_DEVICE = 4'd0;
+  localparam logic [0:0] RESET_DEVSTATE3_CANDIDATE = 1'd0;
+  localparam logic [3:0] RESET_DEVSTATE3_CANDIDATE_DEVICE = 4'd0;
+
+  // Fault counts of slot 0 devices 0 to 3
+  localparam logic [15:0] ADDR_DEVCOUNT0_D0 = 16'h0900;
+  localparam logic [31:0] RESET_DEVCOUNT0_D0 = 32'h00000000;
+  localparam logic [7:0] RESET_DEVCOUNT0_D0_DEV0 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT0_D0_DEV1 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT0_D0_DEV2 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT0_D0_DEV3 = 8'd0;
+
+  // Fault counts of slot 0 devices 4 to 7
+  localparam logic [15:0] ADDR_DEVCOUNT0_D4 = 16'h0904;
+  localparam logic [31:0] RESET_DEVCOUNT0_D4 = 32'h00000000;
+  localparam logic [7:0] RESET_DEVCOUNT0_D4_DEV4 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT0_D4_DEV5 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT0_D4_DEV6 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT0_D4_DEV7 = 8'd0;
+
+  // Fault counts of slot 0 devices 8 to 9
+  localparam logic [15:0] ADDR_DEVCOUNT0_D8 = 16'h0908;
+  localparam logic [31:0] RESET_DEVCOUNT0_D8 = 32'h00000000;
+  localparam logic [7:0] RESET_DEVCOUNT0_D8_DEV8 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT0_D8_DEV9 = 8'd0;
+
+  // Fault counts of slot 1 devices 0 to 3
+  localparam logic [15:0] ADDR_DEVCOUNT1_D0 = 16'h0910;
+  localparam logic [31:0] RESET_DEVCOUNT1_D0 = 32'h00000000;
+  localparam logic [7:0] RESET_DEVCOUNT1_D0_DEV0 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT1_D0_DEV1 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT1_D0_DEV2 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT1_D0_DEV3 = 8'd0;
+
+  // Fault counts of slot 1 devices 4 to 7
+  localparam logic [15:0] ADDR_DEVCOUNT1_D4 = 16'h0914;
+  localparam logic [31:0] RESET_DEVCOUNT1_D4 = 32'h00000000;
+  localparam logic [7:0] RESET_DEVCOUNT1_D4_DEV4 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT1_D4_DEV5 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT1_D4_DEV6 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT1_D4_DEV7 = 8'd0;
+
+  // Fault counts of slot 1 devices 8 to 9
+  localparam logic [15:0] ADDR_DEVCOUNT1_D8 = 16'h0918;
+  localparam logic [31:0] RESET_DEVCOUNT1_D8 = 32'h00000000;
+  localparam logic [7:0] RESET_DEVCOUNT1_D8_DEV8 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT1_D8_DEV9 = 8'd0;
+
+  // Fault counts of slot 2 devices 0 to 3
+  localparam logic [15:0] ADDR_DEVCOUNT2_D0 = 16'h0920;
+  localparam logic [31:0] RESET_DEVCOUNT2_D0 = 32'h00000000;
+  localparam logic [7:0] RESET_DEVCOUNT2_D0_DEV0 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT2_D0_DEV1 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT2_D0_DEV2 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT2_D0_DEV3 = 8'd0;
+
+  // Fault counts of slot 2 devices 4 to 7
+  localparam logic [15:0] ADDR_DEVCOUNT2_D4 = 16'h0924;
+  localparam logic [31:0] RESET_DEVCOUNT2_D4 = 32'h00000000;
+  localparam logic [7:0] RESET_DEVCOUNT2_D4_DEV4 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT2_D4_DEV5 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT2_D4_DEV6 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT2_D4_DEV7 = 8'd0;
+
+  // Fault counts of slot 2 devices 8 to 9
+  localparam logic [15:0] ADDR_DEVCOUNT2_D8 = 16'h0928;
+  localparam logic [31:0] RESET_DEVCOUNT2_D8 = 32'h00000000;
+  localparam logic [7:0] RESET_DEVCOUNT2_D8_DEV8 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT2_D8_DEV9 = 8'd0;
+
+  // Fault counts of slot 3 devices 0 to 3
+  localparam logic [15:0] ADDR_DEVCOUNT3_D0 = 16'h0930;
+  localparam logic [31:0] RESET_DEVCOUNT3_D0 = 32'h00000000;
+  localparam logic [7:0] RESET_DEVCOUNT3_D0_DEV0 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT3_D0_DEV1 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT3_D0_DEV2 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT3_D0_DEV3 = 8'd0;
+
+  // Fault counts of slot 3 devices 4 to 7
+  localparam logic [15:0] ADDR_DEVCOUNT3_D4 = 16'h0934;
+  localparam logic [31:0] RESET_DEVCOUNT3_D4 = 32'h00000000;
+  localparam logic [7:0] RESET_DEVCOUNT3_D4_DEV4 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT3_D4_DEV5 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT3_D4_DEV6 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT3_D4_DEV7 = 8'd0;
+
+  // Fault counts of slot 3 devices 8 to 9
+  localparam logic [15:0] ADDR_DEVCOUNT3_D8 = 16'h0938;
+  localparam logic [31:0] RESET_DEVCOUNT3_D8 = 32'h00000000;
+  localparam logic [7:0] RESET_DEVCOUNT3_D8_DEV8 = 8'd0;
+  localparam logic [7:0] RESET_DEVCOUNT3_D8_DEV9 = 8'd0;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage
