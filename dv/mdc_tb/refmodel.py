@@ -198,3 +198,225 @@ class RefModel:
 
     def clear(self):
         self.lines.clear()
+
+
+# Error manager
+SOURCE_READ = 0
+SOURCE_RMW = 1
+SOURCE_SCRUB = 2
+VERDICT_CODE = {"clean": 0, "corrected": 1, "uncorrectable": 2}
+LOG_DEPTH = 16
+COUNT_LIMIT = 255
+COUNTER_WRAP = 1 << 32
+AUTO_RETIRE_DELAY = 5
+COUNTER_NAMES = ("CORRECTED", "UNCORR", "RETRY_GOOD", "SCRUB_CORRECTED")
+
+
+@dataclass
+class LineDecode:
+    """Verdict of one read of a line under the error-handling rules."""
+
+    verdict: str
+    data: bytes
+    localized: object
+    codeword: int
+    s1: int
+    s2: int
+    located: int
+    erasure: object
+
+
+def decode_line(burst, retired=None):
+    """Decode a burst in normal decoding, or in erasure decoding with a retired device.
+
+    A line whose only corrections are at the retired device counts as clean, and
+    localization always uses the single-error rule of normal decoding.
+    """
+    from . import ecc
+
+    data, status, localized, results = ecc.decode_burst(burst)
+    if retired is not None:
+        data, status, _, _ = ecc.decode_burst(burst, erase_device=retired)
+        if status == ecc.CORRECTED:
+            status = ecc.CLEAN
+    reported = next((k for k, r in enumerate(results) if r.syndrome != (0, 0)), None)
+    if reported is None:
+        return LineDecode(status, data, None, 0, 0, 0, 0, retired)
+    s1, s2 = results[reported].syndrome
+    located = localized if localized is not None else (results[reported].device or 0)
+    return LineDecode(status, data, localized, reported, s1, s2, located, retired)
+
+
+@dataclass
+class MarkSlot:
+    marked: bool = False
+    retired: bool = False
+    device: int = 0
+    candidate: bool = False
+    candidate_device: int = 0
+    retire_from: object = None
+
+
+@dataclass
+class LogEntry:
+    source: int
+    verdict: int
+    retried: bool
+    localized: bool
+    device: int
+    codeword: int
+    s1: int
+    s2: int
+    subch: int
+    rank: int
+    bg: int
+    bank: int
+    row: int
+    col: int
+    addr_valid: bool
+    address: int
+
+    def fields(self):
+        """Register fields of the entry, named as in the register description."""
+        return {
+            "LOG_INFO": {
+                "VALID": 1, "SOURCE": self.source, "VERDICT": self.verdict, "RETRIED": int(self.retried),
+                "LOCALIZED": int(self.localized), "ADDR_VALID": int(self.addr_valid), "SUBCH": self.subch,
+                "RANK": self.rank, "DEVICE": self.device, "CODEWORD": self.codeword,
+            },
+            "LOG_LOC": {"COL": self.col, "BANK": self.bank, "BG": self.bg, "ROW": self.row},
+            "LOG_SYNDROME": {"S1": self.s1, "S2": self.s2},
+            "LOG_ADDR_LO": {"ADDR": (self.address >> 6) & ((1 << 26) - 1) if self.addr_valid else 0},
+            "LOG_ADDR_HI": {"ADDR": (self.address >> 32) & 0xFF if self.addr_valid else 0},
+        }
+
+
+@dataclass
+class LineOutcome:
+    """What the ports and the DRAM see for one line after its final read."""
+
+    response: int
+    data: bytes
+    write_back: bool
+    poisoned: bool
+    retried: bool
+    final: LineDecode
+    entry: object
+
+
+class ErrorModel:
+    """Verdicts, device counts, mark slots, retirement, log, counters and interrupts."""
+
+    def __init__(self, mark_count=16, auto_retire=False):
+        self.mark_count = mark_count
+        self.auto_retire = auto_retire
+        self.counts = {}
+        self.slots = {(subch, rank): MarkSlot() for subch in range(2) for rank in range(2)}
+        self.log = []
+        self.overflow = False
+        self.counters = [dict.fromkeys(COUNTER_NAMES, 0) for _ in range(2)]
+        self.interrupts = set()
+
+    # Decoding mode
+    def erased_device(self, subch, rank, edge):
+        """Retired device whose erasure decoding applies to a line whose last data arrives at edge."""
+        slot = self.slots[(subch, rank)]
+        if slot.retired and slot.retire_from is not None and edge >= slot.retire_from:
+            return slot.device
+        return None
+
+    def decode(self, subch, rank, burst, edge):
+        """Decode one read of a line, count a localized device and mark or retire it."""
+        result = decode_line(burst, self.erased_device(subch, rank, edge))
+        device = result.localized
+        slot = self.slots[(subch, rank)]
+        if device is not None and not (slot.retired and slot.device == device):
+            key = (subch, rank, device)
+            before = self.counts.get(key, 0)
+            self.counts[key] = min(before + 1, COUNT_LIMIT)
+            if self.mark_count and before + 1 == self.mark_count:
+                self.reach_mark(slot, device, edge)
+        return result
+
+    def reach_mark(self, slot, device, edge):
+        if not slot.marked:
+            slot.marked = True
+            slot.device = device
+            self.interrupts.add("DEV_MARKED")
+            if self.auto_retire:
+                slot.retired = True
+                slot.retire_from = edge + AUTO_RETIRE_DELAY
+                self.interrupts.add("DEV_RETIRED")
+        elif slot.device != device:
+            slot.candidate = True
+            slot.candidate_device = device
+            self.interrupts.add("DEV_CANDIDATE")
+
+    def software_retire(self, subch, rank, device, edge):
+        """Apply a write of RETIRE in the access phase at edge; False when it must be refused."""
+        slot = self.slots[(subch, rank)]
+        if device > 9 or slot.retired:
+            return False
+        slot.marked = True
+        slot.retired = True
+        slot.device = device
+        slot.retire_from = edge
+        self.interrupts.add("DEV_RETIRED")
+        return True
+
+    # Final verdict of a line
+    def finish(self, source, subch, location, address, reads):
+        """Apply the action table to the reads of one line (one, or two with a re-read)."""
+        first = reads[0]
+        retried = first.verdict == "uncorrectable"
+        if retried and len(reads) != 2:
+            raise ValueError("an uncorrectable first read needs its re-read")
+        final = reads[-1]
+        counters = self.counters[subch]
+        response = RESP_OKAY
+        write_back = False
+        poisoned = False
+        if final.verdict == "corrected":
+            counters["CORRECTED"] = (counters["CORRECTED"] + 1) % COUNTER_WRAP
+            self.interrupts.add("CORR")
+            if source == SOURCE_SCRUB:
+                counters["SCRUB_CORRECTED"] = (counters["SCRUB_CORRECTED"] + 1) % COUNTER_WRAP
+            write_back = source != SOURCE_RMW
+        elif final.verdict == "uncorrectable":
+            counters["UNCORR"] = (counters["UNCORR"] + 1) % COUNTER_WRAP
+            self.interrupts.add("UNCORR")
+            if source == SOURCE_READ:
+                response = RESP_SLVERR
+                self.interrupts.add("POISON")
+            poisoned = source == SOURCE_RMW
+        if retried and final.verdict != "uncorrectable":
+            counters["RETRY_GOOD"] = (counters["RETRY_GOOD"] + 1) % COUNTER_WRAP
+        entry = None
+        if retried or final.verdict != "clean":
+            rank, bg, bank, row, col = location
+            entry = LogEntry(
+                source, VERDICT_CODE[final.verdict], retried, final.localized is not None, final.located,
+                final.codeword, final.s1, final.s2, subch, rank, bg, bank, row, col,
+                source == SOURCE_READ, address if source == SOURCE_READ else 0,
+            )
+            self.push_log(entry)
+        data = bytes(LINE_BYTES) if response == RESP_SLVERR else final.data
+        return LineOutcome(response, data, write_back, poisoned, retried, final, entry)
+
+    # Log
+    def push_log(self, entry):
+        if len(self.log) >= LOG_DEPTH:
+            self.overflow = True
+            self.interrupts.add("LOG_OVF")
+            return
+        self.log.append(entry)
+
+    def pop_log(self):
+        if self.log:
+            self.log.pop(0)
+
+    def clear_interrupts(self, names):
+        self.interrupts.difference_update(names)
+
+    def device_count(self, subch, rank, device):
+        return self.counts.get((subch, rank, device), 0)
