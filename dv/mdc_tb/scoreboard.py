@@ -1,6 +1,6 @@
 """AXI port monitors and the response scoreboard."""
 
-from collections import deque
+from collections import defaultdict, deque
 from dataclasses import dataclass, field
 
 from cocotb.utils import get_sim_time
@@ -226,6 +226,8 @@ class PortScoreboard:
         if model.is_uncorrectable(line):
             if resp != RESP_SLVERR:
                 self.error(f"RRESP {RESP_NAMES[resp]} on beat {index} of line {line * LINE_BYTES:#x}, expected SLVERR")
+            elif data:
+                self.error(f"RDATA {data:#x} on SLVERR beat {index} of line {line * LINE_BYTES:#x}, expected 0")
             return
         if resp != RESP_OKAY:
             self.error(
@@ -319,3 +321,226 @@ class Scoreboard:
         reads = sum(p.completed_reads for p in self.ports)
         writes = sum(p.completed_writes for p in self.ports)
         return f"{reads} read bursts, {writes} write bursts checked, {len(self.errors)} errors"
+
+
+# Error handling seen at the DRAM
+ERROR_INTERRUPTS = ("CORR", "UNCORR", "POISON", "DEV_MARKED", "DEV_RETIRED", "LOG_OVF", "DEV_CANDIDATE")
+LOG_REGISTERS = ("LOG_INFO", "LOG_LOC", "LOG_SYNDROME", "LOG_ADDR_LO", "LOG_ADDR_HI")
+
+
+def poison_free(burst):
+    """The burst with the poison pattern taken out of every codeword's check symbols."""
+    from . import ecc
+
+    for k in range(ecc.CODEWORDS):
+        for device in (8, 9):
+            burst = ecc.corrupt_symbol(burst, k, device, ecc.POISON_XOR)
+    return burst
+
+
+class ErrorObserver:
+    """Decodes every DRAM read with the error model, in the mode its data arrival gives it.
+
+    A read that follows an uncorrectable first read of the same location is its re-read.
+    The observer checks that nothing else reaches the location between the two, that a
+    corrected line is written back with its corrected data as the next access, and that a
+    failed read-modify-write writes the poison pattern.
+    """
+
+    def __init__(self, env, model):
+        self.env = env
+        self.model = model
+        self.pending = []
+        self.sources = {}
+        self.default_source = None
+        self.waiting = {}
+        self.history = defaultdict(list)
+        self.expectations = []
+        self.outcomes = []
+        for sub in env.phy.dimm.subch:
+            sub.read_listeners.append(self.on_read)
+            sub.write_listeners.append(self.on_write)
+
+    def error(self, text):
+        self.env.scoreboard.error(text)
+
+    # DRAM traffic
+    def data_edge(self, t):
+        """Cycle edge that samples the last read-data phase of an RD at tCK t."""
+        timing = self.env.phy.dimm.timing
+        return (t + timing.CL + 7) // 4 + self.env.phy.read_delay_cycles
+
+    def on_read(self, subch, t, key, burst):
+        self.pending.append((self.data_edge(t), subch, t, key, burst))
+        self.history[(subch, key)].append((t, "RD", burst))
+
+    def on_write(self, subch, t, key, burst):
+        self.history[(subch, key)].append((t, "WR", burst))
+
+    def tag(self, line, source):
+        """Name the source of the reads of an AXI line until tagged again."""
+        subch, key = self.env.device_key(line)
+        self.sources[(subch, key)] = (source, line * 64)
+        return subch, key
+
+    # Verdicts in arrival order
+    def settle(self, upto=None):
+        upto = self.env.now() if upto is None else upto
+        ready = sorted(entry for entry in self.pending if entry[0] <= upto)
+        self.pending = [entry for entry in self.pending if entry[0] > upto]
+        for edge, subch, t, key, burst in ready:
+            self.process(edge, subch, t, key, burst)
+
+    def process(self, edge, subch, t, key, burst):
+        from .refmodel import SOURCE_READ, SOURCE_RMW
+        from . import ecc
+
+        decoded = self.model.decode(subch, key[0], burst, edge)
+        place = (subch, key)
+        first = self.waiting.pop(place, None)
+        if first is not None:
+            between = [e for e in self.history[place] if first[0] < e[0] < t]
+            if between:
+                self.error(f"subch {subch} {key}: {between[0][1]} at tCK {between[0][0]} between a failed read "
+                           f"at tCK {first[0]} and its re-read at tCK {t}")
+            reads = [first[1], decoded]
+        elif decoded.verdict == "uncorrectable":
+            self.waiting[place] = (t, decoded)
+            return
+        else:
+            reads = [decoded]
+        source, address = self.sources.get(place, (self.default_source, 0))
+        if source is None:
+            self.error(f"subch {subch} {key}: read at tCK {t} of a location that no test access reads")
+            source = SOURCE_READ
+        outcome = self.model.finish(source, subch, key, address, reads)
+        self.outcomes.append((edge, subch, key, source, outcome))
+        if source == SOURCE_READ and place in self.sources:
+            expected = self.env.model.is_uncorrectable(address // LINE_BYTES)
+            if expected != (outcome.response == RESP_SLVERR):
+                self.error(f"line {address:#x}: the error model gives {RESP_NAMES[outcome.response]} at tCK {t}, "
+                           f"the test expects {'SLVERR' if expected else 'OKAY'}")
+        if outcome.write_back:
+            self.expectations.append((place, t, "write-back", ecc.encode_line(outcome.final.data)))
+        elif outcome.poisoned:
+            self.expectations.append((place, t, "poisoned write", None))
+        elif source == SOURCE_RMW:
+            self.expectations.append((place, t, "merged write", None))
+
+    def retire(self, subch, rank, device, edge):
+        """Apply a software retirement whose APB access phase is sampled at edge."""
+        self.settle(edge - 1)
+        return self.model.software_retire(subch, rank, device, edge)
+
+    def writes_after(self, place, t):
+        return [e for e in self.history[place] if e[1] == "WR" and e[0] > t]
+
+    def check(self):
+        """Check every open re-read and expected write once the block is idle."""
+        from . import ecc
+
+        self.settle()
+        for place, (t, _) in self.waiting.items():
+            self.error(f"subch {place[0]} {place[1]}: uncorrectable read at tCK {t} was never re-read")
+        for place, t, what, burst in self.expectations:
+            later = sorted(e for e in self.history[place] if e[0] > t)
+            if not later:
+                self.error(f"subch {place[0]} {place[1]}: no {what} after the read at tCK {t}")
+                continue
+            when, kind, seen = later[0]
+            if kind != "WR":
+                self.error(f"subch {place[0]} {place[1]}: RD at tCK {when} before the {what} of the read at tCK {t}")
+            elif what == "write-back" and seen != burst:
+                self.error(f"subch {place[0]} {place[1]}: write-back at tCK {when} does not carry the corrected line")
+            elif what == "poisoned write" and ecc.decode_burst(poison_free(seen))[1] != ecc.CLEAN:
+                self.error(f"subch {place[0]} {place[1]}: write at tCK {when} after a failed RMW is not poisoned")
+        self.expectations = []
+
+    # Registers
+    async def read_log(self, pop=True):
+        """Read every entry of the error log, oldest first, popping each one."""
+        env = self.env
+        regmap = env.regmap
+        status = await env.read_reg("LOG_STATUS")
+        count = regmap.get_field("LOG_STATUS", "COUNT", status)
+        entries = []
+        for _ in range(count if pop else min(count, 1)):
+            entry = {}
+            for name in LOG_REGISTERS:
+                entry[name] = regmap.unpack(name, await env.read_reg(name))
+            entries.append(entry)
+            if pop:
+                await env.write_reg("LOG_STATUS", regmap.pack("LOG_STATUS", POP=1))
+        return status, entries
+
+    async def check_log(self, expect_overflow=False):
+        """Compare the whole log, field by field, with the model's, and empty both."""
+        env = self.env
+        self.settle()
+        status, entries = await self.read_log()
+        expected = [entry.fields() for entry in self.model.log]
+        count = env.regmap.get_field("LOG_STATUS", "COUNT", status)
+        overflow = env.regmap.get_field("LOG_STATUS", "OVERFLOW", status)
+        if count != len(expected):
+            self.error(f"LOG_STATUS.COUNT {count}, the model holds {len(expected)} entries")
+        if overflow != int(self.model.overflow) or (expect_overflow is not None and overflow != int(expect_overflow)):
+            self.error(f"LOG_STATUS.OVERFLOW {overflow}, model {int(self.model.overflow)}")
+        for index, (seen, wanted) in enumerate(zip(entries, expected)):
+            for register, fields in wanted.items():
+                for field, value in fields.items():
+                    if seen[register][field] != value:
+                        self.error(f"log entry {index}: {register}.{field} is {seen[register][field]:#x}, "
+                                   f"expected {value:#x}")
+        self.model.log.clear()
+        after = await env.read_reg("LOG_INFO")
+        if after:
+            self.error(f"LOG_INFO {after:#x} on an empty log, expected 0")
+        return entries
+
+    async def check_counters(self):
+        env = self.env
+        self.settle()
+        for subch in range(2):
+            for name, value in self.model.counters[subch].items():
+                seen = await env.read_reg(f"ERRCNT{subch}_{name}")
+                if seen != value:
+                    self.error(f"ERRCNT{subch}_{name} is {seen}, expected {value}")
+
+    async def check_devices(self):
+        env = self.env
+        regmap = env.regmap
+        self.settle()
+        for (subch, rank), slot in self.model.slots.items():
+            name = f"DEVSTATE{2 * subch + rank}"
+            seen = regmap.unpack(name, await env.read_reg(name))
+            wanted = {
+                "MARKED": int(slot.marked), "RETIRED": int(slot.retired),
+                "DEVICE": slot.device if slot.marked else seen["DEVICE"],
+                "CANDIDATE": int(slot.candidate),
+                "CANDIDATE_DEVICE": slot.candidate_device if slot.candidate else seen["CANDIDATE_DEVICE"],
+            }
+            for field, value in wanted.items():
+                if seen[field] != value:
+                    self.error(f"{name}.{field} is {seen[field]}, expected {value}")
+            for first in (0, 4, 8):
+                counts_name = f"DEVCOUNT{2 * subch + rank}_D{first}"
+                counts = regmap.unpack(counts_name, await env.read_reg(counts_name))
+                for field, value in counts.items():
+                    device = int(field[3:])
+                    if value != self.model.device_count(subch, rank, device):
+                        self.error(f"{counts_name}.{field} is {value}, expected "
+                                   f"{self.model.device_count(subch, rank, device)}")
+
+    async def check_interrupts(self, clear=True):
+        """Compare the error bits of INT_STATUS with the model, and clear them."""
+        env = self.env
+        regmap = env.regmap
+        self.settle()
+        seen = regmap.unpack("INT_STATUS", await env.read_reg("INT_STATUS"))
+        for name in ERROR_INTERRUPTS:
+            if seen[name] != int(name in self.model.interrupts):
+                self.error(f"INT_STATUS.{name} is {seen[name]}, expected {int(name in self.model.interrupts)}")
+        if clear:
+            await env.write_reg("INT_STATUS", regmap.pack("INT_STATUS", **{n: 1 for n in ERROR_INTERRUPTS}))
+            self.model.clear_interrupts(ERROR_INTERRUPTS)
+        return seen

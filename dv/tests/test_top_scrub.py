@@ -1,0 +1,277 @@
+"""Patrol scrub: full walks, rate, promotion, and retirement while scrub reads are in flight."""
+
+import random
+
+import cocotb
+
+from mdc_tb import ecc
+from mdc_tb.faults import fault_mask, retire, start
+from mdc_tb.refmodel import SOURCE_SCRUB
+from mdc_tb.regs import RegisterMap
+from mdc_tb.traffic import Outstanding, random_burst, random_bytes
+
+NUM_BG = 8
+NUM_COL = 128
+NUM_BANK = 4
+TRAFFIC_BASE = 1 << 20
+TRAFFIC_SPAN = 1 << 20
+REGMAP = RegisterMap()
+
+
+def small_geometry(folds=True):
+    """One rank and 14 row bits; a fold moves AXI lines but not the walk."""
+    registers = {"GEOMETRY": REGMAP.pack("GEOMETRY", TWO_RANKS=0, ROW_BITS=14)}
+    if folds:
+        registers["FOLD_SUBCH"] = 0b0010
+        registers["FOLD_BG0"] = 0b0001
+        registers["FOLD_BANK1"] = 0b0100
+    return registers
+
+
+def walk_keys(ranks=1, last_row=0):
+    """DRAM locations of one walk in walk order: bank group, column, bank, rank, row."""
+    keys = []
+    for row in range(last_row + 1):
+        for rank in range(ranks):
+            for bank in range(NUM_BANK):
+                for col in range(NUM_COL):
+                    for bg in range(NUM_BG):
+                        keys.append((rank, bg, bank, row, col))
+    return keys
+
+
+class Walk:
+    """The walk of both sub-channels with its preloaded contents."""
+
+    def __init__(self, bench, rng, last_row=0):
+        self.bench = bench
+        self.keys = walk_keys(1, last_row)
+        self.order = {key: index for index, key in enumerate(self.keys)}
+        self.contents = [{}, {}]
+        for subch, sub in enumerate(bench.env.phy.dimm.subch):
+            for key in self.keys:
+                data = random_bytes(rng, 64)
+                self.contents[subch][key] = data
+                sub.memory[key] = ecc.encode_line(data)
+        bench.observer.default_source = SOURCE_SCRUB
+
+    def reads(self, subch, after=0):
+        """RD times in tCK of walk locations, and the locations in the order first read."""
+        history = self.bench.observer.history
+        events = sorted((t, key) for (s, key), items in history.items() if s == subch and key in self.order
+                        for t, kind, _ in items if kind == "RD" and t > after)
+        return events
+
+    def check_prefix(self, subch, after=0):
+        """Scrub reads cover exactly the first lines of the walk, each read once."""
+        env = self.bench.env
+        events = self.reads(subch, after)
+        seen = [key for _, key in events]
+        distinct = set(seen)
+        if len(seen) != len(distinct):
+            env.scoreboard.error(f"subch {subch}: {len(seen) - len(distinct)} walk lines read more than once")
+        indices = sorted(self.order[key] for key in distinct)
+        if indices and indices != list(range(len(indices))):
+            missing = sorted(set(range(indices[-1] + 1)) - set(indices))[:4]
+            env.scoreboard.error(f"subch {subch}: walk lines {missing} skipped before line {indices[-1]}")
+        return len(distinct)
+
+    def check_rate(self, subch, start_cycle, interval, after=0):
+        """The i-th scrub read issues no earlier than i credits allow."""
+        env = self.bench.env
+        for count, (t, key) in enumerate(self.reads(subch, after), start=1):
+            allowed = (t // 4 - start_cycle) // interval + 1
+            if count > allowed:
+                env.scoreboard.error(f"subch {subch}: scrub read {count} at cycle {t // 4}, only {allowed} credits "
+                                     f"{t // 4 - start_cycle} cycles after the rate was set")
+                return
+
+    def check_memory(self):
+        """Every walk line decodes clean with its preloaded data."""
+        env = self.bench.env
+        bad = 0
+        for subch, sub in enumerate(env.phy.dimm.subch):
+            for key, data in self.contents[subch].items():
+                decoded, status, _, _ = ecc.decode_burst(sub.memory.get(key, 0))
+                if status != ecc.CLEAN or decoded != data:
+                    bad += 1
+                    if bad <= 4:
+                        env.scoreboard.error(f"subch {subch} {key}: stored line decodes {status}, "
+                                             f"data {'matches' if decoded == data else 'differs'}")
+        env.log.info("walk contents checked, %d bad lines", bad)
+
+
+async def traffic(env, port, rng, stop, outstanding=8, max_bytes=512):
+    """Random reads and writes outside the walk's rows until stop is set."""
+    master = env.masters[port]
+    window = Outstanding(outstanding)
+    while not stop:
+        await window.admit()
+        address, length, size = random_burst(rng, TRAFFIC_BASE, TRAFFIC_SPAN, max_bytes)
+        if rng.random() < 0.6:
+            window.add(master.init_read(address, length, arid=rng.randrange(4), size=size))
+        else:
+            window.add(master.init_write(address, random_bytes(rng, length), awid=rng.randrange(4), size=size))
+    await window.finish()
+
+
+async def set_rate(env, interval, promote=64, last_row=0):
+    await env.write_reg("SCRUB_ROWS", env.regmap.pack("SCRUB_ROWS", LAST=last_row))
+    await env.write_reg("SCRUB_CTRL", env.regmap.pack("SCRUB_CTRL", INTERVAL=interval, PROMOTE=promote))
+    return env.now()
+
+
+async def walks(env):
+    value = await env.read_reg("SCRUB_WALKS")
+    return env.regmap.get_field("SCRUB_WALKS", "A", value), env.regmap.get_field("SCRUB_WALKS", "B", value)
+
+
+@cocotb.test()
+async def full_walk_finds_planted_faults_beside_traffic(dut):
+    """A full walk at the programmed rate writes back a fault planted in every bank of both sub-channels."""
+    bench = await start(dut, "scrub_walk", mark_count=0, registers=small_geometry())
+    env = bench.env
+    rng = random.Random(3101)
+    walk = Walk(bench, rng)
+
+    # Plant one corrected fault per bank, and at both ends of the walk
+    planted = []
+    for subch in range(2):
+        places = [(0, rng.randrange(NUM_BG), bank, 0, rng.randrange(NUM_COL)) for bank in range(NUM_BANK)]
+        places += [walk.keys[0], walk.keys[-1]]
+        for key in dict.fromkeys(places):
+            mask = fault_mask(rng, [rng.randrange(10)], "corrected", sorted(rng.sample(range(8), rng.randint(1, 8))))
+            env.phy.dimm.subch[subch].corrupt_stored(key, mask)
+            planted.append((subch, key))
+    env.log.info("planted %d corrected faults", len(planted))
+
+    # Scrub beside four ports of traffic until both walks complete
+    interval = 3
+    lines = len(walk.keys)
+    stop = []
+    ports = [cocotb.start_soon(traffic(env, port, random.Random(3110 + port), stop)) for port in range(4)]
+    start_cycle = await set_rate(env, interval)
+    finished = None
+    limit = lines * interval + 20000
+    while env.now() - start_cycle < limit:
+        await env.cycles(256)
+        if min(await walks(env)) >= 1:
+            finished = env.now() - start_cycle
+            break
+    stop.append(True)
+    for port in ports:
+        await port
+    await set_rate(env, 0)
+    await bench.settle()
+    env.log.info("walk of %d lines per sub-channel done after %s cycles at interval %d", lines, finished, interval)
+    if finished is None:
+        env.scoreboard.error(f"SCRUB_WALKS did not count a walk of both sub-channels within {limit} cycles")
+
+    # Every line read once per walk, at the programmed rate, and every planted fault written back
+    for subch in range(2):
+        walk.check_rate(subch, start_cycle, interval)
+    fixed = {(subch, key) for _, subch, key, _, outcome in bench.observer.outcomes if outcome.write_back}
+    if fixed != set(planted):
+        env.scoreboard.error(f"write-backs at {sorted(fixed - set(planted))[:3]} not planted, "
+                             f"planted faults {sorted(set(planted) - fixed)[:3]} not written back")
+    await bench.check_all()
+    walk.check_memory()
+    env.finish()
+
+
+@cocotb.test()
+async def scrub_promotion_under_saturating_traffic(dut):
+    """Saturating traffic holds the scrubber back until it is promoted at PROMOTE credits."""
+    bench = await start(dut, "scrub_promote", mark_count=0, registers=small_geometry(folds=False))
+    env = bench.env
+    rng = random.Random(3201)
+    walk = Walk(bench, rng)
+    interval = 8
+    promote = 4
+
+    # Without promotion the scrubber falls behind
+    stop = []
+    ports = [cocotb.start_soon(traffic(env, port, random.Random(3210 + port), stop, outstanding=24))
+             for port in range(4)]
+    await env.cycles(300)
+    start_cycle = await set_rate(env, interval, promote=0)
+    await env.cycles(2000)
+    held = len(walk.reads(0)) + len(walk.reads(1))
+    owed = 2 * ((env.now() - start_cycle) // interval)
+    env.log.info("without promotion: %d scrub reads of %d credits", held, owed)
+    if held > owed - 2 * (promote + 2):
+        env.scoreboard.error(f"traffic does not hold the scrubber back ({held} reads of {owed} credits), "
+                             "so promotion is not exercised")
+
+    # With promotion it keeps within PROMOTE credits of its rate
+    await env.write_reg("SCRUB_CTRL", env.regmap.pack("SCRUB_CTRL", INTERVAL=interval, PROMOTE=promote))
+    await env.cycles(3000)
+    end_cycle = env.now()
+    for subch in range(2):
+        issued = len(walk.reads(subch))
+        owed = (end_cycle - start_cycle - 300) // interval - promote
+        env.log.info("subch %d: %d scrub reads by cycle %d, at least %d owed", subch, issued, end_cycle, owed)
+        if issued < owed:
+            env.scoreboard.error(f"subch {subch}: {issued} scrub reads after promotion, expected at least {owed}")
+        walk.check_rate(subch, start_cycle, interval)
+        walk.check_prefix(subch)
+    stop.append(True)
+    for port in ports:
+        await port
+    await set_rate(env, 0)
+    await bench.check_all()
+    env.finish()
+
+
+async def scrub_with_retirement(dut, name, software):
+    """Scrub a rank whose device 3 of sub-channel A is dead, and retire it in mid-walk."""
+    bench = await start(dut, name, mark_count=0 if software else 8, auto_retire=not software,
+                        registers=small_geometry(folds=False))
+    env = bench.env
+    rng = random.Random(3301 if software else 3401)
+    walk = Walk(bench, rng)
+    env.phy.dimm.subch[0].set_device_fault(0, 3, "flip", 0xB)
+    interval = 4 if software else 2
+    start_cycle = await set_rate(env, interval)
+    if software:
+        await env.cycles(600 + rng.randrange(8))
+        await retire(bench, 0, 0, 3)
+        env.log.info("device 3 retired by software at cycle %d", env.now())
+    await env.cycles(1200)
+    await set_rate(env, 0)
+    await bench.settle()
+
+    # Each line decoded in one mode: corrected and written back before, clean after
+    normal = [o for _, s, _, _, o in bench.observer.outcomes if s == 0 and o.final.erasure is None]
+    erased = [o for _, s, _, _, o in bench.observer.outcomes if s == 0 and o.final.erasure is not None]
+    env.log.info("sub-channel A: %d lines decoded normally, %d with erasure", len(normal), len(erased))
+    if not normal or not erased:
+        env.scoreboard.error("the retirement did not fall inside the scrub walk")
+    slot = bench.model.slots[(0, 0)]
+    if not (slot.retired and slot.device == 3):
+        env.scoreboard.error("the model did not retire device 3 of sub-channel A rank 0")
+    writes = sum(len(bench.observer.writes_after((0, key), 0)) for key in walk.keys)
+    expected = sum(1 for o in normal if o.write_back)
+    if writes != expected:
+        env.scoreboard.error(f"{writes} writes to sub-channel A walk lines, expected {expected} write-backs")
+    for subch in range(2):
+        read = walk.check_prefix(subch)
+        walk.check_rate(subch, start_cycle, interval)
+        env.log.info("subch %d: first %d walk lines scrubbed", subch, read)
+    await bench.check_all(expect_overflow=None)
+    env.phy.dimm.subch[0].clear_device_faults()
+    walk.check_memory()
+    env.finish()
+
+
+@cocotb.test()
+async def device_retired_by_software_while_scrub_in_flight(dut):
+    """RETIRE written while scrub reads of its rank are in flight."""
+    await scrub_with_retirement(dut, "scrub_retire_sw", software=True)
+
+
+@cocotb.test()
+async def device_retired_by_count_while_scrub_in_flight(dut):
+    """A device reaches MARK_COUNT and is retired while later scrub reads of its rank are in flight."""
+    await scrub_with_retirement(dut, "scrub_retire_count", software=False)
+
