@@ -11,6 +11,7 @@ rtl/if/mdc_refresh_if.sv
 rtl/if/mdc_qadmit_if.sv
 rtl/if/mdc_qsched_if.sv
 rtl/if/mdc_csr_if.sv
+rtl/if/mdc_err_if.sv
 rtl/common/mdc_reset_sync.sv
 rtl/common/mdc_ram_1p.sv
 rtl/regs/mdc_regs_timing.sv
@@ -44,6 +45,12 @@ rtl/subch/mdc_wdb.sv
 rtl/subch/mdc_gf_pkg.sv
 rtl/subch/mdc_ecc_enc.sv
 rtl/subch/mdc_ecc_dec.sv
+rtl/subch/mdc_err_mgr_action.sv
 rtl/subch/mdc_dfi_subch.sv
+rtl/subch/mdc_scrub.sv
 rtl/subch/mdc_subch.sv
+rtl/subch/mdc_err_mgr_addr.sv
+rtl/subch/mdc_err_mgr_dev.sv
+rtl/subch/mdc_err_mgr_log.sv
+rtl/subch/mdc_err_mgr.sv
 rtl/mdc_top.sv

@@ -204,6 +204,7 @@ package mdc_pkg;
     logic [ROB_IDX_W-1:0] slot;
     logic merge;
     logic [MERGE_IDX_W-1:0] merge_idx;
+    logic retry;
   } col_tag_t;
 
   // Decoder verdict for one line
@@ -212,6 +213,58 @@ package mdc_pkg;
     DEC_CORR    = 2'd1,
     DEC_UNCORR  = 2'd2
   } dec_status_e;
+
+  // Error manager sizes
+  localparam int FAULT_COUNT_W = 8;
+  localparam int ERR_COUNT_W = 32;
+  localparam int LOG_DEPTH = 16;
+  localparam int LOG_PTR_W = 4;
+  localparam int CODEWORD_IDX_W = 3;
+  localparam int SCRUB_CREDIT_W = 16;
+  localparam int WALK_COUNT_W = 16;
+  localparam int NUM_ERR_SLOTS = NUM_SUBCH * NUM_RANKS;
+  localparam int ERR_SLOT_W = SUBCH_SEL_W + RANK_W;
+
+  // What a decoded line does to its queue entry
+  typedef enum logic [1:0] {
+    ACTION_FREE       = 2'd0,
+    ACTION_WRITE_BACK = 2'd1,
+    ACTION_MERGE      = 2'd2,
+    ACTION_RETRY      = 2'd3
+  } line_action_e;
+
+  // Decoded line reported to the error manager
+  typedef struct packed {
+    tag_kind_e kind;
+    logic retry;
+    dec_status_e status;
+    logic localized;
+    logic [DEVICE_IDX_W-1:0] device;
+    logic [CODEWORD_IDX_W-1:0] codeword;
+    logic [SYNDROME_W-1:0] syndrome;
+    logic [QIDX_W-1:0] qidx;
+  } err_line_t;
+
+  // Source of a log entry
+  typedef enum logic [1:0] {
+    LOG_SOURCE_READ  = 2'd0,
+    LOG_SOURCE_RMW   = 2'd1,
+    LOG_SOURCE_SCRUB = 2'd2
+  } log_source_e;
+
+  // One error log entry
+  typedef struct packed {
+    log_source_e source;
+    dec_status_e verdict;
+    logic retried;
+    logic localized;
+    logic addr_valid;
+    logic [DEVICE_IDX_W-1:0] device;
+    logic [CODEWORD_IDX_W-1:0] codeword;
+    logic [SYNDROME_W-1:0] syndrome;
+    dram_loc_t loc;
+    logic [LINE_ADDR_W-1:0] line_addr;
+  } err_log_entry_t;
 
   // Derived timing values in controller cycles
   typedef struct packed {

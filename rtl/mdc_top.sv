@@ -220,6 +220,7 @@ module mdc_top
   mdc_admit_if admit_a_if[NUM_PORTS] ();
   mdc_admit_if admit_b_if[NUM_PORTS] ();
   mdc_rdret_if rdret_if[NUM_SUBCH] ();
+  mdc_err_if err_if[NUM_SUBCH] ();
   mdc_csr_if csr_replay_if ();
   mdc_csr_if csr_error_if ();
   mdc_csr_if csr_power_if ();
@@ -263,16 +264,46 @@ module mdc_top
 
   assign block_idle = (&port_idle) && (&subch_idle);
 
-  // Error sources arrive with the error manager
-  assign int_set = '0;
+  // Interrupt events
+  logic err_int_corr;
+  logic err_int_uncorr;
+  logic err_int_poison;
+  logic err_int_dev_marked;
+  logic err_int_dev_retired;
+  logic err_int_dev_candidate;
+  logic err_int_log_ovf;
+
+  assign int_set[INT_CFG_ERR] = 1'b0;
+  assign int_set[INT_CORR] = err_int_corr;
+  assign int_set[INT_UNCORR] = err_int_uncorr;
+  assign int_set[INT_POISON] = err_int_poison;
+  assign int_set[INT_DEV_MARKED] = err_int_dev_marked;
+  assign int_set[INT_DEV_RETIRED] = err_int_dev_retired;
+  assign int_set[INT_LOG_OVF] = err_int_log_ovf;
+  assign int_set[INT_REPLAY_FAIL] = 1'b0;
+  assign int_set[INT_DEV_CANDIDATE] = err_int_dev_candidate;
+
+  // Error manager of both sub-channels
+  mdc_err_mgr u_err_mgr (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .row_bits         (map_cfg.row_bits),
+      .err_a            (err_if[0]),
+      .err_b            (err_if[1]),
+      .csr              (csr_error_if),
+      .int_corr         (err_int_corr),
+      .int_uncorr       (err_int_uncorr),
+      .int_poison       (err_int_poison),
+      .int_dev_marked   (err_int_dev_marked),
+      .int_dev_retired  (err_int_dev_retired),
+      .int_dev_candidate(err_int_dev_candidate),
+      .int_log_ovf      (err_int_log_ovf)
+  );
 
   // Register windows of units not yet built
   assign csr_replay_if.hit = 1'b0;
   assign csr_replay_if.rdata = '0;
   assign csr_replay_if.refuse = 1'b0;
-  assign csr_error_if.hit = 1'b0;
-  assign csr_error_if.rdata = '0;
-  assign csr_error_if.refuse = 1'b0;
   assign csr_power_if.hit = 1'b0;
   assign csr_power_if.rdata = '0;
   assign csr_power_if.refuse = 1'b0;
@@ -522,6 +553,7 @@ module mdc_top
       .port2           (admit_a_if[2]),
       .port3           (admit_a_if[3]),
       .rdret           (rdret_if[0]),
+      .err             (err_if[0]),
       .dfi_cmd_kind    (dfi_cmd_kind[0]),
       .dfi_cmd_rank    (dfi_cmd_rank[0]),
       .dfi_cmd_bg      (dfi_cmd_bg[0]),
@@ -553,6 +585,7 @@ module mdc_top
       .port2           (admit_b_if[2]),
       .port3           (admit_b_if[3]),
       .rdret           (rdret_if[1]),
+      .err             (err_if[1]),
       .dfi_cmd_kind    (dfi_cmd_kind[1]),
       .dfi_cmd_rank    (dfi_cmd_rank[1]),
       .dfi_cmd_bg      (dfi_cmd_bg[1]),

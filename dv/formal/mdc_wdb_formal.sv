@@ -35,6 +35,12 @@ module mdc_wdb_formal
   assign wdb.mrg_data = mrg_data;
   assign wdb.mrg_poison = mrg_poison;
 
+  // Leave the write-back port idle; the proof covers admission and egress
+  assign wdb.wb_announce = 1'b0;
+  assign wdb.wb_valid = 1'b0;
+  assign wdb.wb_idx = '0;
+  assign wdb.wb_data = '0;
+
   mdc_wdb u_wdb (
       .clk  (clk),
       .rst_n(rst_n),

@@ -7,6 +7,7 @@ interface mdc_dpath_if;
   logic dec_valid;
   col_tag_t dec_tag;
   dec_status_e dec_status;
+  line_action_e dec_action;
 
   // Write burst read out of the write data buffer
   logic wr_out_valid;
@@ -16,6 +17,7 @@ interface mdc_dpath_if;
       output dec_valid,
       output dec_tag,
       output dec_status,
+      output dec_action,
       output wr_out_valid,
       output wr_out_qidx
   );
@@ -24,6 +26,7 @@ interface mdc_dpath_if;
       input dec_valid,
       input dec_tag,
       input dec_status,
+      input dec_action,
       input wr_out_valid,
       input wr_out_qidx
   );

@@ -34,6 +34,7 @@ interface mdc_qsched_if;
   tag_kind_e [QDEPTH-1:0] tag_kind;
   logic [QDEPTH-1:0] merge;
   logic [QDEPTH-1:0][MERGE_IDX_W-1:0] merge_idx;
+  logic [QDEPTH-1:0] retry;
 
   // Bank summaries, indexed rank * BANKS_PER_RANK + bg * NUM_BANK + bank
   logic [NUM_BANKS_TOTAL-1:0] bank_is_open;
@@ -88,6 +89,7 @@ interface mdc_qsched_if;
       output tag_kind,
       output merge,
       output merge_idx,
+      output retry,
       output bank_is_open,
       output bank_read_hits,
       output bank_write_hits,
@@ -133,6 +135,7 @@ interface mdc_qsched_if;
       input tag_kind,
       input merge,
       input merge_idx,
+      input retry,
       input bank_is_open,
       input bank_read_hits,
       input bank_write_hits,

@@ -25,6 +25,12 @@ interface mdc_wdb_if;
   logic [LINE_W-1:0] mrg_data;
   logic mrg_poison;
 
+  // Corrected line written back at its entry index, announced a cycle ahead
+  logic wb_announce;
+  logic wb_valid;
+  logic [QIDX_W-1:0] wb_idx;
+  logic [LINE_W-1:0] wb_data;
+
   modport buffer(
       input adm_valid,
       output adm_ready,
@@ -41,7 +47,11 @@ interface mdc_wdb_if;
       input mrg_valid,
       input mrg_idx,
       input mrg_data,
-      input mrg_poison
+      input mrg_poison,
+      input wb_announce,
+      input wb_valid,
+      input wb_idx,
+      input wb_data
   );
 
   modport admit(
@@ -63,6 +73,10 @@ interface mdc_wdb_if;
       output mrg_valid,
       output mrg_idx,
       output mrg_data,
-      output mrg_poison
+      output mrg_poison,
+      output wb_announce,
+      output wb_valid,
+      output wb_idx,
+      output wb_data
   );
 endinterface

@@ -16,6 +16,15 @@ module mdc_dfi_subch
     mdc_dpath_if.src  dpath,
     mdc_rdret_if.src  rdret,
 
+    // Retired device per rank, and a final error from a failed replay
+    input logic [NUM_RANKS-1:0] erase_valid,
+    input logic [NUM_RANKS-1:0][DEVICE_IDX_W-1:0] erase_device,
+    input logic final_error,
+
+    // Decoded line for the error manager
+    output logic err_valid,
+    output err_line_t err_line,
+
     output logic [NUM_PHASES-1:0][          3:0] dfi_cmd_kind,
     output logic [NUM_PHASES-1:0][   RANK_W-1:0] dfi_cmd_rank,
     output logic [NUM_PHASES-1:0][     BG_W-1:0] dfi_cmd_bg,
@@ -93,6 +102,8 @@ module mdc_dfi_subch
   logic [READ_TAG_PTR_W:0] read_tag_count_q;
   logic read_tag_pop;
   col_tag_t read_tag_head;
+  logic [READ_TAG_DEPTH-1:0][RANK_W-1:0] read_rank_q;
+  logic [RANK_W-1:0] decode_rank;
 
   // Read capture
   logic [BURST_SLOT_W-1:0] capture_count_q;
@@ -109,20 +120,40 @@ module mdc_dfi_subch
   logic [LINE_W-1:0] dec_data;
   dec_status_e dec_status;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Per-codeword verdicts and the localized device have no consumer yet.
+  // Per-codeword verdicts are only checked by assertions.
   logic [CODEWORDS-1:0] dec_cw_corrected;
   logic [CODEWORDS-1:0] dec_cw_uncorr;
   logic [CODEWORDS-1:0][DEVICE_IDX_W-1:0] dec_cw_device;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic dec_dev_valid;
   logic [DEVICE_IDX_W-1:0] dec_device;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic dec_erased;
+  logic [CODEWORD_IDX_W-1:0] dec_codeword;
+  logic [SYNDROME_W-1:0] dec_syndrome;
+  logic [DEVICE_IDX_W-1:0] dec_located;
+
+  // Action of the decoded line
+  line_action_e line_action;
+  dec_status_e line_verdict;
+  logic line_return;
+  logic line_error;
+  logic line_merge;
+  logic line_poison;
+  logic line_write_back;
+  logic line_report;
 
   // Result register
   logic result_valid_q;
   logic result_read_q;
+  logic result_error_q;
   logic result_merge_q;
+  logic result_poison_q;
+  logic result_write_back_q;
+  logic result_report_q;
+  line_action_e result_action_q;
   col_tag_t result_tag_q;
   dec_status_e result_status_q;
+  err_line_t result_err_q;
   logic [LINE_W-1:0] result_data_q;
 
   // Place commands on their phases
@@ -319,9 +350,15 @@ module mdc_dfi_subch
 
   always_ff @(posedge clk) begin
     if (read_cmd) begin
-      read_tag_q[read_tag_wptr_q] <= issue.col_tag;
+      read_tag_q[read_tag_wptr_q]  <= issue.col_tag;
+      read_rank_q[read_tag_wptr_q] <= issue.col_cmd.rank;
     end
   end
+
+  // Find the rank of the burst entering the decoder
+  // Bursts enter at least two cycles apart, so the entering burst is the head
+  // or, while the head leaves the decoder, the entry after it.
+  assign decode_rank = dec_valid ? read_rank_q[read_tag_rptr_q+1'b1] : read_rank_q[read_tag_rptr_q];
 
   // Assign each valid phase its place in the burst stream
   // A cycle can end one burst and start the next, so slots past the eighth
@@ -370,8 +407,8 @@ module mdc_dfi_subch
       .rst_n           (rst_n),
       .in_valid        (captured_valid_q),
       .in_burst        (captured_burst_q),
-      .erase_valid     (1'b0),
-      .erase_device    ('0),
+      .erase_valid     (erase_valid[decode_rank]),
+      .erase_device    (erase_device[decode_rank]),
       .out_valid       (dec_valid),
       .out_data        (dec_data),
       .out_status      (dec_status),
@@ -379,7 +416,28 @@ module mdc_dfi_subch
       .out_cw_uncorr   (dec_cw_uncorr),
       .out_cw_device   (dec_cw_device),
       .out_dev_valid   (dec_dev_valid),
-      .out_device      (dec_device)
+      .out_device      (dec_device),
+      .out_erased      (dec_erased),
+      .out_codeword    (dec_codeword),
+      .out_syndrome    (dec_syndrome),
+      .out_located     (dec_located)
+  );
+
+  // Choose the action of the line
+  mdc_err_mgr_action u_action (
+      .kind        (read_tag_head.kind),
+      .retry       (read_tag_head.retry),
+      .status      (dec_status),
+      .erased      (dec_erased),
+      .final_error (final_error),
+      .action      (line_action),
+      .verdict     (line_verdict),
+      .return_line (line_return),
+      .return_error(line_error),
+      .merge_valid (line_merge),
+      .merge_poison(line_poison),
+      .write_back  (line_write_back),
+      .report      (line_report)
   );
 
   // Register the line for its consumer
@@ -387,16 +445,35 @@ module mdc_dfi_subch
     if (!rst_n) begin
       result_valid_q <= 1'b0;
       result_read_q <= 1'b0;
+      result_error_q <= 1'b0;
       result_merge_q <= 1'b0;
+      result_poison_q <= 1'b0;
+      result_write_back_q <= 1'b0;
+      result_report_q <= 1'b0;
+      result_action_q <= ACTION_FREE;
       result_tag_q <= '0;
       result_status_q <= DEC_CLEAN;
+      result_err_q <= '0;
     end else begin
       result_valid_q <= dec_valid;
-      result_read_q  <= dec_valid && (read_tag_head.kind == TAG_READ);
-      result_merge_q <= dec_valid && (read_tag_head.kind == TAG_RMW_READ);
+      result_read_q <= dec_valid && line_return;
+      result_merge_q <= dec_valid && line_merge;
+      result_write_back_q <= dec_valid && line_write_back;
+      result_report_q <= dec_valid && line_report;
       if (dec_valid) begin
+        result_error_q <= line_error;
+        result_poison_q <= line_poison;
+        result_action_q <= line_action;
         result_tag_q <= read_tag_head;
-        result_status_q <= dec_status;
+        result_status_q <= line_verdict;
+        result_err_q.kind <= read_tag_head.kind;
+        result_err_q.retry <= read_tag_head.retry;
+        result_err_q.status <= line_verdict;
+        result_err_q.localized <= dec_dev_valid;
+        result_err_q.device <= dec_dev_valid ? dec_device : dec_located;
+        result_err_q.codeword <= dec_codeword;
+        result_err_q.syndrome <= dec_syndrome;
+        result_err_q.qidx <= read_tag_head.qidx;
       end
     end
   end
@@ -412,17 +489,28 @@ module mdc_dfi_subch
   assign rdret.port = result_tag_q.port;
   assign rdret.slot = result_tag_q.slot;
   assign rdret.data = result_data_q;
-  assign rdret.error = (result_status_q == DEC_UNCORR);
+  assign rdret.error = result_error_q;
 
   // Send old data of a read-modify-write to the merge buffer
   assign wdb.mrg_valid = result_merge_q;
   assign wdb.mrg_idx = result_tag_q.merge_idx;
   assign wdb.mrg_data = result_data_q;
-  assign wdb.mrg_poison = (result_status_q == DEC_UNCORR);
+  assign wdb.mrg_poison = result_poison_q;
+
+  // Write a corrected line back at its entry
+  assign wdb.wb_announce = dec_valid && line_write_back;
+  assign wdb.wb_valid = result_write_back_q;
+  assign wdb.wb_idx = result_tag_q.qidx;
+  assign wdb.wb_data = result_data_q;
 
   // Report every decoded line
   assign dpath.dec_valid = result_valid_q;
   assign dpath.dec_tag = result_tag_q;
   assign dpath.dec_status = result_status_q;
+  assign dpath.dec_action = result_action_q;
+
+  // Report the line to the error manager
+  assign err_valid = result_report_q;
+  assign err_line = result_err_q;
 
 endmodule

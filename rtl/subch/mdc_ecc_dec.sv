@@ -17,7 +17,11 @@ module mdc_ecc_dec
     output logic        [   CODEWORDS-1:0]                   out_cw_uncorr,
     output logic        [   CODEWORDS-1:0][DEVICE_IDX_W-1:0] out_cw_device,
     output logic                                             out_dev_valid,
-    output logic        [DEVICE_IDX_W-1:0]                   out_device
+    output logic        [DEVICE_IDX_W-1:0]                   out_device,
+    output logic                                             out_erased,
+    output logic        [CODEWORD_IDX_W-1:0]                 out_codeword,
+    output logic        [  SYNDROME_W-1:0]                   out_syndrome,
+    output logic        [DEVICE_IDX_W-1:0]                   out_located
 );
 
   typedef logic [NUM_DEVICES-1:0] device_set_t;
@@ -33,6 +37,7 @@ module mdc_ecc_dec
   symbol_t [CODEWORDS-1:0][NUM_DATA_DEVICES-1:0] data_q;
   device_set_t erase_set_q;
 
+  device_set_t [CODEWORDS-1:0] located_at;
   device_set_t [CODEWORDS-1:0] error_at;
   logic [CODEWORDS-1:0] cw_clean;
   logic [CODEWORDS-1:0] cw_corrected;
@@ -43,6 +48,9 @@ module mdc_ecc_dec
   logic dev_valid;
   logic [DEVICE_IDX_W-1:0] device;
   dec_status_e status;
+  logic [CODEWORD_IDX_W-1:0] report_codeword;
+  logic [SYNDROME_W-1:0] report_syndrome;
+  logic [DEVICE_IDX_W-1:0] report_device;
 
   // Gather symbols from two beats per device
   always_comb begin
@@ -113,6 +121,7 @@ module mdc_ecc_dec
         located[d] = !syndrome1_zero &&
             (syndrome2_q[k] == gf_mul(syndrome1_q[k], gf_alpha_pow(symbol_power(d))));
       end
+      located_at[k] = located;
       error_at[k] = (erase_set_q != '0) ? (located & erase_set_q) : located;
 
       cw_clean[k] = syndrome1_zero && syndrome2_zero;
@@ -138,16 +147,37 @@ module mdc_ecc_dec
   end
 
   // Localize a device only when every codeword agrees
+  // The single-error rule alone decides, so a line with a retired device can
+  // still name a second faulty device although the line is uncorrectable.
   always_comb begin
     agreed = '1;
     for (int k = 0; k < CODEWORDS; k++) begin
-      agreed &= error_at[k];
+      agreed &= located_at[k];
     end
     dev_valid = (agreed != '0);
     device = '0;
     for (int d = 0; d < NUM_DEVICES; d++) begin
       if (agreed[d]) begin
         device |= DEVICE_IDX_W'(d);
+      end
+    end
+  end
+
+  // Report the lowest codeword with a syndrome
+  always_comb begin
+    report_codeword = '0;
+    report_syndrome = '0;
+    report_device = '0;
+    for (int k = CODEWORDS - 1; k >= 0; k--) begin
+      if (!cw_clean[k]) begin
+        report_codeword = CODEWORD_IDX_W'(k);
+        report_syndrome = {syndrome2_q[k], syndrome1_q[k]};
+        report_device = '0;
+        for (int d = 0; d < NUM_DEVICES; d++) begin
+          if (located_at[k][d]) begin
+            report_device |= DEVICE_IDX_W'(d);
+          end
+        end
       end
     end
   end
@@ -173,6 +203,10 @@ module mdc_ecc_dec
       out_cw_device <= '0;
       out_dev_valid <= 1'b0;
       out_device <= '0;
+      out_erased <= 1'b0;
+      out_codeword <= '0;
+      out_syndrome <= '0;
+      out_located <= '0;
     end else begin
       out_valid <= syn_valid_q;
       if (syn_valid_q) begin
@@ -182,6 +216,10 @@ module mdc_ecc_dec
         out_cw_device <= cw_device;
         out_dev_valid <= dev_valid;
         out_device <= device;
+        out_erased <= erase_set_q != '0;
+        out_codeword <= report_codeword;
+        out_syndrome <= report_syndrome;
+        out_located <= report_device;
       end
     end
   end

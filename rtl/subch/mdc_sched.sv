@@ -304,6 +304,7 @@ module mdc_sched
         col_tag_d.slot = col_tag_d.slot | queue.slot[entry];
         col_tag_d.merge = col_tag_d.merge | queue.merge[entry];
         col_tag_d.merge_idx = col_tag_d.merge_idx | queue.merge_idx[entry];
+        col_tag_d.retry = col_tag_d.retry | queue.retry[entry];
       end
     end
     tag_kind = tag_kind_e'(tag_bits);

@@ -19,6 +19,9 @@ module mdc_subch
     // Decoded read lines to the ports
     mdc_rdret_if.src rdret,
 
+    // Error manager
+    mdc_err_if.subch err,
+
     // DFI of this sub-channel
     output logic [NUM_PHASES-1:0][3:0] dfi_cmd_kind,
     output logic [NUM_PHASES-1:0][RANK_W-1:0] dfi_cmd_rank,
@@ -51,12 +54,30 @@ module mdc_subch
   logic [NUM_RANKS-1:0] rank_idle;
   logic wr_ack_valid;
   logic [QIDX_W-1:0] wr_ack_qidx;
+  logic final_error;
 
-  // Tie off the scrub source until the scrubber exists
-  assign scrub_if.valid = 1'b0;
-  assign scrub_if.line = '0;
-  assign scrub_if.wdata = '0;
-  assign scrub_if.wmask = '0;
+  // No read ends with a final error until the replay unit exists
+  assign final_error = 1'b0;
+
+  // Patrol scrubber
+  mdc_scrub #(
+      .SUBCH_INDEX(SUBCH_INDEX)
+  ) u_scrub (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .run      (sched_cfg.enable),
+      .two_ranks(sched_cfg.two_ranks),
+      .interval (err.scrub_interval),
+      .promote  (err.scrub_promote),
+      .row_last (err.scrub_row_last),
+      .scrub    (scrub_if),
+      .walk_done(err.walk_done)
+  );
+
+  // Keep the line address of each admitted line for the error log
+  assign err.adm_valid = qadmit_if.valid;
+  assign err.adm_qidx = qadmit_if.qidx;
+  assign err.adm_line_addr = qadmit_if.line.line_addr;
 
   // Acknowledge writes at issue until the replay unit exists
   assign wr_ack_valid = issue_if.col_valid && (issue_if.col_cmd.kind == CMD_WR);
@@ -87,6 +108,7 @@ module mdc_subch
       .wr_ack_qidx (wr_ack_qidx),
       .idle        (idle),
       .rank_idle   (rank_idle),
+      .verdict_loc (err.line_loc),
       .admit       (qadmit_if),
       .sched       (qsched_if)
   );
@@ -138,6 +160,11 @@ module mdc_subch
       .wdb             (wdb_if),
       .dpath           (dpath_if),
       .rdret           (rdret),
+      .erase_valid     (err.erase_valid),
+      .erase_device    (err.erase_device),
+      .final_error     (final_error),
+      .err_valid       (err.line_valid),
+      .err_line        (err.line),
       .dfi_cmd_kind    (dfi_cmd_kind),
       .dfi_cmd_rank    (dfi_cmd_rank),
       .dfi_cmd_bg      (dfi_cmd_bg),

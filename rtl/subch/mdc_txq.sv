@@ -16,6 +16,7 @@ module mdc_txq
     input logic [QIDX_W-1:0] wr_ack_qidx,
     output logic idle,
     output logic [NUM_RANKS-1:0] rank_idle,
+    output dram_loc_t verdict_loc,
     mdc_qadmit_if.queue admit,
     mdc_qsched_if.queue sched
 );
@@ -47,6 +48,7 @@ module mdc_txq
   logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_hot_q;
   logic [QDEPTH-1:0] ack_seen_q;
   logic [QDEPTH-1:0] out_seen_q;
+  logic [QDEPTH-1:0] retry_q;
 
   // Next entry state
   logic [QDEPTH-1:0] valid_d;
@@ -84,6 +86,7 @@ module mdc_txq
   logic [QDEPTH-1:0] write_free;
   logic [QDEPTH-1:0] read_free;
   logic [QDEPTH-1:0] free_now;
+  logic [QDEPTH-1:0] retry_now;
 
   // Merge buffer lines
   logic [MERGE_DEPTH-1:0] merge_busy_q;
@@ -171,7 +174,8 @@ module mdc_txq
   // Free reads at their verdict and writes at the later of ack and read-out
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
-      read_free[entry] = valid_q[entry] && verdict_now[entry] && dpath.dec_tag.kind != TAG_RMW_READ;
+      read_free[entry] = valid_q[entry] && verdict_now[entry] && dpath.dec_action == ACTION_FREE;
+      retry_now[entry] = valid_q[entry] && verdict_now[entry] && dpath.dec_action == ACTION_RETRY;
       write_free[entry] = valid_q[entry] && (ack_now[entry] || out_now[entry])
           && (ack_seen_q[entry] || ack_now[entry]) && (out_seen_q[entry] || out_now[entry]);
     end
@@ -192,8 +196,13 @@ module mdc_txq
       if (issue_now[entry]) begin
         state_d[entry] = state_q[entry] == ENTRY_WRITE_WAIT ? ENTRY_WRITE_ISSUED : ENTRY_READ_ISSUED;
       end
-      if (verdict_now[entry] && dpath.dec_tag.kind == TAG_RMW_READ) begin
+      // Change kind in place at the verdict
+      if (verdict_now[entry] && (dpath.dec_action == ACTION_MERGE
+          || dpath.dec_action == ACTION_WRITE_BACK)) begin
         state_d[entry] = ENTRY_WRITE_WAIT;
+      end
+      if (retry_now[entry]) begin
+        state_d[entry] = ENTRY_READ_WAIT;
       end
       if (admit_valid && admit_idx == QIDX_W'(entry)) begin
         valid_d[entry] = 1'b1;
@@ -219,6 +228,7 @@ module mdc_txq
       merge_idx_q <= '0;
       ack_seen_q <= '0;
       out_seen_q <= '0;
+      retry_q <= '0;
     end else begin
       valid_q <= valid_d;
       state_q <= state_d;
@@ -227,7 +237,13 @@ module mdc_txq
           merge_q[entry] <= 1'b0;
           ack_seen_q[entry] <= 1'b0;
           out_seen_q[entry] <= 1'b0;
+          retry_q[entry] <= 1'b0;
         end else begin
+          // Give back the merge line of a read that is read again
+          if (retry_now[entry]) begin
+            retry_q[entry] <= 1'b1;
+            merge_q[entry] <= 1'b0;
+          end
           if (issue_now[entry] && issue.col_tag.kind == TAG_RMW_READ) begin
             merge_q[entry] <= 1'b1;
             merge_idx_q[entry] <= issue.col_tag.merge_idx;
@@ -343,7 +359,7 @@ module mdc_txq
       merge_busy_d[issue.col_tag.merge_idx] = 1'b1;
     end
     for (int entry = 0; entry < QDEPTH; entry++) begin
-      if (free_now[entry] && merge_q[entry]) begin
+      if ((free_now[entry] || retry_now[entry]) && merge_q[entry]) begin
         merge_busy_d[merge_idx_q[entry]] = 1'b0;
       end
     end
@@ -396,7 +412,8 @@ module mdc_txq
       .waited_on(waited_on)
   );
 
-  assign starved = age_starved | waited_on;
+  // Serve a re-read in the class of starved entries
+  assign starved = age_starved | waited_on | retry_q;
 
   // Bank state and row hits
   always_comb begin
@@ -481,6 +498,9 @@ module mdc_txq
   end
 
   assign idle = idle_q;
+
+  // Give the error manager the location of the decoded line
+  assign verdict_loc = loc_q[dpath.dec_tag.qidx];
   assign rank_idle = rank_idle_q;
 
   // Export entry state to the scheduler
@@ -519,6 +539,7 @@ module mdc_txq
   assign sched.slot = slot_q;
   assign sched.merge = merge_q;
   assign sched.merge_idx = merge_idx_q;
+  assign sched.retry = retry_q;
   assign sched.write_ready_count = write_ready_count_q;
   assign sched.read_waiting = read_waiting_q;
   assign sched.read_pressing = read_pressing_q;

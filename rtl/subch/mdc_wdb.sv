@@ -17,6 +17,12 @@ module mdc_wdb
   logic skid_load;
   logic skid_drain;
 
+  // Write-back skid
+  logic wb_valid_q;
+  logic [QIDX_W-1:0] wb_idx_q;
+  logic [LINE_W-1:0] wb_data_q;
+  logic wb_drain;
+
   // Line RAM port
   logic ram_ce;
   logic ram_we;
@@ -32,6 +38,7 @@ module mdc_wdb
   // Egress pipeline
   logic read_valid_q;
   logic read_forward_q;
+  logic read_forward_wb_q;
   logic read_merge_q;
   logic [MERGE_IDX_W-1:0] read_merge_idx_q;
   logic [LINE_MASK_W-1:0] read_mask_q;
@@ -45,12 +52,38 @@ module mdc_wdb
   // Take every admission; the queue checks adm_ready a cycle before it writes
   // A line arrives one cycle after adm_ready was seen high, so the skid is
   // empty or drains in that cycle, because egress never comes twice in a row.
-  assign wdb.adm_ready = rst_n && !skid_valid_q;
+  // A write-back announced or in flight also holds admission off, so an
+  // admission never meets a write-back.
+  assign wdb.adm_ready = rst_n && !skid_valid_q && !wb_valid_q && !wdb.wb_valid && !wdb.wb_announce;
   assign adm_fire = wdb.adm_valid;
 
   // Park an admission that meets an egress read or a parked line
-  assign skid_drain = skid_valid_q && !wdb.egr_valid;
-  assign skid_load = adm_fire && (wdb.egr_valid || skid_valid_q);
+  assign wb_drain = wb_valid_q && !wdb.egr_valid;
+  assign skid_drain = skid_valid_q && !wdb.egr_valid && !wb_valid_q;
+  assign skid_load = adm_fire && (wdb.egr_valid || skid_valid_q || wb_valid_q);
+
+  // Park every write-back line until the RAM is free
+  // Decoded lines come at least two cycles apart and egress never twice in a
+  // row, so the skid has drained before the next line arrives.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_valid_q <= 1'b0;
+      wb_idx_q   <= '0;
+    end else begin
+      if (wdb.wb_valid) begin
+        wb_valid_q <= 1'b1;
+        wb_idx_q   <= wdb.wb_idx;
+      end else if (wb_drain) begin
+        wb_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wdb.wb_valid) begin
+      wb_data_q <= wdb.wb_data;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -72,18 +105,26 @@ module mdc_wdb
     end
   end
 
-  // Give egress the RAM first, then the skid, then admission
+  // Give egress the RAM first, then write-back, the skid and admission
   always_comb begin
-    ram_ce = wdb.egr_valid || skid_valid_q || adm_fire;
+    ram_ce = wdb.egr_valid || wb_valid_q || skid_valid_q || adm_fire;
     ram_we = !wdb.egr_valid;
     if (wdb.egr_valid) begin
       ram_addr = wdb.egr_idx;
+    end else if (wb_valid_q) begin
+      ram_addr = wb_idx_q;
     end else if (skid_valid_q) begin
       ram_addr = skid_idx_q;
     end else begin
       ram_addr = wdb.adm_idx;
     end
-    ram_wdata = skid_valid_q ? skid_data_q : wdb.adm_data;
+    if (wb_valid_q) begin
+      ram_wdata = wb_data_q;
+    end else if (skid_valid_q) begin
+      ram_wdata = skid_data_q;
+    end else begin
+      ram_wdata = wdb.adm_data;
+    end
   end
 
   mdc_ram_1p #(
@@ -98,10 +139,12 @@ module mdc_wdb
       .rdata(ram_rdata)
   );
 
-  // Store the byte mask at admission
+  // Store the byte mask at admission, a full mask for a write-back
   always_ff @(posedge clk) begin
     if (adm_fire) begin
       mask_q[wdb.adm_idx] <= wdb.adm_mask;
+    end else if (wdb.wb_valid) begin
+      mask_q[wdb.wb_idx] <= '1;
     end
   end
 
@@ -127,11 +170,13 @@ module mdc_wdb
     if (!rst_n) begin
       read_valid_q <= 1'b0;
       read_forward_q <= 1'b0;
+      read_forward_wb_q <= 1'b0;
       read_merge_q <= 1'b0;
       read_merge_idx_q <= '0;
     end else begin
       read_valid_q <= wdb.egr_valid;
       read_forward_q <= wdb.egr_valid && skid_valid_q && (skid_idx_q == wdb.egr_idx);
+      read_forward_wb_q <= wdb.egr_valid && wb_valid_q && (wb_idx_q == wdb.egr_idx);
       read_merge_q <= wdb.egr_valid && wdb.egr_merge;
       read_merge_idx_q <= wdb.egr_merge_idx;
     end
@@ -145,7 +190,13 @@ module mdc_wdb
 
   // Merge old bytes under the mask
   always_comb begin
-    buffer_line = read_forward_q ? skid_data_q : ram_rdata;
+    if (read_forward_wb_q) begin
+      buffer_line = wb_data_q;
+    end else if (read_forward_q) begin
+      buffer_line = skid_data_q;
+    end else begin
+      buffer_line = ram_rdata;
+    end
     merge_line  = merge_data_q[read_merge_idx_q];
     for (int byte_index = 0; byte_index < LINE_MASK_W; byte_index++) begin
       merged_line[BYTE_W*byte_index+:BYTE_W] =

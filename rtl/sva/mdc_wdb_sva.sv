@@ -11,6 +11,9 @@ module mdc_wdb_sva
     input logic egr_rvalid,
     input logic mrg_valid,
     input logic skid_valid,
+    input logic wb_announce,
+    input logic wb_valid,
+    input logic wb_parked,
     input logic ram_ce,
     input logic ram_we
 );
@@ -52,10 +55,28 @@ module mdc_wdb_sva
   a_admission_written :
   assert property (@(posedge clk) disable iff (!rst_n) adm_fire && !egr_valid |-> ram_ce && ram_we);
 
-  // Drain the skid at the first free cycle
+  // Drain the skid at the first cycle free of egress and write-back
   a_skid_drains :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid && !egr_valid && !adm_valid
-      |-> ram_ce && ram_we ##1 !skid_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_valid && !egr_valid && !wb_parked && !adm_valid |-> ram_ce && ram_we ##1 !skid_valid);
+
+  // Announce every write-back a cycle ahead
+  a_write_back_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> $past(wb_announce));
+
+  // Never meet an admission with a write-back
+  a_write_back_holds_admission :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_announce || wb_valid || wb_parked |-> !adm_ready);
+
+  // Never overwrite a parked write-back
+  a_write_back_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> !wb_parked || !egr_valid);
+
+  // Write a parked write-back at the first cycle free of egress
+  a_write_back_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_parked && !egr_valid |-> ram_ce && ram_we);
 
   // Return egress data after a fixed latency
   a_egress_latency :
@@ -80,6 +101,9 @@ bind mdc_wdb mdc_wdb_sva u_wdb_sva (
     .egr_rvalid(wdb.egr_rvalid),
     .mrg_valid (wdb.mrg_valid),
     .skid_valid(skid_valid_q),
+    .wb_announce(wdb.wb_announce),
+    .wb_valid(wdb.wb_valid),
+    .wb_parked(wb_valid_q),
     .ram_ce    (ram_ce),
     .ram_we    (ram_we)
 );

@@ -9,6 +9,7 @@ rtl/if/mdc_timing_if.sv
 rtl/if/mdc_refresh_if.sv
 rtl/if/mdc_qadmit_if.sv
 rtl/if/mdc_qsched_if.sv
+rtl/if/mdc_err_if.sv
 rtl/common/mdc_reset_sync.sv
 rtl/common/mdc_ram_1p.sv
 rtl/subch/mdc_admit.sv
@@ -31,7 +32,9 @@ rtl/subch/mdc_wdb.sv
 rtl/subch/mdc_gf_pkg.sv
 rtl/subch/mdc_ecc_enc.sv
 rtl/subch/mdc_ecc_dec.sv
+rtl/subch/mdc_err_mgr_action.sv
 rtl/subch/mdc_dfi_subch.sv
+rtl/subch/mdc_scrub.sv
 rtl/subch/mdc_subch.sv
 rtl/models/fakeram7_64x256.sv
 rtl/sva/mdc_dfi_subch_sva.sv

@@ -83,6 +83,14 @@ module tb_subch
   timing_cyc_t tcyc;
   mdc_admit_if admit[NUM_PORTS] ();
   mdc_rdret_if rdret ();
+  mdc_err_if err ();
+
+  // Run without retired devices or scrub
+  assign err.erase_valid = '0;
+  assign err.erase_device = '0;
+  assign err.scrub_interval = '0;
+  assign err.scrub_promote = '0;
+  assign err.scrub_row_last = '0;
 
   // Pack the configuration
   always_comb begin
@@ -148,6 +156,7 @@ module tb_subch
       .port2           (admit[2].dst),
       .port3           (admit[3].dst),
       .rdret           (rdret.src),
+      .err             (err.subch),
       .dfi_cmd_kind    (dfi_cmd_kind[0]),
       .dfi_cmd_rank    (dfi_cmd_rank[0]),
       .dfi_cmd_bg      (dfi_cmd_bg[0]),
