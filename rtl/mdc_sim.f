@@ -10,3 +10,7 @@ rtl/sva/mdc_sched_sva.sv
 rtl/sva/mdc_timing_sva.sv
 rtl/sva/mdc_txq_sva.sv
 rtl/sva/mdc_wdb_sva.sv
+rtl/sva/mdc_err_mgr_sva.sv
+rtl/sva/mdc_err_mgr_log_sva.sv
+rtl/sva/mdc_err_mgr_dev_sva.sv
+rtl/sva/mdc_scrub_sva.sv
