@@ -25,7 +25,9 @@ the simulator. Its parts sit in ``dv/mdc_tb``:
      - ``ddr5.py``
      - Decodes every DFI phase, checks every timing rule of the specification
        in tCK, bank state and refresh debt, counts activates per row, stores
-       bursts as codeword symbols and injects device faults
+       bursts as codeword symbols and injects faults: stored corruption that a
+       write repairs, read faults on one line that last or vanish after the
+       first read, and whole-device faults per rank and sub-channel
    * - PHY model
      - ``phy.py``
      - Checks the data enables against CL and CWL and returns read data, with
@@ -38,7 +40,15 @@ the simulator. Its parts sit in ``dv/mdc_tb``:
      - Linear and tiled regions, field cut and XOR fold
    * - ECC
      - ``ecc.py``
-     - RS(10,8) encode and decode with the galois library
+     - RS(10,8) encode and decode with the galois library, with a retired
+       device passed to the library as an erasure
+   * - Error model
+     - ``refmodel.py``, ``scoreboard.py``, ``faults.py``
+     - Action table, device counts, mark slots, the decoding mode of each line
+       from its data arrival, error log, counters and interrupts. An observer
+       decodes every DRAM read in that mode, pairs re-reads, checks each
+       write-back and poisoned write, and compares the log, counters, device
+       slots and ``INT_STATUS`` with the model
    * - Traffic
      - ``traffic.py``
      - Random and 2D tile workloads
@@ -70,6 +80,20 @@ Tests
    * - ``dv/tests/test_top_ecc.py``
      - Single-device faults corrected, stuck device, two devices giving SLVERR
        on one line only, an uncorrectable line inside a run of corrected ones
+   * - ``dv/tests/test_top_errors.py``
+     - An uncorrectable line inside a burst and inside a row chain of
+       corrected lines, write-back and a clean read afterwards, a re-read that
+       succeeds and one that fails, poison after a failed RMW, retirement by
+       count and by software, a second faulty device after retirement, a
+       second candidate device, the log field by field with overflow,
+       interrupt enable, clear and ``irq``, and a random run of single-device
+       faults in which every line read must return correct data with OKAY
+   * - ``dv/tests/test_top_scrub.py``
+     - A full walk of a small capacity beside traffic that finds and writes
+       back a fault planted in every bank of both sub-channels at the
+       programmed rate, promotion under saturating traffic, and a device
+       retired by software and by count while scrub reads of its rank are in
+       flight
    * - ``dv/tests/test_top_hammer.py``
      - Refresh management at the programmed thresholds, bank-group limiter
    * - ``dv/tests/test_top_review.py``
@@ -87,7 +111,10 @@ Tests
    * - ``dv/unit/refresh``
      - Refresh debt, activation counters and the limiter against a model
    * - ``dv/tests/test_ref_*.py``, ``test_model_*.py``
-     - Self-tests of the reference and device models
+     - Self-tests of the reference and device models, including erasure
+       decoding against the syndromes, the error model's actions, counts,
+       retirement timing and log, and the observer on a device model driven
+       by hand
 
 Protocol models
 ---------------

@@ -325,6 +325,7 @@ class Scoreboard:
 
 # Error handling seen at the DRAM
 ERROR_INTERRUPTS = ("CORR", "UNCORR", "POISON", "DEV_MARKED", "DEV_RETIRED", "LOG_OVF", "DEV_CANDIDATE")
+STATUS_SETTLE_CYCLES = 4
 LOG_REGISTERS = ("LOG_INFO", "LOG_LOC", "LOG_SYNDROME", "LOG_ADDR_LO", "LOG_ADDR_HI")
 
 
@@ -536,6 +537,9 @@ class ErrorObserver:
         env = self.env
         regmap = env.regmap
         self.settle()
+
+        # Leave the status a few cycles to follow its event, because the specification gives it no latency
+        await env.cycles(STATUS_SETTLE_CYCLES)
         seen = regmap.unpack("INT_STATUS", await env.read_reg("INT_STATUS"))
         for name in ERROR_INTERRUPTS:
             if seen[name] != int(name in self.model.interrupts):

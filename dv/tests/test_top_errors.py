@@ -105,6 +105,7 @@ async def reread_fails_returns_slverr(dut):
     for event in [slow] + fast:
         await event.wait()
     await bench.check_all()
+    await env.cycles(2)
     if int(dut.irq.value) != 0:
         env.scoreboard.error("irq high with every INT_ENABLE bit clear")
     env.finish()
@@ -167,6 +168,7 @@ async def retirement_by_count(dut):
         await env.cycles(20)
         if index == 3:
             await bench.settle()
+            await env.cycles(2)
             if int(dut.irq.value) != 1:
                 env.scoreboard.error("irq low after the fourth localized line with DEV_RETIRED enabled")
     for line in neighbours:
@@ -179,6 +181,7 @@ async def retirement_by_count(dut):
     env.log.info("%d of %d lines written back before retirement", written, len(lines))
     if written != 4:
         env.scoreboard.error(f"{written} write-backs, expected the 4 lines before retirement")
+    await env.cycles(2)
     if int(dut.irq.value) != 0:
         env.scoreboard.error("irq still high after INT_STATUS was cleared")
     env.phy.dimm.subch[1].clear_device_faults()
@@ -262,6 +265,7 @@ async def second_candidate_raises_interrupt_not_retired(dut):
         await env.read(0, line * LINE, LINE, arid=1)
         await env.cycles(20)
     await bench.settle()
+    await env.cycles(2)
     if int(dut.irq.value) != 1:
         env.scoreboard.error("irq low with DEV_CANDIDATE set and enabled")
     await bench.check_all()
@@ -391,7 +395,7 @@ async def random_single_device_faults(dut):
     async def inject():
         # Plant transient, stored and whole-rank faults, one device per rank and sub-channel
         while not done:
-            await env.cycles(rng.randrange(20, 60))
+            await env.cycles(rng.randrange(4, 12))
             line = (base + rng.randrange(span)) // LINE
             subch, key = env.device_key(line)
             device = faulty[(subch, key[0])]
@@ -402,11 +406,13 @@ async def random_single_device_faults(dut):
                 dimm.subch[subch].add_line_fault(key, mask, transient=True)
             elif key in dimm.subch[subch].memory:
                 dimm.subch[subch].corrupt_stored(key, mask)
-            if rng.random() < 0.02:
-                subch, rank = rng.choice(list(faulty))
-                dimm.subch[subch].set_device_fault(rank, faulty[(subch, rank)], "flip", rng.randrange(1, 16))
+            if env.now() > dead_from and not dimm.subch[subch].device_faults:
+                env.log.info("device %d of sub-channel %d rank 0 fails at cycle %d", faulty[(subch, 0)], subch,
+                             env.now())
+                dimm.subch[subch].set_device_fault(0, faulty[(subch, 0)], "flip", rng.randrange(1, 16))
 
     done = False
+    dead_from = env.now() + 1500
     injector = cocotb.start_soon(inject())
     mix = RandomMix(base=base, span=span, read_share=0.6, max_bytes=512, sizes=(2, 3, 4, 5), outstanding=8)
     tasks = [cocotb.start_soon(random_traffic(env, port, random.Random(2110 + port), 60, mix)) for port in range(4)]

@@ -167,9 +167,12 @@ async def full_walk_finds_planted_faults_beside_traffic(dut):
     if finished is None:
         env.scoreboard.error(f"SCRUB_WALKS did not count a walk of both sub-channels within {limit} cycles")
 
-    # Every line read once per walk, at the programmed rate, and every planted fault written back
+    # Every line read in the walk, at the programmed rate, and every planted fault written back
     for subch in range(2):
         walk.check_rate(subch, start_cycle, interval)
+        unread = set(walk.keys) - {key for _, key in walk.reads(subch)}
+        if unread:
+            env.scoreboard.error(f"subch {subch}: {len(unread)} walk lines never read, such as {sorted(unread)[0]}")
     fixed = {(subch, key) for _, subch, key, _, outcome in bench.observer.outcomes if outcome.write_back}
     if fixed != set(planted):
         env.scoreboard.error(f"write-backs at {sorted(fixed - set(planted))[:3]} not planted, "
@@ -214,12 +217,15 @@ async def scrub_promotion_under_saturating_traffic(dut):
         if issued < owed:
             env.scoreboard.error(f"subch {subch}: {issued} scrub reads after promotion, expected at least {owed}")
         walk.check_rate(subch, start_cycle, interval)
-        walk.check_prefix(subch)
     stop.append(True)
     for port in ports:
         await port
     await set_rate(env, 0)
     await bench.check_all()
+
+    # Lines admitted before the stop are read by now, so the walk has no gap
+    for subch in range(2):
+        walk.check_prefix(subch)
     env.finish()
 
 
