@@ -208,10 +208,12 @@ package mdc_pkg;
   } col_tag_t;
 
   // Decoder verdict for one line
+  // A read completed after a failed ALERT replay is aborted, a final error that is never retried.
   typedef enum logic [1:0] {
     DEC_CLEAN   = 2'd0,
     DEC_CORR    = 2'd1,
-    DEC_UNCORR  = 2'd2
+    DEC_UNCORR  = 2'd2,
+    DEC_ABORTED = 2'd3
   } dec_status_e;
 
   // Error manager sizes

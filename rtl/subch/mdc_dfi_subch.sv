@@ -16,10 +16,9 @@ module mdc_dfi_subch
     mdc_dpath_if.src  dpath,
     mdc_rdret_if.src  rdret,
 
-    // Retired device per rank, and a final error from a failed replay
+    // Retired device per rank
     input logic [NUM_RANKS-1:0] erase_valid,
     input logic [NUM_RANKS-1:0][DEVICE_IDX_W-1:0] erase_device,
-    input logic final_error,
 
     // Decoded line for the error manager
     output logic err_valid,
@@ -429,7 +428,6 @@ module mdc_dfi_subch
       .retry       (read_tag_head.retry),
       .status      (dec_status),
       .erased      (dec_erased),
-      .final_error (final_error),
       .action      (line_action),
       .verdict     (line_verdict),
       .return_line (line_return),

@@ -7,7 +7,6 @@ module mdc_err_mgr_action
     input logic retry,
     input dec_status_e status,
     input logic erased,
-    input logic final_error,
     output line_action_e action,
     output dec_status_e verdict,
     output logic return_line,
@@ -18,8 +17,11 @@ module mdc_err_mgr_action
     output logic report
 );
 
+  logic final_error;
+
   // Treat a correction at the retired device as clean
   assign verdict = (erased && status == DEC_CORR) ? DEC_CLEAN : status;
+  assign final_error = status == DEC_ABORTED;
 
   always_comb begin
     action = ACTION_FREE;

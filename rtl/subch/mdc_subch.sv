@@ -54,11 +54,6 @@ module mdc_subch
   logic [NUM_RANKS-1:0] rank_idle;
   logic wr_ack_valid;
   logic [QIDX_W-1:0] wr_ack_qidx;
-  logic final_error;
-
-  // No read ends with a final error until the replay unit exists
-  assign final_error = 1'b0;
-
   // Patrol scrubber
   mdc_scrub #(
       .SUBCH_INDEX(SUBCH_INDEX)
@@ -162,7 +157,6 @@ module mdc_subch
       .rdret           (rdret),
       .erase_valid     (err.erase_valid),
       .erase_device    (err.erase_device),
-      .final_error     (final_error),
       .err_valid       (err.line_valid),
       .err_line        (err.line),
       .dfi_cmd_kind    (dfi_cmd_kind),

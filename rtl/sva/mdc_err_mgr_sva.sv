@@ -17,7 +17,6 @@ module mdc_err_mgr_sva
     input dec_status_e dec_status,
     input logic dec_erased,
     input logic dec_retry,
-    input logic final_error,
 
     // Results
     input logic rdret_valid,
@@ -31,6 +30,10 @@ module mdc_err_mgr_sva
 );
 
   typedef logic [NUM_DEVICES-1:0] device_set_t;
+
+  logic final_error;
+
+  assign final_error = dec_status == DEC_ABORTED;
 
   symbol_t [CODEWORDS-1:0][NUM_DEVICES-1:0] received;
   symbol_t [CODEWORDS-1:0][NUM_DEVICES-1:0] expected;
@@ -176,7 +179,6 @@ bind mdc_dfi_subch mdc_err_mgr_sva u_err_mgr_sva (
     .dec_status         (dec_status),
     .dec_erased         (dec_erased),
     .dec_retry          (read_tag_head.retry),
-    .final_error        (final_error),
     .rdret_valid        (rdret.valid),
     .rdret_error        (rdret.error),
     .rdret_data         (rdret.data),

@@ -21,7 +21,11 @@ module tb_ecc
     output logic [   CODEWORDS-1:0]                   dec_out_cw_uncorr,
     output logic [   CODEWORDS-1:0][DEVICE_IDX_W-1:0] dec_out_cw_device,
     output logic                                      dec_out_dev_valid,
-    output logic [DEVICE_IDX_W-1:0]                   dec_out_device
+    output logic [DEVICE_IDX_W-1:0]                   dec_out_device,
+    output logic                                      dec_out_erased,
+    output logic [CODEWORD_IDX_W-1:0]                 dec_out_codeword,
+    output logic [  SYNDROME_W-1:0]                   dec_out_syndrome,
+    output logic [DEVICE_IDX_W-1:0]                   dec_out_located
 );
 
   dec_status_e status;
@@ -52,7 +56,11 @@ module tb_ecc
       .out_cw_uncorr(dec_out_cw_uncorr),
       .out_cw_device(dec_out_cw_device),
       .out_dev_valid(dec_out_dev_valid),
-      .out_device(dec_out_device)
+      .out_device(dec_out_device),
+      .out_erased(dec_out_erased),
+      .out_codeword(dec_out_codeword),
+      .out_syndrome(dec_out_syndrome),
+      .out_located(dec_out_located)
   );
 
 endmodule

@@ -19,14 +19,28 @@ class Expected:
     """What the decoder must show for one burst."""
 
     def __init__(self, burst, erase_device=None, label=""):
-        data, status, device, per_codeword = ecc.decode_burst(burst, erase_device)
+        data, status, _, per_codeword = ecc.decode_burst(burst, erase_device)
         self.burst = burst
         self.erase_device = erase_device
         self.data = data
         self.status = status
-        self.device = device
         self.per_codeword = per_codeword
         self.label = label
+
+        # Localize and report by the single-error rule, whatever the decode mode
+        _, _, plain_device, plain = ecc.decode_burst(burst)
+        self.device = plain_device
+        self.codeword = 0
+        self.syndrome = 0
+        self.located = 0
+        for k, symbols in enumerate(ecc.burst_to_codewords(burst)):
+            s1, s2 = ecc.syndromes(symbols)
+            if (s1, s2) != (0, 0):
+                self.codeword = k
+                self.syndrome = (s2 << 8) | s1
+                if plain[k].status == ecc.CORRECTED:
+                    self.located = plain[k].device
+                break
 
 
 async def start(dut):
@@ -123,6 +137,10 @@ def decoder_port(dut):
             "cw_device": [(device_word >> (4 * k)) & 0xF for k in range(8)],
             "dev_valid": int(dut.dec_out_dev_valid.value),
             "device": int(dut.dec_out_device.value),
+            "erased": int(dut.dec_out_erased.value),
+            "codeword": int(dut.dec_out_codeword.value),
+            "syndrome": int(dut.dec_out_syndrome.value),
+            "located": int(dut.dec_out_located.value),
         }
 
     return drive, sample
@@ -150,6 +168,12 @@ def compare_decode(expected, seen):
         problems.append(f"out_dev_valid {seen['dev_valid']}, expected {want_dev_valid}")
     elif want_dev_valid and seen["device"] != expected.device:
         problems.append(f"out_device {seen['device']}, expected {expected.device}")
+    want_erased = int(expected.erase_device is not None)
+    if seen["erased"] != want_erased:
+        problems.append(f"out_erased {seen['erased']}, expected {want_erased}")
+    for name in ("codeword", "syndrome", "located"):
+        if seen[name] != getattr(expected, name):
+            problems.append(f"out_{name} {seen[name]:#x}, expected {getattr(expected, name):#x}")
     return problems
 
 
@@ -443,3 +467,49 @@ async def erasure_detects_second_device(dut):
         assert case.status == ecc.UNCORRECTABLE
         cases.append(case)
     await run_erasure(dut, cases)
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def erasure_localizes_second_device(dut):
+    """A whole second device beside a retired one is uncorrectable and still localized."""
+    rng = random.Random(SEED + 14)
+    await start(dut)
+    cases = []
+    for n in range(20):
+        retired, second = rng.sample(range(10), 2)
+        patterns = [rng.randrange(1, 256) for _ in range(8)]
+        burst = ecc.corrupt_device(ecc.encode_line(ecc.random_line(rng)), second, patterns)
+        case = Expected(burst, retired, label=f"retired {retired}, device {second} faulty throughout")
+        assert case.status == ecc.UNCORRECTABLE and case.device == second, case.label
+        cases.append(case)
+        clean = Expected(ecc.encode_line(ecc.random_line(rng)), retired, label=f"retired {retired}, clean line")
+        cases.append(clean)
+    await run_erasure(dut, cases)
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def decoder_single_device_never_silent(dut):
+    """Random single-device faults, retired device or not: good data or an error status."""
+    rng = random.Random(SEED + 12)
+    await start(dut)
+    lines = []
+    cases = []
+    for n in range(300):
+        line = ecc.random_line(rng)
+        faulty = rng.randrange(10)
+        patterns = [rng.randrange(256) if rng.random() < 0.7 else 0 for _ in range(8)]
+        erased = rng.choice([None, None, faulty, rng.randrange(10)])
+        burst = ecc.corrupt_device(ecc.encode_line(line), faulty, patterns)
+        lines.append(line)
+        cases.append(Expected(burst, erased, label=f"single fault {n}: device {faulty}, retired {erased}"))
+    dut._log.info("decoding %d random single-device faults", len(cases))
+    drive, sample = decoder_port(dut)
+    outputs = await stream(dut, drive, sample, cases, DEC_LATENCY, random.Random(SEED + 13))
+    silent = 0
+    for line, case, seen in zip(lines, cases, outputs):
+        if seen["status"] != ecc.STATUS_CODE[ecc.UNCORRECTABLE] and seen["data"] != line:
+            silent += 1
+            dut._log.error("%s: wrong data without an error status", case.label)
+        problems = compare_decode(case, seen)
+        assert not problems, f"{case.label}: {'; '.join(problems)}"
+    assert silent == 0, f"{silent} single-device faults returned wrong data without an error status"
