@@ -486,7 +486,7 @@ module mdc_dfi_subch
   assign rdret.valid = result_read_q;
   assign rdret.port = result_tag_q.port;
   assign rdret.slot = result_tag_q.slot;
-  assign rdret.data = result_data_q;
+  assign rdret.data = result_error_q ? '0 : result_data_q;
   assign rdret.error = result_error_q;
 
   // Send old data of a read-modify-write to the merge buffer

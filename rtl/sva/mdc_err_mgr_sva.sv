@@ -132,6 +132,9 @@ module mdc_err_mgr_sva
       rdret_valid && !rdret_error |-> $past(dec_status) != DEC_UNCORR && !$past(final_error)
       && rdret_data == $past(dec_data));
 
+  a_error_data_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) rdret_valid && rdret_error |-> rdret_data == '0);
+
   a_uncorrectable_flagged :
   assert property (@(posedge clk) disable iff (!rst_n)
       rdret_valid && $past(dec_status == DEC_UNCORR || final_error) |-> rdret_error);
