@@ -17,7 +17,6 @@ module mdc_err_mgr_sva
     input dec_status_e dec_status,
     input logic dec_erased,
     input logic dec_retry,
-    input logic final_error,
 
     // Results
     input logic rdret_valid,
@@ -31,6 +30,10 @@ module mdc_err_mgr_sva
 );
 
   typedef logic [NUM_DEVICES-1:0] device_set_t;
+
+  logic final_error;
+
+  assign final_error = dec_status == DEC_ABORTED;
 
   symbol_t [CODEWORDS-1:0][NUM_DEVICES-1:0] received;
   symbol_t [CODEWORDS-1:0][NUM_DEVICES-1:0] expected;
@@ -129,6 +132,9 @@ module mdc_err_mgr_sva
       rdret_valid && !rdret_error |-> $past(dec_status) != DEC_UNCORR && !$past(final_error)
       && rdret_data == $past(dec_data));
 
+  a_error_data_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) rdret_valid && rdret_error |-> rdret_data == '0);
+
   a_uncorrectable_flagged :
   assert property (@(posedge clk) disable iff (!rst_n)
       rdret_valid && $past(dec_status == DEC_UNCORR || final_error) |-> rdret_error);
@@ -176,7 +182,6 @@ bind mdc_dfi_subch mdc_err_mgr_sva u_err_mgr_sva (
     .dec_status         (dec_status),
     .dec_erased         (dec_erased),
     .dec_retry          (read_tag_head.retry),
-    .final_error        (final_error),
     .rdret_valid        (rdret.valid),
     .rdret_error        (rdret.error),
     .rdret_data         (rdret.data),
