@@ -60,6 +60,33 @@ async def uncorrectable_line_inside_correctable_chain(dut):
 
 
 @cocotb.test()
+async def write_after_corrected_read_keeps_the_write(dut):
+    """A write queued behind a corrected read lands after that read's write-back."""
+    bench = await start(dut, "err_wb_order")
+    env = bench.env
+    rng = random.Random(1151)
+    lines = [line_at(env, subch=k % 2, rank=0, bg=k, bank=1, row=600, col=20 + k) for k in range(6)]
+    for line in lines:
+        bench.preload(line, random_bytes(rng, LINE))
+        bench.corrupt(line, fault_mask(rng, [rng.randrange(10)], "corrected"))
+
+    # Read each line and write it at once from the same port, so the write is admitted second
+    events = []
+    for index, line in enumerate(lines):
+        port = index % 4
+        events.append(env.masters[port].init_read(line * LINE, LINE, arid=1))
+        events.append(env.masters[port].init_write(line * LINE, random_bytes(rng, LINE), awid=1))
+    for event in events:
+        await event.wait()
+    await bench.check_all()
+    for line in lines:
+        await env.read(3, line * LINE, LINE, arid=2)
+    await bench.settle()
+    env.check_device_contents(lines)
+    env.finish()
+
+
+@cocotb.test()
 async def reread_succeeds_after_transient_fault(dut):
     """A fault gone before the re-read: OKAY with correct data, logged as re-read."""
     bench = await start(dut, "err_retry_good")
@@ -427,7 +454,11 @@ async def random_single_device_faults(dut):
     verdicts = {}
     for _, _, _, _, outcome in bench.observer.outcomes:
         verdicts[outcome.final.verdict] = verdicts.get(outcome.final.verdict, 0) + 1
-    env.log.info("final verdicts of %d lines read: %s", len(bench.observer.outcomes), verdicts)
+    erased = sum(1 for _, _, _, _, outcome in bench.observer.outcomes if outcome.final.erasure is not None)
+    env.log.info("final verdicts of %d lines read: %s, %d decoded with erasure", len(bench.observer.outcomes),
+                 verdicts, erased)
+    if not erased:
+        env.scoreboard.error("no line was decoded with erasure, so no device was retired in the run")
     if verdicts.get("uncorrectable") or bench.observer.waiting:
         env.scoreboard.error("a single-device fault was decoded uncorrectable")
     if not verdicts.get("corrected"):

@@ -5,7 +5,7 @@ import random
 import cocotb
 
 from mdc_tb import ecc
-from mdc_tb.faults import fault_mask, retire, start
+from mdc_tb.faults import LINE, fault_mask, line_at, retire, start
 from mdc_tb.refmodel import SOURCE_SCRUB
 from mdc_tb.regs import RegisterMap
 from mdc_tb.traffic import Outstanding, random_burst, random_bytes
@@ -226,6 +226,41 @@ async def scrub_promotion_under_saturating_traffic(dut):
     # Lines admitted before the stop are read by now, so the walk has no gap
     for subch in range(2):
         walk.check_prefix(subch)
+    env.finish()
+
+
+@cocotb.test()
+async def scrub_meets_port_writes_on_its_lines(dut):
+    """Port writes to lines the scrubber is correcting are never overwritten by a write-back."""
+    bench = await start(dut, "scrub_meet", mark_count=0, registers=small_geometry(folds=False))
+    env = bench.env
+    rng = random.Random(3501)
+    walk = Walk(bench, rng)
+    targets = []
+    for index in range(48):
+        rank, bg, bank, row, col = walk.keys[rng.randrange(256)]
+        subch = rng.randrange(2)
+        line = line_at(env, subch=subch, rank=rank, bg=bg, bank=bank, row=row, col=col)
+        if line in targets:
+            continue
+        targets.append(line)
+        _, key = env.device_key(line)
+        env.phy.dimm.subch[subch].corrupt_stored(key, fault_mask(rng, [rng.randrange(10)], "corrected"))
+
+    # Write every target once while the scrubber passes over them
+    start_cycle = await set_rate(env, 1)
+    for line in targets:
+        await env.cycles(rng.randrange(0, 12))
+        env.masters[rng.randrange(4)].init_write(line * LINE, random_bytes(rng, LINE), awid=3)
+    await env.cycles(400)
+    await set_rate(env, 0)
+    await bench.settle()
+    for line in targets:
+        await env.read(0, line * LINE, LINE, arid=4)
+    await bench.check_all(expect_overflow=None)
+    env.check_device_contents(targets)
+    for subch in range(2):
+        walk.check_rate(subch, start_cycle, 1)
     env.finish()
 
 
