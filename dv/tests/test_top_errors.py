@@ -318,6 +318,14 @@ async def log_fields_and_overflow(dut):
         if value:
             env.scoreboard.error(f"{name} reads {value:#x} on an empty log")
 
+    # Two-line bursts with both lines corrected, so both sub-channels log at about the same time
+    for index in range(3):
+        pair = line_at(env, subch=0, rank=index % 2, bg=index, bank=2, row=321 + index, col=5)
+        for line in (pair, pair + 1):
+            bench.preload(line, random_bytes(rng, LINE))
+            bench.corrupt(line, fault_mask(rng, [rng.randrange(10)], "corrected"))
+        await env.read(index, pair * LINE, 2 * LINE, arid=1)
+
     # Reads of corrected, re-read and failing lines, and RMW reads, spread over the DRAM
     plans = []
     for index in range(20):

@@ -1,6 +1,7 @@
 """Patrol scrub: full walks, rate, promotion, and retirement while scrub reads are in flight."""
 
 import random
+from collections import Counter
 
 import cocotb
 
@@ -62,19 +63,19 @@ class Walk:
                         for t, kind, _ in items if kind == "RD" and t > after)
         return events
 
-    def check_prefix(self, subch, after=0):
-        """Scrub reads cover exactly the first lines of the walk, each read once."""
+    def check_prefix(self, subch):
+        """Scrubbed lines form whole walks and then a prefix of the next, each line once per walk."""
         env = self.bench.env
-        events = self.reads(subch, after)
-        seen = [key for _, key in events]
-        distinct = set(seen)
-        if len(seen) != len(distinct):
-            env.scoreboard.error(f"subch {subch}: {len(seen) - len(distinct)} walk lines read more than once")
-        indices = sorted(self.order[key] for key in distinct)
-        if indices and indices != list(range(len(indices))):
-            missing = sorted(set(range(indices[-1] + 1)) - set(indices))[:4]
-            env.scoreboard.error(f"subch {subch}: walk lines {missing} skipped before line {indices[-1]}")
-        return len(distinct)
+        counts = Counter(key for _, s, key, _, _ in self.bench.observer.outcomes if s == subch and key in self.order)
+        passes = max(counts.values(), default=0)
+        for level in range(1, passes + 1):
+            indices = sorted(self.order[key] for key, count in counts.items() if count >= level)
+            if indices != list(range(len(indices))):
+                missing = sorted(set(range(indices[-1] + 1)) - set(indices))[:4]
+                env.scoreboard.error(f"subch {subch}: walk {level} skipped lines {missing} before line {indices[-1]}")
+            if level < passes and len(indices) != len(self.keys):
+                env.scoreboard.error(f"subch {subch}: walk {level + 1} started after {len(indices)} lines")
+        return sum(counts.values())
 
     def check_rate(self, subch, start_cycle, interval, after=0):
         """The i-th scrub read issues no earlier than i credits allow."""
@@ -145,6 +146,14 @@ async def full_walk_finds_planted_faults_beside_traffic(dut):
             planted.append((subch, key))
     env.log.info("planted %d corrected faults", len(planted))
 
+    # Add a fault gone before the re-read on each sub-channel, and one that stays, late in the walk
+    retried = [(subch, walk.keys[100 + 17 * subch]) for subch in range(2)]
+    failing = (1, walk.keys[-5])
+    for subch, key in retried:
+        env.phy.dimm.subch[subch].add_line_fault(key, fault_mask(rng, [2, 7], "uncorrectable"), transient=True)
+    env.phy.dimm.subch[1].add_line_fault(failing[1], fault_mask(rng, [0, 4], "uncorrectable"))
+    assert not set(retried + [failing]) & set(planted)
+
     # Scrub beside four ports of traffic until both walks complete
     interval = 3
     lines = len(walk.keys)
@@ -178,7 +187,53 @@ async def full_walk_finds_planted_faults_beside_traffic(dut):
         env.scoreboard.error(f"write-backs at {sorted(fixed - set(planted))[:3]} not planted, "
                              f"planted faults {sorted(set(planted) - fixed)[:3]} not written back")
     await bench.check_all()
+    if bench.observer.writes_after(failing, 0):
+        env.scoreboard.error(f"subch 1 {failing[1]}: a scrub line that stayed uncorrectable was written")
+    env.phy.dimm.subch[1].read_faults.clear()
     walk.check_memory()
+    for subch in range(2):
+        env.log.info("subch %d: %d walk lines scrubbed", subch, walk.check_prefix(subch))
+    env.finish()
+
+
+@cocotb.test()
+async def scrub_stop_keeps_position_and_clears_credits(dut):
+    """INTERVAL 0 stops the walk where it is and drops the credits that traffic held back."""
+    bench = await start(dut, "scrub_stop", mark_count=0, registers=small_geometry(folds=False))
+    env = bench.env
+    rng = random.Random(3601)
+    walk = Walk(bench, rng)
+    interval = 4
+
+    # Hold the scrubber back with traffic so that it owes credits, then stop it
+    stop = []
+    ports = [cocotb.start_soon(traffic(env, port, random.Random(3610 + port), stop, outstanding=24))
+             for port in range(4)]
+    await env.cycles(300)
+    await set_rate(env, interval, promote=0)
+    await env.cycles(1500)
+    await set_rate(env, 0)
+    stop.append(True)
+    for port in ports:
+        await port
+    await bench.settle()
+    before = [len(walk.reads(subch)) for subch in range(2)]
+    env.log.info("scrub reads while held back: %s", before)
+
+    # Restart without traffic: the rate counts from the restart, and the walk goes on
+    mark = 4 * env.now()
+    restart = await set_rate(env, interval, promote=0)
+    await env.cycles(800)
+    await set_rate(env, 0)
+    await bench.settle()
+    for subch in range(2):
+        walk.check_rate(subch, restart, interval, after=mark)
+        after = len(walk.reads(subch, after=mark))
+        env.log.info("subch %d: %d scrub reads in 800 cycles after the restart", subch, after)
+        if after < 800 // interval - 8:
+            env.scoreboard.error(f"subch {subch}: only {after} scrub reads in 800 idle cycles at interval {interval}")
+        walk.check_prefix(subch)
+    await bench.check_all()
     env.finish()
 
 
