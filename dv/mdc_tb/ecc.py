@@ -87,8 +87,13 @@ def burst_to_codewords(burst):
 def codewords_to_burst(codewords):
     burst = 0
     for k, symbols in enumerate(codewords):
+        low = 0
+        high = 0
         for d, value in enumerate(symbols):
-            burst = put_symbol(burst, k, d, int(value))
+            value = int(value)
+            low |= (value & 0xF) << (4 * d)
+            high |= (value >> 4) << (4 * d)
+        burst |= (low | (high << BEAT_BITS)) << (2 * BEAT_BITS * k)
     return burst
 
 
@@ -111,6 +116,25 @@ def encode_line(data, poison=False):
             symbols[9] ^= POISON_XOR
         codewords.append(symbols)
     return codewords_to_burst(codewords)
+
+
+def encode_lines(lines):
+    """Encode many 64-byte lines at once.
+
+    The check symbols are linear in the message, so they come from one field matrix product
+    with the library's check symbols of the eight unit messages.
+    """
+    if not lines:
+        return []
+    global _UNIT_CHECKS
+    if _UNIT_CHECKS is None:
+        _UNIT_CHECKS = GF([encode_codeword([int(i == j) for j in range(8)])[8:] for i in range(8)])
+    messages = GF(np.frombuffer(b"".join(bytes(data) for data in lines), dtype=np.uint8).reshape(-1, 8))
+    words = np.hstack([np.asarray(messages), np.asarray(messages @ _UNIT_CHECKS)]).tolist()
+    return [codewords_to_burst(words[CODEWORDS * i:CODEWORDS * (i + 1)]) for i in range(len(lines))]
+
+
+_UNIT_CHECKS = None
 
 
 def syndromes(symbols):

@@ -181,3 +181,8 @@ def test_poison_uncorrectable_under_erasure(rng):
     for retired in range(10):
         _, status, _, _ = ecc.decode_burst(ecc.encode_line(data, poison=True), erase_device=retired)
         assert status == ecc.UNCORRECTABLE
+
+
+def test_batch_encoding_matches(rng):
+    lines = [ecc.random_line(rng) for _ in range(20)]
+    assert ecc.encode_lines(lines) == [ecc.encode_line(data) for data in lines]

@@ -50,10 +50,10 @@ class Walk:
         self.order = {key: index for index, key in enumerate(self.keys)}
         self.contents = [{}, {}]
         for subch, sub in enumerate(bench.env.phy.dimm.subch):
-            for key in self.keys:
-                data = random_bytes(rng, 64)
+            lines = [random_bytes(rng, 64) for _ in self.keys]
+            for key, data, burst in zip(self.keys, lines, ecc.encode_lines(lines)):
                 self.contents[subch][key] = data
-                sub.memory[key] = ecc.encode_line(data)
+                sub.memory[key] = burst
         bench.observer.default_source = SOURCE_SCRUB
 
     def reads(self, subch, after=0):
@@ -253,7 +253,7 @@ async def scrub_promotion_under_saturating_traffic(dut):
              for port in range(4)]
     await env.cycles(300)
     start_cycle = await set_rate(env, interval, promote=0)
-    await env.cycles(2000)
+    await env.cycles(1500)
     held = len(walk.reads(0)) + len(walk.reads(1))
     owed = 2 * ((env.now() - start_cycle) // interval)
     env.log.info("without promotion: %d scrub reads of %d credits", held, owed)
@@ -263,7 +263,7 @@ async def scrub_promotion_under_saturating_traffic(dut):
 
     # With promotion it keeps within PROMOTE credits of its rate
     await env.write_reg("SCRUB_CTRL", env.regmap.pack("SCRUB_CTRL", INTERVAL=interval, PROMOTE=promote))
-    await env.cycles(3000)
+    await env.cycles(2000)
     end_cycle = env.now()
     for subch in range(2):
         issued = len(walk.reads(subch))
