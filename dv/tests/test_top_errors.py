@@ -304,6 +304,27 @@ async def second_candidate_raises_interrupt_not_retired(dut):
 
 
 @cocotb.test()
+async def device_count_stops_at_255(dut):
+    """A device localized on more than 255 lines keeps a count of 255."""
+    bench = await start(dut, "err_count_limit", mark_count=0)
+    env = bench.env
+    env.phy.dimm.subch[0].set_device_fault(0, 9, "flip", 0x5)
+    base = 0x4_0000_0000
+    for line in range(base // LINE, base // LINE + 9 * 64):
+        bench.observer.tag(line, SOURCE_READ)
+    for index in range(9):
+        await env.read(index % 4, base + index * 4096, 4096, arid=index % 2)
+    await bench.settle()
+    count = bench.model.device_count(0, 0, 9)
+    env.log.info("model count of device 9 on sub-channel A rank 0: %d", count)
+    if count != 255:
+        env.scoreboard.error(f"the run localized device 9 only {count} times, short of the limit")
+    await bench.check_all(expect_overflow=True)
+    env.phy.dimm.subch[0].clear_device_faults()
+    env.finish()
+
+
+@cocotb.test()
 async def log_fields_and_overflow(dut):
     """Log entries of every source and verdict, field by field, then overflow, pop and clear."""
     bench = await start(dut, "err_log", mark_count=0)
