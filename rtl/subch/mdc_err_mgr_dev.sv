@@ -107,7 +107,7 @@ module mdc_err_mgr_dev
         slot_marked = marked_q[slot] || software;
         slot_device = software ? retire_device : device_q[slot];
         marked_event[slot] <= 1'b0;
-        retired_event[slot] <= software;
+        retired_event[slot] <= 1'b0;
         candidate_event[slot] <= 1'b0;
         if (software) begin
           marked_q[slot]  <= 1'b1;
@@ -140,7 +140,9 @@ module mdc_err_mgr_dev
   assign candidate_device = candidate_device_q;
   assign fault_count = count_q;
   assign event_marked = marked_event != '0;
-  assign event_retired = retired_event != '0;
+  // Raise a software retirement in the cycle of its write, so the next read
+  // of INT_STATUS already shows it
+  assign event_retired = retired_event != '0 || retire_valid;
   assign event_candidate = candidate_event != '0;
 
 endmodule
