@@ -496,7 +496,10 @@ module mdc_dfi_subch
   assign wdb.mrg_poison = result_poison_q;
 
   // Write a corrected line back at its entry
-  assign wdb.wb_announce = dec_valid && line_write_back;
+  // The announce comes from decoder registers alone, so the admission path does
+  // not wait for the tag lookup. A corrected RMW read holds admission off for a
+  // cycle that it did not need.
+  assign wdb.wb_announce = dec_valid && dec_status == DEC_CORR && !dec_erased;
   assign wdb.wb_valid = result_write_back_q;
   assign wdb.wb_idx = result_tag_q.qidx;
   assign wdb.wb_data = result_data_q;
