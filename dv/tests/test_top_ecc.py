@@ -105,20 +105,51 @@ async def two_device_fault_is_slverr_on_that_line(dut):
 
 @cocotb.test()
 async def uncorrectable_inside_correctable_run(dut):
-    """One uncorrectable line inside a run of corrected ones; only its beats get SLVERR."""
+    """One uncorrectable line inside a run of corrected ones; only its beats get SLVERR.
+
+    The corrected lines are written back, so a second read finds them clean.
+    """
     env = Env(dut, "ecc_run")
     rng = random.Random(151)
     await env.bring_up()
     address = 0x43000000
     lines = 8
+    bad_index = 4
     await written(env, rng, address, lines)
+    clean_bursts = {}
     for index in range(lines):
         line = address // LINE + index
-        if index == 4:
+        clean_bursts[line] = env.device_burst(line)
+        if index == bad_index:
             corrupt(env, line, [1, 7], rng)
         else:
             corrupt(env, line, [rng.randrange(10)], rng)
+    bad_burst = env.device_burst(address // LINE + bad_index)
     result = await env.read(0, address, lines * LINE, arid=6)
     env.log.info("run of %d lines answered %s", lines, result.resp)
     await env.drain()
+    await env.wait_idle()
+
+    # Check the write-backs in the device model
+    env.log.info("checking that the corrected lines were written back")
+    for index in range(lines):
+        line = address // LINE + index
+        held = env.device_burst(line)
+        if index == bad_index:
+            if held != bad_burst:
+                env.scoreboard.error(f"uncorrectable line {line * LINE:#x} was rewritten")
+        elif held != clean_bursts[line]:
+            env.scoreboard.error(f"corrected line {line * LINE:#x} was not written back")
+
+    # Count one corrected verdict per line, and none on the second read
+    corrected = [await env.read_reg(f"ERRCNT{subch}_CORRECTED") for subch in range(2)]
+    uncorrectable = [await env.read_reg(f"ERRCNT{subch}_UNCORR") for subch in range(2)]
+    if sum(corrected) != lines - 1 or sum(uncorrectable) != 1:
+        env.scoreboard.error(f"counters CORRECTED {corrected} UNCORR {uncorrectable}, expected 7 and 1 in all")
+    env.log.info("reading the run again")
+    await env.read(0, address, lines * LINE, arid=6)
+    await env.drain()
+    again = [await env.read_reg(f"ERRCNT{subch}_CORRECTED") for subch in range(2)]
+    if again != corrected:
+        env.scoreboard.error(f"second read of written-back lines counted corrections: {corrected} -> {again}")
     env.finish()
