@@ -828,6 +828,8 @@ the first field changing fastest: bank group, column, bank, rank (only with
 ``GEOMETRY.TWO_RANKS``) and row. It covers rows 0 to the smaller of
 ``SCRUB_ROWS.LAST`` and ``2^ROW_BITS - 1`` and then starts again at row 0. The
 walk runs on DRAM locations, so the regions and the XOR fold do not change it.
+Scrub lines are admitted in walk order, and the queue may read them in any order,
+as it does with other reads of different lines.
 
 While ``STATUS.RUNNING`` is 1 and ``SCRUB_CTRL.INTERVAL`` is not 0, the scrubber
 gains one credit every ``INTERVAL`` cycles, and it offers a line to admission
