@@ -60,6 +60,33 @@ async def uncorrectable_line_inside_correctable_chain(dut):
 
 
 @cocotb.test()
+async def write_after_corrected_read_keeps_the_write(dut):
+    """A write queued behind a corrected read lands after that read's write-back."""
+    bench = await start(dut, "err_wb_order")
+    env = bench.env
+    rng = random.Random(1151)
+    lines = [line_at(env, subch=k % 2, rank=0, bg=k, bank=1, row=600, col=20 + k) for k in range(6)]
+    for line in lines:
+        bench.preload(line, random_bytes(rng, LINE))
+        bench.corrupt(line, fault_mask(rng, [rng.randrange(10)], "corrected"))
+
+    # Read each line and write it at once from the same port, so the write is admitted second
+    events = []
+    for index, line in enumerate(lines):
+        port = index % 4
+        events.append(env.masters[port].init_read(line * LINE, LINE, arid=1))
+        events.append(env.masters[port].init_write(line * LINE, random_bytes(rng, LINE), awid=1))
+    for event in events:
+        await event.wait()
+    await bench.check_all()
+    for line in lines:
+        await env.read(3, line * LINE, LINE, arid=2)
+    await bench.settle()
+    env.check_device_contents(lines)
+    env.finish()
+
+
+@cocotb.test()
 async def reread_succeeds_after_transient_fault(dut):
     """A fault gone before the re-read: OKAY with correct data, logged as re-read."""
     bench = await start(dut, "err_retry_good")
@@ -105,6 +132,7 @@ async def reread_fails_returns_slverr(dut):
     for event in [slow] + fast:
         await event.wait()
     await bench.check_all()
+    await env.cycles(2)
     if int(dut.irq.value) != 0:
         env.scoreboard.error("irq high with every INT_ENABLE bit clear")
     env.finish()
@@ -167,6 +195,7 @@ async def retirement_by_count(dut):
         await env.cycles(20)
         if index == 3:
             await bench.settle()
+            await env.cycles(2)
             if int(dut.irq.value) != 1:
                 env.scoreboard.error("irq low after the fourth localized line with DEV_RETIRED enabled")
     for line in neighbours:
@@ -179,6 +208,7 @@ async def retirement_by_count(dut):
     env.log.info("%d of %d lines written back before retirement", written, len(lines))
     if written != 4:
         env.scoreboard.error(f"{written} write-backs, expected the 4 lines before retirement")
+    await env.cycles(2)
     if int(dut.irq.value) != 0:
         env.scoreboard.error("irq still high after INT_STATUS was cleared")
     env.phy.dimm.subch[1].clear_device_faults()
@@ -262,6 +292,7 @@ async def second_candidate_raises_interrupt_not_retired(dut):
         await env.read(0, line * LINE, LINE, arid=1)
         await env.cycles(20)
     await bench.settle()
+    await env.cycles(2)
     if int(dut.irq.value) != 1:
         env.scoreboard.error("irq low with DEV_CANDIDATE set and enabled")
     await bench.check_all()
@@ -286,6 +317,14 @@ async def log_fields_and_overflow(dut):
         value = await env.read_reg(name)
         if value:
             env.scoreboard.error(f"{name} reads {value:#x} on an empty log")
+
+    # Two-line bursts with both lines corrected, so both sub-channels log at about the same time
+    for index in range(3):
+        pair = line_at(env, subch=0, rank=index % 2, bg=index, bank=2, row=321 + index, col=5)
+        for line in (pair, pair + 1):
+            bench.preload(line, random_bytes(rng, LINE))
+            bench.corrupt(line, fault_mask(rng, [rng.randrange(10)], "corrected"))
+        await env.read(index, pair * LINE, 2 * LINE, arid=1)
 
     # Reads of corrected, re-read and failing lines, and RMW reads, spread over the DRAM
     plans = []
@@ -391,7 +430,7 @@ async def random_single_device_faults(dut):
     async def inject():
         # Plant transient, stored and whole-rank faults, one device per rank and sub-channel
         while not done:
-            await env.cycles(rng.randrange(20, 60))
+            await env.cycles(rng.randrange(4, 12))
             line = (base + rng.randrange(span)) // LINE
             subch, key = env.device_key(line)
             device = faulty[(subch, key[0])]
@@ -402,11 +441,13 @@ async def random_single_device_faults(dut):
                 dimm.subch[subch].add_line_fault(key, mask, transient=True)
             elif key in dimm.subch[subch].memory:
                 dimm.subch[subch].corrupt_stored(key, mask)
-            if rng.random() < 0.02:
-                subch, rank = rng.choice(list(faulty))
-                dimm.subch[subch].set_device_fault(rank, faulty[(subch, rank)], "flip", rng.randrange(1, 16))
+            if env.now() > dead_from and not dimm.subch[subch].device_faults:
+                env.log.info("device %d of sub-channel %d rank 0 fails at cycle %d", faulty[(subch, 0)], subch,
+                             env.now())
+                dimm.subch[subch].set_device_fault(0, faulty[(subch, 0)], "flip", rng.randrange(1, 16))
 
     done = False
+    dead_from = env.now() + 1500
     injector = cocotb.start_soon(inject())
     mix = RandomMix(base=base, span=span, read_share=0.6, max_bytes=512, sizes=(2, 3, 4, 5), outstanding=8)
     tasks = [cocotb.start_soon(random_traffic(env, port, random.Random(2110 + port), 60, mix)) for port in range(4)]
@@ -421,7 +462,11 @@ async def random_single_device_faults(dut):
     verdicts = {}
     for _, _, _, _, outcome in bench.observer.outcomes:
         verdicts[outcome.final.verdict] = verdicts.get(outcome.final.verdict, 0) + 1
-    env.log.info("final verdicts of %d lines read: %s", len(bench.observer.outcomes), verdicts)
+    erased = sum(1 for _, _, _, _, outcome in bench.observer.outcomes if outcome.final.erasure is not None)
+    env.log.info("final verdicts of %d lines read: %s, %d decoded with erasure", len(bench.observer.outcomes),
+                 verdicts, erased)
+    if not erased:
+        env.scoreboard.error("no line was decoded with erasure, so no device was retired in the run")
     if verdicts.get("uncorrectable") or bench.observer.waiting:
         env.scoreboard.error("a single-device fault was decoded uncorrectable")
     if not verdicts.get("corrected"):

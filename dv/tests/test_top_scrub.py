@@ -1,11 +1,12 @@
 """Patrol scrub: full walks, rate, promotion, and retirement while scrub reads are in flight."""
 
 import random
+from collections import Counter
 
 import cocotb
 
 from mdc_tb import ecc
-from mdc_tb.faults import fault_mask, retire, start
+from mdc_tb.faults import LINE, fault_mask, line_at, retire, start
 from mdc_tb.refmodel import SOURCE_SCRUB
 from mdc_tb.regs import RegisterMap
 from mdc_tb.traffic import Outstanding, random_burst, random_bytes
@@ -49,10 +50,10 @@ class Walk:
         self.order = {key: index for index, key in enumerate(self.keys)}
         self.contents = [{}, {}]
         for subch, sub in enumerate(bench.env.phy.dimm.subch):
-            for key in self.keys:
-                data = random_bytes(rng, 64)
+            lines = [random_bytes(rng, 64) for _ in self.keys]
+            for key, data, burst in zip(self.keys, lines, ecc.encode_lines(lines)):
                 self.contents[subch][key] = data
-                sub.memory[key] = ecc.encode_line(data)
+                sub.memory[key] = burst
         bench.observer.default_source = SOURCE_SCRUB
 
     def reads(self, subch, after=0):
@@ -62,19 +63,19 @@ class Walk:
                         for t, kind, _ in items if kind == "RD" and t > after)
         return events
 
-    def check_prefix(self, subch, after=0):
-        """Scrub reads cover exactly the first lines of the walk, each read once."""
+    def check_prefix(self, subch):
+        """Scrubbed lines form whole walks and then a prefix of the next, each line once per walk."""
         env = self.bench.env
-        events = self.reads(subch, after)
-        seen = [key for _, key in events]
-        distinct = set(seen)
-        if len(seen) != len(distinct):
-            env.scoreboard.error(f"subch {subch}: {len(seen) - len(distinct)} walk lines read more than once")
-        indices = sorted(self.order[key] for key in distinct)
-        if indices and indices != list(range(len(indices))):
-            missing = sorted(set(range(indices[-1] + 1)) - set(indices))[:4]
-            env.scoreboard.error(f"subch {subch}: walk lines {missing} skipped before line {indices[-1]}")
-        return len(distinct)
+        counts = Counter(key for _, s, key, _, _ in self.bench.observer.outcomes if s == subch and key in self.order)
+        passes = max(counts.values(), default=0)
+        for level in range(1, passes + 1):
+            indices = sorted(self.order[key] for key, count in counts.items() if count >= level)
+            if indices != list(range(len(indices))):
+                missing = sorted(set(range(indices[-1] + 1)) - set(indices))[:4]
+                env.scoreboard.error(f"subch {subch}: walk {level} skipped lines {missing} before line {indices[-1]}")
+            if level < passes and len(indices) != len(self.keys):
+                env.scoreboard.error(f"subch {subch}: walk {level + 1} started after {len(indices)} lines")
+        return sum(counts.values())
 
     def check_rate(self, subch, start_cycle, interval, after=0):
         """The i-th scrub read issues no earlier than i credits allow."""
@@ -145,6 +146,14 @@ async def full_walk_finds_planted_faults_beside_traffic(dut):
             planted.append((subch, key))
     env.log.info("planted %d corrected faults", len(planted))
 
+    # Add a fault gone before the re-read on each sub-channel, and one that stays, late in the walk
+    retried = [(subch, walk.keys[100 + 17 * subch]) for subch in range(2)]
+    failing = (1, walk.keys[-5])
+    for subch, key in retried:
+        env.phy.dimm.subch[subch].add_line_fault(key, fault_mask(rng, [2, 7], "uncorrectable"), transient=True)
+    env.phy.dimm.subch[1].add_line_fault(failing[1], fault_mask(rng, [0, 4], "uncorrectable"))
+    assert not set(retried + [failing]) & set(planted)
+
     # Scrub beside four ports of traffic until both walks complete
     interval = 3
     lines = len(walk.keys)
@@ -167,15 +176,64 @@ async def full_walk_finds_planted_faults_beside_traffic(dut):
     if finished is None:
         env.scoreboard.error(f"SCRUB_WALKS did not count a walk of both sub-channels within {limit} cycles")
 
-    # Every line read once per walk, at the programmed rate, and every planted fault written back
+    # Every line read in the walk, at the programmed rate, and every planted fault written back
     for subch in range(2):
         walk.check_rate(subch, start_cycle, interval)
+        unread = set(walk.keys) - {key for _, key in walk.reads(subch)}
+        if unread:
+            env.scoreboard.error(f"subch {subch}: {len(unread)} walk lines never read, such as {sorted(unread)[0]}")
     fixed = {(subch, key) for _, subch, key, _, outcome in bench.observer.outcomes if outcome.write_back}
     if fixed != set(planted):
         env.scoreboard.error(f"write-backs at {sorted(fixed - set(planted))[:3]} not planted, "
                              f"planted faults {sorted(set(planted) - fixed)[:3]} not written back")
     await bench.check_all()
+    if bench.observer.writes_after(failing, 0):
+        env.scoreboard.error(f"subch 1 {failing[1]}: a scrub line that stayed uncorrectable was written")
+    env.phy.dimm.subch[1].read_faults.clear()
     walk.check_memory()
+    for subch in range(2):
+        env.log.info("subch %d: %d walk lines scrubbed", subch, walk.check_prefix(subch))
+    env.finish()
+
+
+@cocotb.test()
+async def scrub_stop_keeps_position_and_clears_credits(dut):
+    """INTERVAL 0 stops the walk where it is and drops the credits that traffic held back."""
+    bench = await start(dut, "scrub_stop", mark_count=0, registers=small_geometry(folds=False))
+    env = bench.env
+    rng = random.Random(3601)
+    walk = Walk(bench, rng)
+    interval = 4
+
+    # Hold the scrubber back with traffic so that it owes credits, then stop it
+    stop = []
+    ports = [cocotb.start_soon(traffic(env, port, random.Random(3610 + port), stop, outstanding=24))
+             for port in range(4)]
+    await env.cycles(300)
+    await set_rate(env, interval, promote=0)
+    await env.cycles(1500)
+    await set_rate(env, 0)
+    stop.append(True)
+    for port in ports:
+        await port
+    await bench.settle()
+    before = [len(walk.reads(subch)) for subch in range(2)]
+    env.log.info("scrub reads while held back: %s", before)
+
+    # Restart without traffic: the rate counts from the restart, and the walk goes on
+    mark = 4 * env.now()
+    restart = await set_rate(env, interval, promote=0)
+    await env.cycles(800)
+    await set_rate(env, 0)
+    await bench.settle()
+    for subch in range(2):
+        walk.check_rate(subch, restart, interval, after=mark)
+        after = len(walk.reads(subch, after=mark))
+        env.log.info("subch %d: %d scrub reads in 800 cycles after the restart", subch, after)
+        if after < 800 // interval - 8:
+            env.scoreboard.error(f"subch {subch}: only {after} scrub reads in 800 idle cycles at interval {interval}")
+        walk.check_prefix(subch)
+    await bench.check_all()
     env.finish()
 
 
@@ -195,7 +253,7 @@ async def scrub_promotion_under_saturating_traffic(dut):
              for port in range(4)]
     await env.cycles(300)
     start_cycle = await set_rate(env, interval, promote=0)
-    await env.cycles(2000)
+    await env.cycles(1500)
     held = len(walk.reads(0)) + len(walk.reads(1))
     owed = 2 * ((env.now() - start_cycle) // interval)
     env.log.info("without promotion: %d scrub reads of %d credits", held, owed)
@@ -205,7 +263,7 @@ async def scrub_promotion_under_saturating_traffic(dut):
 
     # With promotion it keeps within PROMOTE credits of its rate
     await env.write_reg("SCRUB_CTRL", env.regmap.pack("SCRUB_CTRL", INTERVAL=interval, PROMOTE=promote))
-    await env.cycles(3000)
+    await env.cycles(2000)
     end_cycle = env.now()
     for subch in range(2):
         issued = len(walk.reads(subch))
@@ -214,12 +272,50 @@ async def scrub_promotion_under_saturating_traffic(dut):
         if issued < owed:
             env.scoreboard.error(f"subch {subch}: {issued} scrub reads after promotion, expected at least {owed}")
         walk.check_rate(subch, start_cycle, interval)
-        walk.check_prefix(subch)
     stop.append(True)
     for port in ports:
         await port
     await set_rate(env, 0)
     await bench.check_all()
+
+    # Lines admitted before the stop are read by now, so the walk has no gap
+    for subch in range(2):
+        walk.check_prefix(subch)
+    env.finish()
+
+
+@cocotb.test()
+async def scrub_meets_port_writes_on_its_lines(dut):
+    """Port writes to lines the scrubber is correcting are never overwritten by a write-back."""
+    bench = await start(dut, "scrub_meet", mark_count=0, registers=small_geometry(folds=False))
+    env = bench.env
+    rng = random.Random(3501)
+    walk = Walk(bench, rng)
+    targets = []
+    for index in range(48):
+        rank, bg, bank, row, col = walk.keys[rng.randrange(256)]
+        subch = rng.randrange(2)
+        line = line_at(env, subch=subch, rank=rank, bg=bg, bank=bank, row=row, col=col)
+        if line in targets:
+            continue
+        targets.append(line)
+        _, key = env.device_key(line)
+        env.phy.dimm.subch[subch].corrupt_stored(key, fault_mask(rng, [rng.randrange(10)], "corrected"))
+
+    # Write every target once while the scrubber passes over them
+    start_cycle = await set_rate(env, 1)
+    for line in targets:
+        await env.cycles(rng.randrange(0, 12))
+        env.masters[rng.randrange(4)].init_write(line * LINE, random_bytes(rng, LINE), awid=3)
+    await env.cycles(400)
+    await set_rate(env, 0)
+    await bench.settle()
+    for line in targets:
+        await env.read(0, line * LINE, LINE, arid=4)
+    await bench.check_all(expect_overflow=None)
+    env.check_device_contents(targets)
+    for subch in range(2):
+        walk.check_rate(subch, start_cycle, 1)
     env.finish()
 
 
