@@ -211,15 +211,114 @@ DFI vectors are packed as ``[sub-channel][phase][bits]``. Sub-channel 0 is A
 and 1 is B. Within a phase, ``dfi_wrdata[79:40]`` and ``dfi_rddata[79:40]``
 carry the later beat.
 
-Bring-up
---------
+Bring-up and initialization
+---------------------------
 
-After reset, software programs the timing, geometry, refresh, region and fold
-registers, sets ``CTRL.DRAM_RESET_N`` and ``CTRL.INIT_START``, waits for
-``STATUS.INIT_COMPLETE``, and then sets ``CTRL.ENABLE``. The block issues no DFI
-command before ``STATUS.RUNNING`` (``ENABLE`` and init complete). The DRAM
-mode-register initialization sequence is not yet part of the block (see the
-known issues in the README), so the testbench device model starts ready.
+After reset, you program the timing, geometry, refresh, region and fold
+registers, set ``CTRL.DRAM_RESET_N`` and ``CTRL.INIT_START``, wait for
+``STATUS.INIT_COMPLETE`` and set ``CTRL.ENABLE``. ``STATUS.RUNNING`` (``ENABLE``
+and init complete) is then 1. You then load the DRAM initialization sequence
+into the command list of the initialization sequencer and start it. Normal
+scheduling begins in the cycle after ``INIT_STATUS.DONE`` becomes 1, and AXI
+requests accepted before then are held in the queues.
+
+Scheduling is the state in which ``STATUS.RUNNING`` is 1 and either
+``INIT_STATUS.DONE`` or ``INIT_CTRL.SKIP`` is 1. The block issues no DFI command
+before ``STATUS.RUNNING``. Between ``STATUS.RUNNING`` and scheduling it issues
+only the MRW commands of the list, in phase 2. Refresh, power management and
+every queued request wait for scheduling, and the refresh interval count
+starts when scheduling begins.
+
+If your system needs no mode-register setup from the block, for example with a
+DRAM that firmware has already initialized, set ``INIT_CTRL.SKIP`` before or
+after ``CTRL.ENABLE``. Scheduling then begins with ``STATUS.RUNNING`` and the
+list is not used. ``SKIP`` resets to 0.
+
+A reset of the block clears ``INIT_STATUS.DONE`` and drives ``dfi_reset_n`` low,
+which resets the DRAM. After every reset you must run the list again or set
+``SKIP``.
+
+Command list
+~~~~~~~~~~~~
+
+The list has 64 entries, ``SEQn_ENTRY`` for n = 0 to 63. It is held in flops,
+because 2,048 bits lie under the size at which the block uses a RAM macro and
+the list is read by software and by the sequencer. The sequencer runs the
+entries one at a time from entry 0 upward and stops at the first DONE entry.
+Bits 31 to 29 of an entry hold its opcode. Bits that an opcode does not use are
+ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Fields
+     - Action
+   * - 0
+     - DONE
+     - None
+     - Ends the list. ``INIT_STATUS.DONE`` becomes 1 and ``BUSY`` 0.
+   * - 1
+     - MRW
+     - ``[28]`` RCD, ``[27:26]`` sub-channels (bit 26 A, bit 27 B),
+       ``[25:24]`` ranks (bit 24 rank 0, bit 25 rank 1), ``[15:8]`` mode
+       register address, ``[7:0]`` data
+     - One MRW for each selected rank and sub-channel
+   * - 2
+     - WAIT
+     - ``[23:0]`` cycles
+     - Holds the list for the given number of controller cycles
+   * - 3
+     - RESET
+     - ``[0]`` level
+     - Sets the sequencer's DRAM reset level, 0 to assert and 1 to release
+   * - 4 to 7
+     -
+     -
+     - Illegal. The sequencer stops with ``INIT_STATUS.ERR``.
+
+An MRW entry issues its commands rank by rank, rank 0 first. For one rank it
+issues an MRW with ``mr_rcd`` equal to RCD and the entry's address and data on
+every selected sub-channel. The MRWs of the two sub-channels to one rank may
+issue in the same cycle or in different cycles. Rank 1 is skipped while
+``GEOMETRY.TWO_RANKS`` is 0, and an entry with no rank or no sub-channel
+selected issues nothing. An RCD control-word write (RCD = 1) is an MRW command
+like any other and follows the same timing rules on the rank given. Every MRW
+meets the MRW rows of the timing rules, so consecutive MRWs to one rank are at
+least ``max(T_MRD, T_MRW)`` apart without a WAIT entry.
+
+The first command after a WAIT of ``n`` cycles appears on the DFI at least
+``n`` cycles after the last command before it. A WAIT of 0 has no effect.
+
+``dfi_reset_n`` is low while ``CTRL.DRAM_RESET_N`` is 0 or the sequencer's
+reset level is 0. The level is 1 after reset. A RESET entry changes
+``dfi_reset_n`` at most 4 cycles after the last MRW command or the last change
+of ``dfi_reset_n`` before it, plus ``n + 2`` cycles for each WAIT of ``n`` cycles
+in between. A WAIT of ``n`` cycles right after a RESET entry holds the next
+command for at least ``n`` cycles after ``dfi_reset_n`` changes. Use such a WAIT
+for the DRAM's reset timing.
+
+The sequence also ends, with ``INIT_STATUS.ERR`` set and ``DONE`` left at 0,
+after entry 63 when it is not DONE and at an illegal opcode. Scheduling then
+does not begin until you set ``SKIP`` or reset the block.
+``INIT_STATUS.POINTER`` gives the entry in progress, or the last entry run once
+the sequencer has stopped.
+
+Loading and starting
+~~~~~~~~~~~~~~~~~~~~
+
+You write the entries with ordinary APB writes and start the list by writing
+``INIT_CTRL`` with ``START`` set. ``INIT_STATUS.BUSY`` is 1 from that write
+until the list ends. These accesses are refused with ``PSLVERR`` and have no
+effect:
+
+* a write to ``SEQn_ENTRY`` or to ``INIT_CTRL`` while ``INIT_STATUS.BUSY`` is 1,
+* a write to ``INIT_CTRL`` with ``START`` set while ``STATUS.RUNNING`` is 0,
+  while ``INIT_STATUS.DONE`` is 1, or with ``SKIP`` set in the written value.
+
+A start clears ``ERR`` and sets ``POINTER`` to 0. The list runs once per reset
+when it reaches DONE. Later mode changes use the run-time MRW register.
 
 AXI behaviour
 -------------
@@ -500,11 +599,11 @@ offset of the two commands of the rule (``cdiv(n) = ceil(n / 4)``, never below
    * - ACT, ACT
      - rank, other bank group
      - ``T_RRD_S``
-     - ``cdiv(RRD_S)``
+     - ``max(2, cdiv(RRD_S))``
    * - ACT, ACT
      - bank group
      - ``T_RRD_L``
-     - ``cdiv(RRD_L)``
+     - ``max(3, cdiv(RRD_L))``
    * - Five ACT
      - rank
      - ``T_FAW`` from the first to the fifth
@@ -565,22 +664,34 @@ offset of the two commands of the rule (``cdiv(n) = ceil(n / 4)``, never below
      - rank
      - ``T_RFC``
      - ``cdiv(RFC)``
-   * - REFSB, ACT
-     - bank index
-     - ``T_RFCSB``
-     - ``cdiv(RFCSB)``
    * - RFMAB, any
      - rank
      - ``T_RFM``
      - ``cdiv(RFM)``
-   * - RFMSB, ACT
+   * - REFSB; ACT, REFSB or RFMSB
+     - bank index
+     - ``T_RFCSB``
+     - ``cdiv(RFCSB)``
+   * - RFMSB; ACT, REFSB or RFMSB
      - bank index
      - ``T_RFMSB``
      - ``cdiv(RFMSB)``
-   * - MRW, any
+   * - REFSB or RFMSB; ACT, REFSB or RFMSB
+     - rank, other bank index
+     - ``T_REFSBRD``
+     - ``cdiv(REFSBRD)``
+   * - REFSB; REFAB or RFMAB
      - rank
-     - ``T_MRD``
-     - ``cdiv(MRD)``
+     - ``T_RFCSB``
+     - ``cdiv(RFCSB)``
+   * - RFMSB; REFAB or RFMAB
+     - rank
+     - ``T_RFMSB``
+     - ``cdiv(RFMSB)``
+   * - MRW, any (MRW included)
+     - rank
+     - ``max(T_MRD, T_MRW)``
+     - ``max(cdiv(MRD), cdiv(MRW))``
    * - PDX, any
      - rank
      - ``T_XP``
@@ -591,36 +702,84 @@ offset of the two commands of the rule (``cdiv(n) = ceil(n / 4)``, never below
      - ``cdiv(XS)``
    * - PDE, PDX
      - rank
-     - ``T_PD``
-     - ``cdiv(PD)``
+     - ``max(T_PD, T_CPDED)``
+     - ``max(cdiv(PD), cdiv(CPDED))``
    * - SRE, SRX
      - rank
-     - ``T_CKSRE``
-     - ``cdiv(CKSRE)``
+     - ``max(T_CKSRE + T_CKSRX, T_CPDED)``
+     - ``max(cdiv(CKSRE + CKSRX), cdiv(CPDED))``
 
-REFAB is issued only when every bank of the rank has been closed for at least
-``T_RP``. RD or WR with ``ap`` is issued only when a PRE to its bank would be
+REFAB, PDE, SRE and MRW are issued only when every bank of the rank has been
+closed for at least ``T_RP``, and PDE and SRE also keep every distance that the
+table gives to a following command of any kind. No command but PDX goes to a
+rank between its PDE and PDX, and none but SRX between its SRE and SRX. REFSB
+or RFMSB is issued only when every bank of its index in the rank has been
+closed for at least ``T_RP`` (or the recovery of an auto-precharge, as for
+ACT). The block keeps an ACT that follows another ACT of its rank by two cycles
+in another bank group, which is where the 3 in the ``T_RRD_L`` row comes from.
+After a REFSB or RFMSB it waits ``cdiv(REFSBRD)`` cycles before any ACT, REFSB or
+RFMSB of the rank, its own bank index included.
+RD or WR with ``ap`` is issued only when a PRE to its bank would be
 legal at the same time, because the DRAM's internal precharge must also meet
 ``T_RAS`` and the write recovery of earlier writes. The data bus carries one burst every two cycles at most, so two column
 commands of one sub-channel are at least 8 tCK apart. ``CL`` must lie between
 16 and 123 and ``CWL`` between 16 and 83.
 
 Bank state: ACT goes only to a closed bank, RD and WR only to an open bank at
-its open row, and PRE only to an open bank. PREAB closes every bank of the rank.
+its open row, and PRE only to an open bank. PREAB closes every bank of the rank,
+and PRESB every open bank of its index in the rank. PREAB and PRESB are issued
+only when a PRE to each open bank that they close would be legal at the same
+time.
 
 Refresh
 ~~~~~~~
 
-With ``REFRESH.ENABLE`` set, each rank owes one all-bank refresh every
-``floor(T_REFI / 4)`` cycles of ``STATUS.RUNNING``. The block issues a refresh
-early, up to ``REFRESH.PULLIN_MAX`` ahead, when no queued request targets the
-rank, and postpones it under load up to ``REFRESH.POSTPONE_MAX``. At that debt
-it stops activating the rank, closes its banks and refreshes. A device model may
-therefore check that the refreshes of a rank issued by cycle ``T`` after enable
-are at least ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``. A rank that has no
-queued request when a refresh becomes owed is refreshed at once, whatever the
-other rank is doing, so its count falls at most one behind. Same-bank refresh
-(``REFRESH.SAME_BANK``) is not yet built.
+The block keeps a refresh debt per rank and bank index (bank ``b`` of every
+bank group of the rank, eight banks). With ``REFRESH.ENABLE`` set, every debt
+grows by one every ``floor(T_REFI / 4)`` cycles of scheduling, counted from the
+cycle scheduling begins. A REFAB
+lowers the four debts of its rank by one, and a REFSB lowers the debt of its
+own rank and bank index by one. ``REFRESH.SAME_BANK`` selects the command.
+
+In all-bank mode (``SAME_BANK`` 0) a rank is refreshed with REFAB as soon as no
+queued request targets it, while its largest debt is at least 1 or its smallest
+debt is above ``-PULLIN_MAX``. In the normal case the four debts are equal, so
+this is one refresh owed per interval, pulled in up to ``PULLIN_MAX`` ahead when
+the rank is idle and postponed under load. When the largest debt reaches
+``POSTPONE_MAX`` the refresh is forced: the block stops activating the rank and
+issuing column commands to it, closes its banks with PREAB and issues REFAB.
+
+In same-bank mode (``SAME_BANK`` 1) each rank and bank index is refreshed on
+its own with REFSB to that index. It is refreshed as soon as no queued request
+targets one of its eight banks, while its debt is above ``-PULLIN_MAX``. When
+its debt reaches ``POSTPONE_MAX`` the refresh is forced. Only the eight banks of
+that index are affected: no ACT, RD or WR goes to them, open ones are closed
+with PRESB, and the REFSB follows. The other bank indexes of the rank and the
+other rank keep serving requests, subject to ``T_REFSBRD`` after the REFSB.
+
+REFSB visits the bank indexes of a rank in rounds. A REFSB goes only to an
+index that has received the fewest REFSB commands of its rank since reset, so
+every index is refreshed once before any index is refreshed again. The order
+within a round is free. A REFAB does not count toward the round.
+
+Because the debts grow together, the index that a round has not reached yet
+always carries the largest debt, and a forced refresh never waits for the
+round. A device model may therefore check, for every rank and bank index, that
+the refreshes issued by cycle ``T`` after scheduling begins (a REFAB counts once for each
+of the four indexes of its rank, a REFSB for its own index) number at least
+``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``. A rank or bank index that has
+no queued request when a refresh becomes owed is refreshed as soon as the
+timing rules allow, whatever the other rank is doing, so its count falls at
+most one behind. Power-down and self-refresh change these rules as the section
+on them describes.
+
+``REFRESH`` is a static register, so the mode can change only while
+``CTRL.ENABLE`` is 0. The debts and the round are kept across a switch. After a
+switch to all-bank mode the rank is refreshed on its largest debt, so a round
+left incomplete is finished by the next REFAB, which also refreshes the indexes
+that the round had already reached once more. Those indexes can then be up to
+one refresh further ahead than ``PULLIN_MAX``. After a switch to same-bank mode
+the round goes on where it stopped.
 
 Chipkill ECC
 ------------
@@ -997,12 +1156,24 @@ ordinary refresh leaves it unchanged, because otherwise a row activated just
 below the first threshold in every refresh interval would collect activates
 without any refresh-management event.
 
-When a counter of a rank reaches ``RAA.MANAGE``, the block issues RFMAB to the
-rank as soon as no queued request targets it. When a counter reaches
-``RAA.BLOCK``, the block issues no ACT to that bank, closes the rank and issues
-RFMAB. No row therefore receives more than ``RAA.BLOCK`` activates between two
+In all-bank mode, when a counter of a rank reaches ``RAA.MANAGE``, the block
+issues RFMAB to the rank as soon as no queued request targets it. When a
+counter reaches ``RAA.BLOCK``, the block issues no ACT to that bank, closes the
+rank and issues RFMAB.
+
+In same-bank mode the block uses RFMSB to the bank index of the bank instead,
+and RFMSB lowers the counters of all eight banks of that index in the rank.
+When a counter reaches ``RAA.MANAGE``, RFMSB is issued as soon as no queued
+request targets a bank of that index in the rank, after a PRESB if one of them
+is open. When a counter reaches ``RAA.BLOCK``, the request is blocked: no ACT
+goes to that bank, no ACT, RD or WR goes to the other banks of its index in the
+rank, open ones are closed with PRESB, and RFMSB follows. The rest of the rank
+keeps working, subject to ``T_REFSBRD`` after the RFMSB.
+
+In both modes no row receives more than ``RAA.BLOCK`` activates between two
 refresh-management commands to its bank. A threshold of 0 turns its function
-off, which is the reset value.
+off, which is the reset value. Neither RFMAB nor RFMSB lowers a refresh debt,
+and a mode switch lowers no counter.
 
 Each bank group also has an activation limiter. It counts the ACTs of the bank
 group in sub-windows of ``HAMMER_WINDOW.SUB_CYCLES`` cycles and admits an ACT
@@ -1010,8 +1181,268 @@ only while the count of the current and the last eight sub-windows is below
 ``HAMMER_LIMIT.ACTS``. A value of 0 in either register turns the limiter off.
 The limiter works independently of the four-activate window.
 
-A forced refresh outranks a blocked refresh-management request, which outranks
-a write batch. Same-bank refresh and RFMSB are not yet issued.
+Refresh, refresh management and ordinary traffic share the row command slot
+of a sub-channel. In every cycle the slot takes the first of these that has a
+command ready, across both ranks:
+
+#. a forced refresh of either rank, with its PREAB or PRESB,
+#. a blocked refresh-management request of either rank, with its PREAB or
+   PRESB,
+#. ACT and PRE for queued requests,
+#. owed refreshes and refresh management of idle banks, in otherwise empty
+   slots.
+
+A forced refresh therefore outranks a blocked refresh-management request, which
+outranks a write batch. When a refresh becomes forced or a refresh-management
+request becomes blocked, on either rank, a write batch in progress ends at once
+if a read is waiting. Column commands to the banks concerned have
+stopped already. Between two requests of the same class the order is free.
+
+Power-down and self-refresh
+---------------------------
+
+Each rank of each sub-channel enters and leaves power-down and self-refresh on
+its own, driven by an idle count and the two timers ``PD_IDLE`` and ``SR_IDLE``
+(controller cycles, shared by every rank). A timer of 0 turns its state off.
+Both reset to 0, so power management is off after reset.
+
+Idle count
+~~~~~~~~~~
+
+The idle count of a rank is 0 in every cycle in which scheduling has not begun,
+in which a queue entry of the sub-channel targets the rank, or in which a
+run-time MRW to the rank is waiting. In every other cycle it rises by one, up to
+``2^24 - 1``. A queue entry targets its rank from its admission until it is
+freed, so the count is 0 in every cycle in which the block issues ACT, RD or WR
+to the rank. The count keeps running in power-down and self-refresh and through
+a wake-up for refresh.
+
+The rank's target state is self-refresh when ``SR_IDLE`` is not 0 and the count
+has reached ``SR_IDLE``, otherwise power-down when ``PD_IDLE`` is not 0 and the
+count has reached ``PD_IDLE``, and otherwise active.
+
+Entry and exit
+~~~~~~~~~~~~~~
+
+An active rank whose target is power-down or self-refresh enters it when it also
+owes no refresh and none of its banks has a refresh-management request or a
+blocked activate. In all-bank mode a rank owes a refresh while its largest debt
+is 1 or more, and in same-bank mode while the debt of one of its bank indexes
+has reached ``POSTPONE_MAX``. The block then stops
+scheduling the rank and issues, in this order:
+
+#. PREAB, when a bank of the rank is open,
+#. PDE, or SRE when the target is self-refresh.
+
+A rank in power-down whose target becomes self-refresh leaves with PDX and then
+issues SRE. When a request for the rank arrives before the entry command has
+issued, the block gives up the entry and schedules the request. The entry
+command issues at most 8 cycles after the last timing rule that holds it back
+allows it.
+
+A rank leaves power-down with PDX when any of these holds:
+
+* its idle count is 0 (a request is queued for it),
+* its target is no longer power-down (a timer was written),
+* it owes a refresh, or one of its banks has a refresh-management request,
+* a run-time MRW for it is waiting.
+
+A rank leaves self-refresh with SRX when its idle count is 0, when its target is
+no longer self-refresh or when a run-time MRW for it is waiting. The exit command
+issues at most 4 cycles after the condition arises and the minimum time in the
+state allows it. Between the entry and the exit command the block issues no
+other command to the rank. Commands to the other rank and the other sub-channel
+go on as usual.
+
+The timing rules table gives every distance that these commands keep. In short,
+PDE and SRE follow the last command of the rank by the rules of a refresh (every
+bank closed for ``T_RP``, ``T_RFC`` after REFAB), PDX follows PDE by
+``max(T_PD, T_CPDED)``, SRX follows SRE by ``max(T_CKSRE + T_CKSRX, T_CPDED)``,
+and the first command after PDX or SRX comes ``T_XP`` or ``T_XS`` later. A
+read that wakes a rank therefore waits about 2 cycles plus ``cdiv(T_XP)`` more
+than an idle read from power-down, and 2 cycles plus ``cdiv(T_XS)`` more from
+self-refresh. A request that is admitted in the cycle the entry command issues
+waits for the exit and is never issued before it.
+
+``POWER_STATUS`` gives the state of each rank. It changes in the cycle after the
+entry or exit command issues.
+
+Refresh in power-down and self-refresh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In power-down the refresh debts of the rank grow as usual. When the rank owes a
+refresh, it is woken with PDX and refreshed, in same-bank mode as a forced
+refresh of that bank index. It enters power-down again as soon as the entry
+conditions hold, which is normally right after the refresh, because the wake-up
+does not clear its idle count.
+
+In self-refresh the DRAM refreshes itself. Each rank has its own interval
+count, which stops at its SRE and continues from the same value at its SRX. The
+time in self-refresh therefore adds nothing to the debt, and the interval that
+was running at SRE ends once its remaining cycles have passed after SRX. Each
+stay may shift the intervals that follow by up to 2 cycles either way. The debt
+at SRE, including refreshes pulled in ahead (a negative debt), is carried
+unchanged to SRX, so the postponement limit holds across self-refresh as DDR5
+requires. The refresh-management counts of the banks are kept. A device model
+may check, for each rank, that the refreshes issued by cycle ``T`` are at least
+the number of intervals that the rank's count has completed by then, minus
+``POSTPONE_MAX``.
+
+Reset and disable
+~~~~~~~~~~~~~~~~~
+
+A reset of the block drives ``dfi_reset_n`` low, which resets the DRAM, so a
+rank in power-down or self-refresh leaves that state with its contents lost.
+After reset every rank is active. An access that arrives in the first cycle
+after reset is held until scheduling begins and is then served normally.
+
+While scheduling is stopped (``CTRL.ENABLE`` cleared), no power command issues
+and every rank keeps its state. The rules above apply again when scheduling
+resumes.
+
+Run-time mode-register writes
+-----------------------------
+
+While scheduling, you change a mode register by writing ``MRW_CMD``. Its bits 28
+to 0 have the format of an MRW entry of the command list. For each selected
+rank, rank 0 first, and each selected sub-channel, the block stops scheduling
+the rank, waits for the commands already chosen to issue, issues PDX or SRX when
+the rank is in power-down or self-refresh, issues PREAB when a bank of it is
+open, and then issues the MRW. Scheduling of the rank resumes after the MRW,
+with the MRW rows of the timing rules. The other rank is scheduled throughout.
+``MRW_STATUS.BUSY`` is 1 from the write until the last MRW of the command has
+issued.
+
+A write to ``MRW_CMD`` is refused with ``PSLVERR`` and has no effect when
+``MRW_STATUS.BUSY`` or ``INIT_STATUS.BUSY`` is 1, when the block is not
+scheduling, when no rank or no sub-channel is selected, or when rank 1 is
+selected while ``GEOMETRY.TWO_RANKS`` is 0.
+
+Performance counters
+--------------------
+
+The block counts events per sub-channel and per port in 48-bit counters. A
+counter that rises by one every cycle wraps after five days at 600 MHz, and
+``LAT_SUM``, which rises by up to the number of outstanding read bursts per
+cycle, after more than an hour. Every counter is 0 after reset.
+
+You read a counter through its snapshot. Writing ``PERF_CTRL`` with
+``SNAPSHOT`` set copies every counter into its snapshot in one cycle, and the
+``_LO`` (bits 31 to 0) and ``_HI`` (bits 47 to 32) registers of a counter read
+that copy. The snapshot of all counters is therefore consistent, and you can
+read it at leisure while the counters run on. An event that reaches the DFI or
+an AXI port up to 8 cycles before the write's access phase may fall after the
+copy, so stop traffic and wait for ``STATUS.IDLE`` when you need exact counts.
+
+Setting ``PERF_CTRL.FREEZE`` stops every counter and clearing it lets them run.
+Writing ``PERF_CTRL`` with ``CLEAR`` set sets every counter to 0. The snapshots
+keep their values until the next ``SNAPSHOT``. A write with both ``CLEAR`` and
+``SNAPSHOT`` set copies the values from before the clear. ``CYCLES`` counts
+every cycle in which the counters are not frozen.
+
+Sub-channel counters
+~~~~~~~~~~~~~~~~~~~~
+
+Counter ``k`` of sub-channel ``n`` (0 for A, 1 for B) is at
+``0x0c80 + 0x80 * n + 8 * k`` (``_LO``) and 4 bytes above (``_HI``). A command
+counts once, in the cycle it issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Name
+     - Counts
+   * - 0
+     - ``RD``
+     - RD commands
+   * - 1
+     - ``WR``
+     - WR commands
+   * - 2
+     - ``ACT``
+     - ACT commands
+   * - 3
+     - ``PRE``
+     - PRE, PRESB and PREAB commands, one each
+   * - 4
+     - ``ROW_HIT``
+     - RD and WR that are not the first column command to their bank since its
+       ACT
+   * - 5
+     - ``ROW_MISS``
+     - RD and WR that are the first column command to their bank since its ACT
+   * - 6
+     - ``TURN``
+     - RD after a WR and WR after an RD, comparing each column command with the
+       one before it on the sub-channel
+   * - 7
+     - ``REFAB``
+     - REFAB commands
+   * - 8
+     - ``REFSB``
+     - REFSB commands
+   * - 9
+     - ``RFM``
+     - RFMAB and RFMSB commands
+   * - 10
+     - ``LIMIT``
+     - Cycles in which the activation limiter blocks at least one bank group of
+       the sub-channel
+   * - 11
+     - ``REPLAY``
+     - ALERT replays started on the sub-channel (0 while the replay unit is not
+       built)
+   * - 12
+     - ``DATA_PHASES``
+     - Phases in which ``dfi_wrdata_en`` or ``dfi_rddata_en`` is high, so the
+       data-bus utilization over ``c`` cycles is this count divided by ``4c``
+   * - 13
+     - ``PD_CYCLES``
+     - For each rank, the cycles from its PDE to its PDX, counting the PDX
+       cycle and not the PDE cycle
+   * - 14
+     - ``SR_CYCLES``
+     - The same for SRE and SRX
+   * - 15
+     - ``MRW``
+     - MRW commands, from the command list and from ``MRW_CMD``
+
+``ROW_HIT`` plus ``ROW_MISS`` equals ``RD`` plus ``WR``. ``TURN`` counts a
+column command only when there was one before it since reset, and ``CLEAR``
+does not forget that last command.
+
+Port counters
+~~~~~~~~~~~~~
+
+The counters of port ``p`` start at ``0x0d80 + 0x20 * p``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Counts
+   * - ``RD_LINES``
+     - Lines of the port admitted to a sub-channel queue as reads. Once the
+       block is idle, this is the number of 64-byte lines that the port's read
+       bursts with a memory access touch.
+   * - ``WR_LINES``
+     - Lines of the port admitted as writes, full or partial
+   * - ``LAT_SUM``
+     - The sum, over the read bursts of the port, of the cycles from the cycle
+       its AR is accepted to the cycle its first R beat is accepted. Each
+       cycle adds the number of read bursts accepted by then whose first beat
+       has not been accepted before it, so a burst counts while the counter
+       runs.
+   * - ``LAT_MAX``
+     - The largest such latency of a burst whose first R beat was accepted
+       while the counter ran, saturating at 65,535. First beats are paired
+       with ARs in the order the port accepted them, which is the order in
+       which this release returns read bursts.
+
+Every accepted read burst counts, including those answered with SLVERR or
+DECERR. The average idle read latency of a port is ``LAT_SUM`` divided by its
+number of read bursts, which software knows.
 
 Units not yet built
 -------------------
@@ -1067,6 +1498,9 @@ description.
 * Writes honour ``pstrb``. ``INT_STATUS`` bits are cleared by writing 1.
 * A converted timing value that does not fit its 10-bit cycle field is clamped
   to 1023 cycles.
+* Fields marked wo are triggers. Writing 1 acts once, and they read as 0.
+* The initialization sequencer, the run-time MRW register and the counters
+  refuse the accesses that their sections list.
 
 Meeting points
 --------------
@@ -1096,7 +1530,9 @@ resource, and what happens.
      - The younger waits on the older, although the older is still in its
        second admission stage (the queue model showed a stale read otherwise).
    * - A refresh becomes due during a write batch
-     - A forced refresh ends the batch; an owed one waits for an idle rank.
+     - A forced refresh or a blocked refresh-management request, on either
+       rank, ends the batch when a read waits. An owed refresh waits for idle
+       banks.
    * - Reset during traffic
      - Everything held is dropped without a response.
    * - A device is retired while lines of its rank are in the decoder
@@ -1107,3 +1543,16 @@ resource, and what happens.
        at its place.
    * - A line is re-read while later accesses to it wait
      - The later accesses wait for the re-read and any write-back.
+   * - A request for a rank arrives while it enters power-down or self-refresh
+     - Before the entry command, the entry is given up. From the cycle of the
+       entry command on, the request waits for the exit and its timing.
+   * - A refresh falls due in power-down
+     - The rank leaves power-down and is refreshed, then enters again.
+   * - A refresh interval ends in self-refresh
+     - Nothing is owed for it, and the debt from before SRE is kept.
+   * - A run-time MRW meets queued requests for its rank
+     - The MRW issues after the commands already chosen, and the requests
+       follow it. The order against requests admitted while it waits is the
+       MRW first.
+   * - Two run-time MRWs or an MRW during the command list
+     - The second write is refused.
