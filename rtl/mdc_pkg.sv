@@ -105,6 +105,46 @@ package mdc_pkg;
   localparam int RAA_W = 10;
   localparam int HAMMER_W = 16;
 
+  // Power management
+  localparam int IDLE_COUNT_W = 24;
+  localparam int PD_IDLE_W = 16;
+
+  typedef enum logic [1:0] {
+    POWER_ACTIVE = 2'd0,
+    POWER_DOWN = 2'd1,
+    POWER_SELF_REFRESH = 2'd2
+  } power_state_e;
+
+  // Initialization command list
+  localparam int SEQ_DEPTH = 64;
+  localparam int SEQ_IDX_W = 6;
+  localparam int SEQ_WAIT_W = 24;
+
+  // Performance counters
+  localparam int PERF_W = 48;
+  localparam int PERF_LOW_W = 24;
+  localparam int PERF_LAT_W = 16;
+
+  // Events of one sub-channel in one cycle
+  typedef struct packed {
+    logic rd;
+    logic wr;
+    logic act;
+    logic pre;
+    logic row_hit;
+    logic row_miss;
+    logic turn;
+    logic refab;
+    logic refsb;
+    logic rfm;
+    logic limit;
+    logic replay;
+    logic [2:0] data_phases;
+    logic [1:0] pd_ranks;
+    logic [1:0] sr_ranks;
+    logic mrw;
+  } subch_events_t;
+
   // Interrupt status bits
   localparam int NUM_INTERRUPTS = 9;
   localparam int INT_CFG_ERR = 0;
@@ -295,6 +335,7 @@ package mdc_pkg;
     logic [TCYC_W-1:0] refsb_to_any;
     logic [TCYC_W-1:0] rfmab_to_any;
     logic [TCYC_W-1:0] rfmsb_to_any;
+    logic [TCYC_W-1:0] refsb_to_other;
     logic [TCYC_W-1:0] mrw_to_any;
     logic [TCYC_W-1:0] pd_exit;
     logic [TCYC_W-1:0] sr_exit;
