@@ -17,6 +17,10 @@ interface mdc_refresh_if;
   logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_act_block;
   logic [NUM_RANKS-1:0][NUM_BG-1:0] bg_act_block;
 
+  // Blocked banks summed per rank and per rank and bank index
+  logic [NUM_RANKS-1:0] rank_act_block;
+  logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_act_block;
+
   modport manager(
       output ref_due,
       output ref_pullin,
@@ -25,7 +29,9 @@ interface mdc_refresh_if;
       output sb_force,
       output rfm_req,
       output bank_act_block,
-      output bg_act_block
+      output bg_act_block,
+      output rank_act_block,
+      output index_act_block
   );
 
   modport sched(
@@ -36,6 +42,8 @@ interface mdc_refresh_if;
       input sb_force,
       input rfm_req,
       input bank_act_block,
-      input bg_act_block
+      input bg_act_block,
+      input rank_act_block,
+      input index_act_block
   );
 endinterface

@@ -213,7 +213,9 @@ module mdc_refresh
       .act(bank_act),
       .manage(bank_manage),
       .rfm_req(req.rfm_req),
-      .act_block(req.bank_act_block)
+      .act_block(req.bank_act_block),
+      .rank_block(req.rank_act_block),
+      .index_block(req.index_act_block)
   );
 
   // Limit the activate rate per bank group

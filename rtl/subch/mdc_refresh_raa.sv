@@ -11,7 +11,9 @@ module mdc_refresh_raa
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] act,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] manage,
     output logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] rfm_req,
-    output logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] act_block
+    output logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] act_block,
+    output logic [NUM_RANKS-1:0] rank_block,
+    output logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_block
 );
 
   localparam logic [RAA_W-1:0] COUNT_MAX = '1;
@@ -44,14 +46,23 @@ module mdc_refresh_raa
   // Compare with the thresholds; zero turns a threshold off
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rfm_req   <= '0;
+      rfm_req <= '0;
       act_block <= '0;
+      rank_block <= '0;
+      index_block <= '0;
     end else begin
       for (int r = 0; r < NUM_RANKS; r++) begin
+        logic [NUM_BANK-1:0] index_any;
+        index_any = '0;
         for (int i = 0; i < BANKS_PER_RANK; i++) begin
-          rfm_req[r][i]   <= (manage_threshold != '0) && (count_d[r][i] >= manage_threshold);
-          act_block[r][i] <= (block_threshold != '0) && (count_d[r][i] >= block_threshold);
+          logic blocked;
+          blocked = (block_threshold != '0) && (count_d[r][i] >= block_threshold);
+          rfm_req[r][i] <= (manage_threshold != '0) && (count_d[r][i] >= manage_threshold);
+          act_block[r][i] <= blocked;
+          index_any[i%NUM_BANK] = index_any[i%NUM_BANK] || blocked;
         end
+        rank_block[r]  <= index_any != '0;
+        index_block[r] <= index_any;
       end
     end
   end

@@ -64,8 +64,8 @@ module mdc_sched
   // Refresh
   logic same_bank;
   logic [NUM_RANKS-1:0][REFRESH_HOLD-1:0] refreshed_q;
-  logic [NUM_RANKS-1:0] drain_q;
-  logic drain_start_q;
+  logic [NUM_RANKS-1:0] drain;
+  logic drain_any;
   logic [NUM_RANKS-1:0] refresh_wanted;
   logic [NUM_RANKS-1:0] refresh_owed;
   logic [NUM_RANKS-1:0] manage_wanted;
@@ -73,7 +73,7 @@ module mdc_sched
 
   // Same-bank refresh per rank and bank index
   logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_idle_q;
-  logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_drain_q;
+  logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_drain;
   logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_blocked;
   logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_owed;
   logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_manage;
@@ -186,10 +186,10 @@ module mdc_sched
       pre_blocked = issued_banks[bank] || issued_all_bank_ranks[rank] || row_act_banks_q[bank];
 
       force_pre = write_mode ? queue.bank_force_write[bank] : queue.bank_force_read[bank];
-      bank_col_ok[bank] = run && timing_col && !col_blocked && !drain_q[rank]
-          && !index_drain_q[rank][index] && !force_pre && !power.rank_hold[rank];
-      bank_act_ok[bank] = run && timing_act && !act_blocked && !drain_q[rank]
-          && !index_drain_q[rank][index] && !power.rank_hold[rank];
+      bank_col_ok[bank] = run && timing_col && !col_blocked && !drain[rank]
+          && !index_drain[rank][index] && !force_pre && !power.rank_hold[rank];
+      bank_act_ok[bank] = run && timing_act && !act_blocked && !drain[rank]
+          && !index_drain[rank][index] && !power.rank_hold[rank];
       // Only hits of the current direction keep a row open, so a batch is never held by the other
       pre_ok = run && timing.bank_pre_ok[rank][in_rank] && !pre_blocked && !power.rank_hold[rank]
           && (!(write_mode ? queue.bank_write_hits[bank] : queue.bank_read_hits[bank])
@@ -209,7 +209,7 @@ module mdc_sched
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       refresh_owed[rank] = refresh.ref_force[rank]
           || ((refresh.ref_due[rank] || refresh.ref_pullin[rank]) && queue.rank_idle[rank]);
-      manage_blocked[rank] = !same_bank && refresh.bank_act_block[rank] != '0;
+      manage_blocked[rank] = !same_bank && refresh.rank_act_block[rank];
       manage_wanted[rank] = manage_blocked[rank]
           || (!same_bank && refresh.rfm_req[rank] != '0 && queue.rank_idle[rank]);
       refresh_wanted[rank] = refreshed_q[rank] == '0
@@ -221,15 +221,12 @@ module mdc_sched
   always_comb begin
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int index = 0; index < NUM_BANK; index++) begin
-        logic block_any;
         logic request_any;
-        block_any   = 1'b0;
         request_any = 1'b0;
         for (int group = 0; group < NUM_BG; group++) begin
-          block_any   = block_any || refresh.bank_act_block[rank][group*NUM_BANK+index];
           request_any = request_any || refresh.rfm_req[rank][group*NUM_BANK+index];
         end
-        index_blocked[rank][index] = same_bank && block_any;
+        index_blocked[rank][index] = same_bank && refresh.index_act_block[rank][index];
         index_owed[rank][index] = refresh.sb_force[rank][index]
             || (refresh.sb_pullin[rank][index] && index_idle_q[rank][index]);
         index_manage[rank][index] = index_blocked[rank][index]
@@ -285,26 +282,16 @@ module mdc_sched
   end
 
   // Stop column commands and activates to the banks that a forced refresh or a blocked
-  // refresh-management request must close; a new one ends a write batch on either rank.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      drain_q <= '0;
-      index_drain_q <= '0;
-      drain_start_q <= 1'b0;
-    end else begin
-      logic [NUM_RANKS-1:0] drain_now;
-      logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_drain_now;
-      for (int rank = 0; rank < NUM_RANKS; rank++) begin
-        drain_now[rank] = refresh.ref_force[rank] || manage_blocked[rank];
-        for (int index = 0; index < NUM_BANK; index++) begin
-          index_drain_now[rank][index] = refresh.sb_force[rank][index]
-              || index_blocked[rank][index];
-        end
+  // refresh-management request must close. The requests are flops of the refresh manager,
+  // so they are used without a further stage.
+  always_comb begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      drain[rank] = refresh.ref_force[rank] || manage_blocked[rank];
+      for (int index = 0; index < NUM_BANK; index++) begin
+        index_drain[rank][index] = refresh.sb_force[rank][index] || index_blocked[rank][index];
       end
-      drain_q <= drain_now;
-      index_drain_q <= index_drain_now;
-      drain_start_q <= (drain_now & ~drain_q) != '0 || (index_drain_now & ~index_drain_q) != '0;
     end
+    drain_any = drain != '0 || index_drain != '0;
   end
 
   // Stage one: choose one maintenance command, forced refresh first, then blocked
@@ -633,7 +620,8 @@ module mdc_sched
     if (mode_q == MODE_READ) begin
       // A read batch that has reads waiting runs its minimum length before the high
       // watermark ends it, or a steady write stream would end every read batch at once.
-      switch_mode = !write_count_zero && (
+      // While either rank drains for a refresh, waiting reads keep the bus from writes
+      switch_mode = !write_count_zero && !(drain_any && queue.read_waiting) && (
           (queue.write_ready_count >= cfg.wr_high && (batch_min_done || !queue.read_waiting))
           || !queue.read_waiting || queue.merge_pressing
           || (batch_min_done && queue.write_pressing)
@@ -641,7 +629,7 @@ module mdc_sched
     end else begin
       switch_mode = write_count_zero || (queue.read_waiting && (
           queue.write_ready_count <= cfg.wr_low || batch_cmds_q >= cfg.wr_batch_max
-          || cycles_done || (batch_min_done && queue.read_pressing) || drain_start_q));
+          || cycles_done || (batch_min_done && queue.read_pressing) || drain_any));
     end
   end
 

@@ -28,7 +28,9 @@ module tb_refresh
     output logic [NUM_RANKS*NUM_BANK-1:0] sb_force,
     output logic [NUM_RANKS*BANKS_PER_RANK-1:0] rfm_req,
     output logic [NUM_RANKS*BANKS_PER_RANK-1:0] bank_act_block,
-    output logic [NUM_RANKS*NUM_BG-1:0] bg_act_block
+    output logic [NUM_RANKS*NUM_BG-1:0] bg_act_block,
+    output logic [NUM_RANKS-1:0] rank_act_block,
+    output logic [NUM_RANKS*NUM_BANK-1:0] index_act_block
 );
 
   sched_cfg_t  cfg;
@@ -83,5 +85,7 @@ module tb_refresh
   assign rfm_req = req.rfm_req;
   assign bank_act_block = req.bank_act_block;
   assign bg_act_block = req.bg_act_block;
+  assign rank_act_block = req.rank_act_block;
+  assign index_act_block = req.index_act_block;
 
 endmodule

@@ -32,7 +32,7 @@ class HammerModel:
         self.active_cycles = 0
         self.window = 0
         self.acts = {}
-        self.outputs = (0, 0, 0)
+        self.outputs = (0, 0, 0, 0, 0)
 
     def cycle(self, config, kind, rank, bg, bank):
         manage, block, decrement = config["raa_manage"], config["raa_block"], config["raa_decrement"]
@@ -53,16 +53,19 @@ class HammerModel:
             for index in range(BANKS_PER_RANK):
                 if kind == RFMAB or index % NUM_BANK == bank:
                     self.raa[rank][index] = max(self.raa[rank][index] - decrement, 0)
-        request = blocked = group_blocked = 0
+        request = blocked = group_blocked = rank_blocked = index_blocked = 0
         for r in range(NUM_RANKS):
             for index in range(BANKS_PER_RANK):
                 bit = r * BANKS_PER_RANK + index
+                hit = block != 0 and self.raa[r][index] >= block
                 request |= (manage != 0 and self.raa[r][index] >= manage) << bit
-                blocked |= (block != 0 and self.raa[r][index] >= block) << bit
+                blocked |= hit << bit
+                rank_blocked |= hit << r
+                index_blocked |= hit << (r * NUM_BANK + index % NUM_BANK)
             for g in range(NUM_BG):
                 recent = sum(self.acts.get((r, g, w), 0) for w in range(self.window - 8, self.window + 1))
                 group_blocked |= (active and recent >= limit) << (r * NUM_BG + g)
-        self.outputs = (request, blocked, group_blocked)
+        self.outputs = (request, blocked, group_blocked, rank_blocked, index_blocked)
 
 
 class RefreshModel:
@@ -131,7 +134,7 @@ class Bench:
             "hammer_sub_cycles": 0,
             "hammer_limit": 0,
         }
-        self.hammer_outputs = (0, 0, 0)
+        self.hammer_outputs = (0, 0, 0, 0, 0)
         self.last_act = {}
         self.cycle = 0
         self.refreshes = [0] * NUM_RANKS
@@ -166,7 +169,8 @@ class Bench:
 
     def hammer_state(self):
         dut = self.dut
-        return int(dut.rfm_req.value), int(dut.bank_act_block.value), int(dut.bg_act_block.value)
+        return (int(dut.rfm_req.value), int(dut.bank_act_block.value), int(dut.bg_act_block.value),
+                int(dut.rank_act_block.value), int(dut.index_act_block.value))
 
     async def step(self, kind=None, rank=0, bg=0, bank=0):
         await FallingEdge(self.dut.clk)
@@ -175,7 +179,8 @@ class Bench:
             raise AssertionError(f"cycle {self.cycle}: due, pullin, force, same-bank pull-in and force {got}, "
                                  f"model says {self.model.outputs}")
         self.hammer_outputs = self.hammer_state()
-        for name, value, expected in zip(("rfm_req", "bank_act_block", "bg_act_block"),
+        for name, value, expected in zip(("rfm_req", "bank_act_block", "bg_act_block", "rank_act_block",
+                                          "index_act_block"),
                                          self.hammer_outputs, self.hammer.outputs):
             if value != expected:
                 raise AssertionError(f"cycle {self.cycle}: {name} is {value:#x}, model says {expected:#x}")
@@ -272,14 +277,14 @@ async def test_directed_hammer(dut):
         await bench.step(ACT, 1, 5, 2)
         for _ in range(3):
             await bench.step()
-        request, blocked, _ = bench.hammer_outputs
+        request, blocked, _, _, _ = bench.hammer_outputs
         seen.append((request >> bit & 1, blocked >> bit & 1))
     dut._log.info("request and block after each activate: %s", seen)
     assert seen == [(0, 0), (0, 0), (0, 0), (1, 0), (1, 0), (1, 1)], seen
     dut._log.info("same-bank management of bank 2 in rank 1")
     await bench.step(RFMSB, 1, 0, 2)
     await bench.step()
-    request, blocked, _ = bench.hammer_outputs
+    request, blocked, _, _, _ = bench.hammer_outputs
     assert (request >> bit & 1, blocked >> bit & 1) == (0, 0)
     assert bench.hammer.raa[1][5 * NUM_BANK + 2] == 3
 
@@ -304,7 +309,7 @@ async def test_random_hammer(dut):
         bench.config["enable"] = 1
         issued = {"act": 0, "rfm": 0, "bank_blocked": 0, "group_blocked": 0}
         for _ in range(2000):
-            request, blocked, group_blocked = bench.hammer_outputs
+            request, blocked, group_blocked, _, _ = bench.hammer_outputs
             kind, rank, bg, bank = None, rng.randrange(NUM_RANKS), rng.randrange(3), rng.randrange(2)
             index = bg * NUM_BANK + bank
             # Activates to one bank group come at least three cycles apart, as tRRD_L makes them.
