@@ -878,10 +878,12 @@ command ready, across both ranks:
    slots.
 
 A forced refresh therefore outranks a blocked refresh-management request, which
-outranks a write batch. When a refresh becomes forced or a refresh-management
-request becomes blocked, on either rank, a write batch in progress ends at once
-if a read is waiting. Column commands to the banks concerned have
-stopped already. Between two requests of the same class the order is free.
+outranks a write batch. While a refresh is forced or a refresh-management
+request is blocked, on either rank, a write batch ends at once when a read of
+the sub-channel waits in its queue, and no write batch starts while one waits.
+A read that the full queue has not admitted yet does not count. Column commands
+to the banks concerned have stopped already. Between two requests of the same
+class the order is free.
 
 Power-down and self-refresh
 ---------------------------
@@ -1212,8 +1214,8 @@ resource, and what happens.
        second admission stage (the queue model showed a stale read otherwise).
    * - A refresh becomes due during a write batch
      - A forced refresh or a blocked refresh-management request, on either
-       rank, ends the batch when a read waits. An owed refresh waits for idle
-       banks.
+       rank, ends the batch when a read of the sub-channel is queued. An owed
+       refresh waits for idle banks.
    * - Reset during traffic
      - Everything held is dropped without a response.
    * - A request for a rank arrives while it enters power-down or self-refresh
