@@ -71,6 +71,11 @@ class DebtMonitor:
                                     entry[3] = cycle
 
 
+# The interval count starts when scheduling begins, up to 4 cycles from the enable write that the
+# testbench sees, and commands already picked may issue 2 cycles after the refresh is forced
+FORCED_SLACK = 6
+
+
 def check_forced(env, log, monitor, same_bank, bound):
     """Each forced refresh issues within bound, and a waiting read ends a write batch at once."""
     for forced_at, (subch, rank, bank), read_waiting, served in monitor.forced:
@@ -80,12 +85,13 @@ def check_forced(env, log, monitor, same_bank, bound):
                                  f"{'not issued' if served is None else f'issued {served - forced_at} cycles later'}, "
                                  f"bound {bound}")
         if read_waiting:
-            writes = log.select((Cmd.WR,), subch, since=4 * (forced_at + 4), until=4 * (forced_at + 12))
+            quiet = forced_at + FORCED_SLACK
+            writes = log.select((Cmd.WR,), subch, since=4 * quiet, until=4 * (quiet + 8))
             if writes:
-                env.scoreboard.error(f"{where}: {len(writes)} WR in the 8 cycles after the refresh was forced at "
-                                     f"cycle {forced_at + 4} with a read waiting")
+                env.scoreboard.error(f"{where}: {len(writes)} WR in the 8 cycles from cycle {quiet} after the "
+                                     f"refresh was forced at cycle {forced_at} with a read waiting")
         if same_bank and served is not None:
-            stopped = log.select(ROW_KINDS, subch, rank, bank, since=4 * (forced_at + 4), until=4 * served)
+            stopped = log.select(ROW_KINDS, subch, rank, bank, since=4 * (forced_at + FORCED_SLACK), until=4 * served)
             if stopped:
                 env.scoreboard.error(f"{where}: {stopped[0][2].kind.name} to the forced bank index at cycle "
                                      f"{cycle_of(stopped[0][1])}, after the refresh was forced at {forced_at}")
@@ -312,20 +318,24 @@ async def postponed_to_limit_then_forced(dut):
     env = Env(dut, "sb_forced")
     regmap = env.regmap
     postpone = 3
-    await env.bring_up(registers=refresh_registers(regmap, True, postpone, 0))
+    await env.bring_up(registers=refresh_registers(regmap, True, postpone, 1))
     log = CommandLog(env)
     monitor = DebtMonitor(env, postpone)
     rng = random.Random(607)
     interval = env.phy.dimm.timing.REFI // 4
+
+    # Load bank indexes 0 and 1 first so that 2 and 3 are pulled in and fall due one interval later
+    until = env.now() + 300
+    await Combine(*[cocotb.start_soon(rank_traffic(env, port, random.Random(rng.random()), until, [0],
+                                                   banks=(0, 1), outstanding=32)) for port in range(4)])
     until = env.now() + 6 * interval
-    tasks = [cocotb.start_soon(rank_traffic(env, port, random.Random(rng.random()), until, [0], outstanding=32))
-             for port in range(4)]
-    await Combine(*tasks)
+    await Combine(*[cocotb.start_soon(rank_traffic(env, port, random.Random(rng.random()), until, [0],
+                                                   outstanding=32)) for port in range(4)])
     await env.drain()
 
-    # Every index of the loaded rank reached the limit; the rest of the rank kept working meanwhile
+    # Every index of the loaded rank reached the limit
     timing = env.phy.dimm.timing
-    bound = cdiv(timing.CWL + 8 + timing.WR + timing.RP) + 32
+    bound = cdiv(timing.CWL + 8 + timing.WR + timing.RP) + (NUM_BANK - 1) * cdiv(timing.REFSBRD) + 32
     check_forced(env, log, monitor, True, bound)
     mode_commands(env, log, True)
     for subch in range(2):
@@ -336,12 +346,24 @@ async def postponed_to_limit_then_forced(dut):
         if log.select((Cmd.PREAB,), subch, 0):
             env.scoreboard.error(f"sub-channel {subch}: PREAB to rank 0 in same-bank mode with no refresh "
                                  f"management")
+
+    # While an index waits for its forced refresh, the indexes that are not forced keep working
+    checked = 0
     for forced_at, (subch, rank, bank), _, served in monitor.forced:
         if served is None or rank != 0:
             continue
+        waiting = {key[2] for at, key, _, done in monitor.forced
+                   if key[:2] == (subch, rank) and at <= served and (done is None or done >= forced_at)}
+        free = set(range(NUM_BANK)) - waiting
+        if not free or served - forced_at <= 8:
+            continue
+        checked += 1
         others = [c for _, _, c in log.select(ROW_KINDS, subch, rank, since=4 * forced_at, until=4 * served)
-                  if c.bank != bank]
-        if served - forced_at > 8 and not others:
-            env.scoreboard.error(f"sub-channel {subch}: no ACT, RD or WR to other bank indexes of rank 0 while "
-                                 f"bank index {bank} waited {served - forced_at} cycles for its forced refresh")
+                  if c.bank in free]
+        if not others:
+            env.scoreboard.error(f"sub-channel {subch}: no ACT, RD or WR to bank indexes {sorted(free)} of rank 0 "
+                                 f"while bank index {bank} waited {served - forced_at} cycles for its forced refresh")
+    env.log.info("%d forced refreshes met another bank index that was free to work", checked)
+    if not checked:
+        env.scoreboard.error("no forced refresh met a bank index that was not forced, so the case was not reached")
     env.finish()

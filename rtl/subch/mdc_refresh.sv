@@ -22,8 +22,8 @@ module mdc_refresh
   logic run;
   logic all_bank_run;
   logic same_bank_run;
-  logic [REFI_W-1:0] interval_q;
-  logic tick;
+  logic [NUM_RANKS-1:0][REFI_W-1:0] interval_q;
+  logic [NUM_RANKS-1:0] tick;
   logic row_refab;
   logic row_refsb;
   logic row_act;
@@ -50,18 +50,26 @@ module mdc_refresh
   assign postpone_limit = DEBT_W'(cfg.ref_postpone_max);
   assign pullin_limit = -DEBT_W'(cfg.ref_pullin_max);
 
-  // Count one refresh interval
+  // Count one refresh interval per rank, paused while the rank is in self-refresh
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       interval_q <= '0;
-    end else if (!run || (interval_q <= REFI_W'(1))) begin
-      interval_q <= tcyc.refi;
     end else begin
-      interval_q <= interval_q - 1'b1;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (!run) begin
+          interval_q[r] <= tcyc.refi;
+        end else if (!self_refresh_q[r]) begin
+          interval_q[r] <= (interval_q[r] <= REFI_W'(1)) ? tcyc.refi : interval_q[r] - 1'b1;
+        end
+      end
     end
   end
 
-  assign tick = run && (interval_q == REFI_W'(1));
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      tick[r] = run && !self_refresh_q[r] && (interval_q[r] == REFI_W'(1));
+    end
+  end
 
   // Decode refresh, refresh management and self-refresh commands
   always_comb begin
@@ -101,7 +109,7 @@ module mdc_refresh
       for (int i = 0; i < NUM_BANK; i++) begin
         logic grow;
         logic shrink;
-        grow = tick && !self_refresh_q[r];
+        grow = tick[r];
         shrink = row_rank_hit[r] && (row_refab || (row_refsb && row_index_hit[i]));
         debt_d[r][i] = debt_q[r][i];
         if (grow && !shrink && (debt_q[r][i] != DEBT_HIGH)) begin
