@@ -22,7 +22,9 @@ class DebtMonitor:
     """Refresh debt per sub-channel, rank and bank index, from the DFI and the interval count.
 
     Records when each debt first reaches POSTPONE_MAX (the refresh becomes forced) and whether
-    port 3 then had a read waiting for longer than the admission path takes.
+    port 3, which never hammers, then had a read waiting on that sub-channel for longer than the
+    admission path takes, outside the hammered bank group and to a bank index that is not itself
+    waiting for a forced refresh.
     """
 
     def __init__(self, env, postpone_max):
@@ -47,14 +49,24 @@ class DebtMonitor:
     def debt(self, key, cycle):
         return (cycle - self.start) // self.interval - self.counts[key]
 
-    def read_waiting(self, cycle):
-        return any(burst.first_beat is None and burst.accepted <= cycle - 20
-                   for port in self.env.scoreboard.ports for burst in port.reads)
+    def read_waiting(self, cycle, subch):
+        for burst in self.env.scoreboard.ports[3].reads:
+            if burst.first_beat is not None or burst.accepted > cycle - 20:
+                continue
+            # Bank group 0 is hammered, so its banks may be blocked for refresh management
+            index = burst.address // LINE
+            key = (index & 1, (index >> 13) & 1, (index >> 11) & 3)
+            if key[0] == subch and key not in self.pending and (index >> 1) & 7:
+                return True
+        return False
 
     async def run(self):
         while True:
             await self.env.cycles(1)
             cycle = self.env.now()
+            for entry in self.forced:
+                if entry[2] is None:
+                    entry[2] = self.read_waiting(cycle, entry[1][0])
             for subch in range(2):
                 for rank in range(2):
                     for bank in range(NUM_BANK):
@@ -63,7 +75,7 @@ class DebtMonitor:
                         self.max_debt[key] = max(self.max_debt[key], debt)
                         if debt >= self.postpone_max and key not in self.pending:
                             self.pending[key] = cycle
-                            self.forced.append([cycle, key, self.read_waiting(cycle), None])
+                            self.forced.append([cycle, key, None, None])
                         elif debt < self.postpone_max and key in self.pending:
                             del self.pending[key]
                             for entry in self.forced:
