@@ -151,9 +151,11 @@ Tests
      - Mapper against ``mapping.py`` over every legal tile shape, with
        backpressure
    * - ``dv/unit/timing``
-     - Every ready bit of the timing engine against a rule model, with freeze
+     - Every ready bit of the timing engine against a rule model, with freeze,
+       the same-bank refresh rules and the spaced-activate bit
    * - ``dv/unit/refresh``
-     - Refresh debt, activation counters and the limiter against a model
+     - Refresh debt per rank and bank index in both modes, the same-bank
+       round, activation counters and the limiter against a model
    * - ``dv/tests/test_ref_*.py``, ``test_model_*.py``
      - Self-tests of the reference and device models
 
