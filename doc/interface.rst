@@ -293,9 +293,11 @@ The first command after a WAIT of ``n`` cycles appears on the DFI at least
 
 ``dfi_reset_n`` is low while ``CTRL.DRAM_RESET_N`` is 0 or the sequencer's
 reset level is 0. The level is 1 after reset. A RESET entry changes
-``dfi_reset_n`` within 4 cycles of the end of the entry before it, and a WAIT of
-``n`` cycles right after it holds the next command for at least ``n`` cycles
-after ``dfi_reset_n`` changes. Use such a WAIT for the DRAM's reset timing.
+``dfi_reset_n`` at most 4 cycles after the last MRW command or the last change
+of ``dfi_reset_n`` before it, plus ``n + 2`` cycles for each WAIT of ``n`` cycles
+in between. A WAIT of ``n`` cycles right after a RESET entry holds the next
+command for at least ``n`` cycles after ``dfi_reset_n`` changes. Use such a WAIT
+for the DRAM's reset timing.
 
 The sequence also ends, with ``INIT_STATUS.ERR`` set and ``DONE`` left at 0,
 after entry 63 when it is not DONE and at an illegal opcode. Scheduling then
@@ -910,8 +912,10 @@ Entry and exit
 ~~~~~~~~~~~~~~
 
 An active rank whose target is power-down or self-refresh enters it when it also
-owes no refresh (refresh debt below 1) and none of its banks has a
-refresh-management request or a blocked activate. The block then stops
+owes no refresh and none of its banks has a refresh-management request or a
+blocked activate. In all-bank mode a rank owes a refresh while its largest debt
+is 1 or more, and in same-bank mode while the debt of one of its bank indexes
+has reached ``POSTPONE_MAX``. The block then stops
 scheduling the rank and issues, in this order:
 
 #. PREAB, when a bank of the rank is open,
@@ -927,8 +931,7 @@ A rank leaves power-down with PDX when any of these holds:
 
 * its idle count is 0 (a request is queued for it),
 * its target is no longer power-down (a timer was written),
-* it owes a refresh (debt 1 or more), or one of its banks has a
-  refresh-management request,
+* it owes a refresh, or one of its banks has a refresh-management request,
 * a run-time MRW for it is waiting.
 
 A rank leaves self-refresh with SRX when its idle count is 0, when its target is
@@ -954,20 +957,23 @@ entry or exit command issues.
 Refresh in power-down and self-refresh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In power-down the refresh debt of the rank grows as usual. When it reaches 1,
-the rank is woken with PDX and refreshed. It enters power-down again as soon as
-the entry conditions hold, which is normally right after ``T_RFC``, because the
-wake-up does not clear its idle count.
+In power-down the refresh debts of the rank grow as usual. When the rank owes a
+refresh, it is woken with PDX and refreshed, in same-bank mode as a forced
+refresh of that bank index. It enters power-down again as soon as the entry
+conditions hold, which is normally right after the refresh, because the wake-up
+does not clear its idle count.
 
-In self-refresh the DRAM refreshes itself. A refresh interval that ends while the
-rank is in self-refresh adds nothing to its debt, so the interval count of the
-rank pauses from its SRE to its SRX. An interval that ends within 2 cycles of
-either command may count on either side. The debt at SRE, including refreshes
-pulled in ahead (a negative debt), is carried unchanged to SRX, so the
-postponement limit holds across self-refresh as DDR5 requires. The
-refresh-management counts of the banks are kept. A device model may check, for
-each rank, that the refreshes issued by cycle ``T`` are at least the number of
-intervals that ended outside self-refresh, minus ``POSTPONE_MAX``.
+In self-refresh the DRAM refreshes itself. Each rank has its own interval
+count, which stops at its SRE and continues from the same value at its SRX. The
+time in self-refresh therefore adds nothing to the debt, and the interval that
+was running at SRE ends once its remaining cycles have passed after SRX. Each
+stay may shift the intervals that follow by up to 2 cycles either way. The debt
+at SRE, including refreshes pulled in ahead (a negative debt), is carried
+unchanged to SRX, so the postponement limit holds across self-refresh as DDR5
+requires. The refresh-management counts of the banks are kept. A device model
+may check, for each rank, that the refreshes issued by cycle ``T`` are at least
+the number of intervals that the rank's count has completed by then, minus
+``POSTPONE_MAX``.
 
 Reset and disable
 ~~~~~~~~~~~~~~~~~

@@ -68,6 +68,7 @@ class HammerModel:
 class RefreshModel:
     """Debt per rank and bank index: one refresh owed per completed interval of running cycles.
 
+    The interval count of a rank stops while the rank is in self-refresh.
     A REFAB pays one refresh of every bank index of its rank, a REFSB one of its own index.
     REFSB goes in rounds: only to an index with the fewest REFSB commands of its rank.
     """
@@ -76,7 +77,7 @@ class RefreshModel:
         self.debt = [[0] * NUM_BANK for _ in range(NUM_RANKS)]
         self.same_bank_count = [[0] * NUM_BANK for _ in range(NUM_RANKS)]
         self.self_refresh = [False] * NUM_RANKS
-        self.running_cycles = 0
+        self.running_cycles = [0] * NUM_RANKS
         self.outputs = (0, 0, 0, 0, 0)
 
     def in_round(self, rank, index):
@@ -84,14 +85,20 @@ class RefreshModel:
         return counts[index] == min(counts)
 
     def cycle(self, run, same_bank, refi, postpone, pullin, kind, rank, bank=0):
-        tick = run and refi > 0 and (self.running_cycles + 1) % refi == 0
-        self.running_cycles = self.running_cycles + 1 if run else 0
+        ticks = []
+        for r in range(NUM_RANKS):
+            counting = run and not self.self_refresh[r]
+            ticks.append(counting and refi > 0 and (self.running_cycles[r] + 1) % refi == 0)
+            if not run:
+                self.running_cycles[r] = 0
+            elif counting:
+                self.running_cycles[r] += 1
         if kind == REFSB:
             assert self.in_round(rank, bank), f"REFSB to bank index {bank} of rank {rank} outside its round"
             self.same_bank_count[rank][bank] += 1
         for r in range(NUM_RANKS):
             for i in range(NUM_BANK):
-                if tick and not self.self_refresh[r]:
+                if ticks[r]:
                     self.debt[r][i] += 1
                 if rank == r and (kind == REFAB or (kind == REFSB and bank == i)):
                     self.debt[r][i] -= 1
