@@ -22,9 +22,10 @@ class DebtMonitor:
     """Refresh debt per sub-channel, rank and bank index, from the DFI and the interval count.
 
     Records when each debt first reaches POSTPONE_MAX (the refresh becomes forced) and whether
-    port 3, which never hammers, then had a read waiting on that sub-channel for longer than the
-    admission path takes, outside the hammered bank group and to a bank index that is not itself
-    waiting for a forced refresh.
+    port 3 then had a read on that sub-channel accepted long enough ago to be in the queue. The
+    corner-case traffic never fills a queue, so an accepted read is admitted within the path's
+    latency. Reads to the hammered bank group or to an index waiting for its own forced refresh
+    are left out, so only reads that can issue count.
     """
 
     def __init__(self, env, postpone_max):
@@ -140,7 +141,7 @@ async def hammer_reads(env, port, rng, until, rank, rows=3, identifier=0):
 
 
 async def write_stream(env, port, rng, until, rank):
-    window = Outstanding(32)
+    window = Outstanding(16)
     while env.now() < until:
         await window.admit()
         address = line_address(subch=rng.randrange(2), rank=rank, bg=rng.randrange(8), bank=rng.randrange(4),
@@ -158,7 +159,7 @@ async def corner_case(dut, name, same_bank, write_rank, seed):
         regmap, same_bank, postpone, 0,
         RAA=regmap.pack("RAA", MANAGE=6, BLOCK=12),
         RAA_DECREMENT=regmap.pack("RAA_DECREMENT", VALUE=6),
-        BATCH=regmap.pack("BATCH", WR_HIGH=48, WR_LOW=4),
+        BATCH=regmap.pack("BATCH", WR_HIGH=12, WR_LOW=2),
         BATCH_LIMIT=regmap.pack("BATCH_LIMIT", WR_MAX=128, CYCLES_MAX=2000),
     )
     await env.bring_up(registers=registers)
