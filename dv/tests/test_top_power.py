@@ -332,3 +332,42 @@ async def reset_in_self_refresh(dut):
         env.scoreboard.error(f"PD_IDLE {pd} and SR_IDLE {sr} after reset, both reset to 0")
     await env.drain()
     env.finish()
+
+
+@cocotb.test()
+async def idle_rank_sleeps_beside_steady_traffic(dut):
+    """Rank 1 has no traffic while rank 0 admits a request every few cycles; rank 1 still sleeps on time."""
+    env = Env(dut, "idle_beside_busy")
+    pd_idle, sr_idle = 32, 600
+    await env.bring_up(registers={"PD_IDLE": pd_idle, "SR_IDLE": sr_idle})
+    log = CommandLog(env)
+    timing = env.phy.dimm.timing
+    start = env.phy.dimm.enable_cycle
+    rng = random.Random(405)
+    until = env.now() + 3000
+    await Combine(*[cocotb.start_soon(rank_traffic(env, port, random.Random(rng.random()), until, [0],
+                                                   outstanding=4)) for port in range(4)])
+
+    # Each entry comes at most 8 cycles after its timer and the rules of the rank's last command allow it
+    for subch in range(2):
+        for kind, timer in ((Cmd.PDE, pd_idle), (Cmd.SRE, sr_idle)):
+            entries = log.select((kind,), subch, 1)
+            if not entries:
+                env.scoreboard.error(f"sub-channel {subch}: idle rank 1 issued no {kind.name} beside traffic on rank 0")
+                continue
+            t_entry = entries[0][1]
+            previous = log.select(None, subch, 1, until=t_entry)
+            ready = start + timer
+            if previous:
+                last_cycle = cycle_of(previous[-1][1])
+                rule = {Cmd.REFAB: timing.RFC, Cmd.PDX: timing.XP, Cmd.PREAB: timing.RP}.get(previous[-1][2].kind, 0)
+                ready = max(ready, last_cycle + cdiv(rule))
+            env.log.info("sub-channel %d rank 1: first %s at cycle %d, allowed from cycle %d", subch, kind.name,
+                         cycle_of(t_entry) - start, ready - start)
+            if cycle_of(t_entry) > ready + 8 + 2:
+                env.scoreboard.error(f"sub-channel {subch}: idle rank 1 {kind.name} at cycle {cycle_of(t_entry)}, "
+                                     f"more than 8 cycles after cycle {ready} when its timer and rules allowed it")
+        if log.select((Cmd.SRX,), subch, 1):
+            env.scoreboard.error(f"sub-channel {subch}: idle rank 1 left self-refresh with no request for it")
+    await env.drain()
+    env.finish()
