@@ -128,9 +128,11 @@ Tests
        forced REFSB
    * - ``dv/tests/test_top_power.py``
      - Power-down and self-refresh under traffic that starts and stops, on one
-       rank and both; a refresh due in power-down; debt carried through
-       self-refresh; reads meeting a power-down entry; reset in self-refresh
-       and an access in the first cycle after it
+       rank and both, with the counters compared afterwards; an idle rank
+       sleeping on time beside steady traffic to the other; a refresh due in
+       power-down; debt carried through self-refresh; reads meeting a
+       power-down entry; reset in self-refresh and an access in the first
+       cycle after it
    * - ``dv/tests/test_top_init.py``
      - A DDR5 bring-up list with the list checker, refusals while it runs, a
        one-rank list, an illegal entry and a list without DONE, run-time MRW
