@@ -58,7 +58,7 @@ class DebtMonitor:
             index = burst.address // LINE
             key = (index & 1, (index >> 13) & 1, (index >> 11) & 3)
             if key[0] == subch and key not in self.pending and (index >> 1) & 7:
-                return True
+                return f"read of {burst.address:#x} accepted at cycle {burst.accepted}"
         return False
 
     async def run(self):
@@ -101,8 +101,10 @@ def check_forced(env, log, monitor, same_bank, bound):
             quiet = forced_at + FORCED_SLACK
             writes = log.select((Cmd.WR,), subch, since=4 * quiet, until=4 * (quiet + 8))
             if writes:
-                env.scoreboard.error(f"{where}: {len(writes)} WR in the 8 cycles from cycle {quiet} after the "
-                                     f"refresh was forced at cycle {forced_at} with a read waiting")
+                shown = [(cycle_of(t), c.rank, c.bg, c.bank) for _, t, c in writes]
+                env.scoreboard.error(f"{where}: WR (cycle, rank, bg, bank) {shown} in the 8 cycles from cycle "
+                                     f"{quiet} after the refresh was forced at cycle {forced_at}, with a "
+                                     f"{read_waiting} waiting")
         if same_bank and served is not None:
             stopped = log.select(ROW_KINDS, subch, rank, bank, since=4 * (forced_at + FORCED_SLACK), until=4 * served)
             if stopped:
