@@ -25,8 +25,11 @@ the simulator. Its parts sit in ``dv/mdc_tb``:
      - ``ddr5.py``
      - Decodes every DFI phase, checks every timing rule of the specification
        in tCK, bank state, power state and refresh debt, counts activates per
-       row, stores bursts as codeword symbols and injects device faults. Its
-       ``InitChecker`` compares the DFI with a loaded command list
+       row, stores bursts as codeword symbols and injects faults: stored
+       corruption that a write repairs, read faults on one line that last or
+       vanish after the first read, and whole-device faults per rank and
+       sub-channel. Its ``InitChecker`` compares the DFI with a loaded command
+       list
    * - Command log and counters
      - ``commands.py``, ``counters.py``
      - Every DFI command with its time, power episodes per rank, and the
@@ -43,7 +46,15 @@ the simulator. Its parts sit in ``dv/mdc_tb``:
      - Linear and tiled regions, field cut and XOR fold
    * - ECC
      - ``ecc.py``
-     - RS(10,8) encode and decode with the galois library
+     - RS(10,8) encode and decode with the galois library, with a retired
+       device passed to the library as an erasure
+   * - Error model
+     - ``refmodel.py``, ``scoreboard.py``, ``faults.py``
+     - Action table, device counts, mark slots, the decoding mode of each line
+       from its data arrival, error log, counters and interrupts. An observer
+       decodes every DRAM read in that mode, pairs re-reads, checks each
+       write-back and poisoned write, and compares the log, counters, device
+       slots and ``INT_STATUS`` with the model
    * - Traffic
      - ``traffic.py``
      - Random and 2D tile workloads
@@ -122,6 +133,20 @@ Tests
    * - ``dv/tests/test_top_ecc.py``
      - Single-device faults corrected, stuck device, two devices giving SLVERR
        on one line only, an uncorrectable line inside a run of corrected ones
+   * - ``dv/tests/test_top_errors.py``
+     - An uncorrectable line inside a burst and inside a row chain of
+       corrected lines, write-back and a clean read afterwards, a re-read that
+       succeeds and one that fails, poison after a failed RMW, retirement by
+       count and by software, a second faulty device after retirement, a
+       second candidate device, the log field by field with overflow,
+       interrupt enable, clear and ``irq``, and a random run of single-device
+       faults in which every line read must return correct data with OKAY
+   * - ``dv/tests/test_top_scrub.py``
+     - A full walk of a small capacity beside traffic that finds and writes
+       back a fault planted in every bank of both sub-channels at the
+       programmed rate, promotion under saturating traffic, and a device
+       retired by software and by count while scrub reads of its rank are in
+       flight
    * - ``dv/tests/test_top_hammer.py``
      - Refresh management at the programmed thresholds, bank-group limiter
    * - ``dv/tests/test_top_replay.py``
@@ -140,9 +165,11 @@ Tests
        forced REFSB
    * - ``dv/tests/test_top_power.py``
      - Power-down and self-refresh under traffic that starts and stops, on one
-       rank and both; a refresh due in power-down; debt carried through
-       self-refresh; reads meeting a power-down entry; reset in self-refresh
-       and an access in the first cycle after it
+       rank and both, with the counters compared afterwards; an idle rank
+       sleeping on time beside steady traffic to the other; a refresh due in
+       power-down; debt carried through self-refresh; reads meeting a
+       power-down entry; reset in self-refresh and an access in the first
+       cycle after it
    * - ``dv/tests/test_top_init.py``
      - A DDR5 bring-up list with the list checker, refusals while it runs, a
        one-rank list, an illegal entry and a list without DONE, run-time MRW
@@ -163,9 +190,11 @@ Tests
      - Mapper against ``mapping.py`` over every legal tile shape, with
        backpressure
    * - ``dv/unit/timing``
-     - Every ready bit of the timing engine against a rule model, with freeze
+     - Every ready bit of the timing engine against a rule model, with freeze,
+       the same-bank refresh rules and the spaced-activate bit
    * - ``dv/unit/refresh``
-     - Refresh debt, activation counters and the limiter against a model
+     - Refresh debt per rank and bank index in both modes, the same-bank
+       round, activation counters and the limiter against a model
    * - ``dv/unit/replay``
      - The replay unit against a cycle model of the ALERT replay rules, with an
        RCD model that checks every command reaches the devices once and in
@@ -173,9 +202,11 @@ Tests
        replayed command, random ALERTs, failed replays, write acknowledgement
        ages, read rollback depths and the registers
    * - ``dv/tests/test_ref_*.py``, ``test_model_*.py``
-     - Self-tests of the reference, device and RCD models. The RCD model is
-       run against a controller that follows the replay rules and against
-       broken ones that it must report
+     - Self-tests of the reference and device models, including erasure
+       decoding against the syndromes, the error model's actions, counts,
+       retirement timing and log, and the observer on a device model driven
+       by hand. The RCD model is run against a controller that follows the
+       replay rules and against broken ones that it must report
 
 Protocol models
 ---------------

@@ -11,6 +11,7 @@ rtl/if/mdc_refresh_if.sv
 rtl/if/mdc_qadmit_if.sv
 rtl/if/mdc_qsched_if.sv
 rtl/if/mdc_csr_if.sv
+rtl/if/mdc_err_if.sv
 rtl/if/mdc_replay_if.sv
 rtl/if/mdc_power_if.sv
 rtl/if/mdc_mrw_if.sv
@@ -53,8 +54,14 @@ rtl/subch/mdc_wdb.sv
 rtl/subch/mdc_gf_pkg.sv
 rtl/subch/mdc_ecc_enc.sv
 rtl/subch/mdc_ecc_dec.sv
+rtl/subch/mdc_err_mgr_action.sv
 rtl/subch/mdc_dfi_subch.sv
+rtl/subch/mdc_scrub.sv
 rtl/subch/mdc_subch.sv
+rtl/subch/mdc_err_mgr_addr.sv
+rtl/subch/mdc_err_mgr_dev.sv
+rtl/subch/mdc_err_mgr_log.sv
+rtl/subch/mdc_err_mgr.sv
 rtl/subch/mdc_replay_ack.sv
 rtl/subch/mdc_replay_ctrl.sv
 rtl/subch/mdc_replay.sv

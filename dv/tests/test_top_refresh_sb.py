@@ -22,7 +22,10 @@ class DebtMonitor:
     """Refresh debt per sub-channel, rank and bank index, from the DFI and the interval count.
 
     Records when each debt first reaches POSTPONE_MAX (the refresh becomes forced) and whether
-    port 3 then had a read waiting for longer than the admission path takes.
+    port 3 then had a read on that sub-channel accepted long enough ago to be in the queue. The
+    corner-case traffic never fills a queue, so an accepted read is admitted within the path's
+    latency. Reads to the hammered bank group or to an index waiting for its own forced refresh
+    are left out, so only reads that can issue count.
     """
 
     def __init__(self, env, postpone_max):
@@ -47,14 +50,24 @@ class DebtMonitor:
     def debt(self, key, cycle):
         return (cycle - self.start) // self.interval - self.counts[key]
 
-    def read_waiting(self, cycle):
-        return any(burst.first_beat is None and burst.accepted <= cycle - 20
-                   for port in self.env.scoreboard.ports for burst in port.reads)
+    def read_waiting(self, cycle, subch):
+        for burst in self.env.scoreboard.ports[3].reads:
+            if burst.first_beat is not None or burst.accepted > cycle - 20:
+                continue
+            # Bank group 0 is hammered, so its banks may be blocked for refresh management
+            index = burst.address // LINE
+            key = (index & 1, (index >> 13) & 1, (index >> 11) & 3)
+            if key[0] == subch and key not in self.pending and (index >> 1) & 7:
+                return f"read of {burst.address:#x} accepted at cycle {burst.accepted}"
+        return False
 
     async def run(self):
         while True:
             await self.env.cycles(1)
             cycle = self.env.now()
+            for entry in self.forced:
+                if entry[2] is None:
+                    entry[2] = self.read_waiting(cycle, entry[1][0])
             for subch in range(2):
                 for rank in range(2):
                     for bank in range(NUM_BANK):
@@ -63,7 +76,7 @@ class DebtMonitor:
                         self.max_debt[key] = max(self.max_debt[key], debt)
                         if debt >= self.postpone_max and key not in self.pending:
                             self.pending[key] = cycle
-                            self.forced.append([cycle, key, self.read_waiting(cycle), None])
+                            self.forced.append([cycle, key, None, None])
                         elif debt < self.postpone_max and key in self.pending:
                             del self.pending[key]
                             for entry in self.forced:
@@ -88,8 +101,10 @@ def check_forced(env, log, monitor, same_bank, bound):
             quiet = forced_at + FORCED_SLACK
             writes = log.select((Cmd.WR,), subch, since=4 * quiet, until=4 * (quiet + 8))
             if writes:
-                env.scoreboard.error(f"{where}: {len(writes)} WR in the 8 cycles from cycle {quiet} after the "
-                                     f"refresh was forced at cycle {forced_at} with a read waiting")
+                shown = [(cycle_of(t), c.rank, c.bg, c.bank) for _, t, c in writes]
+                env.scoreboard.error(f"{where}: WR (cycle, rank, bg, bank) {shown} in the 8 cycles from cycle "
+                                     f"{quiet} after the refresh was forced at cycle {forced_at}, with a "
+                                     f"{read_waiting} waiting")
         if same_bank and served is not None:
             stopped = log.select(ROW_KINDS, subch, rank, bank, since=4 * (forced_at + FORCED_SLACK), until=4 * served)
             if stopped:
@@ -128,7 +143,7 @@ async def hammer_reads(env, port, rng, until, rank, rows=3, identifier=0):
 
 
 async def write_stream(env, port, rng, until, rank):
-    window = Outstanding(32)
+    window = Outstanding(16)
     while env.now() < until:
         await window.admit()
         address = line_address(subch=rng.randrange(2), rank=rank, bg=rng.randrange(8), bank=rng.randrange(4),
@@ -146,7 +161,7 @@ async def corner_case(dut, name, same_bank, write_rank, seed):
         regmap, same_bank, postpone, 0,
         RAA=regmap.pack("RAA", MANAGE=6, BLOCK=12),
         RAA_DECREMENT=regmap.pack("RAA_DECREMENT", VALUE=6),
-        BATCH=regmap.pack("BATCH", WR_HIGH=48, WR_LOW=4),
+        BATCH=regmap.pack("BATCH", WR_HIGH=12, WR_LOW=2),
         BATCH_LIMIT=regmap.pack("BATCH_LIMIT", WR_MAX=128, CYCLES_MAX=2000),
     )
     await env.bring_up(registers=registers)

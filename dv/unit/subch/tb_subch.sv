@@ -83,6 +83,32 @@ module tb_subch
   timing_cyc_t tcyc;
   mdc_admit_if admit[NUM_PORTS] ();
   mdc_rdret_if rdret ();
+  mdc_err_if err ();
+  mdc_issue_if sched_issue ();
+  mdc_issue_if dfi_issue ();
+  mdc_replay_if replay ();
+
+  // Pass the scheduler's commands straight to the data path, acknowledging writes at issue
+  assign dfi_issue.col_valid = sched_issue.col_valid;
+  assign dfi_issue.col_cmd = sched_issue.col_cmd;
+  assign dfi_issue.col_tag = sched_issue.col_tag;
+  assign dfi_issue.row_valid = sched_issue.row_valid;
+  assign dfi_issue.row_cmd = sched_issue.row_cmd;
+  assign replay.freeze = 1'b0;
+  assign replay.wr_ack_valid = sched_issue.col_valid && sched_issue.col_cmd.kind == CMD_WR;
+  assign replay.wr_ack_qidx = sched_issue.col_tag.qidx;
+  assign replay.cmd_gate = 1'b0;
+  assign replay.failed = 1'b0;
+  assign replay.rollback_valid = 1'b0;
+  assign replay.rollback_depth = '0;
+  assign replay.started = 1'b0;
+
+  // Run without retired devices or scrub
+  assign err.erase_valid = '0;
+  assign err.erase_device = '0;
+  assign err.scrub_interval = '0;
+  assign err.scrub_promote = '0;
+  assign err.scrub_row_last = '0;
 
   // Pack the configuration
   always_comb begin
@@ -148,6 +174,10 @@ module tb_subch
       .port2           (admit[2].dst),
       .port3           (admit[3].dst),
       .rdret           (rdret.src),
+      .err             (err.subch),
+      .sched_issue     (sched_issue.src),
+      .dfi_issue       (dfi_issue.dst),
+      .replay          (replay.subch),
       .dfi_cmd_kind    (dfi_cmd_kind[0]),
       .dfi_cmd_rank    (dfi_cmd_rank[0]),
       .dfi_cmd_bg      (dfi_cmd_bg[0]),
