@@ -239,7 +239,7 @@ class RcdModel:
 
     @property
     def replaying(self):
-        return bool(self.owed) or self.discarding
+        return not self.failed and (bool(self.owed) or self.discarding)
 
     def epoch(self):
         """ALERT events since the last reset."""

@@ -133,7 +133,7 @@ class ReplayController:
         # The schedulers resume S cycles later and issue nothing in the cycle after that
         resumed = deque()
         for entry_cycle, subch, phase, command in self.pending:
-            delay = shift // PHASES + (0 if entry_cycle <= cycle else 1)
+            delay = shift // PHASES + (0 if entry_cycle <= cycle or self.fault == "no_gap" else 1)
             resumed.append((entry_cycle + delay, subch, phase, command))
         self.pending = resumed
         self.record = [entry for entry in self.record if entry[0] < start]
@@ -264,6 +264,7 @@ def test_good_read_before_bad_activate_is_kept():
     ("lose_stop", "never"),
     ("phase", "expected S = F - cB"),
     ("interleave", "during the replay|before the first copy"),
+    ("no_gap", "carries no new command"),
 ])
 def test_broken_replays_are_reported(fault, text):
     stream = command_stream(3, 200, density=0.9)
