@@ -188,7 +188,12 @@ async def perf_alert(dut):
             for port in range(4)
         ]
         await Combine(*tasks)
+        rcd.clear_faults()
         await env.drain()
+        for _ in range(1000):
+            if not rcd.replaying:
+                break
+            await env.cycles(1)
 
         # Collect the figures of this setting
         events = rcd.epoch()

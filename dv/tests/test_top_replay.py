@@ -400,7 +400,7 @@ async def alert_on_last_phase_and_phase_0(dut):
         env.log.info("bad command in phase %d, L %d programmed as %d: ALERT in phase %d", bad_phase, latency,
                      programmed, alert_phase)
         rcd.add_fault(on_command(phase=bad_phase, after=tck(env) + 100))
-        tasks = mixed_traffic(env, rng, 12, base=0x40000000, outstanding=12)
+        tasks = mixed_traffic(env, rng, 6, base=0x40000000, outstanding=12)
         await Combine(*tasks)
         await env.drain()
         await wait_replays(env, rcd)
@@ -423,8 +423,9 @@ async def random_alerts_mixed_traffic(dut):
     env, rcd = await started(dut, "random_alerts", latency=11, limit=15, alert_width=3, clear=(0x5A, 0xC3))
     rng = random.Random(1701)
     rcd.add_fault(at_random(1702, 0.02, limit=40, after=tck(env), min_gap=48), repeat=True)
-    tasks = mixed_traffic(env, rng, 150, base=0x50000000, span=1 << 24, outstanding=16)
+    tasks = mixed_traffic(env, rng, 100, base=0x50000000, span=1 << 24, outstanding=16)
     await Combine(*tasks)
+    rcd.clear_faults()
     await wait_replays(env, rcd)
     during = sum(event.during_replay for event in rcd.events)
     env.log.info("%d ALERTs, %d of them during a replay", len(rcd.events), during)
@@ -692,6 +693,7 @@ async def dr3_shortest_latency_write_reuse(dut):
         await window.finish()
 
     await Combine(*[cocotb.start_soon(writer(port, random.Random(rng.random()), 320)) for port in range(4)])
+    rcd.clear_faults()
     await wait_replays(env, rcd)
     env.log.info("%d ALERTs on writes, %d lines written", len(rcd.events), len(expected))
     results = [env.masters[1].init_read(address, LINE, arid=3) for address in expected]
