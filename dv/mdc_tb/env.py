@@ -187,7 +187,7 @@ class Env:
         raise TestbenchError(f"{name}.{field} did not become {value} within {limit} reads")
 
     # Bring-up
-    async def bring_up(self, registers=None, map_cfg=None, reset=True):
+    async def bring_up(self, registers=None, map_cfg=None, reset=True, skip_init=True):
         """Reset, program the registers, start DFI init and enable the controller."""
         if reset:
             await self.apply_reset()
@@ -220,6 +220,7 @@ class Env:
         refresh = self.reg_values.get("REFRESH", self.regmap["REFRESH"].reset)
         self.phy.dimm.refresh_enable = bool(self.regmap.get_field("REFRESH", "ENABLE", refresh))
         self.phy.dimm.postpone_max = self.regmap.get_field("REFRESH", "POSTPONE_MAX", refresh)
+        self.phy.dimm.pullin_max = self.regmap.get_field("REFRESH", "PULLIN_MAX", refresh)
         self.configure_hammer_checks()
         two_ranks = self.regmap.get_field("GEOMETRY", "TWO_RANKS", geometry)
         row_bits = self.regmap.get_field("GEOMETRY", "ROW_BITS", geometry)
@@ -232,7 +233,7 @@ class Env:
         ctrl = self.regmap.pack("CTRL", DRAM_RESET_N=1, INIT_START=1)
         await self.write_reg("CTRL", ctrl)
         await self.poll_field("STATUS", "INIT_COMPLETE", 1)
-        await self.enable()
+        await self.enable(skip_init=skip_init)
 
     def configure_hammer_checks(self):
         """Check the activate limits that the row-hammer registers program, when they are set."""
@@ -248,7 +249,10 @@ class Env:
             sub.bg_window_tck = 8 * sub_cycles * 4 if sub_cycles and acts else 0
             sub.bg_window_limit = acts if sub_cycles else 0
 
-    async def enable(self):
+    async def enable(self, skip_init=True):
+        """Enable the controller, by default scheduling without the initialization command list."""
+        if skip_init and "INIT_CTRL" in self.regmap:
+            await self.write_reg("INIT_CTRL", self.regmap.pack("INIT_CTRL", SKIP=1))
         ctrl = self.regmap.pack("CTRL", DRAM_RESET_N=1, INIT_START=1, ENABLE=1)
         await self.write_reg("CTRL", ctrl)
         self.phy.dimm.set_enabled(self.now())

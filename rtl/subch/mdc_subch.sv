@@ -41,7 +41,16 @@ module mdc_subch
     input logic [NUM_PHASES-1:0] dfi_rddata_valid,
     input logic [NUM_PHASES-1:0][PHASE_DATA_W-1:0] dfi_rddata,
 
-    output logic idle
+    output logic idle,
+
+    // Power management and mode-register writes
+    input logic [PD_IDLE_W-1:0] pd_idle,
+    input logic [IDLE_COUNT_W-1:0] sr_idle,
+    mdc_mrw_if.dst mrw,
+    output power_state_e [NUM_RANKS-1:0] rank_state,
+
+    // Events for the performance counters
+    output subch_events_t events
 );
 
   mdc_admit_if scrub_if ();
@@ -52,6 +61,10 @@ module mdc_subch
   mdc_refresh_if refresh_if ();
   mdc_qadmit_if qadmit_if ();
   mdc_qsched_if qsched_if ();
+  mdc_power_if power_if ();
+  mdc_timing_if power_timing_if ();
+  logic [1:0] freeze_after_q;
+  logic power_gate;
 
   logic [NUM_RANKS-1:0] rank_idle;
 
@@ -60,6 +73,35 @@ module mdc_subch
   assign scrub_if.line = '0;
   assign scrub_if.wdata = '0;
   assign scrub_if.wmask = '0;
+
+  // Keep power commands out of a replay freeze
+  // A power command that the scheduler takes while frozen is held until the
+  // freeze ends, so the power engine sees no readiness until the held command
+  // shows in the timing bits.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freeze_after_q <= '0;
+    end else begin
+      freeze_after_q <= {freeze_after_q[0], replay.freeze};
+    end
+  end
+
+  assign power_gate = replay.freeze || freeze_after_q != '0;
+  assign power_timing_if.bank_act_ok = power_gate ? '0 : timing_if.bank_act_ok;
+  assign power_timing_if.bank_pre_ok = power_gate ? '0 : timing_if.bank_pre_ok;
+  assign power_timing_if.bank_rd_ok = power_gate ? '0 : timing_if.bank_rd_ok;
+  assign power_timing_if.bank_wr_ok = power_gate ? '0 : timing_if.bank_wr_ok;
+  assign power_timing_if.bg_act_ok = power_gate ? '0 : timing_if.bg_act_ok;
+  assign power_timing_if.bg_rd_ok = power_gate ? '0 : timing_if.bg_rd_ok;
+  assign power_timing_if.bg_wr_ok = power_gate ? '0 : timing_if.bg_wr_ok;
+  assign power_timing_if.rank_act_ok = power_gate ? '0 : timing_if.rank_act_ok;
+  assign power_timing_if.rank_rd_ok = power_gate ? '0 : timing_if.rank_rd_ok;
+  assign power_timing_if.rank_wr_ok = power_gate ? '0 : timing_if.rank_wr_ok;
+  assign power_timing_if.rank_ref_ok = power_gate ? '0 : timing_if.rank_ref_ok;
+  assign power_timing_if.rank_mrw_ok = power_gate ? '0 : timing_if.rank_mrw_ok;
+  assign power_timing_if.rank_pd_ok = power_gate ? '0 : timing_if.rank_pd_ok;
+  assign power_timing_if.rank_refsb_ok = power_gate ? '0 : timing_if.rank_refsb_ok;
+  assign power_timing_if.rank_act_spaced_ok = power_gate ? '0 : timing_if.rank_act_spaced_ok;
 
   // Export the scheduler's issue to the replay unit
   assign sched_issue.col_valid = issue_if.col_valid;
@@ -106,7 +148,39 @@ module mdc_subch
       .refresh(refresh_if),
       .issue  (issue_if),
       .queue  (qsched_if),
+      .power  (power_if),
       .freeze (replay.freeze)
+  );
+
+  // Rank power states and mode-register writes
+  mdc_power u_power (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .scheduling  (sched_cfg.enable),
+      .two_ranks   (sched_cfg.two_ranks),
+      .pd_idle     (pd_idle),
+      .sr_idle     (sr_idle),
+      .rank_idle   (rank_idle),
+      .bank_is_open(qsched_if.bank_is_open),
+      .timing      (power_timing_if),
+      .refresh     (refresh_if),
+      .issue       (issue_if),
+      .mrw         (mrw),
+      .power       (power_if),
+      .rank_state  (rank_state)
+  );
+
+  // Performance events
+  mdc_perf_probe u_perf_probe (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .issue       (issue_if),
+      .refresh     (refresh_if),
+      .wrdata_en   (dfi_wrdata_en),
+      .rddata_en   (dfi_rddata_en),
+      .rank_state  (rank_state),
+      .replay_start(replay.started),
+      .events      (events)
   );
 
   // Timing engine
