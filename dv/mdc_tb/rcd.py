@@ -272,14 +272,15 @@ class RcdModel:
 
     def phase(self, t, here):
         """One DFI phase of both sub-channels."""
-        words = [(subch, command) for subch, command in here if command.kind == Cmd.MRW and command.mr_rcd]
-        others = [(subch, command) for subch, command in here if not (command.kind == Cmd.MRW and command.mr_rcd)]
+        # Keep only the clear word in the RCD, other control words pass like any command
+        words = [(subch, command) for subch, command in here if self.is_clear_word(command)]
+        others = [(subch, command) for subch, command in here if not self.is_clear_word(command)]
         seen = [self.classify(t, subch, command) for subch, command in others]
         for entry in seen:
             entry.partners = tuple(other for other in seen if other is not entry)
 
         for subch, command in words:
-            self.history.append((t, subch, command, "control word"))
+            self.history.append((t, subch, command, "clear word"))
 
         # Nothing may follow a failed replay
         if self.failed and t // PHASES > self.failed_at:
@@ -302,7 +303,7 @@ class RcdModel:
                 self.take_words(t, words)
             return []
         for subch, command in words:
-            self.error(t, f"RCD control word {describe(subch, t, command)} without a parity error held")
+            self.error(t, f"clear word {describe(subch, t, command)} without a parity error held")
 
         # Check parity
         bad = next((entry for entry in seen if self.parity_error(entry)), None)
@@ -430,13 +431,7 @@ class RcdModel:
 
     def take_words(self, t, words):
         event = self.event
-        clear = [subch for subch, command in words if self.is_clear_word(command)]
-        for subch, command in words:
-            if subch not in clear:
-                self.error(t, f"RCD control word {describe(subch, t, command)} is not the clear word "
-                              f"(rank 0, address {self.clear_address:#x}, data {self.clear_data:#x})")
-        if not clear:
-            return
+        clear = [subch for subch, _ in words]
         expected = PHASES * (event.alert_cycle + 2) + CLEAR_PHASE
         if t != expected:
             self.error(t, f"clear word at tCK {t}, expected phase 2 of cycle A + 2 = {event.alert_cycle + 2} "

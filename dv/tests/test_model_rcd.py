@@ -296,3 +296,10 @@ def test_clear_word_without_error_is_reported():
     rcd = RcdModel(7)
     rcd.filter(3, [(0, 2, Command(Cmd.MRW, mr_rcd=True, mr_addr=1, mr_data=1))])
     assert any("without a parity error" in error for error in rcd.errors)
+
+
+def test_other_control_words_pass():
+    rcd = RcdModel(7)
+    word = Command(Cmd.MRW, rank=1, mr_rcd=True, mr_addr=0x12, mr_data=0x34)
+    assert rcd.filter(3, [(1, 2, word)]) == [(1, 2, word)]
+    assert rcd.errors == []
