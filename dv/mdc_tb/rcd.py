@@ -156,8 +156,9 @@ class RcdModel:
     """
 
     def __init__(self, latency, timing=None, log=None, drive=None, alert_width=1, limit=4,
-                 clear_address=1, clear_data=1):
+                 clear_address=1, clear_data=1, on_fail=None):
         self.latency = latency
+        self.on_fail = on_fail
         self.timing = timing
         self.log = log
         self.drive = drive
@@ -405,6 +406,8 @@ class RcdModel:
         self.events.append(self.event)
         if fails:
             self.failed_at = alert_cycle
+            if self.on_fail is not None:
+                self.on_fail()
         else:
             self.consecutive += 1
             self.count_clear_after = alert_cycle + self.event.cycle_shift + self.acknowledge_cycles
@@ -530,6 +533,11 @@ def fit(env, latency, alert_width=1, limit=4):
     def drive(value):
         dut.dfi_alert_n.value = value
 
-    rcd = RcdModel(latency, env.phy.dimm.timing, env.log, drive=drive, alert_width=alert_width, limit=limit)
+    # Stop the refresh-debt check after a failed replay, because the block then issues nothing until reset
+    def stop_refresh_check():
+        env.phy.dimm.refresh_enable = False
+
+    rcd = RcdModel(latency, env.phy.dimm.timing, env.log, drive=drive, alert_width=alert_width, limit=limit,
+                   on_fail=stop_refresh_check)
     env.phy.fit_rcd(rcd)
     return rcd

@@ -155,6 +155,23 @@ async def check_active(env, rcd, event):
                              f"{event.consecutive + 1}")
 
 
+async def complete_all(env, limit, what):
+    """Wait for every accepted request to complete, and list the ones that do not."""
+    for _ in range(limit // 16):
+        if not env.scoreboard.outstanding():
+            return True
+        await env.cycles(16)
+    for port in env.scoreboard.ports:
+        for burst in list(port.writes) + list(port.reads):
+            kind = "write" if hasattr(burst, "data_done") else "read"
+            received = "" if kind == "write" else f", {burst.received} of {burst.length + 1} beats received"
+            identifier = burst.awid if kind == "write" else burst.arid
+            env.log.error("port %d %s id %#x at %#x len %d accepted at cycle %d is not complete%s", port.index,
+                          kind, identifier, burst.address, burst.length, burst.accepted, received)
+    env.scoreboard.error(f"{env.scoreboard.outstanding()} bursts did not complete within {limit} cycles {what}")
+    return False
+
+
 async def settle(env, rcd, contents=True):
     """Drain, check the device contents and the replay registers, and finish."""
     await env.drain()
@@ -507,6 +524,7 @@ async def failed_replay_persistent_fault(dut):
     env.log.info("replay failed at cycle %s after %d ALERTs", rcd.failed_at, len(rcd.events))
 
     # Send new requests after the failure
+    await complete_all(env, 3000, "after the failed replay")
     await env.cycles(20)
     late = []
     for port in range(4):
