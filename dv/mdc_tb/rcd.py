@@ -156,8 +156,9 @@ class RcdModel:
     """
 
     def __init__(self, latency, timing=None, log=None, drive=None, alert_width=1, limit=4,
-                 clear_address=1, clear_data=1):
+                 clear_address=1, clear_data=1, on_fail=None):
         self.latency = latency
+        self.on_fail = on_fail
         self.timing = timing
         self.log = log
         self.drive = drive
@@ -239,7 +240,7 @@ class RcdModel:
 
     @property
     def replaying(self):
-        return bool(self.owed) or self.discarding
+        return not self.failed and (bool(self.owed) or self.discarding)
 
     def epoch(self):
         """ALERT events since the last reset."""
@@ -272,14 +273,15 @@ class RcdModel:
 
     def phase(self, t, here):
         """One DFI phase of both sub-channels."""
-        words = [(subch, command) for subch, command in here if command.kind == Cmd.MRW and command.mr_rcd]
-        others = [(subch, command) for subch, command in here if not (command.kind == Cmd.MRW and command.mr_rcd)]
+        # Keep only the clear word in the RCD, other control words pass like any command
+        words = [(subch, command) for subch, command in here if self.is_clear_word(command)]
+        others = [(subch, command) for subch, command in here if not self.is_clear_word(command)]
         seen = [self.classify(t, subch, command) for subch, command in others]
         for entry in seen:
             entry.partners = tuple(other for other in seen if other is not entry)
 
         for subch, command in words:
-            self.history.append((t, subch, command, "control word"))
+            self.history.append((t, subch, command, "clear word"))
 
         # Nothing may follow a failed replay
         if self.failed and t // PHASES > self.failed_at:
@@ -302,7 +304,7 @@ class RcdModel:
                 self.take_words(t, words)
             return []
         for subch, command in words:
-            self.error(t, f"RCD control word {describe(subch, t, command)} without a parity error held")
+            self.error(t, f"clear word {describe(subch, t, command)} without a parity error held")
 
         # Check parity
         bad = next((entry for entry in seen if self.parity_error(entry)), None)
@@ -404,6 +406,8 @@ class RcdModel:
         self.events.append(self.event)
         if fails:
             self.failed_at = alert_cycle
+            if self.on_fail is not None:
+                self.on_fail()
         else:
             self.consecutive += 1
             self.count_clear_after = alert_cycle + self.event.cycle_shift + self.acknowledge_cycles
@@ -430,13 +434,7 @@ class RcdModel:
 
     def take_words(self, t, words):
         event = self.event
-        clear = [subch for subch, command in words if self.is_clear_word(command)]
-        for subch, command in words:
-            if subch not in clear:
-                self.error(t, f"RCD control word {describe(subch, t, command)} is not the clear word "
-                              f"(rank 0, address {self.clear_address:#x}, data {self.clear_data:#x})")
-        if not clear:
-            return
+        clear = [subch for subch, _ in words]
         expected = PHASES * (event.alert_cycle + 2) + CLEAR_PHASE
         if t != expected:
             self.error(t, f"clear word at tCK {t}, expected phase 2 of cycle A + 2 = {event.alert_cycle + 2} "
@@ -535,6 +533,11 @@ def fit(env, latency, alert_width=1, limit=4):
     def drive(value):
         dut.dfi_alert_n.value = value
 
-    rcd = RcdModel(latency, env.phy.dimm.timing, env.log, drive=drive, alert_width=alert_width, limit=limit)
+    # Stop the refresh-debt check after a failed replay, because the block then issues nothing until reset
+    def stop_refresh_check():
+        env.phy.dimm.refresh_enable = False
+
+    rcd = RcdModel(latency, env.phy.dimm.timing, env.log, drive=drive, alert_width=alert_width, limit=limit,
+                   on_fail=stop_refresh_check)
     env.phy.fit_rcd(rcd)
     return rcd
