@@ -1474,10 +1474,10 @@ and ``pA`` its phase. The bad phase is tCK ``4A + pA - L``, and ``cB`` is its
 cycle.
 
 ``L`` can be programmed from 1 to 64 tCK. A value of 0 acts as 1, and a value
-above 64 acts as 64. The block stops one cycle after the
-ALERT. From cycle ``A + 1`` every DFI command phase of both sub-channels carries
-NOP until the clear word, so the commands that the schedulers issue in cycle
-``A + 1`` are not shown. The schedulers are frozen from cycle ``A + 2``.
+above 64 acts as 64. The block stops one cycle after the ALERT. From cycle
+``A + 1`` every DFI command phase of both sub-channels carries NOP until the
+clear word, so the commands that the schedulers issue in cycle ``A + 1`` are
+not shown. The schedulers are frozen from cycle ``A + 2``.
 
 Discarded commands
 ~~~~~~~~~~~~~~~~~~
@@ -1512,8 +1512,8 @@ the replay. The command that they would have issued in cycle ``A + 2`` appears
 in cycle ``A + 2 + S``, and no new command follows it in the next cycle, because
 the choices made while frozen are dropped. The timing counters of both
 sub-channels are frozen for exactly ``S`` cycles, so a rule that held for an
-original command also holds for its copy.
-Refresh interval counters keep running during the replay.
+original command also holds for its copy. Refresh interval counters keep running
+during the replay.
 
 Data of discarded and replayed commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1575,10 +1575,10 @@ with the freeze and the shift of a replay, but none of them is shown. This
 completes every request that they belong to. The queues then keep draining at
 full rate, so every request held anywhere in the block (in the AR and AW
 queues, the staging buffers or the transaction queues) completes, and so does
-every request accepted later. Once ``FAILED`` is 1,
-every R beat and every B that a port presents carries SLVERR, and R data is 0.
-A beat already presented when ``FAILED`` is set completes unchanged. Responses
-keep the per-ID order of Response order. Every unacknowledged command is
+every request accepted later. Once ``FAILED`` is 1, every R beat and every B
+that a port presents carries SLVERR, and R data is 0. A beat already presented
+when ``FAILED`` is set completes unchanged. Responses keep the per-ID order of
+Response order. Every unacknowledged command is
 completed this way, even one that may have reached the DRAM.
 
 A read completed by a failed replay carries the decoder status aborted. It is a
