@@ -64,9 +64,9 @@ module mdc_replay_ctrl
   localparam int MAX_ACK_AGE = (1 << (TAU_W - 2)) - 1;
 
   // One recorded cycle of one sub-channel
+  // The column kind follows from the tag kind, which keeps the buffer at 4,096 bits.
   typedef struct packed {
     logic col_valid;
-    logic col_write;
     logic [RANK_W-1:0] col_rank;
     logic [BG_W-1:0] col_bg;
     logic [BANK_W-1:0] col_bank;
@@ -266,7 +266,6 @@ module mdc_replay_ctrl
       slot_t slot;
       slot = '0;
       slot.col_valid = sched_col_valid[subch];
-      slot.col_write = sched_col_cmd[subch].kind == CMD_WR;
       slot.col_rank = sched_col_cmd[subch].rank;
       slot.col_bg = sched_col_cmd[subch].bg;
       slot.col_bank = sched_col_cmd[subch].bank;
@@ -307,7 +306,7 @@ module mdc_replay_ctrl
       keep_row = !first_q || start_phase_q <= PHASE_W'(ROW_PHASE);
       next_col_valid[subch] = slot.col_valid && keep_col;
       next_col_cmd[subch] = '0;
-      next_col_cmd[subch].kind = slot.col_write ? CMD_WR : CMD_RD;
+      next_col_cmd[subch].kind = slot.col_tag.kind == TAG_WRITE ? CMD_WR : CMD_RD;
       next_col_cmd[subch].rank = slot.col_rank;
       next_col_cmd[subch].bg = slot.col_bg;
       next_col_cmd[subch].bank = slot.col_bank;

@@ -12,7 +12,8 @@ NOP, ACT, RD, WR, PRE, REFAB, MRW = 0, 1, 2, 3, 4, 7, 11
 
 CMD_FIELDS = (("kind", 4), ("rank", 1), ("bg", 3), ("bank", 2), ("row", 18), ("col", 11), ("ap", 1),
               ("mr_rcd", 1), ("mr_addr", 8), ("mr_data", 8))
-TAG_FIELDS = (("kind", 2), ("qidx", 6), ("port", 2), ("slot", 6), ("merge", 1), ("merge_idx", 3))
+TAG_FIELDS = (("kind", 2), ("qidx", 6), ("port", 2), ("slot", 6), ("merge", 1), ("merge_idx", 3),
+              ("retry", 1))
 
 
 def pack(fields, values):

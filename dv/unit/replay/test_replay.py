@@ -12,7 +12,7 @@ from replay_model import (ACT, CMD_FIELDS, MRW, PHASES, PRE, RD, REFAB, TAG_FIEL
 CLOCK_PS = 1666
 SUBCH = 2
 CMD_W = 57
-TAG_W = 20
+TAG_W = 21
 QDEPTH = 64
 
 ADDR_REPLAY_CFG = 0x0600
@@ -53,7 +53,7 @@ class Scheduler:
                                         "bank": (seq >> 4) & 3, "col": (seq & 0x7F) << 4,
                                         "ap": (seq >> 7) & 1})
                 tag = pack(TAG_FIELDS, {"kind": 2 if write else 0, "qidx": qidx, "slot": (seq >> 8) & 0x3F,
-                                        "port": (seq >> 14) & 3})
+                                        "port": (seq >> 14) & 3, "retry": (seq >> 3) & 1})
                 step.append(Command(subch, "col", cmd, tag, seq))
             if self.rng.random() < self.row_rate:
                 seq = self.seq[subch]
