@@ -64,6 +64,16 @@ Every RTL unit also carries concurrent assertions in a bound checker module in
 are on in every top-level test. The simulator only prints a failed assertion,
 so the test runner fails a run whose log holds an assertion error.
 
+``mdc_err_mgr_sva`` holds the chipkill invariant. It re-encodes every line
+that the decoder gives out without an uncorrectable status, by solving the two
+syndrome equations rather than with the encoder's tables, and asserts that the
+result differs from the received burst in at most one symbol per codeword, and
+only at the retired device in erasure decoding. Because the code has distance
+3, a single faulty device can then never return wrong data without an error
+flag. The same checker asserts that every line returned with OKAY carries the
+decoder's data, that every uncorrectable or aborted line is flagged with zero
+data, and that a first uncorrectable read returns nothing.
+
 Device model rules
 ------------------
 
@@ -171,7 +181,10 @@ Tests
        power-down and self-refresh
    * - ``dv/unit/ecc``
      - Encoder and decoder against galois, every single-symbol error, whole
-       devices, double errors, poison, erasure mode
+       devices, double errors, poison, erasure decoding with a second device
+       detected and localized, the reported codeword and syndromes, and 300
+       random single-device faults that must never return wrong data without
+       an error status
    * - ``dv/unit/map``
      - Mapper against ``mapping.py`` over every legal tile shape, with
        backpressure
