@@ -255,11 +255,11 @@ module mdc_err_mgr
   // Raise interrupt events a cycle later
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      int_corr <= 1'b0;
+      int_corr   <= 1'b0;
       int_uncorr <= 1'b0;
       int_poison <= 1'b0;
     end else begin
-      int_corr <= count_up[0][COUNT_CORRECTED] || count_up[1][COUNT_CORRECTED];
+      int_corr   <= count_up[0][COUNT_CORRECTED] || count_up[1][COUNT_CORRECTED];
       int_uncorr <= count_up[0][COUNT_UNCORR] || count_up[1][COUNT_UNCORR];
       int_poison <= poison_returned != '0;
     end
@@ -345,14 +345,14 @@ module mdc_err_mgr
     case (csr.addr)
       ADDR_ERR_CTRL: begin
         read_word[7:0] = mark_count_q;
-        read_word[8] = auto_retire_q;
+        read_word[8]   = auto_retire_q;
       end
-      ADDR_SCRUB_CTRL: read_word = {scrub_promote_q, scrub_interval_q};
-      ADDR_SCRUB_ROWS: read_word[ROW_W-1:0] = scrub_rows_q;
+      ADDR_SCRUB_CTRL:   read_word = {scrub_promote_q, scrub_interval_q};
+      ADDR_SCRUB_ROWS:   read_word[ROW_W-1:0] = scrub_rows_q;
       ADDR_RETIRE: begin
         read_word[3:0] = retire_device_q;
-        read_word[8] = retire_rank_q;
-        read_word[12] = retire_subch_q;
+        read_word[8]   = retire_rank_q;
+        read_word[12]  = retire_subch_q;
       end
       ADDR_LOG_STATUS: begin
         read_word[LOG_PTR_W:0] = log_count;
@@ -371,15 +371,15 @@ module mdc_err_mgr
         read_word[22:20] = log_head.codeword;
       end
       ADDR_LOG_LOC: begin
-        read_word[6:0] = log_head.loc.col;
-        read_word[9:8] = log_head.loc.bank;
+        read_word[6:0]   = log_head.loc.col;
+        read_word[9:8]   = log_head.loc.bank;
         read_word[12:10] = log_head.loc.bg;
         read_word[31:14] = log_head.loc.row;
       end
       ADDR_LOG_SYNDROME: read_word[SYNDROME_W-1:0] = log_head.syndrome;
-      ADDR_LOG_ADDR_LO: read_word[31:6] = log_head.line_addr[25:0];
-      ADDR_LOG_ADDR_HI: read_word[7:0] = log_head.line_addr[LINE_ADDR_W-1:26];
-      ADDR_SCRUB_WALKS: read_word = {walks_q[1], walks_q[0]};
+      ADDR_LOG_ADDR_LO:  read_word[31:6] = log_head.line_addr[25:0];
+      ADDR_LOG_ADDR_HI:  read_word[7:0] = log_head.line_addr[LINE_ADDR_W-1:26];
+      ADDR_SCRUB_WALKS:  read_word = {walks_q[1], walks_q[0]};
       default: begin
         read_hit = 1'b0;
         for (int subch = 0; subch < NUM_SUBCH; subch++) begin

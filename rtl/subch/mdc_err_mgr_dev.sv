@@ -65,7 +65,7 @@ module mdc_err_mgr_dev
             && fault_device[subch] == DEVICE_IDX_W'(d)
             && !(retired_q[slot] && device_q[slot] == DEVICE_IDX_W'(d));
         if (hit[slot][d] && mark_count != '0 && count_q[slot][d] == mark_before) begin
-          reach_valid[slot] = 1'b1;
+          reach_valid[slot]  = 1'b1;
           reach_device[slot] = DEVICE_IDX_W'(d);
         end
       end

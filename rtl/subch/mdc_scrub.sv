@@ -39,10 +39,10 @@ module mdc_scrub
   logic row_wrap;
 
   assign active = run && interval != '0;
-  assign taken = scrub.valid && scrub.grant;
+  assign taken  = scrub.valid && scrub.grant;
 
   // Count cycles between credits
-  assign tick = active && (tick_count_q >= interval - 1'b1);
+  assign tick   = active && (tick_count_q >= interval - 1'b1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -32,12 +32,15 @@ module mdc_err_mgr_dev_sva
     // Keep one retired device per slot until reset
     a_retirement_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
-        retired[slot] |=> retired[slot] && device[slot] == $past(device[slot]));
+        retired[slot] |=> retired[slot] && device[slot] == $past(
+        device[slot]
+    ));
 
     // Name a candidate other than the marked device
     a_candidate_differs :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        candidate[slot] && $rose(candidate[slot]) |-> candidate_device[slot] != device[slot]);
+    assert property (@(posedge clk) disable iff (!rst_n) candidate[slot] && $rose(
+        candidate[slot]
+    ) |-> candidate_device[slot] != device[slot]);
   end
 
 endmodule

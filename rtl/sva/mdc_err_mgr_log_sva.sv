@@ -33,8 +33,9 @@ module mdc_err_mgr_log_sva
       wanted > (LOG_PTR_W + 2)'(LOG_DEPTH) |=> dropped);
 
   a_drop_reason :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dropped |-> $past(wanted > (LOG_PTR_W + 2)'(LOG_DEPTH)));
+  assert property (@(posedge clk) disable iff (!rst_n) dropped |-> $past(
+      wanted > (LOG_PTR_W + 2)'(LOG_DEPTH)
+  ));
 
   // Accept sub-channel B only behind A
   a_order :
@@ -48,7 +49,8 @@ module mdc_err_mgr_log_sva
   assert property (@(posedge clk) disable iff (!rst_n) pop && !head_valid && push == '0 |=> !head_valid);
 
   // Observe a full log
-  c_full : cover property (@(posedge clk) disable iff (!rst_n) dropped);
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) dropped);
 
 endmodule
 

@@ -128,16 +128,21 @@ module mdc_err_mgr_sva
   assert property (@(posedge clk) disable iff (!rst_n) rdret_valid |-> $past(dec_valid));
 
   a_return_good_is_decoded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rdret_valid && !rdret_error |-> $past(dec_status) != DEC_UNCORR && !$past(final_error)
-      && rdret_data == $past(dec_data));
+  assert property (@(posedge clk) disable iff (!rst_n) rdret_valid && !rdret_error |-> $past(
+      dec_status
+  ) != DEC_UNCORR && !$past(
+      final_error
+  ) && rdret_data == $past(
+      dec_data
+  ));
 
   a_error_data_zero :
   assert property (@(posedge clk) disable iff (!rst_n) rdret_valid && rdret_error |-> rdret_data == '0);
 
   a_uncorrectable_flagged :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rdret_valid && $past(dec_status == DEC_UNCORR || final_error) |-> rdret_error);
+  assert property (@(posedge clk) disable iff (!rst_n) rdret_valid && $past(
+      dec_status == DEC_UNCORR || final_error
+  ) |-> rdret_error);
 
   // Hold back every result of a first uncorrectable read
   a_first_uncorrectable_held :
@@ -152,9 +157,11 @@ module mdc_err_mgr_sva
 
   // Write back only lines corrected outside a retired device, with their data
   a_write_back_corrected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wb_valid |-> $past(dec_valid && dec_status == DEC_CORR && !dec_erased && !final_error)
-      && wb_data == $past(dec_data));
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> $past(
+      dec_valid && dec_status == DEC_CORR && !dec_erased && !final_error
+  ) && wb_data == $past(
+      dec_data
+  ));
 
   a_write_back_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -164,9 +171,11 @@ module mdc_err_mgr_sva
   c_retry :
   cover property (@(posedge clk) disable iff (!rst_n) result_valid && result_action == ACTION_RETRY);
 
-  c_write_back : cover property (@(posedge clk) disable iff (!rst_n) wb_valid);
+  c_write_back :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_valid);
 
-  c_erased_line : cover property (@(posedge clk) disable iff (!rst_n) dec_valid && dec_erased);
+  c_erased_line :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_valid && dec_erased);
 
 endmodule
 

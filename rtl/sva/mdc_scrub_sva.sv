@@ -20,8 +20,7 @@ module mdc_scrub_sva
   assert property (@(posedge clk) disable iff (!rst_n) valid |-> credit != '0 && active);
 
   a_offer_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      valid && !grant |=> loc == $past(loc));
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !grant |=> loc == $past(loc));
 
   // Offer only scrub reads inside the populated DRAM
   a_offer_kind :
@@ -32,11 +31,15 @@ module mdc_scrub_sva
 
   // Take at most one credit per line
   a_grant_takes_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      valid && grant && active && $stable(active) |=> credit <= $past(credit));
+  assert property (@(posedge clk) disable iff (!rst_n) valid && grant && active && $stable(
+      active
+  ) |=> credit <= $past(
+      credit
+  ));
 
   // Observe a promoted line
-  c_promoted : cover property (@(posedge clk) disable iff (!rst_n) valid && grant && starved);
+  c_promoted :
+  cover property (@(posedge clk) disable iff (!rst_n) valid && grant && starved);
 
 endmodule
 
