@@ -16,6 +16,7 @@ module mdc_wdb
   logic [LINE_W-1:0] skid_data_q;
   logic skid_load;
   logic skid_drain;
+  logic skid_dead;
 
   // Write-back skid
   logic wb_valid_q;
@@ -62,6 +63,12 @@ module mdc_wdb
   assign skid_drain = skid_valid_q && !wdb.egr_valid && !wb_valid_q;
   assign skid_load = adm_fire && (wdb.egr_valid || skid_valid_q || wb_valid_q);
 
+  // Drop a parked line whose entry is written back
+  // A write-back goes only to a read entry, so a parked line at its index
+  // belongs to an earlier write there that was already read out. Writing it
+  // after the write-back would bring the old data back.
+  assign skid_dead = wdb.wb_valid && skid_valid_q && wdb.wb_idx == skid_idx_q;
+
   // Park every write-back line until the RAM is free
   // Decoded lines come at least two cycles apart and egress never twice in a
   // row, so the skid has drained before the next line arrives.
@@ -93,7 +100,7 @@ module mdc_wdb
       if (skid_load) begin
         skid_valid_q <= 1'b1;
         skid_idx_q   <= wdb.adm_idx;
-      end else if (skid_drain) begin
+      end else if (skid_drain || skid_dead) begin
         skid_valid_q <= 1'b0;
       end
     end
