@@ -18,5 +18,9 @@ bind mdc_wdb mdc_wdb_props u_wdb_props (
     .mrg_valid    (wdb.mrg_valid),
     .mrg_idx      (wdb.mrg_idx),
     .mrg_data     (wdb.mrg_data),
-    .mrg_poison   (wdb.mrg_poison)
+    .mrg_poison   (wdb.mrg_poison),
+    .wb_announce  (wdb.wb_announce),
+    .wb_valid     (wdb.wb_valid),
+    .wb_idx       (wdb.wb_idx),
+    .wb_data      (wdb.wb_data)
 );

@@ -16,7 +16,11 @@ module mdc_wdb_formal
     input logic                   mrg_valid,
     input logic [MERGE_IDX_W-1:0] mrg_idx,
     input logic [     LINE_W-1:0] mrg_data,
-    input logic                   mrg_poison
+    input logic                   mrg_poison,
+    input logic                   wb_announce,
+    input logic                   wb_valid,
+    input logic [     QIDX_W-1:0] wb_idx,
+    input logic [     LINE_W-1:0] wb_data
 );
 
   mdc_wdb_if wdb ();
@@ -34,12 +38,10 @@ module mdc_wdb_formal
   assign wdb.mrg_idx = mrg_idx;
   assign wdb.mrg_data = mrg_data;
   assign wdb.mrg_poison = mrg_poison;
-
-  // Leave the write-back port idle; the proof covers admission and egress
-  assign wdb.wb_announce = 1'b0;
-  assign wdb.wb_valid = 1'b0;
-  assign wdb.wb_idx = '0;
-  assign wdb.wb_data = '0;
+  assign wdb.wb_announce = wb_announce;
+  assign wdb.wb_valid = wb_valid;
+  assign wdb.wb_idx = wb_idx;
+  assign wdb.wb_data = wb_data;
 
   mdc_wdb u_wdb (
       .clk  (clk),
@@ -68,7 +70,11 @@ module mdc_wdb_formal
       .mrg_valid    (wdb.mrg_valid),
       .mrg_idx      (wdb.mrg_idx),
       .mrg_data     (wdb.mrg_data),
-      .mrg_poison   (wdb.mrg_poison)
+      .mrg_poison   (wdb.mrg_poison),
+      .wb_announce  (wdb.wb_announce),
+      .wb_valid     (wdb.wb_valid),
+      .wb_idx       (wdb.wb_idx),
+      .wb_data      (wdb.wb_data)
   );
 
   // Tie the watched RAM word to the watched entry
@@ -81,6 +87,13 @@ module mdc_wdb_formal
   always_comb begin
     if (u_props.started_q && rst_n) begin
       cover (u_wdb.read_forward_q && (u_props.care_q[0] == '1));
+    end
+  end
+
+  // Reach a read of the watched line forwarded from the write-back skid
+  always_comb begin
+    if (u_props.started_q && rst_n) begin
+      cover (u_wdb.read_forward_wb_q && (u_props.care_q[0] == '1));
     end
   end
 

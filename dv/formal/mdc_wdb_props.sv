@@ -22,7 +22,11 @@ module mdc_wdb_props
     input logic                   mrg_valid,
     input logic [MERGE_IDX_W-1:0] mrg_idx,
     input logic [     LINE_W-1:0] mrg_data,
-    input logic                   mrg_poison
+    input logic                   mrg_poison,
+    input logic                   wb_announce,
+    input logic                   wb_valid,
+    input logic [     QIDX_W-1:0] wb_idx,
+    input logic [     LINE_W-1:0] wb_data
 );
 
   localparam int BYTE_W = 8;
@@ -48,8 +52,10 @@ module mdc_wdb_props
   logic egr_watched;
   logic egr_merge_watched;
   logic mrg_watched;
+  logic wb_watched;
 
   assign adm_watched = (adm_idx == watch_idx);
+  assign wb_watched = (wb_idx == watch_idx);
   assign egr_watched = (egr_idx == watch_idx);
   assign egr_merge_watched = (egr_merge_idx == watch_merge_idx);
   assign mrg_watched = (mrg_idx == watch_merge_idx);
@@ -58,8 +64,10 @@ module mdc_wdb_props
   logic [QIDX_W-1:0] egr_slot;
   logic [MERGE_IDX_W-1:0] egr_merge_slot;
   logic [MERGE_IDX_W-1:0] mrg_slot;
+  logic [QIDX_W-1:0] wb_slot;
 
   assign adm_slot = '0;
+  assign wb_slot = '0;
   assign egr_slot = '0;
   assign egr_merge_slot = '0;
   assign mrg_slot = '0;
@@ -71,8 +79,10 @@ module mdc_wdb_props
   logic egr_watched;
   logic egr_merge_watched;
   logic mrg_watched;
+  logic wb_watched;
 
   assign adm_watched = 1'b1;
+  assign wb_watched = 1'b1;
   assign egr_watched = 1'b1;
   assign egr_merge_watched = 1'b1;
   assign mrg_watched = 1'b1;
@@ -81,8 +91,10 @@ module mdc_wdb_props
   logic [QIDX_W-1:0] egr_slot;
   logic [MERGE_IDX_W-1:0] egr_merge_slot;
   logic [MERGE_IDX_W-1:0] mrg_slot;
+  logic [QIDX_W-1:0] wb_slot;
 
   assign adm_slot = adm_idx;
+  assign wb_slot = wb_idx;
   assign egr_slot = egr_idx;
   assign egr_merge_slot = egr_merge_idx;
   assign mrg_slot = mrg_idx;
@@ -99,6 +111,8 @@ module mdc_wdb_props
   // Expected egress results
   logic adm_ready_q;
   logic egr_valid_q;
+  logic wb_announce_q;
+  logic wb_valid_q;
   logic [WDB_READ_LATENCY-1:0] egr_history_q;
   logic line_known;
   logic merge_known;
@@ -122,9 +136,13 @@ module mdc_wdb_props
     if (!rst_n) begin
       adm_ready_q <= 1'b0;
       egr_valid_q <= 1'b0;
+      wb_announce_q <= 1'b0;
+      wb_valid_q <= 1'b0;
     end else begin
       adm_ready_q <= adm_ready;
       egr_valid_q <= egr_valid;
+      wb_announce_q <= wb_announce;
+      wb_valid_q <= wb_valid;
     end
   end
 
@@ -141,6 +159,9 @@ module mdc_wdb_props
       if (adm_valid && adm_watched) begin
         line_valid_q[adm_slot] <= 1'b1;
       end
+      if (wb_valid && wb_watched) begin
+        line_valid_q[wb_slot] <= 1'b1;
+      end
       if (mrg_valid && mrg_watched) begin
         merge_valid_q[mrg_slot] <= 1'b1;
       end
@@ -151,6 +172,10 @@ module mdc_wdb_props
     if (adm_valid && adm_watched) begin
       line_data_q[adm_slot] <= adm_data;
       line_mask_q[adm_slot] <= adm_mask;
+    end
+    if (wb_valid && wb_watched) begin
+      line_data_q[wb_slot] <= wb_data;
+      line_mask_q[wb_slot] <= '1;
     end
     if (mrg_valid && mrg_watched) begin
       merge_data_q[mrg_slot]   <= mrg_data;
@@ -240,6 +265,8 @@ module mdc_wdb_props
       assume (!adm_valid);
       assume (!egr_valid);
       assume (!mrg_valid);
+      assume (!wb_announce);
+      assume (!wb_valid);
     end
   end
 
@@ -248,6 +275,12 @@ module mdc_wdb_props
     if (started_q && rst_n) begin
       assume (!adm_valid || adm_ready_q);
       assume (!egr_valid || !egr_valid_q);
+
+      // A write-back is announced, comes at most every other cycle like
+      // decoded lines, and never meets the egress read of its own entry
+      assume (!wb_valid || wb_announce_q);
+      assume (!wb_valid || !wb_valid_q);
+      assume (!(wb_valid && egr_valid && wb_idx == egr_idx));
     end
   end
 
