@@ -129,18 +129,22 @@ Tests
        on one line only, an uncorrectable line inside a run of corrected ones
    * - ``dv/tests/test_top_errors.py``
      - An uncorrectable line inside a burst and inside a row chain of
-       corrected lines, write-back and a clean read afterwards, a re-read that
-       succeeds and one that fails, poison after a failed RMW, retirement by
-       count and by software, a second faulty device after retirement, a
-       second candidate device, the log field by field with overflow,
+       corrected lines, write-back and a clean read afterwards, a write queued
+       behind a corrected read, a re-read that succeeds and one that fails,
+       poison after a failed RMW, retirement by count and by software, a
+       second faulty device after retirement, a second candidate device, a
+       fault count held at 255, the log field by field with overflow,
        interrupt enable, clear and ``irq``, and a random run of single-device
-       faults in which every line read must return correct data with OKAY
+       faults, with a device retired on the way, in which every line read
+       must return correct data with OKAY
    * - ``dv/tests/test_top_scrub.py``
      - A full walk of a small capacity beside traffic that finds and writes
        back a fault planted in every bank of both sub-channels at the
-       programmed rate, promotion under saturating traffic, and a device
-       retired by software and by count while scrub reads of its rank are in
-       flight
+       programmed rate, with scrub re-reads and a line that stays
+       uncorrectable, a stop and restart that keeps the walk's place and drops
+       its credits, promotion under saturating traffic, port writes to lines
+       the scrubber corrects, and a device retired by software and by count
+       while scrub reads of its rank are in flight
    * - ``dv/tests/test_top_hammer.py``
      - Refresh management at the programmed thresholds, bank-group limiter
    * - ``dv/tests/test_top_review.py``
