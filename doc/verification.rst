@@ -157,9 +157,11 @@ Tests
        forced REFSB
    * - ``dv/tests/test_top_power.py``
      - Power-down and self-refresh under traffic that starts and stops, on one
-       rank and both; a refresh due in power-down; debt carried through
-       self-refresh; reads meeting a power-down entry; reset in self-refresh
-       and an access in the first cycle after it
+       rank and both, with the counters compared afterwards; an idle rank
+       sleeping on time beside steady traffic to the other; a refresh due in
+       power-down; debt carried through self-refresh; reads meeting a
+       power-down entry; reset in self-refresh and an access in the first
+       cycle after it
    * - ``dv/tests/test_top_init.py``
      - A DDR5 bring-up list with the list checker, refusals while it runs, a
        one-rank list, an illegal entry and a list without DONE, run-time MRW
@@ -180,9 +182,11 @@ Tests
      - Mapper against ``mapping.py`` over every legal tile shape, with
        backpressure
    * - ``dv/unit/timing``
-     - Every ready bit of the timing engine against a rule model, with freeze
+     - Every ready bit of the timing engine against a rule model, with freeze,
+       the same-bank refresh rules and the spaced-activate bit
    * - ``dv/unit/refresh``
-     - Refresh debt, activation counters and the limiter against a model
+     - Refresh debt per rank and bank index in both modes, the same-bank
+       round, activation counters and the limiter against a model
    * - ``dv/tests/test_ref_*.py``, ``test_model_*.py``
      - Self-tests of the reference and device models, including erasure
        decoding against the syndromes, the error model's actions, counts,
