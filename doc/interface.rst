@@ -737,9 +737,8 @@ Refresh
 The block keeps a refresh debt per rank and bank index (bank ``b`` of every
 bank group of the rank, eight banks). With ``REFRESH.ENABLE`` set, every debt
 grows by one every ``floor(T_REFI / 4)`` cycles of scheduling, counted from the
-cycle scheduling begins. A REFAB
-lowers the four debts of its rank by one, and a REFSB lowers the debt of its
-own rank and bank index by one. ``REFRESH.SAME_BANK`` selects the command.
+cycle scheduling begins. A REFAB lowers the four debts of its rank by one, and a
+REFSB lowers the debt of its own rank and bank index by one. ``REFRESH.SAME_BANK`` selects the command.
 
 In all-bank mode (``SAME_BANK`` 0) a rank is refreshed with REFAB as soon as no
 queued request targets it, while its largest debt is at least 1 or its smallest
@@ -765,10 +764,10 @@ within a round is free. A REFAB does not count toward the round.
 Because the debts grow together, the index that a round has not reached yet
 always carries the largest debt, and a forced refresh never waits for the
 round. A device model may therefore check, for every rank and bank index, that
-the refreshes issued by cycle ``T`` after scheduling begins (a REFAB counts once for each
-of the four indexes of its rank, a REFSB for its own index) number at least
-``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``. A rank or bank index that has
-no queued request when a refresh becomes owed is refreshed as soon as the
+the refreshes issued by cycle ``T`` after scheduling begins (a REFAB counts once
+for each of the four indexes of its rank, a REFSB for its own index) number at
+least ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``. A rank or bank index that
+has no queued request when a refresh becomes owed is refreshed as soon as the
 timing rules allow, whatever the other rank is doing, so its count falls at
 most one behind. Power-down and self-refresh change these rules as the section
 on them describes.
