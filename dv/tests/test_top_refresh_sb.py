@@ -22,10 +22,10 @@ class DebtMonitor:
     """Refresh debt per sub-channel, rank and bank index, from the DFI and the interval count.
 
     Records when each debt first reaches POSTPONE_MAX (the refresh becomes forced) and whether
-    port 3 then had a read on that sub-channel accepted long enough ago to be in the queue. The
-    corner-case traffic never fills a queue, so an accepted read is admitted within the path's
-    latency. Reads to the hammered bank group or to an index waiting for its own forced refresh
-    are left out, so only reads that can issue count.
+    port 3 then had a read on that sub-channel accepted long enough ago to be in the queue and
+    not yet issued as RD. The corner-case traffic never fills a queue, so an accepted read is
+    admitted within the path's latency. Reads to the hammered bank group or to an index waiting
+    for its own forced refresh are left out, so only reads that can issue count.
     """
 
     def __init__(self, env, postpone_max):
@@ -37,10 +37,13 @@ class DebtMonitor:
         self.max_debt = defaultdict(lambda: -99)
         self.forced = []
         self.pending = {}
+        self.reads_issued = {}
         env.phy.command_listeners.append(self.on_command)
         self.task = cocotb.start_soon(self.run())
 
     def on_command(self, subch, t, command):
+        if command.kind == Cmd.RD:
+            self.reads_issued[(subch, command.rank, command.bg, command.bank, command.col >> 4)] = t // 4
         if command.kind == Cmd.REFAB:
             for bank in range(NUM_BANK):
                 self.counts[(subch, command.rank, bank)] += 1
@@ -57,6 +60,9 @@ class DebtMonitor:
             # Bank group 0 is hammered, so its banks may be blocked for refresh management
             index = burst.address // LINE
             key = (index & 1, (index >> 13) & 1, (index >> 11) & 3)
+            location = (key[0], key[1], (index >> 1) & 7, key[2], (index >> 4) & 127)
+            if self.reads_issued.get(location, -1) >= burst.accepted:
+                continue
             if key[0] == subch and key not in self.pending and (index >> 1) & 7:
                 return f"read of {burst.address:#x} accepted at cycle {burst.accepted}"
         return False
