@@ -42,6 +42,11 @@ TESTS = {
     "policy": "make --no-print-directory BUILD={build} top-test_top_policy",
     "top": "make --no-print-directory -j4 BUILD={build} top-test_top_basic top-test_top_ordering "
     "top-test_top_ecc top-test_top_hammer",
+    "replay": UNIT_RUN.format(unit="replay", build="{build}"),
+    "errors": "make --no-print-directory BUILD={build} top-test_top_errors",
+    "scrub": "make --no-print-directory BUILD={build} top-test_top_scrub",
+    "power": "make --no-print-directory -j3 BUILD={build} top-test_top_power top-test_top_init top-test_top_regs",
+    "perf": "make --no-print-directory -j2 BUILD={build} top-test_top_regs perf-latency",
 }
 
 # Units with a testbench of their own; every other file is caught by the top-level tests
@@ -56,6 +61,21 @@ UNIT_OF_FILE = {
     "rtl/subch/mdc_refresh.sv": "refresh",
     "rtl/subch/mdc_refresh_raa.sv": "refresh",
     "rtl/subch/mdc_refresh_limiter.sv": "refresh",
+    "rtl/subch/mdc_replay.sv": "replay",
+    "rtl/subch/mdc_replay_ack.sv": "replay",
+    "rtl/subch/mdc_replay_ctrl.sv": "replay",
+    "rtl/subch/mdc_err_mgr.sv": "errors",
+    "rtl/subch/mdc_err_mgr_action.sv": "errors",
+    "rtl/subch/mdc_err_mgr_addr.sv": "errors",
+    "rtl/subch/mdc_err_mgr_dev.sv": "errors",
+    "rtl/subch/mdc_err_mgr_log.sv": "errors",
+    "rtl/subch/mdc_scrub.sv": "scrub",
+    "rtl/subch/mdc_power.sv": "power",
+    "rtl/regs/mdc_init_seq.sv": "power",
+    "rtl/regs/mdc_perf.sv": "perf",
+    "rtl/regs/mdc_perf_counter.sv": "perf",
+    "rtl/regs/mdc_perf_latency.sv": "perf",
+    "rtl/regs/mdc_perf_probe.sv": "perf",
 }
 
 CONTROL_NAMES = re.compile(
@@ -306,7 +326,10 @@ def draw(args):
 
     # List every line that some operator can change
     candidates = []
+    pattern = re.compile(args.files) if args.files else None
     for name in eligible_files():
+        if pattern and not pattern.search(name):
+            continue
         for number, text in enumerate((ROOT / name).read_text().splitlines(), start=1):
             if (name, number) not in used and mutations(text):
                 candidates.append(f"{name}:{number}")
@@ -525,6 +548,7 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw", help="draw new rows until the table has TOTAL")
     draw_parser.add_argument("--total", type=int, default=30)
+    draw_parser.add_argument("--files", help="draw only from files whose path matches this regular expression")
     for name in ("run", "check"):
         sub = commands.add_parser(name, help=f"{name} the mutants")
         sub.add_argument("--jobs", type=int, default=2)
