@@ -16,7 +16,11 @@ module mdc_err_mgr_sva
     input logic [LINE_W-1:0] dec_data,
     input dec_status_e dec_status,
     input logic dec_erased,
-    input logic dec_retry,
+
+    // Line leaving the decoder stage, or aborted after a failed replay
+    input logic line_valid,
+    input dec_status_e line_status,
+    input logic line_retry,
 
     // Results
     input logic rdret_valid,
@@ -33,7 +37,7 @@ module mdc_err_mgr_sva
 
   logic final_error;
 
-  assign final_error = dec_status == DEC_ABORTED;
+  assign final_error = line_status == DEC_ABORTED;
 
   symbol_t [CODEWORDS-1:0][NUM_DEVICES-1:0] received;
   symbol_t [CODEWORDS-1:0][NUM_DEVICES-1:0] expected;
@@ -125,13 +129,11 @@ module mdc_err_mgr_sva
 
   // Return only lines that decoded, with their data or an error flag
   a_return_follows_decode :
-  assert property (@(posedge clk) disable iff (!rst_n) rdret_valid |-> $past(dec_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) rdret_valid |-> $past(line_valid));
 
   a_return_good_is_decoded :
   assert property (@(posedge clk) disable iff (!rst_n) rdret_valid && !rdret_error |-> $past(
-      dec_status
-  ) != DEC_UNCORR && !$past(
-      final_error
+      line_status != DEC_UNCORR && !final_error
   ) && rdret_data == $past(
       dec_data
   ));
@@ -141,24 +143,24 @@ module mdc_err_mgr_sva
 
   a_uncorrectable_flagged :
   assert property (@(posedge clk) disable iff (!rst_n) rdret_valid && $past(
-      dec_status == DEC_UNCORR || final_error
+      line_status == DEC_UNCORR || final_error
   ) |-> rdret_error);
 
   // Hold back every result of a first uncorrectable read
   a_first_uncorrectable_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_valid && dec_status == DEC_UNCORR && !dec_retry && !final_error
+      line_valid && line_status == DEC_UNCORR && !line_retry
       |=> !rdret_valid && !mrg_valid && !wb_valid && result_action == ACTION_RETRY);
 
   // Re-read once at most, and never after a final error
   a_retry_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_valid && (dec_retry || final_error) |=> result_action != ACTION_RETRY);
+      line_valid && (line_retry || final_error) |=> result_action != ACTION_RETRY);
 
   // Write back only lines corrected outside a retired device, with their data
   a_write_back_corrected :
   assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> $past(
-      dec_valid && dec_status == DEC_CORR && !dec_erased && !final_error
+      line_valid && line_status == DEC_CORR && !dec_erased
   ) && wb_data == $past(
       dec_data
   ));
@@ -190,7 +192,9 @@ bind mdc_dfi_subch mdc_err_mgr_sva u_err_mgr_sva (
     .dec_data           (dec_data),
     .dec_status         (dec_status),
     .dec_erased         (dec_erased),
-    .dec_retry          (read_tag_head.retry),
+    .line_valid         (read_tag_pop),
+    .line_status        (line_status),
+    .line_retry         (read_tag_head.retry),
     .rdret_valid        (rdret.valid),
     .rdret_error        (rdret.error),
     .rdret_data         (rdret.data),
