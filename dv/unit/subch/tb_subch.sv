@@ -87,6 +87,16 @@ module tb_subch
   mdc_issue_if sched_issue ();
   mdc_issue_if dfi_issue ();
   mdc_replay_if replay ();
+  mdc_mrw_if mrw ();
+  power_state_e [NUM_RANKS-1:0] rank_state;
+  subch_events_t events;
+
+  // Run without idle timers or mode-register writes
+  assign mrw.valid = 1'b0;
+  assign mrw.rank = '0;
+  assign mrw.rcd = 1'b0;
+  assign mrw.addr = '0;
+  assign mrw.data = '0;
 
   // Pass the scheduler's commands straight to the data path, acknowledging writes at issue
   assign dfi_issue.col_valid = sched_issue.col_valid;
@@ -193,7 +203,12 @@ module tb_subch
       .dfi_rddata_en   (dfi_rddata_en[0]),
       .dfi_rddata_valid(dfi_rddata_valid[0]),
       .dfi_rddata      (dfi_rddata[0]),
-      .idle            (idle)
+      .idle            (idle),
+      .pd_idle         ('0),
+      .sr_idle         ('0),
+      .mrw             (mrw.dst),
+      .rank_state      (rank_state),
+      .events          (events)
   );
 
   // Return read lines
