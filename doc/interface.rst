@@ -839,11 +839,22 @@ a second device while the line itself is uncorrectable.
 Poison
 ~~~~~~
 
-A poisoned line has ``0x01`` XORed into both check symbols of every codeword.
-On an otherwise clean read every codeword is uncorrectable, because
-``S2 / S1 = alpha + 1 = alpha^25`` matches no single-symbol error. This holds in
-erasure decoding too, and with one faulty device beside the poison when that
-device is retired. A poisoned line is written only by a read-modify-write whose
+A poisoned line has ``alpha^k`` XORed into both check symbols of codeword
+``k``, which is ``0x01`` in codeword 0, ``0x02`` in codeword 1 and so on up to
+``0x80`` in codeword 7. On an otherwise clean read every codeword is
+uncorrectable, because ``S2 / S1 = alpha + 1 = alpha^25`` for any scale of the
+pattern and matches no single-symbol error. This holds in erasure decoding too.
+
+The pattern changes from codeword to codeword because the syndromes do not
+depend on the data. With one pattern in every codeword, 9 of the 255 error
+values of each device, added to the same symbol of every codeword, turn every
+codeword of a poisoned line into a correction at another device, so the line
+would return OKAY with undefined data and lose its poison. With the scaled
+pattern, such an error on any one device leaves at most 3 of the 8 codewords
+correctable, so the line stays uncorrectable. A device fault whose error value
+changes from codeword to codeword in step with the pattern can still hide the
+poison, as any error in more than one symbol of a codeword can be
+miscorrected. A poisoned line is written only by a read-modify-write whose
 old data stayed uncorrectable (see Actions).
 
 Error handling

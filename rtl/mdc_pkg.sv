@@ -94,8 +94,12 @@ package mdc_pkg;
   localparam int REPLAY_HISTORY = 24;
   localparam int REPLAY_HISTORY_W = 5;
 
-  // Check-symbol pattern that marks a poisoned line
-  localparam logic [SYMBOL_W-1:0] POISON_CHECK_XOR = 8'h01;
+  // Check-symbol pattern that marks a poisoned line, alpha^k in codeword k
+  // A pattern that changes between codewords keeps a constant single-device
+  // error from turning every codeword of a poisoned line into a correction.
+  localparam logic [CODEWORDS-1:0][SYMBOL_W-1:0] POISON_CHECK_XOR = {
+    8'h80, 8'h40, 8'h20, 8'h10, 8'h08, 8'h04, 8'h02, 8'h01
+  };
 
   // Fixed command phases
   localparam int COL_PHASE = 0;

@@ -33,8 +33,8 @@ module mdc_ecc_enc
 
       // Mark a poisoned line in both check symbols
       if (in_poison) begin
-        check_high ^= POISON_CHECK_XOR;
-        check_low ^= POISON_CHECK_XOR;
+        check_high ^= POISON_CHECK_XOR[k];
+        check_low ^= POISON_CHECK_XOR[k];
       end
       codeword[k][NUM_DATA_DEVICES]   = check_high;
       codeword[k][NUM_DATA_DEVICES+1] = check_low;
