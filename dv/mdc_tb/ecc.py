@@ -33,7 +33,6 @@ BEATS = 16
 BEAT_BITS = 40
 BURST_BITS = BEATS * BEAT_BITS
 LINE_BYTES = 64
-POISON_XOR = 0x01
 
 CLEAN = "clean"
 CORRECTED = "corrected"
@@ -43,6 +42,9 @@ STATUS_CODE = {CLEAN: 0, CORRECTED: 1, UNCORRECTABLE: 2}
 # Build log tables for the syndromes; the generator roots are alpha and alpha^2
 _EXP = [int(GF.primitive_element**i) for i in range(255)]
 _LOG = {value: i for i, value in enumerate(_EXP)}
+
+# Poison XORs alpha^k into both check symbols of codeword k
+POISON_PATTERN = [_EXP[k] for k in range(CODEWORDS)]
 
 
 def _mul(a, b):
@@ -109,11 +111,11 @@ def encode_line(data, poison=False):
         raise ValueError("a line is 64 bytes")
     messages = GF([list(data[8 * k:8 * k + 8]) for k in range(CODEWORDS)])
     codewords = []
-    for row in RS.encode(messages):
+    for k, row in enumerate(RS.encode(messages)):
         symbols = [int(v) for v in row]
         if poison:
-            symbols[8] ^= POISON_XOR
-            symbols[9] ^= POISON_XOR
+            symbols[8] ^= POISON_PATTERN[k]
+            symbols[9] ^= POISON_PATTERN[k]
         codewords.append(symbols)
     return codewords_to_burst(codewords)
 

@@ -335,7 +335,7 @@ def poison_free(burst):
 
     for k in range(ecc.CODEWORDS):
         for device in (8, 9):
-            burst = ecc.corrupt_symbol(burst, k, device, ecc.POISON_XOR)
+            burst = ecc.corrupt_symbol(burst, k, device, ecc.POISON_PATTERN[k])
     return burst
 
 

@@ -109,6 +109,111 @@ def test_poison_uncorrectable(rng):
     assert all(r.status == ecc.UNCORRECTABLE for r in per_codeword)
 
 
+def library_correctable(codewords):
+    """Per codeword, whether the library decoder returns a codeword (clean or one error)."""
+    _, counts = ecc.RS.decode(ecc.GF(codewords), errors=True)
+    return [int(count) >= 0 for count in counts]
+
+
+def poisoned_codewords(data, pattern):
+    """Codewords of a line encoded by the library, with pattern[k] XORed into both check symbols of codeword k."""
+    codewords = ecc.RS.encode(ecc.GF([list(data[8 * k:8 * k + 8]) for k in range(8)])).tolist()
+    for k, value in enumerate(pattern):
+        codewords[k][8] ^= value
+        codewords[k][9] ^= value
+    return codewords
+
+
+def with_device_error(codewords, device, value):
+    faulty = [list(symbols) for symbols in codewords]
+    for symbols in faulty:
+        symbols[device] ^= value
+    return faulty
+
+
+ALPHA_POWERS = [int(ecc.GF.primitive_element**k) for k in range(8)]
+
+
+def test_poison_pattern_is_alpha_power_per_codeword(rng):
+    assert ALPHA_POWERS == [1, 2, 4, 8, 16, 32, 64, 128]
+    data = ecc.random_line(rng)
+    burst = ecc.encode_line(data, poison=True)
+    assert ecc.burst_to_codewords(burst) == poisoned_codewords(data, ALPHA_POWERS)
+    difference = burst ^ ecc.encode_line(data)
+    assert difference == ecc.corrupt_device(ecc.corrupt_device(0, 8, ALPHA_POWERS), 9, ALPHA_POWERS)
+
+
+def test_clean_poisoned_line_uncorrectable_in_every_codeword(rng):
+    for data in (bytes(64), bytes([0xFF] * 64), ecc.random_line(rng), ecc.random_line(rng)):
+        codewords = ecc.burst_to_codewords(ecc.encode_line(data, poison=True))
+        assert library_correctable(codewords) == [False] * 8
+        _, status, _, per_codeword = ecc.decode_burst(ecc.encode_line(data, poison=True))
+        assert status == ecc.UNCORRECTABLE
+        assert all(r.status == ecc.UNCORRECTABLE for r in per_codeword)
+
+
+def test_poison_survives_every_constant_device_error(rng):
+    data = ecc.random_line(rng)
+    poisoned = ecc.burst_to_codewords(ecc.encode_line(data, poison=True))
+    open_cases = [(device, value) for device in range(10) for value in range(1, 256)]
+
+    # Decode codeword by codeword, keeping only the cases whose codewords so far all decode
+    for k in range(8):
+        received = [with_device_error(poisoned, device, value)[k] for device, value in open_cases]
+        correctable = library_correctable(received)
+        open_cases = [case for case, good in zip(open_cases, correctable) if good]
+        print(f"codeword {k}: {len(open_cases)} constant device errors still correctable in every codeword")
+        if not open_cases:
+            break
+    assert open_cases == []
+
+    # The testbench decoder agrees on the faults a nibble flip produces
+    for device in range(10):
+        for value in (0x01, 0x10, 0x11, 0xFF):
+            burst = ecc.corrupt_device(ecc.encode_line(data, poison=True), device, [value] * 8)
+            assert ecc.decode_burst(burst)[1] == ecc.UNCORRECTABLE, (device, value)
+
+
+def gf_power(exponent):
+    value = 1
+    for _ in range(exponent):
+        value = gf_mul(value, 2)
+    return value
+
+
+def test_constant_device_error_corrects_at_most_three_poisoned_codewords():
+    # Check the bound with long-hand field arithmetic and the single-error rule, since the syndromes ignore the data
+    locators = [gf_power(9 - device) for device in range(10)]
+    pattern = [gf_power(k) for k in range(8)]
+    assert pattern == ecc.POISON_PATTERN
+    most = 0
+    for device in range(10):
+        for value in range(1, 256):
+            correctable = 0
+            for k in range(8):
+                errors = [0] * 10
+                errors[8] ^= pattern[k]
+                errors[9] ^= pattern[k]
+                errors[device] ^= value
+                s1 = s2 = 0
+                for symbol, locator in zip(errors, locators):
+                    s1 ^= gf_mul(symbol, locator)
+                    s2 ^= gf_mul(symbol, gf_mul(locator, locator))
+                correctable += s1 == 0 and s2 == 0 or s1 != 0 and s2 in [gf_mul(s1, x) for x in locators]
+            most = max(most, correctable)
+    print(f"at most {most} of 8 poisoned codewords correctable under a constant device error")
+    assert most <= 3
+
+
+def test_constant_poison_pattern_lost_to_device_fault(rng):
+    # Check that one pattern in every codeword is lost, so the checks above can fail
+    data = ecc.random_line(rng)
+    constant = poisoned_codewords(data, [0x01] * 8)
+    assert library_correctable(constant) == [False] * 8
+    for device, value in ((8, 0x01), (0, 0x11)):
+        assert library_correctable(with_device_error(constant, device, value)) == [True] * 8
+
+
 def test_erasure_corrects_retired_device(rng):
     data = ecc.random_line(rng)
     burst = ecc.encode_line(data)

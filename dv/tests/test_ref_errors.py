@@ -124,6 +124,18 @@ def test_poisoned_line_stays_uncorrectable(rng):
     assert decode_line(device_fault(burst, 3, rng), retired=3).verdict == "uncorrectable"
 
 
+def test_poisoned_read_beside_constant_device_fault(rng):
+    for device, value in ((8, 0x01), (0, 0x11)):
+        model = ErrorModel()
+        burst = ecc.corrupt_device(ecc.encode_line(ecc.random_line(rng), poison=True), device, [value] * 8)
+        reads = [model.decode(0, 1, burst, 10), model.decode(0, 1, burst, 30)]
+        outcome = model.finish(SOURCE_READ, 0, WHERE, 0x8000, reads)
+        assert [read.verdict for read in reads] == ["uncorrectable"] * 2
+        assert outcome.response == RESP_SLVERR and outcome.data == bytes(64)
+        assert not outcome.write_back and not outcome.poisoned
+        assert not outcome.entry.localized
+
+
 def test_mark_and_auto_retire_timing(rng):
     model = ErrorModel(mark_count=3, auto_retire=True)
     clean = ecc.encode_line(ecc.random_line(rng))
