@@ -597,12 +597,21 @@ class SubchannelModel:
 
 
 def apply_device_fault(burst, device, mode, value):
-    """Stick or flip one device's nibble in every beat of a burst."""
+    """Stick or flip one device's nibble in every beat of a burst.
+
+    Mode "symbol" XORs an 8-bit error into the device's symbol of every codeword, the low
+    nibble in even beats and the high nibble in odd beats.
+    """
     shift_base = 4 * device
     for beat in range(BEATS):
         shift = BEAT_BITS * beat + shift_base
         nibble = (burst >> shift) & 0xF
-        new = value & 0xF if mode == "stuck" else nibble ^ (value & 0xF)
+        if mode == "stuck":
+            new = value & 0xF
+        elif mode == "symbol":
+            new = nibble ^ ((value >> (4 * (beat % 2))) & 0xF)
+        else:
+            new = nibble ^ (value & 0xF)
         burst ^= (nibble ^ new) << shift
     return burst
 

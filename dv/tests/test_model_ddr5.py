@@ -2,6 +2,7 @@
 
 import pytest
 
+from mdc_tb import ecc
 from mdc_tb.ddr5 import (
     Cmd,
     Command,
@@ -146,6 +147,11 @@ def test_device_fault_helpers():
     stuck = apply_device_fault(burst, 3, "stuck", 0xA)
     assert stuck == device_mask([3], nibble=0xA)
     assert apply_device_fault(stuck, 3, "flip", 0xA) == 0
+
+    # Symbol errors land whole in every codeword
+    for device, value in ((8, 0x01), (0, 0x11), (5, 0xC3)):
+        assert apply_device_fault(burst, device, "symbol", value) == ecc.corrupt_device(0, device, [value] * 8)
+    assert apply_device_fault(burst, 0, "symbol", 0x11) == apply_device_fault(burst, 0, "flip", 0x1)
 
 
 def test_read_auto_precharge_meets_write_recovery():
