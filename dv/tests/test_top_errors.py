@@ -4,9 +4,10 @@ import random
 
 import cocotb
 
+from mdc_tb import ecc
 from mdc_tb.faults import LINE, fault_mask, line_at, retire, start
 from mdc_tb.refmodel import SOURCE_READ, SOURCE_RMW
-from mdc_tb.scoreboard import ERROR_INTERRUPTS
+from mdc_tb.scoreboard import ERROR_INTERRUPTS, poison_free
 from mdc_tb.traffic import RandomMix, random_bytes, random_traffic
 
 
@@ -172,6 +173,54 @@ async def poisoned_line_after_failed_rmw(dut):
     sources = [source for _, _, _, source, outcome in bench.observer.outcomes if outcome.entry is not None]
     if sources != [SOURCE_RMW, SOURCE_READ, SOURCE_READ]:
         env.scoreboard.error(f"logged sources {sources}, expected RMW, read, read")
+    env.finish()
+
+
+@cocotb.test()
+async def poison_survives_single_device_fault(dut):
+    """A poisoned line read beside a constant single-device fault returns SLVERR and stays poisoned."""
+    bench = await start(dut, "err_poison_fault")
+    env = bench.env
+    rng = random.Random(2201)
+    line = line_at(env, subch=0, rank=1, bg=2, bank=3, row=2345, col=17)
+    address = line * LINE
+    burst_lines = [line - 1, line, line + 1, line + 2]
+    for neighbour in burst_lines:
+        if neighbour != line:
+            bench.preload(neighbour, random_bytes(rng, LINE))
+    bench.preload(line, random_bytes(rng, LINE), SOURCE_RMW)
+    bench.read_fault(line, fault_mask(rng, [3, 6], "uncorrectable"))
+
+    # Poison the line with a partial write whose old data fails twice
+    env.log.info("partial write over an uncorrectable line")
+    await env.write(1, address + 16, random_bytes(rng, 8), awid=2)
+    await bench.settle()
+    bench.observer.check()
+    sub, key = bench.memory(line)
+    sub.read_faults.pop(key)
+    poisoned = sub.memory.get(key, 0)
+    if ecc.decode_burst(poison_free(poisoned))[1] != ecc.CLEAN:
+        env.scoreboard.error("the write after the failed RMW does not carry the poison pattern")
+    bench.fail(line)
+    bench.observer.tag(line, SOURCE_READ)
+    place = env.device_key(line)
+
+    # Read a burst around the line with one faulty device at a time
+    for device, value in ((8, 0x01), (0, 0x11)):
+        env.log.info("device %d of sub-channel %d rank %d adds %#04x to every codeword", device, place[0],
+                     key[0], value)
+        writes = len(bench.observer.writes_after(place, -1))
+        sub.set_device_fault(key[0], device, "symbol", value)
+        await env.read(2, burst_lines[0] * LINE, len(burst_lines) * LINE, arid=5)
+        await bench.settle()
+        sub.clear_device_faults()
+        if len(bench.observer.writes_after(place, -1)) != writes:
+            env.scoreboard.error(f"the poisoned line was written after its read with device {device} faulty")
+        if sub.memory.get(key, 0) != poisoned:
+            env.scoreboard.error(f"the stored poisoned line changed after its read with device {device} faulty")
+        await bench.check_all()
+    if ecc.decode_burst(poison_free(sub.memory.get(key, 0)))[1] != ecc.CLEAN:
+        env.scoreboard.error("the line lost its poison pattern")
     env.finish()
 
 
