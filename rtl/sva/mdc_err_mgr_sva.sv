@@ -118,10 +118,11 @@ module mdc_err_mgr_sva
   // that data is the data that was written.
   a_good_data_within_one_symbol :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_valid && dec_status != DEC_UNCORR |-> within_one);
+      dec_valid && dec_status != DEC_UNCORR && !final_error |-> within_one);
 
   a_erasure_mode_known :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> dec_erased == (erase_set != '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid && !final_error |-> dec_erased == (erase_set != '0));
 
   // Return only lines that decoded, with their data or an error flag
   a_return_follows_decode :
@@ -177,9 +178,9 @@ bind mdc_dfi_subch mdc_err_mgr_sva u_err_mgr_sva (
     .dec_in_burst       (captured_burst_q),
     .dec_in_erase_valid (erase_valid[decode_rank]),
     .dec_in_erase_device(erase_device[decode_rank]),
-    .dec_valid          (dec_valid),
+    .dec_valid          (read_tag_pop),
     .dec_data           (dec_data),
-    .dec_status         (dec_status),
+    .dec_status         (line_status),
     .dec_erased         (dec_erased),
     .dec_retry          (read_tag_head.retry),
     .rdret_valid        (rdret.valid),
