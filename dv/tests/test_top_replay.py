@@ -257,7 +257,7 @@ async def alert_in_chained_burst_at_turnaround(dut):
         await env.drain()
         await env.wait_idle()
 
-        # Send one 4 KB read and one 4 KB write burst, a few cycles apart
+        # Send one 4 KB read and one 4 KB write burst in the chosen order
         env.log.info("round %d: %s, parity error on the %s of sub-channel A", number, order, name)
         seen = len(rcd.events)
         rcd.add_fault(make_pick(tck(env)))
