@@ -1546,8 +1546,11 @@ Consecutive ALERTs
 ``REPLAY_STATUS.CONSECUTIVE`` counts the ALERTs since the last completed replay.
 A replay is complete when its last replayed command is acknowledged, which is
 ``K`` cycles after cycle ``A + 1 + S``. The count is cleared at the end of that
-cycle. An ALERT whose falling edge is in cycle ``A + S + K`` or earlier
-therefore counts as consecutive, including an ALERT on a replayed command.
+cycle, and a new ALERT is counted and judged in the cycle after its falling
+edge. An ALERT whose falling edge is in cycle ``A + S + K`` or earlier
+therefore counts as consecutive, including an ALERT on a replayed command, and
+one whose falling edge is in cycle ``A + 1 + S + K`` or later starts a new
+count.
 
 An ALERT during a replay starts a new one. Its bad phase is found as above, and
 its window holds every replayed command at or after the bad phase together
@@ -1558,8 +1561,8 @@ applies to both the old window's remaining commands and everything after them.
 Failed replay
 ~~~~~~~~~~~~~
 
-An ALERT whose falling edge arrives while ``REPLAY_STATUS.CONSECUTIVE + 1`` is
-at least ``REPLAY_CFG.ALERT_LIMIT`` fails the replay. The DFI shows no clear
+An ALERT fails the replay when ``REPLAY_STATUS.CONSECUTIVE + 1``, as the count
+reads in cycle ``A + 1``, is at least ``REPLAY_CFG.ALERT_LIMIT``. The DFI shows no clear
 word and no replayed command. Until the next reset:
 
 * every DFI command phase carries NOP from cycle ``A + 1``,
