@@ -70,6 +70,16 @@ Every RTL unit also carries concurrent assertions in a bound checker module in
 are on in every top-level test. The simulator only prints a failed assertion,
 so the test runner fails a run whose log holds an assertion error.
 
+``mdc_err_mgr_sva`` holds the chipkill invariant. It re-encodes every line
+that the decoder gives out without an uncorrectable status, by solving the two
+syndrome equations rather than with the encoder's tables, and asserts that the
+result differs from the received burst in at most one symbol per codeword, and
+only at the retired device in erasure decoding. Because the code has distance
+3, a single faulty device can then never return wrong data without an error
+flag. The same checker asserts that every line returned with OKAY carries the
+decoder's data, that every uncorrectable or aborted line is flagged with zero
+data, and that a first uncorrectable read returns nothing.
+
 Device model rules
 ------------------
 
@@ -135,18 +145,22 @@ Tests
        on one line only, an uncorrectable line inside a run of corrected ones
    * - ``dv/tests/test_top_errors.py``
      - An uncorrectable line inside a burst and inside a row chain of
-       corrected lines, write-back and a clean read afterwards, a re-read that
-       succeeds and one that fails, poison after a failed RMW, retirement by
-       count and by software, a second faulty device after retirement, a
-       second candidate device, the log field by field with overflow,
+       corrected lines, write-back and a clean read afterwards, a write queued
+       behind a corrected read, a re-read that succeeds and one that fails,
+       poison after a failed RMW, retirement by count and by software, a
+       second faulty device after retirement, a second candidate device, a
+       fault count held at 255, the log field by field with overflow,
        interrupt enable, clear and ``irq``, and a random run of single-device
-       faults in which every line read must return correct data with OKAY
+       faults, with a device retired on the way, in which every line read
+       must return correct data with OKAY
    * - ``dv/tests/test_top_scrub.py``
      - A full walk of a small capacity beside traffic that finds and writes
        back a fault planted in every bank of both sub-channels at the
-       programmed rate, promotion under saturating traffic, and a device
-       retired by software and by count while scrub reads of its rank are in
-       flight
+       programmed rate, with scrub re-reads and a line that stays
+       uncorrectable, a stop and restart that keeps the walk's place and drops
+       its credits, promotion under saturating traffic, port writes to lines
+       the scrubber corrects, and a device retired by software and by count
+       while scrub reads of its rank are in flight
    * - ``dv/tests/test_top_hammer.py``
      - Refresh management at the programmed thresholds, bank-group limiter
    * - ``dv/tests/test_top_replay.py``
@@ -185,7 +199,10 @@ Tests
        power-down and self-refresh
    * - ``dv/unit/ecc``
      - Encoder and decoder against galois, every single-symbol error, whole
-       devices, double errors, poison, erasure mode
+       devices, double errors, poison, erasure decoding with a second device
+       detected and localized, the reported codeword and syndromes, and 300
+       random single-device faults that must never return wrong data without
+       an error status
    * - ``dv/unit/map``
      - Mapper against ``mapping.py`` over every legal tile shape, with
        backpressure
