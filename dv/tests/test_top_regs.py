@@ -9,7 +9,7 @@ from mdc_tb.env import Env
 WORD = 0xFFFFFFFF
 
 # Registers whose writes start an action are written only by directed steps
-DIRECTED = {"CTRL", "INIT_CTRL", "MRW_CMD", "PERF_CTRL"}
+DIRECTED = {"CTRL", "INIT_CTRL", "MRW_CMD", "PERF_CTRL", "RETIRE"}
 
 
 def expected_reset(reg):
@@ -141,6 +141,8 @@ async def random_write_and_read_back(dut):
                 env.scoreboard.error(f"INIT_CTRL = {value:#x} refused")
             shadow.write("INIT_CTRL", value)
             await check_all(env, shadow, ["INIT_CTRL", "INIT_STATUS"], f"INIT_CTRL after {value:#x}")
+    if "RETIRE" in regmap:
+        await retire_each_slot(env, shadow, rng)
     if "MRW_CMD" in regmap:
         env.log.info("checking MRW_CMD refusal while not scheduling")
         legal = regmap.pack("MRW_CMD", ADDR=0x0D, DATA=0x5A, RANKS=1, SUBCH=3)
@@ -194,6 +196,30 @@ async def random_write_and_read_back(dut):
         await env.poll_field("MRW_STATUS", "BUSY", 0)
         await check_all(env, shadow, ["MRW_CMD", "MRW_STATUS"], "after a run-time MRW")
     env.finish()
+
+
+async def retire_each_slot(env, shadow, rng):
+    """Retire one device per rank and sub-channel; a second retirement and a device above 9 are refused."""
+    regmap = env.regmap
+    env.log.info("checking RETIRE")
+    await expect_refused(env, shadow, "RETIRE", regmap.pack("RETIRE", DEVICE=12, RANK=1), "RETIRE of device 12")
+    for slot in range(4):
+        subch, rank = divmod(slot, 2)
+        device = rng.randrange(10)
+        value = regmap.pack("RETIRE", DEVICE=device, RANK=rank, SUBCH=subch)
+        _, error = await env.apb_access(regmap.offset("RETIRE"), True, value)
+        if error:
+            env.scoreboard.error(f"RETIRE of device {device}, rank {rank}, sub-channel {subch} refused")
+        shadow.write("RETIRE", value)
+        state = f"DEVSTATE{slot}"
+        shadow.values[state] = regmap.pack(state, MARKED=1, RETIRED=1, DEVICE=device)
+        shadow.values["INT_STATUS"] |= regmap.pack("INT_STATUS", DEV_RETIRED=1)
+        await check_all(env, shadow, ["RETIRE", state, "INT_STATUS"], f"after retiring in slot {slot}")
+        other = regmap.pack("RETIRE", DEVICE=(device + 1) % 10, RANK=rank, SUBCH=subch)
+        await expect_refused(env, shadow, "RETIRE", other, f"a second retirement in slot {slot}")
+    await env.apb_access(regmap.offset("INT_STATUS"), True, regmap.pack("INT_STATUS", DEV_RETIRED=1))
+    shadow.values["INT_STATUS"] &= ~regmap.pack("INT_STATUS", DEV_RETIRED=1)
+    await check_all(env, shadow, ["INT_STATUS"], "after clearing DEV_RETIRED")
 
 
 async def expect_refused(env, shadow, name, value, what):
