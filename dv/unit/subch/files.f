@@ -7,6 +7,8 @@ rtl/if/mdc_wdb_if.sv
 rtl/if/mdc_dpath_if.sv
 rtl/if/mdc_timing_if.sv
 rtl/if/mdc_refresh_if.sv
+rtl/if/mdc_power_if.sv
+rtl/if/mdc_mrw_if.sv
 rtl/if/mdc_qadmit_if.sv
 rtl/if/mdc_qsched_if.sv
 rtl/if/mdc_err_if.sv
@@ -28,6 +30,8 @@ rtl/subch/mdc_timing.sv
 rtl/subch/mdc_refresh_raa.sv
 rtl/subch/mdc_refresh_limiter.sv
 rtl/subch/mdc_refresh.sv
+rtl/subch/mdc_power.sv
+rtl/regs/mdc_perf_probe.sv
 rtl/subch/mdc_wdb.sv
 rtl/subch/mdc_gf_pkg.sv
 rtl/subch/mdc_ecc_enc.sv
@@ -40,6 +44,8 @@ rtl/models/fakeram7_64x256.sv
 rtl/sva/mdc_dfi_subch_sva.sv
 rtl/sva/mdc_ecc_dec_sva.sv
 rtl/sva/mdc_refresh_sva.sv
+rtl/sva/mdc_power_sva.sv
+rtl/sva/mdc_perf_probe_sva.sv
 rtl/sva/mdc_sched_sva.sv
 rtl/sva/mdc_timing_sva.sv
 rtl/sva/mdc_txq_sva.sv

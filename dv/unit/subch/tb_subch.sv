@@ -84,6 +84,16 @@ module tb_subch
   mdc_admit_if admit[NUM_PORTS] ();
   mdc_rdret_if rdret ();
   mdc_err_if err ();
+  mdc_mrw_if mrw ();
+  power_state_e [NUM_RANKS-1:0] rank_state;
+  subch_events_t events;
+
+  // Run without power-down, self-refresh or run-time mode-register writes
+  assign mrw.valid = 1'b0;
+  assign mrw.rank = '0;
+  assign mrw.rcd = 1'b0;
+  assign mrw.addr = '0;
+  assign mrw.data = '0;
 
   // Run without retired devices or scrub
   assign err.erase_valid = '0;
@@ -172,7 +182,12 @@ module tb_subch
       .dfi_rddata_en   (dfi_rddata_en[0]),
       .dfi_rddata_valid(dfi_rddata_valid[0]),
       .dfi_rddata      (dfi_rddata[0]),
-      .idle            (idle)
+      .idle            (idle),
+      .pd_idle         ('0),
+      .sr_idle         ('0),
+      .mrw             (mrw.dst),
+      .rank_state      (rank_state),
+      .events          (events)
   );
 
   // Return read lines
