@@ -13,7 +13,10 @@ module mdc_sched
     mdc_refresh_if.sched refresh,
     mdc_issue_if.src issue,
     mdc_qsched_if.sched queue,
-    mdc_power_if.sched power
+    mdc_power_if.sched power,
+
+    // Held by the replay unit while it replays
+    input logic freeze
 );
 
   localparam int NUM_GROUPS = NUM_RANKS * NUM_BG;
@@ -28,6 +31,12 @@ module mdc_sched
   } batch_mode_e;
 
   // Command register
+  logic thaw_q;
+  logic inject_held_q;
+  dfi_cmd_t inject_held_cmd_q;
+  logic inject_now;
+  dfi_cmd_t inject_cmd_now;
+  logic row_take;
   logic col_valid_q;
   dfi_cmd_t col_cmd_q;
   col_tag_t col_tag_q;
@@ -537,13 +546,48 @@ module mdc_sched
     row_valid_d = row_valid_d && run;
 
     // Give the row slot to power and mode-register commands first
-    if (power.inject_valid) begin
+    if (inject_now) begin
       row_valid_d = 1'b1;
-      row_cmd_d = power.inject_cmd;
+      row_cmd_d = inject_cmd_now;
       row_bank_hot_d = '0;
-      row_rank_hot_d = NUM_RANKS'(1) << power.inject_cmd.rank;
+      row_rank_hot_d = NUM_RANKS'(1) << inject_cmd_now.rank;
     end
   end
+
+  // Hold a power command that arrives while frozen
+  // The power engine does not wait for its command, so one taken during a
+  // freeze is kept and loaded as soon as the command register moves again.
+  assign inject_now = power.inject_valid || inject_held_q;
+  assign inject_cmd_now = inject_held_q ? inject_held_cmd_q : power.inject_cmd;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_held_q <= 1'b0;
+      inject_held_cmd_q <= '0;
+    end else if (freeze) begin
+      if (power.inject_valid) begin
+        inject_held_q <= 1'b1;
+        inject_held_cmd_q <= power.inject_cmd;
+      end
+    end else begin
+      inject_held_q <= 1'b0;
+    end
+  end
+
+  // Drop the picks of the first cycle after a freeze
+  // Stage one ran on frozen readiness during the freeze, and the counters
+  // assume that picks take the pipeline's own cycles, so those picks could
+  // issue a cycle early in frozen time.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      thaw_q <= 1'b0;
+    end else begin
+      thaw_q <= freeze;
+    end
+  end
+
+  // A held power command was checked before the freeze, so it may load in the thaw cycle
+  assign row_take = row_valid_d && (!thaw_q || inject_now);
 
   // Load the command register
   always_ff @(posedge clk) begin
@@ -555,10 +599,10 @@ module mdc_sched
       row_cmd_q <= '0;
       last_group_q <= '0;
       col_rank_hot_q <= '0;
-    end else begin
-      col_valid_q <= col_valid_d;
-      row_valid_q <= row_valid_d;
-      if (col_valid_d) begin
+    end else if (!freeze) begin
+      col_valid_q <= col_valid_d && !thaw_q;
+      row_valid_q <= row_take;
+      if (col_valid_d && !thaw_q) begin
         col_cmd_q <= col_cmd_d;
         col_tag_q <= col_tag_d;
         last_group_q <= col_group_hot_d;
@@ -582,19 +626,19 @@ module mdc_sched
       row_act_banks_q <= '0;
       row_pre_banks_q <= '0;
       row_sb_ranks_q <= '0;
-    end else begin
+    end else if (!freeze) begin
       logic row_act;
       logic row_same_bank;
       logic row_pre;
       logic row_all_bank;
-      row_act = row_valid_d && row_cmd_d.kind == CMD_ACT;
-      row_same_bank = row_valid_d && (row_cmd_d.kind == CMD_REFSB || row_cmd_d.kind == CMD_RFMSB);
-      row_pre = row_valid_d && (row_cmd_d.kind == CMD_PRE || row_cmd_d.kind == CMD_PRESB);
-      row_all_bank = row_valid_d && (row_cmd_d.kind == CMD_PREAB || row_cmd_d.kind == CMD_REFAB
+      row_act = row_take && row_cmd_d.kind == CMD_ACT;
+      row_same_bank = row_take && (row_cmd_d.kind == CMD_REFSB || row_cmd_d.kind == CMD_RFMSB);
+      row_pre = row_take && (row_cmd_d.kind == CMD_PRE || row_cmd_d.kind == CMD_PRESB);
+      row_all_bank = row_take && (row_cmd_d.kind == CMD_PREAB || row_cmd_d.kind == CMD_REFAB
           || row_cmd_d.kind == CMD_RFMAB);
-      col_banks_q <= col_valid_d ? col_bank_hot_d : '0;
-      col_ranks_q <= col_valid_d ? col_rank_hot_d : '0;
-      row_ranks_q <= row_valid_d ? row_rank_hot_d : '0;
+      col_banks_q <= col_valid_d && !thaw_q ? col_bank_hot_d : '0;
+      col_ranks_q <= col_valid_d && !thaw_q ? col_rank_hot_d : '0;
+      row_ranks_q <= row_take ? row_rank_hot_d : '0;
       // A same-bank refresh holds off activates of its rank like an activate does
       row_act_ranks_q <= (row_act || row_same_bank) ? row_rank_hot_d : '0;
       row_sb_ranks_q <= row_same_bank ? row_rank_hot_d : '0;
@@ -604,10 +648,13 @@ module mdc_sched
     end
   end
 
-  assign issue.col_valid = col_valid_q;
+  // Hold the next command while frozen and issue it after the freeze
+  // Picks made during the freeze are dropped, and the masks above keep
+  // describing the held command, so stage one stays conservative.
+  assign issue.col_valid = col_valid_q && !freeze;
   assign issue.col_cmd   = col_cmd_q;
   assign issue.col_tag   = col_tag_q;
-  assign issue.row_valid = row_valid_q;
+  assign issue.row_valid = row_valid_q && !freeze;
   assign issue.row_cmd   = row_cmd_q;
 
   // Switch between read and write batches
@@ -644,7 +691,7 @@ module mdc_sched
       batch_cmds_q <= '0;
       batch_cycles_q <= '0;
     end else begin
-      if (col_valid_q && batch_cmds_q != '1) begin
+      if (issue.col_valid && batch_cmds_q != '1) begin
         batch_cmds_q <= batch_cmds_q + BATCH_W'(1);
       end
       if (batch_cycles_q != '1) begin
