@@ -84,6 +84,16 @@ module tb_subch
   mdc_admit_if admit[NUM_PORTS] ();
   mdc_rdret_if rdret ();
   mdc_err_if err ();
+  mdc_mrw_if mrw ();
+  power_state_e [NUM_RANKS-1:0] rank_state;
+  subch_events_t events;
+
+  // Run without power-down, self-refresh or run-time mode-register writes
+  assign mrw.valid = 1'b0;
+  assign mrw.rank = '0;
+  assign mrw.rcd = 1'b0;
+  assign mrw.addr = '0;
+  assign mrw.data = '0;
   mdc_issue_if sched_issue ();
   mdc_issue_if dfi_issue ();
   mdc_replay_if replay ();
