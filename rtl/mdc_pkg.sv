@@ -89,6 +89,11 @@ package mdc_pkg;
   localparam int ENC_LATENCY = 1;
   localparam int DEC_LATENCY = 2;
 
+  // ALERT replay limits
+  localparam int REPLAY_MAX_LATENCY = 64;
+  localparam int REPLAY_HISTORY = 24;
+  localparam int REPLAY_HISTORY_W = 5;
+
   // Check-symbol pattern that marks a poisoned line
   localparam logic [SYMBOL_W-1:0] POISON_CHECK_XOR = 8'h01;
 

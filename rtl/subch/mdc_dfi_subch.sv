@@ -16,6 +16,12 @@ module mdc_dfi_subch
     mdc_dpath_if.src  dpath,
     mdc_rdret_if.src  rdret,
 
+    // Replay controls: hide commands, stop after a failed replay, drop discarded reads
+    input logic cmd_gate,
+    input logic failed,
+    input logic rollback_valid,
+    input logic [REPLAY_HISTORY_W-1:0] rollback_depth,
+
     // Retired device per rank
     input logic [NUM_RANKS-1:0] erase_valid,
     input logic [NUM_RANKS-1:0][DEVICE_IDX_W-1:0] erase_device,
@@ -64,6 +70,7 @@ module mdc_dfi_subch
 
   typedef struct packed {
     logic valid;
+    logic show;
     logic [QIDX_W-1:0] qidx;
     logic merge;
     logic [MERGE_IDX_W-1:0] merge_idx;
@@ -101,6 +108,15 @@ module mdc_dfi_subch
   logic [READ_TAG_PTR_W:0] read_tag_count_q;
   logic read_tag_pop;
   col_tag_t read_tag_head;
+  logic [REPLAY_HISTORY-1:1][READ_TAG_PTR_W-1:0] wptr_history_q;
+  logic [READ_TAG_PTR_W-1:0] rollback_wptr;
+  logic [READ_TAG_PTR_W-1:0] rollback_removed;
+
+  // Reads completed without data after a failed replay
+  logic [NUM_PHASES-1:0] rddata_valid_taken;
+  logic [DEC_LATENCY-2:0] decode_busy_q;
+  logic force_pop;
+  dec_status_e line_status;
   logic [READ_TAG_DEPTH-1:0][RANK_W-1:0] read_rank_q;
   logic [RANK_W-1:0] decode_rank;
 
@@ -162,7 +178,7 @@ module mdc_dfi_subch
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
       dfi_cmd_t cmd;
-      if (rst_n && p == COL_PHASE && issue.col_valid) begin
+      if (rst_n && !cmd_gate && p == COL_PHASE && issue.col_valid) begin
         cmd = '0;
         cmd.kind = issue.col_cmd.kind;
         cmd.rank = issue.col_cmd.rank;
@@ -170,7 +186,7 @@ module mdc_dfi_subch
         cmd.bank = issue.col_cmd.bank;
         cmd.col = issue.col_cmd.col;
         cmd.ap = issue.col_cmd.ap;
-      end else if (rst_n && p == ROW_PHASE && issue.row_valid) begin
+      end else if (rst_n && !cmd_gate && p == ROW_PHASE && issue.row_valid) begin
         cmd = issue.row_cmd;
       end else begin
         cmd = '0;
@@ -212,6 +228,7 @@ module mdc_dfi_subch
   // Delay write tags until the buffer read
   always_comb begin
     live_tag.valid = write_cmd;
+    live_tag.show = !cmd_gate;
     live_tag.qidx = issue.col_tag.qidx;
     live_tag.merge = issue.col_tag.merge;
     live_tag.merge_idx = issue.col_tag.merge_idx;
@@ -236,7 +253,8 @@ module mdc_dfi_subch
   // Read the line just in time
   assign egress_tag = (write_delay_q == '0) ? live_tag : write_tag_q[0];
 
-  assign wdb.egr_valid = egress_tag.valid;
+  // A hidden write is read out only for its queue entry, not for the DFI
+  assign wdb.egr_valid = egress_tag.valid && egress_tag.show;
   assign wdb.egr_idx = egress_tag.qidx;
   assign wdb.egr_merge = egress_tag.merge;
   assign wdb.egr_merge_idx = egress_tag.merge_idx;
@@ -315,7 +333,7 @@ module mdc_dfi_subch
         shifted = (i + 1 < READ_EN_SLOTS) ? read_en_q[i+1] : '0;
         added = '0;
         for (int j = 0; j < WINDOW_CYCLES; j++) begin
-          if (read_cmd && window_cycle == j) begin
+          if (read_cmd && !cmd_gate && window_cycle == j) begin
             added = read_window_en[NUM_PHASES*j+:NUM_PHASES];
           end
         end
@@ -327,23 +345,43 @@ module mdc_dfi_subch
   assign dfi_rddata_en = rst_n ? read_en_q[0] : '0;
 
   // Queue read tags in command order
-  assign read_tag_pop  = dec_valid;
+  assign read_tag_pop  = dec_valid || force_pop;
   assign read_tag_head = read_tag_q[read_tag_rptr_q];
 
+  // Find the write pointer from before the first discarded read
+  always_comb begin
+    rollback_wptr = read_tag_wptr_q;
+    for (int depth = 1; depth < REPLAY_HISTORY; depth++) begin
+      if (rollback_depth == REPLAY_HISTORY_W'(depth)) begin
+        rollback_wptr = wptr_history_q[depth];
+      end
+    end
+    rollback_removed = read_tag_wptr_q - rollback_wptr;
+  end
+
+  // A rollback comes in the clear word's cycle, which carries no read.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_tag_wptr_q  <= '0;
       read_tag_rptr_q  <= '0;
       read_tag_count_q <= '0;
+      wptr_history_q   <= '0;
     end else begin
-      if (read_cmd) begin
-        read_tag_wptr_q <= read_tag_wptr_q + 1'b1;
+      if (rollback_valid) begin
+        read_tag_wptr_q <= rollback_wptr;
+        wptr_history_q  <= {(REPLAY_HISTORY - 1) {rollback_wptr}};
+      end else begin
+        if (read_cmd) begin
+          read_tag_wptr_q <= read_tag_wptr_q + 1'b1;
+        end
+        wptr_history_q <= {wptr_history_q[REPLAY_HISTORY-2:1], read_tag_wptr_q};
       end
       if (read_tag_pop) begin
         read_tag_rptr_q <= read_tag_rptr_q + 1'b1;
       end
-      read_tag_count_q <= read_tag_count_q + (READ_TAG_PTR_W + 1)'(read_cmd) -
-          (READ_TAG_PTR_W + 1)'(read_tag_pop);
+      read_tag_count_q <= read_tag_count_q + (READ_TAG_PTR_W + 1)'(read_cmd && !rollback_valid)
+          - (READ_TAG_PTR_W + 1)'(read_tag_pop)
+          - (rollback_valid ? (READ_TAG_PTR_W + 1)'(rollback_removed) : '0);
     end
   end
 
@@ -359,6 +397,9 @@ module mdc_dfi_subch
   // or, while the head leaves the decoder, the entry after it.
   assign decode_rank = dec_valid ? read_rank_q[read_tag_rptr_q+1'b1] : read_rank_q[read_tag_rptr_q];
 
+  // Ignore read data after a failed replay
+  assign rddata_valid_taken = failed ? '0 : dfi_rddata_valid;
+
   // Assign each valid phase its place in the burst stream
   // A cycle can end one burst and start the next, so slots past the eighth
   // belong to the following burst.
@@ -369,7 +410,7 @@ module mdc_dfi_subch
     captured_burst = capture_slot_q;
     capture_done = 1'b0;
     for (int p = 0; p < NUM_PHASES; p++) begin
-      if (dfi_rddata_valid[p]) begin
+      if (rddata_valid_taken[p]) begin
         if (position < CAPTURE_POS_W'(BURST_PHASES)) begin
           captured_burst[position[BURST_SLOT_W-1:0]] = dfi_rddata[p];
           if (position == CAPTURE_POS_W'(BURST_PHASES - 1)) begin
@@ -422,12 +463,30 @@ module mdc_dfi_subch
       .out_located     (dec_located)
   );
 
+  // Abort reads once the decoder has nothing left in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decode_busy_q <= '0;
+    end else begin
+      for (int stage = DEC_LATENCY - 2; stage > 0; stage--) begin
+        decode_busy_q[stage] <= decode_busy_q[stage-1];
+      end
+      decode_busy_q[0] <= captured_valid_q;
+    end
+  end
+
+  // The failing ALERT rolls the queue back in the first failed cycle, so no read is
+  // taken in that cycle, or a discarded read could be both taken and dropped.
+  assign force_pop = failed && !rollback_valid && !dec_valid && !captured_valid_q
+      && decode_busy_q == '0 && read_tag_count_q != '0;
+  assign line_status = force_pop ? DEC_ABORTED : dec_status;
+
   // Choose the action of the line
   mdc_err_mgr_action u_action (
       .kind        (read_tag_head.kind),
       .retry       (read_tag_head.retry),
-      .status      (dec_status),
-      .erased      (dec_erased),
+      .status      (line_status),
+      .erased      (dec_erased && !force_pop),
       .action      (line_action),
       .verdict     (line_verdict),
       .return_line (line_return),
@@ -453,12 +512,12 @@ module mdc_dfi_subch
       result_status_q <= DEC_CLEAN;
       result_err_q <= '0;
     end else begin
-      result_valid_q <= dec_valid;
-      result_read_q <= dec_valid && line_return;
-      result_merge_q <= dec_valid && line_merge;
-      result_write_back_q <= dec_valid && line_write_back;
-      result_report_q <= dec_valid && line_report;
-      if (dec_valid) begin
+      result_valid_q <= read_tag_pop;
+      result_read_q <= read_tag_pop && line_return;
+      result_merge_q <= read_tag_pop && line_merge;
+      result_write_back_q <= read_tag_pop && line_write_back;
+      result_report_q <= read_tag_pop && line_report;
+      if (read_tag_pop) begin
         result_error_q <= line_error;
         result_poison_q <= line_poison;
         result_action_q <= line_action;
@@ -477,7 +536,7 @@ module mdc_dfi_subch
   end
 
   always_ff @(posedge clk) begin
-    if (dec_valid) begin
+    if (read_tag_pop) begin
       result_data_q <= dec_data;
     end
   end
