@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
 # Synthesize a design unit with gatesyn for the ASAP7 slow corner and report timing and area.
 # usage: tools/synth.sh TOP FILELIST SDC OUT_DIR
+# SYNTH_THREADS limits the worker threads on a shared machine (default: every core).
 set -euo pipefail
 top=$1
 filelist=$2
 sdc=$3
 out=$4
+threads=${SYNTH_THREADS:-$(nproc)}
 lib_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
 mkdir -p "$out"
 
@@ -16,8 +18,8 @@ for cell_lib in SEQ_RVT_SS_nldm_220123.lib AO_RVT_SS_nldm_211120.lib.gz INVBUF_R
 done
 libs+=(--lib "$lib_dir/fakeram7_64x256.lib")
 
-echo "synth: $top from $filelist at the slow corner"
-gatesyn --top "$top" "${libs[@]}" --threads "$(nproc)" \
+echo "synth: $top from $filelist at the slow corner on $threads threads"
+gatesyn --top "$top" "${libs[@]}" --threads "$threads" \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --sdc "$sdc" --same-polarity -o "$out/$top.v" \
   -f "$filelist" --blackbox fakeram7_64x256 \
