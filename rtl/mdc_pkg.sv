@@ -83,7 +83,7 @@ package mdc_pkg;
   localparam int SYNDROME_W = 2 * SYMBOL_W;
 
   // Pipeline depths fixed between units
-  localparam int MAP_LATENCY = 6;
+  localparam int MAP_LATENCY = 7;
   localparam int TIMING_LOOKAHEAD = 2;
   localparam int WDB_READ_LATENCY = 2;
   localparam int ENC_LATENCY = 1;

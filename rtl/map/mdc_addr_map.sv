@@ -13,8 +13,9 @@ module mdc_addr_map
 );
 
   localparam int TAG_W = map.TAG_W;
-  localparam int RECIP_HALF_W = RECIP_W / 2;
-  localparam int PRODUCT_HALF_W = REGION_SIZE_W + RECIP_HALF_W;
+  localparam int RECIP_PART_W = 10;
+  localparam int RECIP_PARTS = (RECIP_W + RECIP_PART_W - 1) / RECIP_PART_W;
+  localparam int PRODUCT_PART_W = REGION_SIZE_W + RECIP_PART_W;
   localparam int PRODUCT_W = REGION_SIZE_W + RECIP_W;
   localparam int TILE_SHIFT_W = TILE_LOG_W + 1;
   localparam int INTRA_W = (1 << TILE_LOG_W) - 1;
@@ -22,12 +23,20 @@ module mdc_addr_map
 
   // Stage valids and the output register
   logic advance;
+  logic s0_valid;
   logic s1_valid;
   logic s2_valid;
   logic s3_valid;
   logic s4_valid;
   logic s5_valid;
   logic rsp_valid_q;
+
+  // Request register and local region bounds
+  logic [TAG_W-1:0] s0_tag;
+  logic [LINE_ADDR_W-1:0] s0_line;
+  logic [NUM_REGIONS-1:0] bound_enable_q;
+  logic [NUM_REGIONS-1:0][LINE_ADDR_W-1:0] bound_base_q;
+  logic [NUM_REGIONS-1:0][LINE_ADDR_W:0] bound_end_q;
 
   // Region match stage
   logic [NUM_REGIONS-1:0][REGION_SIZE_W-1:0] region_offset;
@@ -48,16 +57,17 @@ module mdc_addr_map
 
   // Reciprocal multiply stages, giving the frame row
   // The low product bits are the fraction and are dropped.
+  logic [RECIP_PARTS*RECIP_PART_W-1:0] recip_parts;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PRODUCT_W-1:0] product_sum;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [REGION_SIZE_W-1:0] frame_y;
   logic [TAG_W-1:0] s2_tag;
   logic [LINE_ADDR_W-1:0] s2_line;
   logic [REGION_W-1:0] s2_region;
   logic s2_tiled;
   logic [PITCH_W-1:0] s2_offset_low;
-  logic [PRODUCT_HALF_W-1:0] s2_product_low;
-  logic [PRODUCT_HALF_W-1:0] s2_product_high;
+  logic [RECIP_PARTS-1:0][PRODUCT_PART_W-1:0] s2_product;
   logic [PITCH_W-1:0] s2_pitch;
   logic [TILE_LOG_W-1:0] s2_tile_w;
   logic [TILE_LOG_W-1:0] s2_tile_h;
@@ -66,14 +76,14 @@ module mdc_addr_map
   logic [REGION_W-1:0] s3_region;
   logic s3_tiled;
   logic [PITCH_W-1:0] s3_offset_low;
-  logic [REGION_SIZE_W-1:0] s3_frame_y;
+  logic [PITCH_W-1:0] s3_frame_y_low;
+  logic [REGION_SIZE_W-1:0] s3_tile_y;
   logic [PITCH_W-1:0] s3_pitch;
   logic [PITCH_W-1:0] s3_tiles_per_row;
   logic [TILE_LOG_W-1:0] s3_tile_w;
   logic [TILE_LOG_W-1:0] s3_tile_h;
 
   // Frame column stage, with the first tile of the tile row
-  logic [REGION_SIZE_W-1:0] tile_y;
   logic [PITCH_W-1:0] y_times_pitch;
   logic [TAG_W-1:0] s4_tag;
   logic [LINE_ADDR_W-1:0] s4_line;
@@ -123,6 +133,7 @@ module mdc_addr_map
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      s0_valid <= 1'b0;
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
       s3_valid <= 1'b0;
@@ -130,7 +141,8 @@ module mdc_addr_map
       s5_valid <= 1'b0;
       rsp_valid_q <= 1'b0;
     end else if (advance) begin
-      s1_valid <= map.req_valid;
+      s0_valid <= map.req_valid;
+      s1_valid <= s0_valid;
       s2_valid <= s1_valid;
       s3_valid <= s2_valid;
       s4_valid <= s3_valid;
@@ -139,13 +151,44 @@ module mdc_addr_map
     end
   end
 
+  // Register the request
+  // The port's address comes from a mux behind its queues and the AR input, and the region compare
+  // is too deep to follow it in the same cycle.
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s0_tag  <= map.req_tag;
+      s0_line <= map.req_addr;
+    end
+  end
+
+  // Copy the region bounds next to the compare
+  // The register block drives every mapper from one set of registers, and its long wires would
+  // otherwise start the region compare late. Region settings change only while the region is
+  // disabled and being checked, which takes far longer than the copy's one cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bound_enable_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        bound_enable_q[r] <= cfg.region[r].enable;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      bound_base_q[r] <= cfg.region[r].base;
+      bound_end_q[r]  <= cfg.region_end[r];
+    end
+  end
+
   // Compare the line with every region
   always_comb begin
     for (int r = 0; r < NUM_REGIONS; r++) begin
-      region_offset[r] = map.req_addr[REGION_SIZE_W-1:0] - cfg.region[r].base[REGION_SIZE_W-1:0];
-      region_below[r] = {1'b0, map.req_addr} - {1'b0, cfg.region[r].base};
-      region_above[r] = {2'b0, map.req_addr} - {1'b0, cfg.region_end[r]};
-      region_hit[r] = cfg.region[r].enable && !region_below[r][LINE_ADDR_W]
+      region_offset[r] = s0_line[REGION_SIZE_W-1:0] - bound_base_q[r][REGION_SIZE_W-1:0];
+      region_below[r] = {1'b0, s0_line} - {1'b0, bound_base_q[r]};
+      region_above[r] = {2'b0, s0_line} - {1'b0, bound_end_q[r]};
+      region_hit[r] = bound_enable_q[r] && !region_below[r][LINE_ADDR_W]
           && region_above[r][LINE_ADDR_W+1];
     end
   end
@@ -170,8 +213,8 @@ module mdc_addr_map
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      s1_tag <= map.req_tag;
-      s1_line <= map.req_addr;
+      s1_tag <= s0_tag;
+      s1_line <= s0_line;
       s1_region <= match_region;
       s1_tiled <= match_tiled;
       s1_offset <= match_offset;
@@ -179,9 +222,12 @@ module mdc_addr_map
     end
   end
 
-  // Multiply the offset by the reciprocal in two halves
-  // The region's settings are picked once and carried down the pipeline, so no later stage
+  // Multiply the offset by the reciprocal in narrow parts
+  // Parts of ten bits keep each product's tree short enough for one cycle, and the next stage adds
+  // them. The region's settings are picked once and carried down the pipeline, so no later stage
   // selects them ahead of its arithmetic.
+  assign recip_parts = (RECIP_PARTS * RECIP_PART_W)'(s1_recip);
+
   always_ff @(posedge clk) begin
     if (advance) begin
       s2_tag <= s1_tag;
@@ -189,17 +235,25 @@ module mdc_addr_map
       s2_region <= s1_region;
       s2_tiled <= s1_tiled;
       s2_offset_low <= s1_offset[PITCH_W-1:0];
-      s2_product_low <= PRODUCT_HALF_W'(s1_offset) * PRODUCT_HALF_W'(s1_recip[RECIP_HALF_W-1:0]);
-      s2_product_high <= PRODUCT_HALF_W'(s1_offset)
-          * PRODUCT_HALF_W'(s1_recip[RECIP_W-1:RECIP_HALF_W]);
+      for (int part = 0; part < RECIP_PARTS; part++) begin
+        s2_product[part] <= PRODUCT_PART_W'(s1_offset)
+            * PRODUCT_PART_W'(recip_parts[part*RECIP_PART_W+:RECIP_PART_W]);
+      end
       s2_pitch <= cfg.region[s1_region].pitch;
       s2_tile_w <= cfg.region[s1_region].tile_w_log2;
       s2_tile_h <= cfg.region[s1_region].tile_h_log2;
     end
   end
 
-  // Add the halves and keep the frame row
-  assign product_sum = PRODUCT_W'(s2_product_low) + (PRODUCT_W'(s2_product_high) << RECIP_HALF_W);
+  // Add the parts and keep the frame row and the tile row
+  always_comb begin
+    product_sum = '0;
+    for (int part = 0; part < RECIP_PARTS; part++) begin
+      product_sum += PRODUCT_W'(s2_product[part]) << (part * RECIP_PART_W);
+    end
+  end
+
+  assign frame_y = product_sum[RECIP_SHIFT+:REGION_SIZE_W];
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -208,7 +262,8 @@ module mdc_addr_map
       s3_region <= s2_region;
       s3_tiled <= s2_tiled;
       s3_offset_low <= s2_offset_low;
-      s3_frame_y <= product_sum[RECIP_SHIFT+:REGION_SIZE_W];
+      s3_frame_y_low <= frame_y[PITCH_W-1:0];
+      s3_tile_y <= frame_y >> s2_tile_h;
       s3_pitch <= s2_pitch;
       s3_tiles_per_row <= s2_pitch >> s2_tile_w;
       s3_tile_w <= s2_tile_w;
@@ -217,8 +272,7 @@ module mdc_addr_map
   end
 
   // Recover x from the low bits only, because x is below the pitch
-  assign y_times_pitch = s3_frame_y[PITCH_W-1:0] * s3_pitch;
-  assign tile_y = s3_frame_y >> s3_tile_h;
+  assign y_times_pitch = s3_frame_y_low * s3_pitch;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -227,8 +281,8 @@ module mdc_addr_map
       s4_region <= s3_region;
       s4_tiled <= s3_tiled;
       s4_frame_x <= s3_offset_low - y_times_pitch;
-      s4_row_first_tile <= REGION_SIZE_W'(tile_y * REGION_SIZE_W'(s3_tiles_per_row));
-      s4_y_in_tile <= s3_frame_y[INTRA_W-1:0] & ~({INTRA_W{1'b1}} << s3_tile_h);
+      s4_row_first_tile <= REGION_SIZE_W'(s3_tile_y * REGION_SIZE_W'(s3_tiles_per_row));
+      s4_y_in_tile <= s3_frame_y_low[INTRA_W-1:0] & ~({INTRA_W{1'b1}} << s3_tile_h);
       s4_tile_w <= s3_tile_w;
       s4_tile_h <= s3_tile_h;
       s4_base_tiles <= cfg.region[s3_region].base >> (TILE_SHIFT_W'(s3_tile_w) + TILE_SHIFT_W'(s3_tile_h));

@@ -10,7 +10,7 @@ from mdc_tb import mapping
 from mdc_tb.mapping import MapConfig, Region
 
 CLOCK_PS = 1666
-STAGES = 6
+STAGES = 7
 SEED = 20261220
 WATCHDOG_NS = 2_000_000
 LINE_ADDR_BITS = 34
@@ -66,7 +66,7 @@ async def start(dut, cfg):
 
 
 class Pipeline:
-    """Cycle-exact model of the mapper's six stages and its stall."""
+    """Cycle-exact model of the mapper's seven stages and its stall."""
 
     def __init__(self, dut, cfg):
         self.dut = dut
