@@ -18,6 +18,7 @@ rtl/regs/mdc_regs_region_check.sv
 rtl/regs/mdc_regs.sv
 rtl/map/mdc_addr_map.sv
 rtl/port/mdc_port_fifo.sv
+rtl/port/mdc_port_fifo_head.sv
 rtl/port/mdc_port_decode.sv
 rtl/port/mdc_port_read_split.sv
 rtl/port/mdc_port_write.sv

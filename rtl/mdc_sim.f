@@ -2,6 +2,7 @@
 rtl/models/fakeram7_64x256.sv
 rtl/sva/mdc_addr_map_sva.sv
 rtl/sva/mdc_axi_port_sva.sv
+rtl/sva/mdc_port_fifo_head_sva.sv
 rtl/sva/mdc_dfi_subch_sva.sv
 rtl/sva/mdc_ecc_dec_sva.sv
 rtl/sva/mdc_refresh_sva.sv

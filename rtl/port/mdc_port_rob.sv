@@ -172,7 +172,7 @@ module mdc_port_rob
     end
   end
 
-  mdc_port_fifo #(
+  mdc_port_fifo_head #(
       .WIDTH($bits(burst_entry_t)),
       .DEPTH(RD_BURSTS)
   ) u_bursts (
@@ -191,7 +191,7 @@ module mdc_port_rob
   assign order_in   = '{bank: alloc_bank, last: alloc_last};
   assign alloc_slot = alloc_ptr_q[alloc_bank];
 
-  mdc_port_fifo #(
+  mdc_port_fifo_head #(
       .WIDTH($bits(order_entry_t)),
       .DEPTH(ORDER_DEPTH)
   ) u_order (
