@@ -440,11 +440,18 @@ module mdc_axi_port
   assign admit1.wmask = offer_wmask[1];
   assign grant = {admit1.grant && admit1.valid, admit0.grant && admit0.valid};
 
-  // Release write lines at admission
-  always_comb begin
-    for (int subch = 0; subch < NUM_SUBCH; subch++) begin
-      free_valid[subch] = grant[subch] && (offer_kind[subch] != LINE_READ);
-      free_index[subch] = offer_wbuf_index[subch];
+  // Release write lines a cycle after admission
+  // The admission register has taken the data by then, and the late grant stays off the buffer's
+  // ownership flags.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid <= '0;
+      free_index <= '0;
+    end else begin
+      for (int subch = 0; subch < NUM_SUBCH; subch++) begin
+        free_valid[subch] <= grant[subch] && (offer_kind[subch] != LINE_READ);
+        free_index[subch] <= offer_wbuf_index[subch];
+      end
     end
   end
 

@@ -60,7 +60,8 @@ module mdc_port_stage
   logic [STAGE_DEPTH-1:0] starved;
   logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] candidate;
   logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] pick;
-  logic [STAGE_DEPTH-1:0] leave;
+  logic [STAGE_DEPTH-1:0] granted;
+  logic [STAGE_DEPTH-1:0] leave_q;
 
   // Find a free entry
   always_comb begin
@@ -75,9 +76,16 @@ module mdc_port_stage
   end
 
   // Compare the new line with staged lines
+  // A line granted in this cycle still counts here and is dropped from every wait in the next one.
   always_comb begin
     for (int index = 0; index < STAGE_DEPTH; index++) begin
-      same_addr[index] = valid_q[index] && !leave[index] && (line_addr_q[index] == insert_line_addr);
+      same_addr[index] = valid_q[index] && !leave_q[index] && (line_addr_q[index] == insert_line_addr);
+    end
+  end
+
+  // Flag lines past the age cap
+  always_comb begin
+    for (int index = 0; index < STAGE_DEPTH; index++) begin
       starved[index] = (age_q[index] > age_cap);
     end
   end
@@ -103,10 +111,10 @@ module mdc_port_stage
   always_comb begin
     for (int subch = 0; subch < NUM_SUBCH; subch++) begin
       for (int index = 0; index < STAGE_DEPTH; index++) begin
-        candidate[subch][index] = valid_q[index] && enable_q &&
+        candidate[subch][index] = valid_q[index] && !leave_q[index] && enable_q &&
             (loc_q[index].subch == SUBCH_SEL_W'(subch)) &&
             ((group_q[index] & bg_block[subch]) == '0) &&
-            (wait_on_q[index] == '0);
+            ((wait_on_q[index] & ~leave_q) == '0);
       end
       for (int index = 0; index < STAGE_DEPTH; index++) begin
         pick[subch][index] = candidate[subch][index] && ((candidate[subch] & older_q[index]) == '0);
@@ -115,35 +123,46 @@ module mdc_port_stage
   end
 
   // Drive the offers
+  // The pick is one-hot, so the fields are an AND-OR select rather than a priority chain.
   always_comb begin
     for (int subch = 0; subch < NUM_SUBCH; subch++) begin
-      offer_valid[subch] = |pick[subch];
-      offer_kind[subch] = LINE_READ;
+      logic [$bits(line_kind_e)-1:0] kind;
+      kind = '0;
+      offer_valid[subch] = |candidate[subch];
       offer_loc[subch] = '0;
       offer_slot[subch] = '0;
       offer_starved[subch] = 1'b0;
       offer_line_addr[subch] = '0;
       offer_wbuf_index[subch] = '0;
       for (int index = 0; index < STAGE_DEPTH; index++) begin
-        if (pick[subch][index]) begin
-          offer_kind[subch] = kind_q[index];
-          offer_loc[subch] = loc_q[index];
-          offer_slot[subch] = slot_q[index];
-          offer_starved[subch] = starved[index];
-          offer_line_addr[subch] = line_addr_q[index];
-          offer_wbuf_index[subch] = wbuf_index_q[index];
-        end
+        kind |= kind_q[index] & {$bits(line_kind_e){pick[subch][index]}};
+        offer_loc[subch] |= loc_q[index] & {$bits(dram_loc_t){pick[subch][index]}};
+        offer_slot[subch] |= slot_q[index] & {ROB_IDX_W{pick[subch][index]}};
+        offer_starved[subch] |= starved[index] && pick[subch][index];
+        offer_line_addr[subch] |= line_addr_q[index] & {LINE_ADDR_W{pick[subch][index]}};
+        offer_wbuf_index[subch] |= wbuf_index_q[index] & {WBUF_IDX_W{pick[subch][index]}};
+      end
+      offer_kind[subch] = line_kind_e'(kind);
+    end
+  end
+
+  // Retire granted lines a cycle later
+  // The grant comes late in the cycle, so a granted line leaves the buffer in the next cycle and is
+  // kept out of the offers and the waits meanwhile.
+  always_comb begin
+    granted = '0;
+    for (int subch = 0; subch < NUM_SUBCH; subch++) begin
+      if (grant[subch]) begin
+        granted = granted | pick[subch];
       end
     end
   end
 
-  // Retire granted lines
-  always_comb begin
-    leave = '0;
-    for (int subch = 0; subch < NUM_SUBCH; subch++) begin
-      if (grant[subch]) begin
-        leave = leave | pick[subch];
-      end
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      leave_q <= '0;
+    end else begin
+      leave_q <= granted;
     end
   end
 
@@ -164,7 +183,7 @@ module mdc_port_stage
       end
     end else begin
       for (int index = 0; index < STAGE_DEPTH; index++) begin
-        if (leave[index]) begin
+        if (leave_q[index]) begin
           valid_q[index] <= 1'b0;
         end
         if (insert_valid && insert_index == STAGE_IDX_W'(index)) begin
@@ -177,10 +196,10 @@ module mdc_port_stage
           age_q[index] <= '0;
           group_q[index] <= insert_group;
           wait_on_q[index] <= same_addr;
-          older_q[index] <= valid_q & ~leave;
+          older_q[index] <= valid_q & ~leave_q;
         end else begin
-          wait_on_q[index] <= wait_on_q[index] & ~leave;
-          older_q[index]   <= older_q[index] & ~leave;
+          wait_on_q[index] <= wait_on_q[index] & ~leave_q;
+          older_q[index]   <= older_q[index] & ~leave_q;
           if (valid_q[index] && age_q[index] != '1) begin
             age_q[index] <= age_q[index] + 1'b1;
           end
