@@ -152,16 +152,16 @@ module mdc_admit
     end
   end
 
+  // Select the granted offer
+  // The grant is one-hot and arrives last, so it gates each source in the final AND-OR level.
   always_comb begin
-    granted_line  = offer_line[0];
-    granted_wdata = offer_wdata[0];
-    granted_wmask = offer_wmask[0];
-    for (int source = 1; source < NUM_SOURCES; source++) begin
-      if (grant[source]) begin
-        granted_line  = offer_line[source];
-        granted_wdata = offer_wdata[source];
-        granted_wmask = offer_wmask[source];
-      end
+    granted_line  = '0;
+    granted_wdata = '0;
+    granted_wmask = '0;
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      granted_line  |= offer_line[source] & {$bits(line_req_t){grant[source]}};
+      granted_wdata |= offer_wdata[source] & {LINE_W{grant[source]}};
+      granted_wmask |= offer_wmask[source] & {LINE_MASK_W{grant[source]}};
     end
   end
 
