@@ -58,8 +58,12 @@ module mdc_port_stage
   logic [NUM_RANKS-1:0][NUM_BG-1:0] insert_group;
   logic [STAGE_DEPTH-1:0] same_addr;
   logic [STAGE_DEPTH-1:0] starved;
+  logic [STAGE_DEPTH-1:0] insert_hot;
+  logic [STAGE_DEPTH-1:0] older_next[STAGE_DEPTH];
   logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] candidate;
-  logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] pick;
+  logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] pick_kept;
+  logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] pick_granted;
+  logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] pick_q;
   logic [STAGE_DEPTH-1:0] granted;
   logic [STAGE_DEPTH-1:0] leave_q;
 
@@ -107,17 +111,50 @@ module mdc_port_stage
     end
   end
 
-  // Pick the oldest eligible line per sub-channel
+  // Find the lines that can be offered next cycle, the inserted one included
+  // Offers are chosen a cycle ahead, so the admission arbiter sees them straight from registers. The
+  // bank-group block is then a cycle old, which costs at most a refused offer because the arbiter
+  // checks the cap again.
+  assign insert_hot = insert_valid ? (STAGE_DEPTH'(1) << insert_index) : '0;
+
   always_comb begin
+    for (int index = 0; index < STAGE_DEPTH; index++) begin
+      older_next[index] = insert_hot[index] ? (valid_q & ~leave_q) : older_q[index];
+    end
     for (int subch = 0; subch < NUM_SUBCH; subch++) begin
       for (int index = 0; index < STAGE_DEPTH; index++) begin
-        candidate[subch][index] = valid_q[index] && !leave_q[index] && enable_q &&
-            (loc_q[index].subch == SUBCH_SEL_W'(subch)) &&
-            ((group_q[index] & bg_block[subch]) == '0) &&
-            ((wait_on_q[index] & ~leave_q) == '0);
+        if (insert_hot[index]) begin
+          candidate[subch][index] = enable_q && (insert_loc.subch == SUBCH_SEL_W'(subch)) &&
+              ((insert_group & bg_block[subch]) == '0) && (same_addr == '0);
+        end else begin
+          candidate[subch][index] = valid_q[index] && !leave_q[index] && enable_q &&
+              (loc_q[index].subch == SUBCH_SEL_W'(subch)) &&
+              ((group_q[index] & bg_block[subch]) == '0) &&
+              ((wait_on_q[index] & ~leave_q) == '0);
+        end
       end
+    end
+  end
+
+  // Pick the oldest, both for a kept offer and for a granted one
+  always_comb begin
+    for (int subch = 0; subch < NUM_SUBCH; subch++) begin
+      logic [STAGE_DEPTH-1:0] remaining;
+      remaining = candidate[subch] & ~pick_q[subch];
       for (int index = 0; index < STAGE_DEPTH; index++) begin
-        pick[subch][index] = candidate[subch][index] && ((candidate[subch] & older_q[index]) == '0);
+        pick_kept[subch][index] = candidate[subch][index] &&
+            ((candidate[subch] & older_next[index]) == '0);
+        pick_granted[subch][index] = remaining[index] && ((remaining & older_next[index]) == '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_q <= '0;
+    end else begin
+      for (int subch = 0; subch < NUM_SUBCH; subch++) begin
+        pick_q[subch] <= grant[subch] ? pick_granted[subch] : pick_kept[subch];
       end
     end
   end
@@ -128,19 +165,19 @@ module mdc_port_stage
     for (int subch = 0; subch < NUM_SUBCH; subch++) begin
       logic [$bits(line_kind_e)-1:0] kind;
       kind = '0;
-      offer_valid[subch] = |candidate[subch];
+      offer_valid[subch] = |pick_q[subch];
       offer_loc[subch] = '0;
       offer_slot[subch] = '0;
       offer_starved[subch] = 1'b0;
       offer_line_addr[subch] = '0;
       offer_wbuf_index[subch] = '0;
       for (int index = 0; index < STAGE_DEPTH; index++) begin
-        kind |= kind_q[index] & {$bits(line_kind_e){pick[subch][index]}};
-        offer_loc[subch] |= loc_q[index] & {$bits(dram_loc_t){pick[subch][index]}};
-        offer_slot[subch] |= slot_q[index] & {ROB_IDX_W{pick[subch][index]}};
-        offer_starved[subch] |= starved[index] && pick[subch][index];
-        offer_line_addr[subch] |= line_addr_q[index] & {LINE_ADDR_W{pick[subch][index]}};
-        offer_wbuf_index[subch] |= wbuf_index_q[index] & {WBUF_IDX_W{pick[subch][index]}};
+        kind |= kind_q[index] & {$bits(line_kind_e){pick_q[subch][index]}};
+        offer_loc[subch] |= loc_q[index] & {$bits(dram_loc_t){pick_q[subch][index]}};
+        offer_slot[subch] |= slot_q[index] & {ROB_IDX_W{pick_q[subch][index]}};
+        offer_starved[subch] |= starved[index] && pick_q[subch][index];
+        offer_line_addr[subch] |= line_addr_q[index] & {LINE_ADDR_W{pick_q[subch][index]}};
+        offer_wbuf_index[subch] |= wbuf_index_q[index] & {WBUF_IDX_W{pick_q[subch][index]}};
       end
       offer_kind[subch] = line_kind_e'(kind);
     end
@@ -153,7 +190,7 @@ module mdc_port_stage
     granted = '0;
     for (int subch = 0; subch < NUM_SUBCH; subch++) begin
       if (grant[subch]) begin
-        granted = granted | pick[subch];
+        granted = granted | pick_q[subch];
       end
     end
   end
