@@ -13,7 +13,7 @@ module mdc_addr_map
 );
 
   localparam int TAG_W = map.TAG_W;
-  localparam int RECIP_PART_W = 10;
+  localparam int RECIP_PART_W = 8;
   localparam int RECIP_PARTS = (RECIP_W + RECIP_PART_W - 1) / RECIP_PART_W;
   localparam int PRODUCT_PART_W = REGION_SIZE_W + RECIP_PART_W;
   localparam int PRODUCT_W = REGION_SIZE_W + RECIP_W;
@@ -75,21 +75,23 @@ module mdc_addr_map
   logic [LINE_ADDR_W-1:0] s3_line;
   logic [REGION_W-1:0] s3_region;
   logic s3_tiled;
-  logic [PITCH_W-1:0] s3_offset_low;
+  logic [PITCH_W-1:0] s3_offset_tiles;
+  logic [PITCH_W-1:0] s3_tile_x_mask;
+  logic [INTRA_W-1:0] s3_x_in_tile;
   logic [PITCH_W-1:0] s3_frame_y_low;
   logic [REGION_SIZE_W-1:0] s3_tile_y;
-  logic [PITCH_W-1:0] s3_pitch;
   logic [PITCH_W-1:0] s3_tiles_per_row;
   logic [TILE_LOG_W-1:0] s3_tile_w;
   logic [TILE_LOG_W-1:0] s3_tile_h;
 
   // Frame column stage, with the first tile of the tile row
-  logic [PITCH_W-1:0] y_times_pitch;
+  logic [PITCH_W-1:0] y_times_tiles;
   logic [TAG_W-1:0] s4_tag;
   logic [LINE_ADDR_W-1:0] s4_line;
   logic [REGION_W-1:0] s4_region;
   logic s4_tiled;
-  logic [PITCH_W-1:0] s4_frame_x;
+  logic [PITCH_W-1:0] s4_tile_x;
+  logic [INTRA_W-1:0] s4_x_in_tile;
   logic [REGION_SIZE_W-1:0] s4_row_first_tile;
   logic [INTRA_W-1:0] s4_y_in_tile;
   logic [TILE_LOG_W-1:0] s4_tile_w;
@@ -223,7 +225,7 @@ module mdc_addr_map
   end
 
   // Multiply the offset by the reciprocal in narrow parts
-  // Parts of ten bits keep each product's tree short enough for one cycle, and the next stage adds
+  // Parts of eight bits keep each product's tree short enough for one cycle, and the next stage adds
   // them. The region's settings are picked once and carried down the pipeline, so no later stage
   // selects them ahead of its arithmetic.
   assign recip_parts = (RECIP_PARTS * RECIP_PART_W)'(s1_recip);
@@ -261,18 +263,22 @@ module mdc_addr_map
       s3_line <= s2_line;
       s3_region <= s2_region;
       s3_tiled <= s2_tiled;
-      s3_offset_low <= s2_offset_low;
+      s3_offset_tiles <= s2_offset_low >> s2_tile_w;
+      s3_tile_x_mask <= {PITCH_W{1'b1}} >> s2_tile_w;
+      s3_x_in_tile <= s2_offset_low[INTRA_W-1:0] & ~({INTRA_W{1'b1}} << s2_tile_w);
       s3_frame_y_low <= frame_y[PITCH_W-1:0];
       s3_tile_y <= frame_y >> s2_tile_h;
-      s3_pitch <= s2_pitch;
       s3_tiles_per_row <= s2_pitch >> s2_tile_w;
       s3_tile_w <= s2_tile_w;
       s3_tile_h <= s2_tile_h;
     end
   end
 
-  // Recover x from the low bits only, because x is below the pitch
-  assign y_times_pitch = s3_frame_y_low * s3_pitch;
+  // Recover the tile column from the low bits only, because x is below the pitch
+  // The pitch is a multiple of the tile width, so y times the pitch has no bits below the tile
+  // width. The tile column is then the offset's tile count less y times the tiles per row, cut to
+  // the width of a tile count, and the column inside the tile is the offset's own low bits.
+  assign y_times_tiles = s3_frame_y_low * s3_tiles_per_row;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -280,7 +286,8 @@ module mdc_addr_map
       s4_line <= s3_line;
       s4_region <= s3_region;
       s4_tiled <= s3_tiled;
-      s4_frame_x <= s3_offset_low - y_times_pitch;
+      s4_tile_x <= (s3_offset_tiles - y_times_tiles) & s3_tile_x_mask;
+      s4_x_in_tile <= s3_x_in_tile;
       s4_row_first_tile <= REGION_SIZE_W'(s3_tile_y * REGION_SIZE_W'(s3_tiles_per_row));
       s4_y_in_tile <= s3_frame_y_low[INTRA_W-1:0] & ~({INTRA_W{1'b1}} << s3_tile_h);
       s4_tile_w <= s3_tile_w;
@@ -298,10 +305,9 @@ module mdc_addr_map
       s5_line <= s4_line;
       s5_region <= s4_region;
       s5_tiled <= s4_tiled;
-      s5_tile <= LINE_ADDR_W'(s4_row_first_tile) + LINE_ADDR_W'(s4_frame_x >> s4_tile_w)
-          + s4_base_tiles;
+      s5_tile <= LINE_ADDR_W'(s4_row_first_tile) + LINE_ADDR_W'(s4_tile_x) + s4_base_tiles;
       s5_y_in_tile <= s4_y_in_tile;
-      s5_x_in_tile <= s4_frame_x[INTRA_W-1:0] & ~({INTRA_W{1'b1}} << s4_tile_w);
+      s5_x_in_tile <= s4_x_in_tile;
       s5_tile_w <= s4_tile_w;
       s5_tile_h <= s4_tile_h;
     end
