@@ -13,10 +13,11 @@ module mdc_addr_map
 );
 
   localparam int TAG_W = map.TAG_W;
-  localparam int RECIP_PART_W = 8;
+  localparam int RECIP_PART_W = 4;
   localparam int RECIP_PARTS = (RECIP_W + RECIP_PART_W - 1) / RECIP_PART_W;
   localparam int PRODUCT_PART_W = REGION_SIZE_W + RECIP_PART_W;
   localparam int PRODUCT_W = REGION_SIZE_W + RECIP_W;
+  localparam int TILES_SPLIT = 6;
   localparam int TILE_SHIFT_W = TILE_LOG_W + 1;
   localparam int INTRA_W = (1 << TILE_LOG_W) - 1;
   localparam int Y_LOW_W = IDX_COL_LSB;
@@ -92,7 +93,8 @@ module mdc_addr_map
   logic s4_tiled;
   logic [PITCH_W-1:0] s4_tile_x;
   logic [INTRA_W-1:0] s4_x_in_tile;
-  logic [REGION_SIZE_W-1:0] s4_row_first_tile;
+  logic [REGION_SIZE_W-1:0] s4_row_tiles_low;
+  logic [REGION_SIZE_W-TILES_SPLIT-1:0] s4_row_tiles_high;
   logic [INTRA_W-1:0] s4_y_in_tile;
   logic [TILE_LOG_W-1:0] s4_tile_w;
   logic [TILE_LOG_W-1:0] s4_tile_h;
@@ -187,8 +189,8 @@ module mdc_addr_map
   // Compare the line with every region
   always_comb begin
     for (int r = 0; r < NUM_REGIONS; r++) begin
-      region_offset[r] = s0_line[REGION_SIZE_W-1:0] - bound_base_q[r][REGION_SIZE_W-1:0];
       region_below[r] = {1'b0, s0_line} - {1'b0, bound_base_q[r]};
+      region_offset[r] = region_below[r][REGION_SIZE_W-1:0];
       region_above[r] = {2'b0, s0_line} - {1'b0, bound_end_q[r]};
       region_hit[r] = bound_enable_q[r] && !region_below[r][LINE_ADDR_W]
           && region_above[r][LINE_ADDR_W+1];
@@ -225,7 +227,7 @@ module mdc_addr_map
   end
 
   // Multiply the offset by the reciprocal in narrow parts
-  // Parts of eight bits keep each product's tree short enough for one cycle, and the next stage adds
+  // Parts of four bits keep each product's tree short enough for one cycle, and the next stage adds
   // them. The region's settings are picked once and carried down the pipeline, so no later stage
   // selects them ahead of its arithmetic.
   assign recip_parts = (RECIP_PARTS * RECIP_PART_W)'(s1_recip);
@@ -288,7 +290,10 @@ module mdc_addr_map
       s4_tiled <= s3_tiled;
       s4_tile_x <= (s3_offset_tiles - y_times_tiles) & s3_tile_x_mask;
       s4_x_in_tile <= s3_x_in_tile;
-      s4_row_first_tile <= REGION_SIZE_W'(s3_tile_y * REGION_SIZE_W'(s3_tiles_per_row));
+      s4_row_tiles_low <= REGION_SIZE_W'(s3_tile_y
+          * REGION_SIZE_W'(s3_tiles_per_row[TILES_SPLIT-1:0]));
+      s4_row_tiles_high <= (REGION_SIZE_W - TILES_SPLIT)'(s3_tile_y
+          * REGION_SIZE_W'(s3_tiles_per_row[PITCH_W-1:TILES_SPLIT]));
       s4_y_in_tile <= s3_frame_y_low[INTRA_W-1:0] & ~({INTRA_W{1'b1}} << s3_tile_h);
       s4_tile_w <= s3_tile_w;
       s4_tile_h <= s3_tile_h;
@@ -296,16 +301,18 @@ module mdc_addr_map
     end
   end
 
-  // Add the tile column and the region base in one sum
-  // The base is a multiple of the placed tile block, so its shifted copy
-  // leaves the tile bits below the block boundary untouched.
+  // Add the tile row's two parts, the tile column and the region base in one sum
+  // The base is a multiple of the placed tile block, so its shifted copy leaves the tile bits below
+  // the block boundary untouched. The tile row's first tile is below the region's line count, so
+  // its parts need no cut to the region width.
   always_ff @(posedge clk) begin
     if (advance) begin
       s5_tag <= s4_tag;
       s5_line <= s4_line;
       s5_region <= s4_region;
       s5_tiled <= s4_tiled;
-      s5_tile <= LINE_ADDR_W'(s4_row_first_tile) + LINE_ADDR_W'(s4_tile_x) + s4_base_tiles;
+      s5_tile <= LINE_ADDR_W'(s4_row_tiles_low) + (LINE_ADDR_W'(s4_row_tiles_high) << TILES_SPLIT)
+          + LINE_ADDR_W'(s4_tile_x) + s4_base_tiles;
       s5_y_in_tile <= s4_y_in_tile;
       s5_x_in_tile <= s4_x_in_tile;
       s5_tile_w <= s4_tile_w;
