@@ -93,6 +93,9 @@ NEVER = -(1 << 40)
 # Allow for the APB write that sets CTRL.ENABLE to reach STATUS.RUNNING
 REFRESH_SLACK_CYCLES = 4
 
+# An interval that ends within 2 cycles of SRE or SRX may count on either side
+SELFREFRESH_SLACK_CYCLES = 4
+
 
 @dataclass
 class Bank:
@@ -120,7 +123,14 @@ class Rank:
     exit_ready: int = NEVER
     last_mrw: int = NEVER
     refreshes: int = 0
-    refresh_credit: int = 0
+    # Same-bank refresh, power states and mode-register writes
+    last_same_bank: list = field(default_factory=lambda: [NEVER] * NUM_BANK)
+    bank_refreshes: list = field(default_factory=lambda: [0] * NUM_BANK)
+    bank_credit: list = field(default_factory=lambda: [0] * NUM_BANK)
+    refresh_set: set = field(default_factory=set)
+    last_exit: int = NEVER
+    selfrefresh_tck: int = 0
+    selfrefresh_entries: int = 0
     bg_window: list = field(default_factory=lambda: [deque() for _ in range(NUM_BG)])
 
 
@@ -154,6 +164,10 @@ class SubchannelModel:
         self.bg_window_tck = 0
         self.bg_window_limit = 0
         self.row_activate_limit = 0
+        self.refresh_sets = True
+        self.mode_writes = []
+        self.powerdown_cycles = [0] * ranks
+        self.selfrefresh_cycles = [0] * ranks
 
     # Error reporting
     def error(self, t, message):
@@ -212,6 +226,9 @@ class SubchannelModel:
             self.error(t, f"{where} to a bank with row {bank.open_row} open")
         if t < bank.busy_until:
             self.error(t, f"{where} {bank.busy_until - t} tCK before the bank's refresh ends")
+        for index in range(NUM_BANK):
+            if index != cmd.bank:
+                self.require(t, rank.last_same_bank[index], timing.REFSBRD, "tREFSBRD", where)
         self.require(t, bank.act_time, timing.RC, "tRC", where)
         self.require(t, bank.closed_at, timing.RP, "tRP", where)
         for bg in range(NUM_BG):
@@ -288,6 +305,14 @@ class SubchannelModel:
             if t < bank.busy_until:
                 self.error(t, f"{where} {bank.busy_until - t} tCK before the bank's refresh ends")
 
+    def banks_closed(self, t, cmd):
+        for key in self.rank_banks(cmd.rank):
+            bank = self.banks[key]
+            where = f"{cmd.kind.name} rank {cmd.rank} (bg {key[1]} bank {key[2]})"
+            if bank.open_row is not None:
+                self.error(t, f"{where} with the bank open")
+            self.require(t, bank.closed_at, self.timing.RP, "tRP", where)
+
     def rank_banks(self, rank_index):
         return [(rank_index, g, b) for g in range(NUM_BG) for b in range(NUM_BANK)]
 
@@ -300,12 +325,32 @@ class SubchannelModel:
         rank.busy_reason = "tRFC"
         rank.refreshes += 1
 
-    def do_refsb(self, t, cmd, rank):
+    def same_bank_command(self, t, cmd, rank, cycle_time):
+        """Bank-index state and spacing shared by REFSB and RFMSB."""
         banks = self.same_banks(cmd.rank, cmd.bank)
-        self.banks_idle(t, cmd, banks, "REFSB")
+        self.banks_idle(t, cmd, banks, cmd.kind.name)
+        where = f"{cmd.kind.name} rank {cmd.rank} bank {cmd.bank}"
+        for index in range(NUM_BANK):
+            if index != cmd.bank:
+                self.require(t, rank.last_same_bank[index], self.timing.REFSBRD, "tREFSBRD", where)
         for key in banks:
-            self.banks[key].busy_until = t + self.timing.RFCSB
+            self.banks[key].busy_until = t + cycle_time
+        rank.last_same_bank[cmd.bank] = t
+        return banks
+
+    def do_refsb(self, t, cmd, rank):
+        self.same_bank_command(t, cmd, rank, self.timing.RFCSB)
         self.stats[f"REFSB_bank{cmd.bank}_rank{cmd.rank}"] += 1
+        rank.bank_refreshes[cmd.bank] += 1
+
+        # Check that every bank index is refreshed once before any is refreshed again
+        if self.refresh_sets:
+            if cmd.bank in rank.refresh_set:
+                self.error(t, f"REFSB rank {cmd.rank} bank {cmd.bank} again before bank indexes "
+                              f"{sorted(set(range(NUM_BANK)) - rank.refresh_set)} were refreshed")
+            rank.refresh_set.add(cmd.bank)
+            if len(rank.refresh_set) == NUM_BANK:
+                rank.refresh_set.clear()
 
     def do_rfmab(self, t, cmd, rank):
         banks = self.rank_banks(cmd.rank)
@@ -316,38 +361,57 @@ class SubchannelModel:
             self.banks[key].activates_since_rfm.clear()
 
     def do_rfmsb(self, t, cmd, rank):
-        banks = self.same_banks(cmd.rank, cmd.bank)
-        self.banks_idle(t, cmd, banks, "RFMSB")
-        for key in banks:
-            self.banks[key].busy_until = t + self.timing.RFMSB
+        for key in self.same_bank_command(t, cmd, rank, self.timing.RFMSB):
             self.banks[key].activates_since_rfm.clear()
 
     def do_mrw(self, t, cmd, rank):
+        self.require(t, rank.last_mrw, self.timing.MRW, "tMRW", f"MRW rank {cmd.rank}")
+        self.banks_closed(t, cmd)
         rank.last_mrw = t
+        self.mode_writes.append((t, cmd.rank, bool(cmd.mr_rcd), cmd.mr_addr, cmd.mr_data))
 
     # Power commands
-    def do_pde(self, t, cmd, rank):
-        rank.power = "powerdown"
+    def power_entry(self, t, cmd, rank):
+        """PDE and SRE keep the rules of a refresh, and the data of the rank has left the bus."""
+        timing = self.timing
+        where = f"{cmd.kind.name} rank {cmd.rank}"
+        self.banks_idle(t, cmd, self.rank_banks(cmd.rank), cmd.kind.name)
+        self.require(t, rank.last_rd, timing.CL + BURST_PHASES + 1, "RD to power-down entry (CL + 8 + 1)", where)
+        self.require(t, rank.last_wr, timing.wr_to_pre(), "WR to power-down entry (CWL + 8 + tWR)", where)
         rank.power_entry = t
 
-    def do_pdx(self, t, cmd, rank):
-        if rank.power != "powerdown":
-            self.error(t, f"PDX rank {cmd.rank} while not in power-down")
-        self.require(t, rank.power_entry, self.timing.PD, "tPD", f"PDX rank {cmd.rank}")
+    def power_exit(self, t, cmd, rank, state, minimum, rule):
+        where = f"{cmd.kind.name} rank {cmd.rank}"
+        if rank.power != state:
+            self.error(t, f"{where} while not in {state}")
+            return False
+        self.require(t, rank.power_entry, minimum, rule, where)
+        self.require(t, rank.power_entry, self.timing.CPDED, "tCPDED", where)
         rank.power = "active"
+        rank.last_exit = t
+        return True
+
+    def do_pde(self, t, cmd, rank):
+        self.power_entry(t, cmd, rank)
+        rank.power = "powerdown"
+        self.stats[f"PDE_rank{cmd.rank}"] += 1
+
+    def do_pdx(self, t, cmd, rank):
+        if self.power_exit(t, cmd, rank, "powerdown", self.timing.PD, "tPD"):
+            self.powerdown_cycles[cmd.rank] += t // PHASES - rank.power_entry // PHASES
         rank.exit_ready = t + self.timing.XP
 
     def do_sre(self, t, cmd, rank):
-        self.banks_idle(t, cmd, self.rank_banks(cmd.rank), "SRE")
+        self.power_entry(t, cmd, rank)
         rank.power = "selfrefresh"
-        rank.power_entry = t
+        rank.selfrefresh_entries += 1
+        self.stats[f"SRE_rank{cmd.rank}"] += 1
 
     def do_srx(self, t, cmd, rank):
-        if rank.power != "selfrefresh":
-            self.error(t, f"SRX rank {cmd.rank} while not in self-refresh")
-        self.require(t, rank.power_entry, self.timing.CKSRE, "tCKSRE", f"SRX rank {cmd.rank}")
-        rank.refresh_credit += (t - rank.power_entry) // (self.timing.REFI // PHASES * PHASES)
-        rank.power = "active"
+        minimum = self.timing.CKSRE + self.timing.CKSRX
+        if self.power_exit(t, cmd, rank, "selfrefresh", minimum, "tCKSRE + tCKSRX"):
+            rank.selfrefresh_tck += t - rank.power_entry
+            self.selfrefresh_cycles[cmd.rank] += t // PHASES - rank.power_entry // PHASES
         rank.exit_ready = t + self.timing.XS
 
     # Column commands
@@ -533,6 +597,7 @@ class DimmModel:
         self.enable_cycle = None
         self.refresh_enable = True
         self.postpone_max = 4
+        self.pullin_max = 4
         self.extra_errors = []
 
     @property
@@ -552,7 +617,10 @@ class DimmModel:
         for sub in self.subch:
             for rank in sub.ranks:
                 rank.refreshes = 0
-                rank.refresh_credit = 0
+                rank.bank_refreshes = [0] * NUM_BANK
+                rank.bank_credit = [0] * NUM_BANK
+                rank.selfrefresh_tck = 0
+                rank.selfrefresh_entries = 0
 
     def command(self, subch, t, cmd):
         if self.enable_cycle is None:
@@ -560,22 +628,38 @@ class DimmModel:
         self.subch[subch].command(t, cmd)
 
     def check_refresh(self, cycle):
-        """Every rank has floor(T / floor(tREFI / 4)) - POSTPONE_MAX refreshes by cycle T after enable."""
+        """Every rank and bank index keeps its refresh count within the debt limits.
+
+        By cycle T after enable, not counting cycles in self-refresh, each bank index of a rank has
+        at least floor(T / floor(tREFI / 4)) - POSTPONE_MAX refreshes (a REFAB counts for all four)
+        and at most PULLIN_MAX more than it owes.
+        """
         if not self.refresh_enable or self.enable_cycle is None:
             return
-        elapsed = cycle - self.enable_cycle - REFRESH_SLACK_CYCLES
-        due = elapsed // (self.timing.REFI // PHASES) - self.postpone_max
-        if due <= 0:
-            return
+        interval = self.timing.REFI // PHASES
         for sub in self.subch:
             for index, rank in enumerate(sub.ranks):
                 if rank.power == "selfrefresh":
                     continue
-                done = rank.refreshes + rank.refresh_credit
-                if done < due:
-                    text = f"rank {index} has {done} refreshes, {due} are due {elapsed} cycles after enable"
-                    sub.error(PHASES * cycle, text)
-                    rank.refresh_credit += due - done
+                paused = rank.selfrefresh_tck // PHASES
+                running = cycle - self.enable_cycle - paused
+                slack = rank.selfrefresh_entries * SELFREFRESH_SLACK_CYCLES
+                elapsed = running - REFRESH_SLACK_CYCLES - slack
+                due = elapsed // interval - self.postpone_max
+                if self.pullin_max is not None:
+                    ahead = (running + REFRESH_SLACK_CYCLES + slack) // interval + self.pullin_max + 1
+                for bank in range(NUM_BANK):
+                    where = f"rank {index} bank index {bank}"
+                    done = rank.refreshes + rank.bank_refreshes[bank]
+                    owed = done + rank.bank_credit[bank]
+                    if owed < due:
+                        sub.error(PHASES * cycle, f"{where} has {owed} refreshes, {due} are due "
+                                                  f"{running} cycles after enable outside self-refresh")
+                        rank.bank_credit[bank] += due - owed
+                    if self.pullin_max is not None and done > ahead:
+                        sub.error(PHASES * cycle, f"{where} has {done} refreshes {running} cycles after enable "
+                                                  f"outside self-refresh, more than {ahead} allowed with pull-in")
+                        self.pullin_max = None
 
     def reset(self):
         """DRAM reset: storage, bank state and bookkeeping are lost."""
@@ -589,4 +673,146 @@ class DimmModel:
             new.bg_window_tck = previous.bg_window_tck
             new.bg_window_limit = previous.bg_window_limit
             new.row_activate_limit = previous.row_activate_limit
+            new.refresh_sets = previous.refresh_sets
         self.enable_cycle = None
+
+
+# Initialization command list
+SEQ_DONE = 0
+SEQ_MRW = 1
+SEQ_WAIT = 2
+SEQ_RESET = 3
+
+
+def seq_mrw(address, data, ranks=0b11, subch=0b11, rcd=False):
+    return (SEQ_MRW << 29) | (int(rcd) << 28) | (subch << 26) | (ranks << 24) | (address << 8) | data
+
+
+def seq_wait(cycles):
+    return (SEQ_WAIT << 29) | cycles
+
+
+def seq_reset(level):
+    return (SEQ_RESET << 29) | level
+
+
+def seq_done():
+    return SEQ_DONE << 29
+
+
+class InitChecker:
+    """Checks the DFI against a loaded command list: order, waits, reset level and nothing else before done.
+
+    Times are controller cycles. A RESET entry changes dfi_reset_n at most RESET_DELAY cycles
+    after the last MRW or reset level change before it, plus n + ENTRY_SLACK for each WAIT of n
+    cycles in between.
+    """
+
+    RESET_DELAY = 4
+    ENTRY_SLACK = 2
+
+    def __init__(self, entries, two_ranks=True, log=None):
+        self.log = log
+        self.errors = []
+        self.steps = []
+        for entry in entries:
+            opcode = entry >> 29
+            if opcode == SEQ_DONE:
+                break
+            if opcode == SEQ_WAIT:
+                self.steps.append(("wait", entry & 0xFFFFFF))
+            elif opcode == SEQ_RESET:
+                self.steps.append(("reset", entry & 1))
+            elif opcode == SEQ_MRW:
+                fields = ((entry >> 28) & 1, (entry >> 8) & 0xFF, entry & 0xFF)
+                subch = [s for s in range(2) if (entry >> (26 + s)) & 1]
+                for rank in range(2 if two_ranks else 1):
+                    if (entry >> (24 + rank)) & 1 and subch:
+                        self.steps.append(("mrw", rank, {s: fields for s in subch}))
+            else:
+                raise ValueError(f"entry {entry:#010x} has an illegal opcode")
+        self.index = 0
+        self.pending = None
+        self.last_event = None
+        self.waited = 0
+        self.skipped = 0
+
+    def error(self, text):
+        self.errors.append(text)
+        if self.log is not None and len(self.errors) <= 10:
+            self.log.error(text)
+
+    def consume_waits(self):
+        while self.index < len(self.steps) and self.steps[self.index][0] == "wait":
+            self.waited += self.steps[self.index][1]
+            self.skipped += 1
+            self.index += 1
+
+    def check_wait(self, cycle, what):
+        if self.last_event is not None and cycle - self.last_event < self.waited:
+            self.error(f"cycle {cycle}: {what} {cycle - self.last_event} cycles after the previous list "
+                       f"command, the WAIT entries before it need {self.waited}")
+
+    def event_done(self, cycle):
+        self.last_event = cycle
+        self.waited = 0
+        self.skipped = 0
+
+    @property
+    def done(self):
+        return all(step[0] == "wait" for step in self.steps[self.index:]) and not self.pending
+
+    def schedule_from(self):
+        """First cycle in which the list allows a scheduled command."""
+        remaining = sum(step[1] for step in self.steps[self.index:] if step[0] == "wait")
+        return (self.last_event or 0) + self.waited + remaining
+
+    def command(self, subch, t, cmd):
+        cycle = t // PHASES
+        what = f"{cmd.kind.name} rank {cmd.rank} on sub-channel {'AB'[subch]}"
+        if cmd.kind != Cmd.MRW:
+            if not self.done or cycle < self.schedule_from():
+                self.error(f"cycle {cycle}: {what} before the command list was done")
+            return
+        if self.done:
+            return
+        if not self.pending:
+            self.consume_waits()
+            step = self.steps[self.index] if self.index < len(self.steps) else ("end",)
+            if step[0] != "mrw":
+                self.error(f"cycle {cycle}: {what} where the list expects {step[0]} {step[1:]}")
+                return
+            self.check_wait(cycle, what)
+            self.pending = dict(step[2])
+            self.pending_rank = step[1]
+            self.index += 1
+        expected = self.pending.pop(subch, None)
+        seen = (int(cmd.mr_rcd), cmd.mr_addr, cmd.mr_data)
+        if expected is None or cmd.rank != self.pending_rank or seen != expected:
+            self.error(f"cycle {cycle}: {what} rcd {seen[0]} address {seen[1]:#04x} data {seen[2]:#04x}, "
+                       f"the list expects rank {self.pending_rank} {expected}")
+        self.event_done(cycle)
+
+    def reset_level(self, cycle, level):
+        """dfi_reset_n changed to level in cycle."""
+        if self.pending:
+            self.error(f"cycle {cycle}: dfi_reset_n went {level} before the MRWs of entry were issued")
+            self.pending = None
+        self.consume_waits()
+        step = self.steps[self.index] if self.index < len(self.steps) else ("end",)
+        if step[0] != "reset" or step[1] != level:
+            self.error(f"cycle {cycle}: dfi_reset_n went {level} where the list expects {step}")
+            return
+        self.check_wait(cycle, f"dfi_reset_n {level}")
+        latest = (self.last_event or cycle) + self.waited + self.RESET_DELAY + self.ENTRY_SLACK * self.skipped
+        if self.last_event is not None and cycle > latest:
+            self.error(f"cycle {cycle}: dfi_reset_n went {level} {cycle - latest} cycles later than the entry "
+                       f"before it allows")
+        self.index += 1
+        self.event_done(cycle)
+
+    def finish(self):
+        if not self.done:
+            self.error(f"the list stopped at step {self.index} of {len(self.steps)}: "
+                       f"{self.steps[self.index] if self.index < len(self.steps) else self.pending}")
+        return self.errors
