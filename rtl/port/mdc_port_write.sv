@@ -122,7 +122,10 @@ module mdc_port_write
   // The ID of a burst is read at the B pointer, not here.
   /* verilator lint_off UNUSEDSIGNAL */
   aw_entry_t current;
+  aw_entry_t current_kept;
+  aw_entry_t current_next;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [BURST_IDX_W-1:0] w_ptr_next;
   logic w_active;
   logic current_error;
   logic [PAGE_OFFSET_W-1:0] beat_offset;
@@ -213,8 +216,22 @@ module mdc_port_write
     end
   end
 
+  // Keep the burst under W in a register
+  // Both the burst at the W pointer and the one after it are ready before the W handshake, which
+  // then only picks between them. A burst decoded in this cycle is taken from the decode.
+  assign w_ptr_next = w_ptr_q + 1'b1;
+  assign current_kept = (aw_pending_q && aw_index_q == w_ptr_q) ? incoming : burst_q[w_ptr_q];
+  assign current_next = (aw_pending_q && aw_index_q == w_ptr_next) ? incoming : burst_q[w_ptr_next];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      current <= '0;
+    end else begin
+      current <= (w_fire && beat_last) ? current_next : current_kept;
+    end
+  end
+
   // Locate the current beat
-  assign current = burst_q[w_ptr_q];
   assign w_active = (w_count_q != '0);
   assign current_error = (current.resp != RESP_OKAY);
   assign beat_offset = started_q ? beat_offset_q : current.addr[PAGE_OFFSET_W-1:0];
