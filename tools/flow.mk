@@ -5,3 +5,4 @@ ELAB_CMD = gatesyn lint --top mdc_top --rules chip --no-latches --blackbox faker
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_CMD := tools/synth.sh
 RANDOM_INIT_OPTS := --two-state=random:7 --two-state-module mdc_top
+SYNTH_UNITS_CMD := SYNTH_UNITS=1 tools/synth.sh

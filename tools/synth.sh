@@ -2,6 +2,7 @@
 # Synthesize a design unit with gatesyn for the ASAP7 slow corner and report timing and area.
 # usage: tools/synth.sh TOP FILELIST SDC OUT_DIR
 # SYNTH_THREADS limits the worker threads on a shared machine (default: every core).
+# SYNTH_UNITS=1 keeps every module, optimised across its borders, and prints cells and area per unit.
 set -euo pipefail
 top=$1
 filelist=$2
@@ -18,9 +19,18 @@ for cell_lib in SEQ_RVT_SS_nldm_220123.lib AO_RVT_SS_nldm_211120.lib.gz INVBUF_R
 done
 libs+=(--lib "$lib_dir/fakeram7_64x256.lib")
 
+units=()
+if [[ ${SYNTH_UNITS:-0} == 1 ]]; then
+  units=(--hierarchical --across --stat "$out/$top.stat")
+fi
+
 echo "synth: $top from $filelist at the slow corner on $threads threads"
 gatesyn --top "$top" "${libs[@]}" --threads "$threads" \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --sdc "$sdc" --same-polarity -o "$out/$top.v" \
+  --sdc "$sdc" --same-polarity -o "$out/$top.v" "${units[@]}" \
   -f "$filelist" --blackbox fakeram7_64x256 \
   "${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog/fakeram7_64x256.sv" 2>&1 | tee "$out/synth.log"
+
+if [[ ${SYNTH_UNITS:-0} == 1 ]]; then
+  python3 "$(dirname "$0")/area_table.py" "$out/$top.stat" | tee "$out/area.txt"
+fi
