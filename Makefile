@@ -8,7 +8,7 @@ TOP_TESTS := $(patsubst dv/tests/%.py,%,$(wildcard dv/tests/test_top_*.py))
 UNIT_TESTS := $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/test_*.py)))
 
 
-.PHONY: mutants mutants-check equiv synth
+.PHONY: mutants mutants-check equiv synth synth-units
 .PHONY: all lint lint-verilator lint-slang elab test test-python test-unit test-top regs-check \
 	perf perf-tile perf-random perf-latency coverage model clean
 
@@ -73,6 +73,10 @@ coverage:
 # Full-size synthesis at the slow corner, outside CI
 synth:
 	$(SYNTH_CMD) mdc_top rtl/mdc.f syn/mdc_top.sdc $(BUILD)/synth
+
+# Cells and area per unit, with every module kept and optimised across its borders
+synth-units:
+	$(SYNTH_UNITS_CMD) mdc_top rtl/mdc.f syn/mdc_top.sdc $(BUILD)/synth_units
 
 # Planted faults, each run against its test; CI runs the shares of the units with testbenches of their own
 MUTANT_TESTS ?= ecc,map,timing,refresh
