@@ -15,7 +15,8 @@ module mdc_addr_map
   localparam int TAG_W = map.TAG_W;
   localparam int RECIP_PART_W = 4;
   localparam int RECIP_PARTS = (RECIP_W + RECIP_PART_W - 1) / RECIP_PART_W;
-  localparam int PRODUCT_PART_W = REGION_SIZE_W + RECIP_PART_W;
+  localparam int OFFSET_HALF_W = REGION_SIZE_W / 2;
+  localparam int PRODUCT_PART_W = OFFSET_HALF_W + RECIP_PART_W;
   localparam int PRODUCT_W = REGION_SIZE_W + RECIP_W;
   localparam int TILES_SPLIT = 6;
   localparam int TILE_SHIFT_W = TILE_LOG_W + 1;
@@ -68,7 +69,7 @@ module mdc_addr_map
   logic [REGION_W-1:0] s2_region;
   logic s2_tiled;
   logic [PITCH_W-1:0] s2_offset_low;
-  logic [RECIP_PARTS-1:0][PRODUCT_PART_W-1:0] s2_product;
+  logic [1:0][RECIP_PARTS-1:0][PRODUCT_PART_W-1:0] s2_product;
   logic [PITCH_W-1:0] s2_pitch;
   logic [TILE_LOG_W-1:0] s2_tile_w;
   logic [TILE_LOG_W-1:0] s2_tile_h;
@@ -227,8 +228,8 @@ module mdc_addr_map
   end
 
   // Multiply the offset by the reciprocal in narrow parts
-  // Parts of four bits keep each product's tree short enough for one cycle, and the next stage adds
-  // them. The region's settings are picked once and carried down the pipeline, so no later stage
+  // Parts of four by thirteen bits keep each product's tree and carry chain short enough for one
+  // cycle, and the next stage adds them. The region's settings are picked once and carried down the pipeline, so no later stage
   // selects them ahead of its arithmetic.
   assign recip_parts = (RECIP_PARTS * RECIP_PART_W)'(s1_recip);
 
@@ -239,9 +240,11 @@ module mdc_addr_map
       s2_region <= s1_region;
       s2_tiled <= s1_tiled;
       s2_offset_low <= s1_offset[PITCH_W-1:0];
-      for (int part = 0; part < RECIP_PARTS; part++) begin
-        s2_product[part] <= PRODUCT_PART_W'(s1_offset)
-            * PRODUCT_PART_W'(recip_parts[part*RECIP_PART_W+:RECIP_PART_W]);
+      for (int half = 0; half < 2; half++) begin
+        for (int part = 0; part < RECIP_PARTS; part++) begin
+          s2_product[half][part] <= PRODUCT_PART_W'(s1_offset[half*OFFSET_HALF_W+:OFFSET_HALF_W])
+              * PRODUCT_PART_W'(recip_parts[part*RECIP_PART_W+:RECIP_PART_W]);
+        end
       end
       s2_pitch <= cfg.region[s1_region].pitch;
       s2_tile_w <= cfg.region[s1_region].tile_w_log2;
@@ -252,8 +255,11 @@ module mdc_addr_map
   // Add the parts and keep the frame row and the tile row
   always_comb begin
     product_sum = '0;
-    for (int part = 0; part < RECIP_PARTS; part++) begin
-      product_sum += PRODUCT_W'(s2_product[part]) << (part * RECIP_PART_W);
+    for (int half = 0; half < 2; half++) begin
+      for (int part = 0; part < RECIP_PARTS; part++) begin
+        product_sum += PRODUCT_W'(s2_product[half][part])
+            << (half * OFFSET_HALF_W + part * RECIP_PART_W);
+      end
     end
   end
 
