@@ -24,6 +24,10 @@ UNIT_NAMES = {
     "mdc_refresh": "Refresh and row-hammer manager",
     "mdc_wdb": "Write data buffer",
     "mdc_dfi_subch": "DFI data path and ECC",
+    "mdc_power": "Power-down and self-refresh",
+    "mdc_perf": "Performance counters",
+    "mdc_perf_probe": "Performance counter probes",
+    "mdc_init_seq": "Initialization sequencer",
 }
 
 
