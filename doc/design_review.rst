@@ -112,11 +112,12 @@ or run that covers it. Tests named ``test_*`` are in ``dv/tests``.
        reorder-buffer slot held by older lines of another ID that cannot return
        ahead of it.
      - Hang
-     - The mapper keeps lines in order (six stages on both paths), slots are
+     - The mapper keeps lines in order (seven stages on both paths), slots are
        taken in AR order, and a burst starts on R only when all its lines hold
-       slots. The linear idle-latency budget grows by three cycles to 16.
+       slots. The linear idle-latency budget grows by three cycles to 16, and
+       to 17 with the mapper's request register.
      - Port checker assertion that a started burst never waits for a slot;
-       ``make perf-latency`` (17 and 18 cycles)
+       ``make perf-latency`` (18 and 19 cycles)
    * - R-3
      - A lone write, and a read that depends on it, starve while other ports
        keep reads waiting, because only reads could end a read batch.
