@@ -31,9 +31,9 @@ Timing
 ------
 
 The clock figure is the tool's estimate of the slow corner after layout, from
-``make synth``. The first row is for the tree before the changes below and
-before the power, initialization and counter units were added, which account
-for most of the growth in cells.
+``make synth``. The first row is for the tree before the changes below. The
+power, initialization, counter, error-manager and scrub units were added
+between the rows, and they account for most of the growth in cells.
 
 .. list-table::
    :header-rows: 1
@@ -48,12 +48,22 @@ for most of the growth in cells.
      - 756,243
      - 132,227 um\ :sup:`2`
      - Port write-line queue into the mapper's region compare
-   * - Current tree
+   * - After the changes, without the error manager
      - missed by 60 ps (1,726 ps, 579 MHz)
      - 805,755
      - 140,274 um\ :sup:`2`
      - Scheduler's row command register into the queue's per-bank row-hit
        summary
+   * - After the changes, with the error manager
+     - met with 42 ps to spare (1,624 ps, 616 MHz)
+     - 842,974
+     - 145,007 um\ :sup:`2`
+     - Scheduler's rank mask of all-bank commands into its column command
+       register
+
+The estimate moves by tens of picoseconds with changes elsewhere in the design,
+as the last two rows show for the same RTL of the port, mapper and admission,
+so a margin of 42 ps is thin.
 
 The paths below were pipelined or restructured in the RTL. None of them adds a
 timing exception, and the SDC has none.
@@ -96,7 +106,8 @@ The added mapper stage raises the idle read latency to 18 cycles for a closed
 bank and 19 for an open-row hit, against the limit of 20 (``make
 perf-latency``).
 
-The paths that still come out longest, worst first, are these:
+The longest paths in a detailed timing report of the tree without the error
+manager, worst first, are these:
 
 * the scheduler's row command register and the admission register into the
   queue's per-bank row-hit summaries, which count hits over all 64 entries
