@@ -28,6 +28,8 @@ UNIT_NAMES = {
     "mdc_perf": "Performance counters",
     "mdc_perf_probe": "Performance counter probes",
     "mdc_init_seq": "Initialization sequencer",
+    "mdc_err_mgr": "Error manager",
+    "mdc_scrub": "Patrol scrubber",
 }
 
 
@@ -117,7 +119,7 @@ def rows_under(modules, parent, memo, multiplier, rows):
             entry["figures"][index] += multiplier * count * figures[index]
     label = "Top level" if parent == "mdc_top" else "Sub-channel wrapper"
     entry = rows[label]
-    entry["instances"] = entry["instances"] or multiplier
+    entry["instances"] += multiplier
     for index in range(4):
         entry["figures"][index] += multiplier * glue[index]
 
