@@ -124,8 +124,9 @@ Area
 
 ``make synth-units`` gives the cells and area below. The cells column excludes
 the RAM macros, which are counted apart. Logic that the tool moved across a
-unit's border is counted in the unit where it ended up, and the top level holds
-the glue between units. The clock figure of this run does not count, because
+unit's border is counted in the unit where it ended up, so the split between
+neighbours, such as the ports' write-data select and the admission arbiter,
+can shift from run to run. The top level holds the glue between units. The clock figure of this run does not count, because
 kept modules are timed apart.
 
 .. list-table::
@@ -139,104 +140,122 @@ kept modules are timed apart.
      - Macro area (um\ :sup:`2`)
    * - AXI4 port front end
      - 4
-     - 163,391
-     - 24,345
+     - 172,467
+     - 24,563
      - 16
      - 24,279
    * - Transaction queue
      - 2
-     - 186,120
-     - 25,009
-     - 0
-     - 0
-   * - Scheduler
-     - 2
-     - 92,204
-     - 11,829
+     - 213,704
+     - 27,050
      - 0
      - 0
    * - Write data buffer
      - 2
-     - 67,898
-     - 10,023
+     - 72,575
+     - 10,657
      - 4
      - 6,070
+   * - Scheduler
+     - 2
+     - 96,012
+     - 11,852
+     - 0
+     - 0
    * - DFI data path and ECC
      - 2
-     - 50,998
-     - 7,618
+     - 54,566
+     - 7,929
      - 0
      - 0
    * - Timing engine
      - 2
-     - 49,374
-     - 6,909
+     - 48,514
+     - 6,801
      - 0
      - 0
    * - Refresh and row-hammer manager
      - 2
-     - 37,766
-     - 5,093
+     - 37,012
+     - 5,069
      - 0
      - 0
    * - Performance counters
      - 1
-     - 32,329
-     - 4,702
+     - 31,864
+     - 4,674
      - 0
      - 0
    * - Address mapper
      - 4
-     - 31,771
-     - 4,471
+     - 33,302
+     - 4,585
      - 0
      - 0
-   * - Top level
+   * - Error manager
      - 1
-     - 26,818
-     - 3,354
-     - 0
-     - 0
-   * - Registers
-     - 1
-     - 13,895
-     - 2,072
-     - 0
-     - 0
-   * - Sub-channel wrapper
-     - 2
-     - 29,554
-     - 1,570
-     - 0
-     - 0
-   * - Initialization sequencer
-     - 1
-     - 8,365
-     - 1,208
+     - 25,523
+     - 3,777
      - 0
      - 0
    * - Admission arbiter
      - 2
-     - 3,910
-     - 780
+     - 23,900
+     - 3,485
+     - 0
+     - 0
+   * - Registers
+     - 1
+     - 16,360
+     - 2,350
+     - 0
+     - 0
+   * - Initialization sequencer
+     - 1
+     - 8,026
+     - 1,199
+     - 0
+     - 0
+   * - Top level
+     - 1
+     - 8,535
+     - 723
+     - 0
+     - 0
+   * - Sub-channel wrapper
+     - 2
+     - 2,619
+     - 172
      - 0
      - 0
    * - Power-down and self-refresh
      - 2
-     - 1,212
-     - 160
+     - 1,334
+     - 171
+     - 0
+     - 0
+   * - Patrol scrubber
+     - 2
+     - 772
+     - 101
      - 0
      - 0
    * - Performance counter probes
      - 2
-     - 614
-     - 91
+     - 665
+     - 98
+     - 0
+     - 0
+   * - Reset synchronizer
+     - 1
+     - 2
+     - 1
      - 0
      - 0
    * - Total
      -
-     - 796,221
-     - 109,235
+     - 847,752
+     - 115,257
      - 20
      - 30,348
 
@@ -250,11 +269,11 @@ which the one-port macro without a write mask cannot serve, and its data array
 is at the RAM wrapper's 4,096-bit limit.
 
 The staging offers and the admission data were selected by priority chains,
-although their selects are one-hot. They are now AND-OR selects, which cut the
-admission arbiter from 6,584 to 3,910 cells. The mapper's region offset is taken from the lower-bound
-difference instead of a subtraction of its own. The mapper grew from 25,909 to
-31,771 cells for timing: each copy keeps local registers of the region bounds
-(552 bits) and registers its reciprocal products in parts.
+although their selects are one-hot, and are now AND-OR selects. The mapper's
+region offset is taken from the lower-bound difference instead of a subtraction
+of its own. The mapper grew from 25,909 to 33,302 cells for timing, because
+each copy keeps local registers of the region bounds (552 bits) and registers
+its reciprocal products in twenty parts.
 
 Three findings in the queue and the write data buffer are left to those units:
 
