@@ -58,11 +58,27 @@ the simulator. Its parts sit in ``dv/mdc_tb``:
    * - Traffic
      - ``traffic.py``
      - Random and 2D tile workloads
+   * - RCD model
+     - ``rcd.py``
+     - Sits between the DFI commands and the device model, gives chosen or
+       random commands bad parity, drops commands until the clear word,
+       drives ``dfi_alert_n`` ``L`` tCK after the bad command, and checks the
+       replay against the rules of the specification
 
 Every RTL unit also carries concurrent assertions in a bound checker module in
 ``rtl/sva``. The simulation file list ``rtl/mdc_sim.f`` includes them, so they
 are on in every top-level test. The simulator only prints a failed assertion,
 so the test runner fails a run whose log holds an assertion error.
+
+``mdc_err_mgr_sva`` holds the chipkill invariant. It re-encodes every line
+that the decoder gives out without an uncorrectable status, by solving the two
+syndrome equations rather than with the encoder's tables, and asserts that the
+result differs from the received burst in at most one symbol per codeword, and
+only at the retired device in erasure decoding. Because the code has distance
+3, a single faulty device can then never return wrong data without an error
+flag. The same checker asserts that every line returned with OKAY carries the
+decoder's data, that every uncorrectable or aborted line is flagged with zero
+data, and that a first uncorrectable read returns nothing.
 
 Device model rules
 ------------------
@@ -129,20 +145,30 @@ Tests
        on one line only, an uncorrectable line inside a run of corrected ones
    * - ``dv/tests/test_top_errors.py``
      - An uncorrectable line inside a burst and inside a row chain of
-       corrected lines, write-back and a clean read afterwards, a re-read that
-       succeeds and one that fails, poison after a failed RMW, retirement by
-       count and by software, a second faulty device after retirement, a
-       second candidate device, the log field by field with overflow,
+       corrected lines, write-back and a clean read afterwards, a write queued
+       behind a corrected read, a re-read that succeeds and one that fails,
+       poison after a failed RMW, retirement by count and by software, a
+       second faulty device after retirement, a second candidate device, a
+       fault count held at 255, the log field by field with overflow,
        interrupt enable, clear and ``irq``, and a random run of single-device
-       faults in which every line read must return correct data with OKAY
+       faults, with a device retired on the way, in which every line read
+       must return correct data with OKAY
    * - ``dv/tests/test_top_scrub.py``
      - A full walk of a small capacity beside traffic that finds and writes
        back a fault planted in every bank of both sub-channels at the
-       programmed rate, promotion under saturating traffic, and a device
-       retired by software and by count while scrub reads of its rank are in
-       flight
+       programmed rate, with scrub re-reads and a line that stays
+       uncorrectable, a stop and restart that keeps the walk's place and drops
+       its credits, promotion under saturating traffic, port writes to lines
+       the scrubber corrects, and a device retired by software and by count
+       while scrub reads of its rank are in flight
    * - ``dv/tests/test_top_hammer.py``
      - Refresh management at the programmed thresholds, bank-group limiter
+   * - ``dv/tests/test_top_replay.py``
+     - ALERTs in chained bursts at both turnarounds, on refreshes and refresh
+       management, on replayed commands, on every ALERT phase, at random
+       under random traffic, at the shortest and longest ``L``, the window
+       edges of the design review and the replay model's counterexamples, the
+       consecutive-ALERT count, a failed replay, and reset during a replay
    * - ``dv/tests/test_top_review.py``
      - One directed case for each review case of the design review
    * - ``dv/tests/test_top_refresh_sb.py``
@@ -167,13 +193,16 @@ Tests
        read-back of every writable field, static registers refused while
        enabled, unmapped and unaligned addresses refused
    * - ``dv/tests/test_perf.py``
-     - The three stated performance targets, with a same-bank line beside the
+     - The four stated performance targets, with a same-bank line beside the
        tiled and random ones, utilization, turnarounds and latency checked
        against the performance counters, and the wake-up latency from
        power-down and self-refresh
    * - ``dv/unit/ecc``
      - Encoder and decoder against galois, every single-symbol error, whole
-       devices, double errors, poison, erasure mode
+       devices, double errors, poison, erasure decoding with a second device
+       detected and localized, the reported codeword and syndromes, and 300
+       random single-device faults that must never return wrong data without
+       an error status
    * - ``dv/unit/map``
      - Mapper against ``mapping.py`` over every legal tile shape, with
        backpressure
@@ -183,11 +212,18 @@ Tests
    * - ``dv/unit/refresh``
      - Refresh debt per rank and bank index in both modes, the same-bank
        round, activation counters and the limiter against a model
+   * - ``dv/unit/replay``
+     - The replay unit against a cycle model of the ALERT replay rules, with an
+       RCD model that checks every command reaches the devices once and in
+       order: ALERT on every phase and at the largest latency, ALERT on a
+       replayed command, random ALERTs, failed replays, write acknowledgement
+       ages, read rollback depths and the registers
    * - ``dv/tests/test_ref_*.py``, ``test_model_*.py``
      - Self-tests of the reference and device models, including erasure
        decoding against the syndromes, the error model's actions, counts,
        retirement timing and log, and the observer on a device model driven
-       by hand
+       by hand. The RCD model is run against a controller that follows the
+       replay rules and against broken ones that it must report
 
 Protocol models
 ---------------
@@ -195,8 +231,8 @@ Protocol models
 ``make model`` runs two Murphi models with rumur, outside CI. ``replay.m``
 covers the ALERT replay protocol and ``queue.m`` the transaction queue's entry
 life cycle. Their sizes, what they leave out and what they found are in
-``dv/model/README.rst``. The replay unit that the first model covers is not
-built yet.
+``dv/model/README.rst``. The replay unit has its own testbench and a bounded
+proof, listed above and in ``dv/formal/README.rst``.
 
 Planted faults
 --------------

@@ -12,6 +12,7 @@ rtl/if/mdc_qadmit_if.sv
 rtl/if/mdc_qsched_if.sv
 rtl/if/mdc_csr_if.sv
 rtl/if/mdc_err_if.sv
+rtl/if/mdc_replay_if.sv
 rtl/if/mdc_power_if.sv
 rtl/if/mdc_mrw_if.sv
 rtl/common/mdc_reset_sync.sv
@@ -62,4 +63,7 @@ rtl/subch/mdc_err_mgr_addr.sv
 rtl/subch/mdc_err_mgr_dev.sv
 rtl/subch/mdc_err_mgr_log.sv
 rtl/subch/mdc_err_mgr.sv
+rtl/subch/mdc_replay_ack.sv
+rtl/subch/mdc_replay_ctrl.sv
+rtl/subch/mdc_replay.sv
 rtl/mdc_top.sv

@@ -226,6 +226,13 @@ module mdc_top
   mdc_csr_if csr_power_if ();
   mdc_csr_if csr_perf_if ();
 
+  // ALERT replay between the schedulers and the DFI data paths
+  mdc_issue_if sched_issue_if[NUM_SUBCH] ();
+  mdc_issue_if dfi_issue_if[NUM_SUBCH] ();
+  mdc_replay_if replay_if[NUM_SUBCH] ();
+  logic replay_failed;
+  logic replay_fail_set;
+
   // Power management and initialization
   sched_cfg_t subch_cfg;
   logic sched_go;
@@ -298,7 +305,7 @@ module mdc_top
   assign int_set[INT_DEV_MARKED] = err_int_dev_marked;
   assign int_set[INT_DEV_RETIRED] = err_int_dev_retired;
   assign int_set[INT_LOG_OVF] = err_int_log_ovf;
-  assign int_set[INT_REPLAY_FAIL] = 1'b0;
+  assign int_set[INT_REPLAY_FAIL] = replay_fail_set;
   assign int_set[INT_DEV_CANDIDATE] = err_int_dev_candidate;
 
   // Error manager of both sub-channels
@@ -317,11 +324,6 @@ module mdc_top
       .int_dev_candidate(err_int_dev_candidate),
       .int_log_ovf      (err_int_log_ovf)
   );
-
-  // Register windows of units not yet built
-  assign csr_replay_if.hit = 1'b0;
-  assign csr_replay_if.rdata = '0;
-  assign csr_replay_if.refuse = 1'b0;
   // Initialization sequencer, run-time mode-register writes and power registers
   mdc_init_seq u_init_seq (
       .clk              (clk),
@@ -448,6 +450,7 @@ module mdc_top
       .admit1   (admit_b_if[0]),
       .rdret0   (rdret_if[0]),
       .rdret1   (rdret_if[1]),
+      .replay_failed(replay_failed),
       .idle     (port_idle[0])
   );
 
@@ -503,6 +506,7 @@ module mdc_top
       .admit1   (admit_b_if[1]),
       .rdret0   (rdret_if[0]),
       .rdret1   (rdret_if[1]),
+      .replay_failed(replay_failed),
       .idle     (port_idle[1])
   );
 
@@ -558,6 +562,7 @@ module mdc_top
       .admit1   (admit_b_if[2]),
       .rdret0   (rdret_if[0]),
       .rdret1   (rdret_if[1]),
+      .replay_failed(replay_failed),
       .idle     (port_idle[2])
   );
 
@@ -613,6 +618,7 @@ module mdc_top
       .admit1   (admit_b_if[3]),
       .rdret0   (rdret_if[0]),
       .rdret1   (rdret_if[1]),
+      .replay_failed(replay_failed),
       .idle     (port_idle[3])
   );
   // Sub-channel A engine
@@ -628,6 +634,9 @@ module mdc_top
       .port2           (admit_a_if[2]),
       .port3           (admit_a_if[3]),
       .rdret           (rdret_if[0]),
+      .sched_issue     (sched_issue_if[0]),
+      .dfi_issue       (dfi_issue_if[0]),
+      .replay          (replay_if[0]),
       .err             (err_if[0]),
       .dfi_cmd_kind    (dfi_cmd_kind[0]),
       .dfi_cmd_rank    (dfi_cmd_rank[0]),
@@ -665,6 +674,9 @@ module mdc_top
       .port2           (admit_b_if[2]),
       .port3           (admit_b_if[3]),
       .rdret           (rdret_if[1]),
+      .sched_issue     (sched_issue_if[1]),
+      .dfi_issue       (dfi_issue_if[1]),
+      .replay          (replay_if[1]),
       .err             (err_if[1]),
       .dfi_cmd_kind    (dfi_cmd_kind[1]),
       .dfi_cmd_rank    (dfi_cmd_rank[1]),
@@ -687,6 +699,23 @@ module mdc_top
       .mrw             (mrw_if[1]),
       .rank_state      (rank_state[1]),
       .events          (subch_events[1])
+  );
+
+  // ALERT replay
+  mdc_replay u_replay (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .tcyc         (tcyc),
+      .dfi_alert_n  (dfi_alert_n),
+      .sched_a      (sched_issue_if[0]),
+      .sched_b      (sched_issue_if[1]),
+      .dfi_a        (dfi_issue_if[0]),
+      .dfi_b        (dfi_issue_if[1]),
+      .ctrl_a       (replay_if[0]),
+      .ctrl_b       (replay_if[1]),
+      .csr          (csr_replay_if),
+      .replay_failed(replay_failed),
+      .fail_set     (replay_fail_set)
   );
 
 endmodule

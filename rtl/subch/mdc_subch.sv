@@ -19,6 +19,11 @@ module mdc_subch
     // Decoded read lines to the ports
     mdc_rdret_if.src rdret,
 
+    // Scheduler issue to the replay unit and the command stream back from it
+    mdc_issue_if.src sched_issue,
+    mdc_issue_if.dst dfi_issue,
+    mdc_replay_if.subch replay,
+
     // Error manager
     mdc_err_if.subch err,
 
@@ -60,10 +65,11 @@ module mdc_subch
   mdc_qadmit_if qadmit_if ();
   mdc_qsched_if qsched_if ();
   mdc_power_if power_if ();
+  mdc_timing_if power_timing_if ();
+  logic [1:0] freeze_after_q;
+  logic power_gate;
 
   logic [NUM_RANKS-1:0] rank_idle;
-  logic wr_ack_valid;
-  logic [QIDX_W-1:0] wr_ack_qidx;
   // Patrol scrubber
   mdc_scrub #(
       .SUBCH_INDEX(SUBCH_INDEX)
@@ -84,9 +90,41 @@ module mdc_subch
   assign err.adm_qidx = qadmit_if.qidx;
   assign err.adm_line_addr = qadmit_if.line.line_addr;
 
-  // Acknowledge writes at issue until the replay unit exists
-  assign wr_ack_valid = issue_if.col_valid && (issue_if.col_cmd.kind == CMD_WR);
-  assign wr_ack_qidx = issue_if.col_tag.qidx;
+  // Keep power commands out of a replay freeze
+  // A power command that the scheduler takes while frozen is held until the
+  // freeze ends, so the power engine sees no readiness until the held command
+  // shows in the timing bits.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freeze_after_q <= '0;
+    end else begin
+      freeze_after_q <= {freeze_after_q[0], replay.freeze};
+    end
+  end
+
+  assign power_gate = replay.freeze || freeze_after_q != '0;
+  assign power_timing_if.bank_act_ok = power_gate ? '0 : timing_if.bank_act_ok;
+  assign power_timing_if.bank_pre_ok = power_gate ? '0 : timing_if.bank_pre_ok;
+  assign power_timing_if.bank_rd_ok = power_gate ? '0 : timing_if.bank_rd_ok;
+  assign power_timing_if.bank_wr_ok = power_gate ? '0 : timing_if.bank_wr_ok;
+  assign power_timing_if.bg_act_ok = power_gate ? '0 : timing_if.bg_act_ok;
+  assign power_timing_if.bg_rd_ok = power_gate ? '0 : timing_if.bg_rd_ok;
+  assign power_timing_if.bg_wr_ok = power_gate ? '0 : timing_if.bg_wr_ok;
+  assign power_timing_if.rank_act_ok = power_gate ? '0 : timing_if.rank_act_ok;
+  assign power_timing_if.rank_rd_ok = power_gate ? '0 : timing_if.rank_rd_ok;
+  assign power_timing_if.rank_wr_ok = power_gate ? '0 : timing_if.rank_wr_ok;
+  assign power_timing_if.rank_ref_ok = power_gate ? '0 : timing_if.rank_ref_ok;
+  assign power_timing_if.rank_mrw_ok = power_gate ? '0 : timing_if.rank_mrw_ok;
+  assign power_timing_if.rank_pd_ok = power_gate ? '0 : timing_if.rank_pd_ok;
+  assign power_timing_if.rank_refsb_ok = power_gate ? '0 : timing_if.rank_refsb_ok;
+  assign power_timing_if.rank_act_spaced_ok = power_gate ? '0 : timing_if.rank_act_spaced_ok;
+
+  // Export the scheduler's issue to the replay unit
+  assign sched_issue.col_valid = issue_if.col_valid;
+  assign sched_issue.col_cmd = issue_if.col_cmd;
+  assign sched_issue.col_tag = issue_if.col_tag;
+  assign sched_issue.row_valid = issue_if.row_valid;
+  assign sched_issue.row_cmd = issue_if.row_cmd;
 
   // Admission arbiter
   mdc_admit u_admit (
@@ -109,8 +147,8 @@ module mdc_subch
       .wdb         (wdb_if),
       .issue       (issue_if),
       .dpath       (dpath_if),
-      .wr_ack_valid(wr_ack_valid),
-      .wr_ack_qidx (wr_ack_qidx),
+      .wr_ack_valid(replay.wr_ack_valid),
+      .wr_ack_qidx (replay.wr_ack_qidx),
       .idle        (idle),
       .rank_idle   (rank_idle),
       .verdict_loc (err.line_loc),
@@ -127,7 +165,8 @@ module mdc_subch
       .refresh(refresh_if),
       .issue  (issue_if),
       .queue  (qsched_if),
-      .power  (power_if)
+      .power  (power_if),
+      .freeze (replay.freeze)
   );
 
   // Rank power states and mode-register writes
@@ -140,7 +179,7 @@ module mdc_subch
       .sr_idle     (sr_idle),
       .rank_idle   (rank_idle),
       .bank_is_open(qsched_if.bank_is_open),
-      .timing      (timing_if),
+      .timing      (power_timing_if),
       .refresh     (refresh_if),
       .issue       (issue_if),
       .mrw         (mrw),
@@ -157,7 +196,7 @@ module mdc_subch
       .wrdata_en   (dfi_wrdata_en),
       .rddata_en   (dfi_rddata_en),
       .rank_state  (rank_state),
-      .replay_start(1'b0),
+      .replay_start(replay.started),
       .events      (events)
   );
 
@@ -166,7 +205,7 @@ module mdc_subch
       .clk   (clk),
       .rst_n (rst_n),
       .tcyc  (tcyc),
-      .freeze(1'b0),
+      .freeze(replay.freeze),
       .issue (issue_if),
       .ok    (timing_if)
   );
@@ -193,10 +232,14 @@ module mdc_subch
       .clk             (clk),
       .rst_n           (rst_n),
       .tcyc            (tcyc),
-      .issue           (issue_if),
+      .issue           (dfi_issue),
       .wdb             (wdb_if),
       .dpath           (dpath_if),
       .rdret           (rdret),
+      .cmd_gate        (replay.cmd_gate),
+      .failed          (replay.failed),
+      .rollback_valid  (replay.rollback_valid),
+      .rollback_depth  (replay.rollback_depth),
       .erase_valid     (err.erase_valid),
       .erase_device    (err.erase_device),
       .err_valid       (err.line_valid),
