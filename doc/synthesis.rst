@@ -32,7 +32,7 @@ Timing
 
 The clock figure is the tool's estimate of the slow corner after layout, from
 ``make synth``. The first row is for the tree before the changes below. The
-power, initialization, counter, error-manager and scrub units were added
+power, initialization, counter, error-manager, scrub and replay units were added
 between the rows, and they account for most of the growth in cells.
 
 .. list-table::
@@ -60,10 +60,16 @@ between the rows, and they account for most of the growth in cells.
      - 145,007 um\ :sup:`2`
      - Scheduler's rank mask of all-bank commands into its column command
        register
+   * - After the changes, complete design with command replay
+     - met with 17 ps to spare (1,649 ps, 606 MHz)
+     - 885,223
+     - 150,078 um\ :sup:`2`
+     - Mapper's request register through the region compare into the selected
+       reciprocal
 
 The estimate moves by tens of picoseconds with changes elsewhere in the design,
-as the last two rows show for the same RTL of the port, mapper and admission,
-so a margin of 42 ps is thin.
+as the last three rows show for the same RTL of the port, mapper and admission,
+so a margin of 17 ps is thin.
 
 The paths below were pipelined or restructured in the RTL. None of them adds a
 timing exception, and the SDC has none.
@@ -122,7 +128,8 @@ Place and route has not been run, so the estimate is the only figure.
 Area
 ----
 
-``make synth-units`` gives the cells and area below. The cells column excludes
+``make synth-units`` gives the cells and area below, for the tree with the
+error manager and without command replay. The cells column excludes
 the RAM macros, which are counted apart. Logic that the tool moved across a
 unit's border is counted in the unit where it ended up, so the split between
 neighbours, such as the ports' write-data select and the admission arbiter,
