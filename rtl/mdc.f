@@ -27,6 +27,7 @@ rtl/regs/mdc_perf_probe.sv
 rtl/regs/mdc_perf.sv
 rtl/map/mdc_addr_map.sv
 rtl/port/mdc_port_fifo.sv
+rtl/port/mdc_port_fifo_head.sv
 rtl/port/mdc_port_decode.sv
 rtl/port/mdc_port_read_split.sv
 rtl/port/mdc_port_write.sv
