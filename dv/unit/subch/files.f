@@ -13,8 +13,6 @@ rtl/if/mdc_qadmit_if.sv
 rtl/if/mdc_qsched_if.sv
 rtl/if/mdc_err_if.sv
 rtl/if/mdc_replay_if.sv
-rtl/if/mdc_power_if.sv
-rtl/if/mdc_mrw_if.sv
 rtl/common/mdc_reset_sync.sv
 rtl/common/mdc_ram_1p.sv
 rtl/subch/mdc_admit.sv
@@ -42,8 +40,6 @@ rtl/subch/mdc_ecc_dec.sv
 rtl/subch/mdc_err_mgr_action.sv
 rtl/subch/mdc_dfi_subch.sv
 rtl/subch/mdc_scrub.sv
-rtl/regs/mdc_perf_probe.sv
-rtl/subch/mdc_power.sv
 rtl/subch/mdc_subch.sv
 rtl/models/fakeram7_64x256.sv
 rtl/sva/mdc_dfi_subch_sva.sv

@@ -94,19 +94,10 @@ module tb_subch
   assign mrw.rcd = 1'b0;
   assign mrw.addr = '0;
   assign mrw.data = '0;
+
   mdc_issue_if sched_issue ();
   mdc_issue_if dfi_issue ();
   mdc_replay_if replay ();
-  mdc_mrw_if mrw ();
-  power_state_e [NUM_RANKS-1:0] rank_state;
-  subch_events_t events;
-
-  // Run without idle timers or mode-register writes
-  assign mrw.valid = 1'b0;
-  assign mrw.rank = '0;
-  assign mrw.rcd = 1'b0;
-  assign mrw.addr = '0;
-  assign mrw.data = '0;
 
   // Pass the scheduler's commands straight to the data path, acknowledging writes at issue
   assign dfi_issue.col_valid = sched_issue.col_valid;
