@@ -154,7 +154,8 @@ module mdc_init_seq
         csr.refuse = 1'b1;
       end
       if (csr.access_addr == ADDR_INIT_CTRL && (busy_q
-          || (ctrl_word.start && (!running || done_q || ctrl_word.skip)))) begin
+          || (ctrl_word.start && (!running || done_q || ctrl_word.skip))
+          || (running && skip_q && !ctrl_word.skip))) begin
         csr.refuse = 1'b1;
       end
       if (csr.access_addr == ADDR_MRW_CMD && (mrw_busy_q || busy_q || !scheduling
