@@ -18,8 +18,12 @@ module mdc_refresh_raa
 
   localparam logic [RAA_W-1:0] COUNT_MAX = '1;
 
+  logic [RAA_W-1:0] step;
   logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][RAA_W-1:0] count_q;
   logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][RAA_W-1:0] count_d;
+
+  // Take off at least one, so that a blocked bank always leaves its block
+  assign step = (decrement == '0) ? RAA_W'(1) : decrement;
 
   // Count activates and take off the decrement at management
   always_comb begin
@@ -29,7 +33,7 @@ module mdc_refresh_raa
         if (act[r][i] && (count_q[r][i] != COUNT_MAX)) begin
           count_d[r][i] = count_q[r][i] + 1'b1;
         end else if (manage[r][i]) begin
-          count_d[r][i] = (count_q[r][i] > decrement) ? count_q[r][i] - decrement : '0;
+          count_d[r][i] = (count_q[r][i] > step) ? count_q[r][i] - step : '0;
         end
       end
     end

@@ -52,7 +52,7 @@ class HammerModel:
         elif kind in (RFMAB, RFMSB):
             for index in range(BANKS_PER_RANK):
                 if kind == RFMAB or index % NUM_BANK == bank:
-                    self.raa[rank][index] = max(self.raa[rank][index] - decrement, 0)
+                    self.raa[rank][index] = max(self.raa[rank][index] - max(decrement, 1), 0)
         request = blocked = group_blocked = rank_blocked = index_blocked = 0
         for r in range(NUM_RANKS):
             for index in range(BANKS_PER_RANK):
