@@ -10,6 +10,7 @@ module mdc_refresh
     input sched_cfg_t cfg,
     input timing_cyc_t tcyc,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic freeze,
     mdc_issue_if.dst issue,
     mdc_refresh_if.manager req
 );
@@ -231,6 +232,7 @@ module mdc_refresh
       .clk(clk),
       .rst_n(rst_n),
       .run(cfg.enable),
+      .freeze(freeze),
       .sub_cycles(cfg.hammer_sub_cycles),
       .limit(cfg.hammer_limit),
       .act(bg_act),

@@ -6,6 +6,7 @@ module mdc_refresh_limiter
     input logic clk,
     input logic rst_n,
     input logic run,
+    input logic freeze,
     input logic [HAMMER_W-1:0] sub_cycles,
     input logic [HAMMER_W-1:0] limit,
     input logic [NUM_RANKS-1:0][NUM_BG-1:0] act,
@@ -31,14 +32,16 @@ module mdc_refresh_limiter
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       timer_q <= '0;
-    end else if (!active || (timer_q <= HAMMER_W'(1))) begin
+    end else if (!active || (!freeze && timer_q <= HAMMER_W'(1))) begin
       timer_q <= sub_cycles;
-    end else begin
+    end else if (!freeze) begin
       timer_q <= timer_q - 1'b1;
     end
   end
 
-  assign rollover = active && (timer_q == HAMMER_W'(1));
+  // Stop the sub-windows with the timing counters, so that a replayed activate
+  // falls in the sub-window of its original
+  assign rollover = active && !freeze && (timer_q == HAMMER_W'(1));
 
   // Open a new sub-window and drop the oldest from the sum
   always_comb begin

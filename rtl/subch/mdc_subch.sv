@@ -216,6 +216,7 @@ module mdc_subch
       .rst_n(rst_n),
       .cfg  (sched_cfg),
       .tcyc (tcyc),
+      .freeze(replay.freeze),
       .issue(issue_if),
       .req  (refresh_if)
   );

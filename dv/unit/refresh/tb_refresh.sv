@@ -73,6 +73,7 @@ module tb_refresh
       .rst_n(rst_n),
       .cfg  (cfg),
       .tcyc (tcyc),
+      .freeze(1'b0),
       .issue(issue.dst),
       .req  (req.manager)
   );
