@@ -315,7 +315,11 @@ effect:
 
 * a write to ``SEQn_ENTRY`` or to ``INIT_CTRL`` while ``INIT_STATUS.BUSY`` is 1,
 * a write to ``INIT_CTRL`` with ``START`` set while ``STATUS.RUNNING`` is 0,
-  while ``INIT_STATUS.DONE`` is 1, or with ``SKIP`` set in the written value.
+  while ``INIT_STATUS.DONE`` is 1, or with ``SKIP`` set in the written value,
+* a write to ``INIT_CTRL`` with ``SKIP`` clear while ``SKIP`` and
+  ``STATUS.RUNNING`` are 1. Clearing ``SKIP`` would stop scheduling, refresh
+  included, for the whole list, so once scheduling has begun on ``SKIP`` it is
+  left only by a reset.
 
 A start clears ``ERR`` and sets ``POINTER`` to 0. The list runs once per reset
 when it reaches DONE. Later mode changes use the run-time MRW register.
@@ -1164,7 +1168,9 @@ Row-hammer management
 
 Each bank has a rolling activation counter. Every ACT to the bank raises it by
 one. Only a refresh-management command to the bank (RFMAB of its rank or RFMSB
-of its bank index) lowers it, by ``RAA_DECREMENT`` and not below zero. An
+of its bank index) lowers it, by ``RAA_DECREMENT`` and not below zero. A
+``RAA_DECREMENT`` of 0 acts as 1, so a bank blocked at ``RAA.BLOCK`` always
+leaves its block after the refresh-management command. An
 ordinary refresh leaves it unchanged, because otherwise a row activated just
 below the first threshold in every refresh interval would collect activates
 without any refresh-management event.
@@ -1192,7 +1198,9 @@ Each bank group also has an activation limiter. It counts the ACTs of the bank
 group in sub-windows of ``HAMMER_WINDOW.SUB_CYCLES`` cycles and admits an ACT
 only while the count of the current and the last eight sub-windows is below
 ``HAMMER_LIMIT.ACTS``. A value of 0 in either register turns the limiter off.
-The limiter works independently of the four-activate window.
+The limiter works independently of the four-activate window. Its sub-window
+timer stops while an ALERT replay freezes the timing counters, so a replayed
+activate counts in the sub-window of its original.
 
 Refresh, refresh management and ordinary traffic share the row command slot
 of a sub-channel. In every cycle the slot takes the first of these that has a
