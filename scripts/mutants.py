@@ -47,6 +47,7 @@ TESTS = {
     "scrub": "make --no-print-directory BUILD={build} top-test_top_scrub",
     "power": "make --no-print-directory -j3 BUILD={build} top-test_top_power top-test_top_init top-test_top_regs",
     "perf": "make --no-print-directory -j2 BUILD={build} top-test_top_regs perf-latency",
+    "regs": "make --no-print-directory BUILD={build} top-test_top_regs",
 }
 
 # Units with a testbench of their own; every other file is caught by the top-level tests
