@@ -79,7 +79,7 @@ synth-units:
 	$(SYNTH_UNITS_CMD) mdc_top rtl/mdc.f syn/mdc_top.sdc $(BUILD)/synth_units
 
 # Planted faults, each run against its test; CI runs the shares of the units with testbenches of their own
-MUTANT_TESTS ?= ecc,map,timing,refresh
+MUTANT_TESTS ?= ecc,map,timing,refresh,replay
 
 mutants:
 	python3 scripts/mutants.py run
