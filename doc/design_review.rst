@@ -4,8 +4,12 @@ Design review
 The architecture was reviewed before any RTL was written by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported each fault with its failing case. A second review of the plan added
-cases R-1 to R-6. The table keeps every case, its severity, the fix and the test
-or run that covers it. Tests named ``test_*`` are in ``dv/tests``.
+cases R-1 to R-6. When ALERT replay, error handling, same-bank refresh, power
+states and the initialization sequencer were specified, a reviewer who had only
+the requirements and that specification worked cases through it and added
+NR-1 to NR-18. The table keeps every case, its severity, the fix and the test
+or run that covers it. Tests named ``test_*`` are in ``dv/tests``. An NR case
+marked open is listed with the known issues in the README.
 
 .. list-table::
    :header-rows: 1
@@ -155,3 +159,48 @@ or run that covers it. Tests named ``test_*`` are in ``dv/tests``.
        a B completes with SLVERR, in per-ID order, until reset.
      - ``test_top_replay.failed_replay_persistent_fault``;
        ``model_consecutive_count_clears_at_acknowledgement``
+   * - NR-1
+     - A poisoned line is read while one device adds the same error to every codeword (device 8 with 0x01, device 0 with 0x11). With one poison pattern in every codeword, every codeword decodes as a correction at another device, so the line returns OKAY with undefined data and loses its poison.
+     - Silent corruption
+     - The poison pattern is alpha^k in codeword k. A constant error on one device then leaves at most 3 of 8 codewords correctable.
+     - ``test_top_errors.poison_survives_single_device_fault``; ``test_ref_ecc``, every device and error value with galois
+   * - NR-2
+     - Scheduling runs on ``INIT_CTRL.SKIP``. A later write of ``INIT_CTRL`` with ``START`` set and ``SKIP`` clear is accepted, clears ``SKIP`` and stops scheduling and refresh for the whole list.
+     - Hang, refresh lost
+     - A write that clears ``SKIP`` while ``SKIP`` and ``STATUS.RUNNING`` are 1 is refused.
+     - Fixed in the RTL; no directed test yet
+   * - NR-3
+     - Every change of a static register needs ``CTRL.ENABLE`` at 0, and refresh stops while it is 0, so a disable longer than the remaining postponement leaves the DRAM unrefreshed too long.
+     - Silent corruption
+     - Open. Refresh should keep running, or every rank enter self-refresh, while the block is disabled after scheduling has begun.
+     - Open
+   * - NR-4
+     - With ``RAA_DECREMENT`` at its reset value 0 and ``RAA.BLOCK`` set, refresh management never lowers a blocked counter, and the bank stays blocked.
+     - Hang
+     - A decrement of 0 acts as 1.
+     - Fixed in the RTL and the refresh unit model; no directed test yet
+   * - NR-5
+     - An initialization-list RESET entry follows an MRW whose parity fails. ``dfi_reset_n`` falls before the MRW is replayed, and a WAIT count is not said to freeze during the replay.
+     - Lost or reordered command
+     - Open. The sequencer and its WAIT should freeze with the schedulers, and RESET wait for the acknowledgement of every command before it.
+     - Open
+   * - NR-6
+     - The end of the consecutive-ALERT window was given one cycle apart in two sentences, which decides between a replay and a failure at ``ALERT_LIMIT`` 2.
+     - Verification blocked
+     - One rule in the specification and the RTL: a new ALERT is judged against the count of the cycle after its falling edge.
+     - ``test_top_replay.model_consecutive_count_clears_at_acknowledgement``; ``dv/unit/replay``
+   * - NR-7 to NR-13, NR-16 to NR-18
+     - Gaps in the specification: a re-read line corrected only at a retired device, a re-read ending a write batch, the slot order of power entry against refresh, the MANAGE request as a level or an edge, the width of the REFI field, the scrub walk bound below an interval of 2, the width of a reset pulse, an idle bank index held back by the refresh round, entry and exit bounds during a replay freeze, and lowering ``SCRUB_ROWS.LAST`` during a walk.
+     - Verification blocked
+     - Open
+     - Open
+   * - NR-14
+     - The activation limiter's sub-window timer kept running during a replay freeze, so replayed activates could fall into a later sub-window than their originals.
+     - Hammer limit exceeded
+     - The timer stops while the timing counters are frozen.
+     - Fixed in the RTL; no directed test yet
+   * - NR-15
+     - No distance is given from REFSB or RFMSB to PDE, SRE or MRW of the rank.
+     - Protocol violation
+     - Open
+     - Open

@@ -238,22 +238,26 @@ proof, listed above and in ``dv/formal/README.rst``.
 Planted faults
 --------------
 
-``dv/mutants.csv`` holds 30 one-line faults, drawn with shuf across the units by
+``dv/mutants.csv`` holds one-line faults drawn with shuf by
 ``scripts/mutants.py``. These are deliberate test bugs. Each is applied to a
 copy of the tree, never to the RTL, and run against the test named in its row.
-Rows whose line was gone after a later change, or whose fault did not build,
-were removed and replaced by a later draw.
+The first draw took 30 rows across the units. Rows whose line was gone after a
+later change, or whose fault did not build, were removed and replaced by a
+later draw. A later draw added rows 34 to 45 from the replay, error-manager,
+power and initialization units (``--files``), so the table now has 42 rows.
 
 CI runs the rows of the units with testbenches of their own (ECC, mapper,
-timing engine, refresh manager) through ``make mutants-check``, and every one of
-them is caught, except row 2, which ``make equiv`` proves equivalent with eqy.
-The rows checked by the top-level tests run outside CI with
-``make mutants-check MUTANT_TESTS=top,policy``. In the last full run, 24 rows
-were caught, row 33 was caught afterwards by
+timing engine, refresh manager, replay unit) through ``make mutants-check``, and
+every one of them is caught, except row 2, which ``make equiv`` proves
+equivalent with eqy. The rows checked by the top-level tests run outside CI
+with ``make mutants-check MUTANT_TESTS=top,policy,errors,scrub,power,regs``,
+because each takes several minutes of top-level simulation. In the last full
+run of the original rows, 24 were caught, row 33 was caught afterwards by
 ``test_top_policy.reads_progress_beside_write_streams`` and row 32 by
-``test_top_ordering.read_right_after_write_to_other_rank`` (each run on its
-own against a mutated copy), and
-these survived:
+``test_top_ordering.read_right_after_write_to_other_rank`` (each run on its own
+against a mutated copy). Of the added rows, 34, 36, 38, 40, 42, 43 and 44 were
+caught by their top-level tests and 39 and 41 by ``dv/unit/replay``; rows 37 and
+45 were still running when this page was written. These survived:
 
 .. list-table::
    :header-rows: 1
@@ -273,6 +277,11 @@ these survived:
      - Survives: the one-cycle error delays an idle rank's refresh by a cycle at
        most, which no test can see; an equivalence proof was tried and did not
        finish
+   * - 35
+     - Error flag of a read completed by a failed replay
+     - Survives ``test_top_errors``: once ``REPLAY_STATUS.FAILED`` is set the
+       ports answer SLVERR on every beat anyway, so only a read returned in the
+       cycles around the failure could show it; no test is named for it yet
 
 Coverage
 --------
