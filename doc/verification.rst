@@ -140,7 +140,8 @@ Tests
    * - ``dv/tests/test_top_errors.py``
      - An uncorrectable line inside a burst and inside a row chain of
        corrected lines, write-back and a clean read afterwards, a write queued
-       behind a corrected read, a re-read that succeeds and one that fails,
+       behind a corrected read, a re-read that succeeds (of a read and of an
+       RMW read) and one that fails,
        poison after a failed RMW, retirement by count and by software, a
        second faulty device after retirement, a second candidate device, a
        fault count held at 255, the log field by field with overflow,

@@ -107,6 +107,19 @@ async def reread_succeeds_after_transient_fault(dut):
     retried = [outcome for _, _, _, _, outcome in bench.observer.outcomes if outcome.retried]
     if len(retried) != 3:
         env.scoreboard.error(f"{len(retried)} lines were re-read, expected 3")
+
+    # An RMW read whose re-read succeeds merges and writes the whole line
+    line = line_at(env, subch=1, rank=0, bg=6, bank=2, row=301, col=7)
+    bench.preload(line, random_bytes(rng, LINE), SOURCE_RMW)
+    bench.read_fault(line, fault_mask(rng, [5, 9], "uncorrectable"), transient=True)
+    await env.write(2, line * LINE + 33, random_bytes(rng, 5), awid=3)
+    await bench.check_all()
+    bench.observer.tag(line, SOURCE_READ)
+    await env.read(3, line * LINE, LINE, arid=4)
+    await bench.check_all()
+    rmw = [o for _, _, _, source, o in bench.observer.outcomes if source == SOURCE_RMW]
+    if not (len(rmw) == 1 and rmw[0].retried and rmw[0].entry.source == SOURCE_RMW):
+        env.scoreboard.error("the RMW read was not modelled as re-read and logged")
     env.finish()
 
 
