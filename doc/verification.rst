@@ -141,10 +141,10 @@ Tests
      - An uncorrectable line inside a burst and inside a row chain of
        corrected lines, write-back and a clean read afterwards, a write queued
        behind a corrected read, a re-read that succeeds (of a read and of an
-       RMW read) and one that fails,
-       poison after a failed RMW, retirement by count and by software, a
-       second faulty device after retirement, a second candidate device, a
-       fault count held at 255, the log field by field with overflow,
+       RMW read) and one that fails, poison after a failed RMW, retirement by
+       count and by software, a second faulty device after retirement, a
+       second candidate device, a fault count held at 255, the log field by
+       field with overflow,
        interrupt enable, clear and ``irq``, and a random run of single-device
        faults, with a device retired on the way, in which every line read
        must return correct data with OKAY
