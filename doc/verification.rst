@@ -245,7 +245,9 @@ copy of the tree, never to the RTL, and run against the test named in its row.
 The first draw took 30 rows across the units. Rows whose line was gone after a
 later change, or whose fault did not build, were removed and replaced by a
 later draw. A later draw added rows 34 to 45 from the replay, error-manager,
-power and initialization units (``--files``), so the table now has 42 rows.
+power and initialization units, and another rows 46 and 47 from the refresh
+manager and the timing engine after the same-bank changes (each with
+``--files``), so the table now has 44 rows.
 
 CI runs the rows of the units with testbenches of their own (ECC, mapper,
 timing engine, refresh manager, replay unit) through ``make mutants-check``, and
@@ -256,9 +258,11 @@ because each takes several minutes of top-level simulation. In the last full
 run of the original rows, 24 were caught, row 33 was caught afterwards by
 ``test_top_policy.reads_progress_beside_write_streams`` and row 32 by
 ``test_top_ordering.read_right_after_write_to_other_rank`` (each run on its own
-against a mutated copy). Of the added rows, 34, 36, 38, 40, 42, 43 and 44 were
-caught by their top-level tests and 39 and 41 by ``dv/unit/replay``; rows 37 and
-45 were still running when this page was written. These survived:
+against a mutated copy). Of the added rows, 34, 36, 38, 40, 42, 43, 44 and 45
+were caught by their top-level tests, 39 and 41 by ``dv/unit/replay``, and 46
+and 47 by the refresh and timing unit testbenches. Row 37 (the scrub interval
+register) had not finished its run of ``test_top_scrub`` when this page was
+written. These survived:
 
 .. list-table::
    :header-rows: 1
