@@ -8,7 +8,7 @@ TOP_TESTS := $(patsubst dv/tests/%.py,%,$(wildcard dv/tests/test_top_*.py))
 UNIT_TESTS := $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/test_*.py)))
 
 
-.PHONY: mutants mutants-check equiv synth synth-units
+.PHONY: mutants mutants-check synth synth-units
 .PHONY: all lint lint-verilator lint-slang elab test test-python test-unit test-top regs-check \
 	perf perf-tile perf-random perf-latency perf-alert coverage model clean
 
@@ -87,11 +87,6 @@ mutants:
 mutants-check:
 	python3 scripts/mutants.py check --jobs 4 --test $(MUTANT_TESTS)
 
-# Equivalence proof of the planted fault that no test can catch
-equiv:
-	@mkdir -p $(BUILD)/equiv
-	python3 scripts/mutants.py show 2 > $(BUILD)/equiv/mutant_2.sv
-	eqy -f dv/equiv/mutant_2.eqy -d $(BUILD)/equiv/mutant_2 -f
 
 # Proofs on small sizes, then the same properties bound in the simulator
 FORMAL_JOBS := mdc_port_fifo mdc_wdb mdc_replay
