@@ -251,8 +251,9 @@ manager and the timing engine after the same-bank changes (each with
 
 CI runs the rows of the units with testbenches of their own (ECC, mapper,
 timing engine, refresh manager, replay unit) through ``make mutants-check``, and
-every one of them is caught, except row 2, which ``make equiv`` proves
-equivalent with eqy. The rows checked by the top-level tests run outside CI
+every one of them is caught. Row 2, which an equivalence proof had shown
+harmless, left the table when the decrement change removed its line, and row 48
+replaced it. The rows checked by the top-level tests run outside CI
 with ``make mutants-check MUTANT_TESTS=top,policy,errors,scrub,power,regs``,
 because each takes several minutes of top-level simulation. In the last full
 run of the original rows, 24 were caught, row 33 was caught afterwards by

@@ -82,8 +82,7 @@ four performance targets (`make perf-tile`, `make perf-random`,
 `dv/known_failures.txt` is reported and does not fail the run. `make formal`
 runs the SymbiYosys proofs and `make mutants-check` the planted-fault rows of
 the units with testbenches of their own. Outside CI, `make model` runs the
-protocol models, `make equiv` the equivalence proof of one planted fault,
-`make synth` the full-size synthesis and `make synth-units` the area per
+protocol models, `make synth` the full-size synthesis and `make synth-units` the area per
 unit. The tools behind these targets, and their
 versions, are listed in `tools/README.rst`. Verification is described in
 `doc/verification.rst`.
