@@ -1355,7 +1355,8 @@ You read a counter through its snapshot. Writing ``PERF_CTRL`` with
 that copy. The snapshot of all counters is therefore consistent, and you can
 read it at leisure while the counters run on. An event that reaches the DFI or
 an AXI port up to 8 cycles before the write's access phase may fall after the
-copy, so stop traffic and wait for ``STATUS.IDLE`` when you need exact counts.
+copy. This holds while ``STATUS.IDLE`` is 1 too, because refresh, refresh
+management and power commands still issue in an idle block.
 
 Setting ``PERF_CTRL.FREEZE`` stops every counter and clearing it lets them run.
 Writing ``PERF_CTRL`` with ``CLEAR`` set sets every counter to 0. The snapshots
