@@ -117,11 +117,17 @@ async def start_and_stop(dut, name, ranks, seed):
     await wait_power_status(env, {key: STATUS_CODE["active"] for key in RANK_FIELDS})
     await env.drain()
     await env.wait_idle()
+
+    # Refresh commands still issue while the block is idle, and one of the last
+    # 8 cycles before the snapshot may fall on either side of it
+    early = counters.model_stats(env)
+    await env.cycles(8)
     await counters.take_snapshot(env)
     after = counters.model_stats(env)
+    window = max(sum(after[subch].values()) - sum(early[subch].values()) for subch in range(2))
     values = await counters.read_snapshot(env)
     check = counters.CounterCheck(env, name)
-    check.commands(values, before, after)
+    check.commands(values, before, after, tolerance=window)
     for subch, sub in enumerate(env.phy.dimm.subch):
         check.compare(f"sub-channel {subch} PD_CYCLES", values[(subch, "PD_CYCLES")], sum(sub.powerdown_cycles), 0)
         check.compare(f"sub-channel {subch} SR_CYCLES", values[(subch, "SR_CYCLES")], sum(sub.selfrefresh_cycles), 0)
