@@ -107,10 +107,6 @@ with the testbench.
 Each line is a missed target, a failing test, an open review finding or a check
 not run, with its reason.
 
-- `test_top_power.one_rank_starts_and_stops` fails and is listed in
-  `dv/known_failures.txt`: after its traffic bursts, the PRE counter of
-  sub-channel B reads one less than the testbench monitor (897 against 898).
-  The cause is not yet found.
 - Open findings of the design review of the replay, error-handling, same-bank
   refresh and power specification (`doc/design_review.rst`, NR rows). NR-3 is
   the serious one: refresh stops while `CTRL.ENABLE` is 0, which every change
