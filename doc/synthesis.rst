@@ -66,6 +66,11 @@ between the rows, and they account for most of the growth in cells.
      - 150,078 um\ :sup:`2`
      - Mapper's request register through the region compare into the selected
        reciprocal
+   * - Released tree, with the review fixes and the scaled poison pattern
+     - met with 3 ps to spare (1,663 ps, 601 MHz)
+     - 881,846
+     - 149,981 um\ :sup:`2`
+     - Scheduler's all-bank rank mask into its column tag register
 
 The estimate moves by tens of picoseconds with changes elsewhere in the design,
 as the last three rows show for the same RTL of the port, mapper and admission,
