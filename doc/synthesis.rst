@@ -66,7 +66,7 @@ between the rows, and they account for most of the growth in cells.
      - 150,078 um\ :sup:`2`
      - Mapper's request register through the region compare into the selected
        reciprocal
-   * - Released tree, with the review fixes and the scaled poison pattern
+   * - Current tree, with the review fixes and the scaled poison pattern
      - met with 3 ps to spare (1,663 ps, 601 MHz)
      - 881,846
      - 149,981 um\ :sup:`2`
