@@ -289,15 +289,28 @@ meets the MRW rows of the timing rules, so consecutive MRWs to one rank are at
 least ``max(T_MRD, T_MRW)`` apart without a WAIT entry.
 
 The first command after a WAIT of ``n`` cycles appears on the DFI at least
-``n`` cycles after the last command before it. A WAIT of 0 has no effect.
+``n`` cycles after the last appearance of the last command before it. A WAIT of
+0 has no effect.
 
 ``dfi_reset_n`` is low while ``CTRL.DRAM_RESET_N`` is 0 or the sequencer's
-reset level is 0. The level is 1 after reset. A RESET entry changes
-``dfi_reset_n`` at most 4 cycles after the last MRW command or the last change
-of ``dfi_reset_n`` before it, plus ``n + 2`` cycles for each WAIT of ``n`` cycles
-in between. A WAIT of ``n`` cycles right after a RESET entry holds the next
-command for at least ``n`` cycles after ``dfi_reset_n`` changes. Use such a WAIT
-for the DRAM's reset timing.
+reset level is 0. The level is 1 after reset. A RESET entry waits until every
+command before it is acknowledged (see Acknowledgement under ALERT replay), so
+an MRW that the RCD discards is replayed before the DRAM sees the reset change.
+A RESET entry changes ``dfi_reset_n`` by the later of two limits: ``K + 4``
+cycles after the last appearance of the last MRW command before it, with ``K``
+as in Acknowledgement, and 4 cycles after the last change of ``dfi_reset_n``
+before it. Each WAIT of ``n`` cycles in between adds ``n + 2`` cycles.
+
+A WAIT of ``n`` cycles right after a RESET entry holds the next entry of any
+kind, RESET included, for at least ``n`` cycles after ``dfi_reset_n`` changes.
+The list RESET 0, WAIT 600, RESET 1 therefore holds ``dfi_reset_n`` low for at
+least 600 cycles. Use such a WAIT for the DRAM's reset timing.
+
+While an ALERT replay freezes the schedulers (for the ``S`` cycles given in
+Clear word and replay), the sequencer and its WAIT count stop as well, and
+every upper bound of this section grows by ``S`` for each freeze in between.
+After a failed replay no command is acknowledged, and a RESET entry no longer
+waits for acknowledgement.
 
 The sequence also ends, with ``INIT_STATUS.ERR`` set and ``DONE`` left at 0,
 after entry 63 when it is not DONE and at an illegal opcode. Scheduling then
