@@ -93,6 +93,7 @@ package mdc_pkg;
   localparam int REPLAY_MAX_LATENCY = 64;
   localparam int REPLAY_HISTORY = 24;
   localparam int REPLAY_HISTORY_W = 5;
+  localparam int REPLAY_TAU_W = 8;
 
   // Check-symbol pattern that marks a poisoned line, alpha^k in codeword k
   // A pattern that changes between codewords keeps a constant single-device

@@ -232,6 +232,9 @@ module mdc_top
   mdc_replay_if replay_if[NUM_SUBCH] ();
   logic replay_failed;
   logic replay_fail_set;
+  logic replay_running;
+  logic [REPLAY_TAU_W-1:0] replay_ack_cycles;
+  logic command_shown;
 
   // Power management and initialization
   sched_cfg_t subch_cfg;
@@ -332,6 +335,11 @@ module mdc_top
       .dfi_init_complete(dfi_init_complete),
       .two_ranks        (sched_cfg.two_ranks),
       .rank_state       (rank_state),
+      .replay_freeze    (replay_if[0].freeze),
+      .replay_running   (replay_running),
+      .replay_failed    (replay_failed),
+      .ack_cycles       (replay_ack_cycles),
+      .command_shown    (command_shown),
       .mrw_a            (mrw_if[0]),
       .mrw_b            (mrw_if[1]),
       .sched_go         (sched_go),
@@ -339,6 +347,10 @@ module mdc_top
       .pd_idle          (pd_idle),
       .sr_idle          (sr_idle)
   );
+
+  // Tell the sequencer when a command goes to either DFI
+  assign command_shown = dfi_issue_if[0].col_valid || dfi_issue_if[0].row_valid
+      || dfi_issue_if[1].col_valid || dfi_issue_if[1].row_valid;
 
   // Hold the sub-channels until the command list is done or skipped
   always_comb begin
@@ -715,7 +727,9 @@ module mdc_top
       .ctrl_b       (replay_if[1]),
       .csr          (csr_replay_if),
       .replay_failed(replay_failed),
-      .fail_set     (replay_fail_set)
+      .fail_set      (replay_fail_set),
+      .replay_running(replay_running),
+      .ack_cycles    (replay_ack_cycles)
   );
 
 endmodule

@@ -11,6 +11,13 @@ module mdc_init_seq
     input logic two_ranks,
     input power_state_e [NUM_SUBCH-1:0][NUM_RANKS-1:0] rank_state,
 
+    // Replay freeze and acknowledgement
+    input logic replay_freeze,
+    input logic replay_running,
+    input logic replay_failed,
+    input logic [REPLAY_TAU_W-1:0] ack_cycles,
+    input logic command_shown,
+
     // Mode-register writes to the sub-channels
     mdc_mrw_if.src mrw_a,
     mdc_mrw_if.src mrw_b,
@@ -74,6 +81,8 @@ module mdc_init_seq
   seq_e seq_q;
   logic [31:0] entry_q;
   logic [SEQ_WAIT_W-1:0] wait_q;
+  logic [REPLAY_TAU_W-1:0] quiet_q;
+  logic settled;
 
   // Mode-register write issuer
   logic issuer_busy_q;
@@ -191,8 +200,23 @@ module mdc_init_seq
     end
   end
 
+  // Count the cycles since the last command on the DFI
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_q <= '0;
+    end else if (command_shown) begin
+      quiet_q <= '0;
+    end else if (quiet_q != '1) begin
+      quiet_q <= quiet_q + 1'b1;
+    end
+  end
+
+  // A failed replay never acknowledges anything, and nothing reaches the DRAM after it.
+  assign settled = replay_failed || (!replay_running && quiet_q >= ack_cycles);
+
   // Run the command list
-  assign list_start = seq_q == SEQ_EXEC && opcode_e'(entry_q[31:OPCODE_LSB]) == OP_MRW;
+  assign list_start = seq_q == SEQ_EXEC && !replay_freeze
+      && opcode_e'(entry_q[31:OPCODE_LSB]) == OP_MRW;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -204,7 +228,7 @@ module mdc_init_seq
       entry_q <= '0;
       wait_q <= '0;
       reset_level_q <= 1'b1;
-    end else begin
+    end else if (!replay_freeze) begin
       unique case (seq_q)
         SEQ_IDLE: begin
           if (start_commit) begin
@@ -228,8 +252,10 @@ module mdc_init_seq
               wait_q <= entry_q[SEQ_WAIT_W-1:0];
             end
             OP_RESET: begin
-              seq_q <= SEQ_NEXT;
-              reset_level_q <= entry_q[0];
+              if (settled) begin
+                seq_q <= SEQ_NEXT;
+                reset_level_q <= entry_q[0];
+              end
             end
             default: begin
               seq_q  <= SEQ_IDLE;

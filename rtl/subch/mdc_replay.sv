@@ -25,10 +25,12 @@ module mdc_replay
     mdc_csr_if.unit csr,
 
     output logic replay_failed,
-    output logic fail_set
+    output logic fail_set,
+    output logic replay_running,
+    output logic [REPLAY_TAU_W-1:0] ack_cycles
 );
 
-  localparam int TAU_W = 8;
+  localparam int TAU_W = REPLAY_TAU_W;
   localparam int ACK_DEPTH = 16;
   localparam int COUNT_W = 32;
 
@@ -190,6 +192,8 @@ module mdc_replay
   assign ctrl_b.started = rollback_valid;
 
   assign replay_failed = failed;
+  assign replay_running = alert_seen || freeze;
+  assign ack_cycles = ack_age;
 
   // Decode the register window
   always_comb begin
