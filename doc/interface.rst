@@ -889,9 +889,11 @@ RMW read (the old data of a partial write) and a scrub read (see Patrol scrub).
 Each entry reads its line once, and a second time only after an uncorrectable
 first read. The second read is the re-read. In this section a corrected verdict
 means a corrected line in normal decoding. A line decoded with erasure whose
-only corrections are at the retired device counts as clean for every rule
-below: it is not written back, counted or logged, because erasure decoding
-corrects it on every read.
+only corrections are at the retired device has the verdict clean, because
+erasure decoding corrects it on every read. It is not written back and is not
+counted or logged for its verdict. The exemption covers the verdict only, so a
+re-read line whose re-read is clean in this way is still logged and counted as
+a re-read (see Error log and Error counters).
 
 Actions
 ~~~~~~~
@@ -1049,6 +1051,11 @@ final verdict. A line gives one entry, written after its final read. The first
 read of a re-read line writes none. Entries of the two sub-channels in one cycle
 are stored A first.
 
+A re-read line whose re-read is clean only through erasure decoding is logged
+with ``VERDICT`` 0 and ``RETRIED`` 1. Its ``LOCALIZED``, ``DEVICE``,
+``CODEWORD``, ``S1`` and ``S2`` describe that re-read as decoded, so they show
+the retired device and its syndromes.
+
 ``LOG_INFO``, ``LOG_LOC``, ``LOG_SYNDROME``, ``LOG_ADDR_LO`` and ``LOG_ADDR_HI``
 show the oldest entry, and read 0 when the log is empty. Writing 1 to
 ``LOG_STATUS.POP`` removes the oldest entry, and does nothing on an empty log.
@@ -1073,7 +1080,8 @@ pop first.
        is the device located in the reported codeword, or 0.
    * - ``CODEWORD``, ``S1``, ``S2``
      - The lowest-numbered codeword with a syndrome that is not 0, and its
-       syndromes (all 0 for a clean final read)
+       syndromes (all 0 for a final read with both syndromes 0 in every
+       codeword)
    * - ``SUBCH``, ``RANK``, ``BG``, ``BANK``, ``ROW``, ``COL``
      - DRAM location of the line (``COL`` is the line column)
    * - ``ADDR_VALID``, ``ADDR``
@@ -1097,7 +1105,8 @@ first read of a re-read line.
    * - ``UNCORR``
      - Final verdict uncorrectable, every kind
    * - ``RETRY_GOOD``
-     - Re-read lines whose re-read was clean or corrected
+     - Re-read lines whose re-read was clean or corrected, including a re-read
+       that is clean only through erasure decoding
    * - ``SCRUB_CORRECTED``
      - Scrub reads whose final verdict is corrected
 
