@@ -1022,6 +1022,12 @@ walk runs on DRAM locations, so the regions and the XOR fold do not change it.
 Scrub lines are admitted in walk order, and the queue may read them in any order,
 as it does with other reads of different lines.
 
+When you lower ``SCRUB_ROWS.LAST`` below the row in progress, the first scrub
+line admitted two or more cycles after the access phase of the write ends the
+walk. That line is still read at the old position, the walk counts as complete,
+and the next line is the first line of row 0. Lowering ``LAST`` to the row in
+progress lets the walk finish that row as usual.
+
 While ``STATUS.RUNNING`` is 1 and ``SCRUB_CTRL.INTERVAL`` is not 0, the scrubber
 gains one credit every ``INTERVAL`` cycles, and it offers a line to admission
 while it holds a credit. Each admitted scrub line takes one credit, so at most
