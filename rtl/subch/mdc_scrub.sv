@@ -37,6 +37,8 @@ module mdc_scrub
   logic bank_wrap;
   logic rank_wrap;
   logic row_wrap;
+  logic past_last;
+  logic walk_end;
 
   assign active = run && interval != '0;
   assign taken  = scrub.valid && scrub.grant;
@@ -102,6 +104,10 @@ module mdc_scrub
   assign rank_wrap = bank_wrap && (!two_ranks || rank_q == RANK_W'(NUM_RANKS - 1));
   assign row_wrap = rank_wrap && row_q >= row_last;
 
+  // End the walk at the next line once LAST drops below the row in progress
+  assign past_last = row_q > row_last;
+  assign walk_end = row_wrap || past_last;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bg_q <= '0;
@@ -111,8 +117,14 @@ module mdc_scrub
       row_q <= '0;
       walk_done <= 1'b0;
     end else begin
-      walk_done <= taken && row_wrap;
-      if (taken) begin
+      walk_done <= taken && walk_end;
+      if (taken && past_last) begin
+        bg_q <= '0;
+        col_q <= '0;
+        bank_q <= '0;
+        rank_q <= '0;
+        row_q <= '0;
+      end else if (taken) begin
         bg_q <= bg_q + 1'b1;
         if (bg_wrap) begin
           col_q <= col_q + 1'b1;
