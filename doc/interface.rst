@@ -1681,7 +1681,14 @@ description.
   0.
 * A write that sets ``CTRL.ENABLE`` while ``STATUS.DIV_BUSY`` is 1 is refused.
 * An address that is not a multiple of 4 is unmapped.
-* Writes honour ``pstrb``. ``INT_STATUS`` bits are cleared by writing 1.
+* Writes honour ``pstrb``, as APB4 requires. A byte lane whose strobe is clear
+  leaves every field in it unchanged, whatever its write data. A
+  write-one-to-clear bit (``INT_STATUS``, ``LOG_STATUS.OVERFLOW``) is cleared,
+  and a trigger (``LOG_STATUS.POP``, ``INIT_CTRL.START``, ``PERF_CTRL.CLEAR``
+  and ``SNAPSHOT``) acts, only when 1 is written in a strobed lane.
+* A write to ``RETIRE`` or ``MRW_CMD`` starts its action only when at least one
+  strobe is set. A write with every strobe clear changes nothing, and these
+  two registers do not refuse it.
 * A converted timing value that does not fit its 10-bit cycle field is clamped
   to 1023 cycles.
 * Fields marked wo are triggers. Writing 1 acts once, and they read as 0.
