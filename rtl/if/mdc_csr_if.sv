@@ -11,6 +11,7 @@ interface mdc_csr_if;
   logic write;
   logic [15:0] access_addr;
   logic [31:0] wdata;
+  logic [3:0] strobe;
   logic refuse;
   logic commit;
 
@@ -25,6 +26,7 @@ interface mdc_csr_if;
       output write,
       output access_addr,
       output wdata,
+      output strobe,
       input refuse,
       output commit,
       output enabled
@@ -38,6 +40,7 @@ interface mdc_csr_if;
       input write,
       input access_addr,
       input wdata,
+      input strobe,
       output refuse,
       input commit,
       input enabled

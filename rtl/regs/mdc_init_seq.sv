@@ -167,16 +167,17 @@ module mdc_init_seq
           || (running && skip_q && !ctrl_word.skip))) begin
         csr.refuse = 1'b1;
       end
-      if (csr.access_addr == ADDR_MRW_CMD && (mrw_busy_q || busy_q || !scheduling
-          || mrw_word.ranks == '0 || mrw_word.subch == '0 || (mrw_word.ranks[1] && !two_ranks)))
-          begin
+      if (csr.access_addr == ADDR_MRW_CMD && csr.strobe != '0 && (mrw_busy_q || busy_q
+          || !scheduling || mrw_word.ranks == '0 || mrw_word.subch == '0
+          || (mrw_word.ranks[1] && !two_ranks))) begin
         csr.refuse = 1'b1;
       end
     end
   end
 
-  assign start_commit = write_commit && csr.access_addr == ADDR_INIT_CTRL && ctrl_word.start;
-  assign mrw_commit   = write_commit && csr.access_addr == ADDR_MRW_CMD;
+  assign start_commit = write_commit && csr.access_addr == ADDR_INIT_CTRL && csr.strobe[0]
+      && ctrl_word.start;
+  assign mrw_commit = write_commit && csr.access_addr == ADDR_MRW_CMD && csr.strobe != '0;
 
   // Apply register writes
   always_ff @(posedge clk) begin

@@ -63,8 +63,9 @@ module mdc_perf
 
   // Apply control writes
   assign ctrl_word = csr.wdata;
-  assign clear = csr.commit && csr.write && csr.access_addr == ADDR_PERF_CTRL && ctrl_word.clear;
-  assign snapshot = csr.commit && csr.write && csr.access_addr == ADDR_PERF_CTRL
+  assign clear = csr.commit && csr.write && csr.access_addr == ADDR_PERF_CTRL && csr.strobe[0]
+      && ctrl_word.clear;
+  assign snapshot = csr.commit && csr.write && csr.access_addr == ADDR_PERF_CTRL && csr.strobe[0]
       && ctrl_word.snapshot;
   assign csr.refuse = 1'b0;
 

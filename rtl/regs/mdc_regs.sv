@@ -625,6 +625,10 @@ module mdc_regs
   assign csr_error.wdata = write_word;
   assign csr_power.wdata = write_word;
   assign csr_perf.wdata = write_word;
+  assign csr_replay.strobe = pstrb;
+  assign csr_error.strobe = pstrb;
+  assign csr_power.strobe = pstrb;
+  assign csr_perf.strobe = pstrb;
   assign csr_replay.enabled = ctrl_enable;
   assign csr_error.enabled = ctrl_enable;
   assign csr_power.enabled = ctrl_enable;

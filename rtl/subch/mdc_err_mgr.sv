@@ -31,6 +31,8 @@ module mdc_err_mgr
   localparam int ERRCNT_STRIDE = 16;
   localparam int DEVSTATE_STRIDE = 4;
   localparam int DEVCOUNT_STRIDE = 16;
+  localparam int LOG_OVERFLOW_BIT = 8;
+  localparam int LOG_POP_BIT = 16;
 
   // Lines from both sub-channels
   logic [NUM_SUBCH-1:0] in_adm_valid;
@@ -98,6 +100,8 @@ module mdc_err_mgr
   logic [DEVICE_IDX_W-1:0] write_retire_device;
   logic [ERR_SLOT_W-1:0] write_retire_slot;
   logic retire_refused;
+  logic overflow_clear;
+  logic [31:0] write_ones;
   logic read_hit;
   logic [31:0] read_word;
 
@@ -290,14 +294,25 @@ module mdc_err_mgr
   assign err_b.scrub_row_last = scrub_row_last_q;
 
   // Decode register writes
+  // Write-one fields act only in strobed byte lanes, because an unstrobed lane
+  // carries the read value, which is 1 for a set OVERFLOW.
+  always_comb begin
+    for (int bit_index = 0; bit_index < 32; bit_index++) begin
+      write_ones[bit_index] = csr.wdata[bit_index] && csr.strobe[bit_index/8];
+    end
+  end
+
   assign write_commit = csr.commit && csr.write;
   assign write_retire_device = csr.wdata[3:0];
   assign write_retire_slot = {csr.wdata[12], csr.wdata[8]};
   assign retire_refused = write_retire_device >= DEVICE_IDX_W'(NUM_DEVICES)
       || slot_retired[write_retire_slot];
-  assign csr.refuse = csr.access && csr.write && csr.access_addr == ADDR_RETIRE && retire_refused;
-  assign retire_write = write_commit && csr.access_addr == ADDR_RETIRE;
-  assign log_pop = write_commit && csr.access_addr == ADDR_LOG_STATUS && csr.wdata[16];
+  assign csr.refuse = csr.access && csr.write && csr.access_addr == ADDR_RETIRE && csr.strobe != '0
+      && retire_refused;
+  assign retire_write = write_commit && csr.access_addr == ADDR_RETIRE && csr.strobe != '0;
+  assign log_pop = write_commit && csr.access_addr == ADDR_LOG_STATUS && write_ones[LOG_POP_BIT];
+  assign overflow_clear = write_commit && csr.access_addr == ADDR_LOG_STATUS
+      && write_ones[LOG_OVERFLOW_BIT];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -329,7 +344,7 @@ module mdc_err_mgr
       end
 
       // Clear on write one, but let a new drop win
-      if (write_commit && csr.access_addr == ADDR_LOG_STATUS && csr.wdata[8]) begin
+      if (overflow_clear) begin
         overflow_q <= 1'b0;
       end
       if (log_dropped) begin
@@ -356,7 +371,7 @@ module mdc_err_mgr
       end
       ADDR_LOG_STATUS: begin
         read_word[LOG_PTR_W:0] = log_count;
-        read_word[8] = overflow_q;
+        read_word[LOG_OVERFLOW_BIT] = overflow_q;
       end
       ADDR_LOG_INFO: begin
         read_word[0] = log_head_valid;
