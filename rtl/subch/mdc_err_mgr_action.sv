@@ -31,10 +31,12 @@ module mdc_err_mgr_action
     merge_poison = 1'b0;
     report = !final_error;
 
-    // Complete a failed replay read with an error that is never retried
+    // Complete a failed replay read without a re-read
+    // Its beats carry no error flag from here, because a line aborted by a failed
+    // replay reaches its port only after the port has switched every later beat to
+    // SLVERR with zero data.
     if (final_error) begin
-      return_line  = kind == TAG_READ;
-      return_error = 1'b1;
+      return_line = kind == TAG_READ;
     end else if (verdict == DEC_UNCORR && !retry) begin
       action = ACTION_RETRY;
     end else begin
