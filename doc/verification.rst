@@ -247,7 +247,7 @@ later change, or whose fault did not build, were removed and replaced by a
 later draw. A later draw added rows 34 to 45 from the replay, error-manager,
 power and initialization units, and another rows 46 and 47 from the refresh
 manager and the timing engine after the same-bank changes (each with
-``--files``), so the table now has 44 rows.
+``--files``), so the table had 44 rows.
 
 CI runs the rows of the units with testbenches of their own (ECC, mapper,
 timing engine, refresh manager, replay unit) through ``make mutants-check``, and
@@ -283,11 +283,14 @@ written. These survived:
      - Survives: the one-cycle error delays an idle rank's refresh by a cycle at
        most, which no test can see; an equivalence proof was tried and did not
        finish
-   * - 35
-     - Error flag of a read completed by a failed replay
-     - Survives ``test_top_errors``: once ``REPLAY_STATUS.FAILED`` is set the
-       ports answer SLVERR on every beat anyway, so only a read returned in the
-       cycles around the failure could show it; no test is named for it yet
+
+Row 35 set the error flag of a read completed by a failed replay. That flag
+could not be seen. A read is aborted only once ``REPLAY_STATUS.FAILED`` is set,
+and it reaches its port at least two cycles later, when the port already
+answers SLVERR with zero data on every beat after the one it was presenting.
+The port is now the one place that decides these responses, so the assignment
+was removed from the error manager's action table and the row left the table
+because its line is gone. The table now has 43 rows.
 
 Coverage
 --------
