@@ -95,6 +95,9 @@ package mdc_pkg;
   localparam int REPLAY_HISTORY_W = 5;
   localparam int REPLAY_TAU_W = 8;
 
+  // Cycles a line has waited for admission, saturating
+  localparam int ADMIT_AGE_W = 16;
+
   // Check-symbol pattern that marks a poisoned line, alpha^k in codeword k
   // A pattern that changes between codewords keeps a constant single-device
   // error from turning every codeword of a poisoned line into a correction.

@@ -19,4 +19,5 @@ rtl/sva/mdc_err_mgr_sva.sv
 rtl/sva/mdc_err_mgr_log_sva.sv
 rtl/sva/mdc_err_mgr_dev_sva.sv
 rtl/sva/mdc_scrub_sva.sv
+rtl/sva/mdc_admit_sva.sv
 rtl/sva/mdc_replay_sva.sv

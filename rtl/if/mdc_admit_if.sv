@@ -7,6 +7,7 @@ interface mdc_admit_if;
   line_req_t line;
   logic [LINE_W-1:0] wdata;
   logic [LINE_MASK_W-1:0] wmask;
+  logic [ADMIT_AGE_W-1:0] age;
   logic grant;
   logic [NUM_RANKS-1:0][NUM_BG-1:0] bg_block;
 
@@ -15,6 +16,7 @@ interface mdc_admit_if;
       output line,
       output wdata,
       output wmask,
+      output age,
       input grant,
       input bg_block
   );
@@ -24,6 +26,7 @@ interface mdc_admit_if;
       input line,
       input wdata,
       input wmask,
+      input age,
       output grant,
       output bg_block
   );

@@ -30,6 +30,7 @@ module mdc_port_stage
     output dram_loc_t [NUM_SUBCH-1:0] offer_loc,
     output logic [NUM_SUBCH-1:0][ROB_IDX_W-1:0] offer_slot,
     output logic [NUM_SUBCH-1:0] offer_starved,
+    output logic [NUM_SUBCH-1:0][AGE_W-1:0] offer_age,
     output logic [NUM_SUBCH-1:0][LINE_ADDR_W-1:0] offer_line_addr,
     output logic [NUM_SUBCH-1:0][WBUF_IDX_W-1:0] offer_wbuf_index,
     input logic [NUM_SUBCH-1:0] grant,
@@ -169,6 +170,7 @@ module mdc_port_stage
       offer_loc[subch] = '0;
       offer_slot[subch] = '0;
       offer_starved[subch] = 1'b0;
+      offer_age[subch] = '0;
       offer_line_addr[subch] = '0;
       offer_wbuf_index[subch] = '0;
       for (int index = 0; index < STAGE_DEPTH; index++) begin
@@ -176,6 +178,7 @@ module mdc_port_stage
         offer_loc[subch] |= loc_q[index] & {$bits(dram_loc_t){pick_q[subch][index]}};
         offer_slot[subch] |= slot_q[index] & {ROB_IDX_W{pick_q[subch][index]}};
         offer_starved[subch] |= starved[index] && pick_q[subch][index];
+        offer_age[subch] |= age_q[index] & {AGE_W{pick_q[subch][index]}};
         offer_line_addr[subch] |= line_addr_q[index] & {LINE_ADDR_W{pick_q[subch][index]}};
         offer_wbuf_index[subch] |= wbuf_index_q[index] & {WBUF_IDX_W{pick_q[subch][index]}};
       end

@@ -25,12 +25,16 @@ module mdc_admit
   line_req_t [NUM_SOURCES-1:0] offer_line;
   logic [NUM_SOURCES-1:0][LINE_W-1:0] offer_wdata;
   logic [NUM_SOURCES-1:0][LINE_MASK_W-1:0] offer_wmask;
+  logic [NUM_SOURCES-1:0][ADMIT_AGE_W-1:0] offer_age;
 
   source_mask_t eligible;
   source_mask_t starved_req;
   source_mask_t urgent_req;
   source_mask_t port_req;
   source_mask_t grant;
+  source_mask_t [NUM_SOURCES-1:0] older_q;
+  source_mask_t oldest;
+  logic [SOURCE_W-1:0] oldest_source;
   logic [SOURCE_W-1:0] winner;
   logic any_grant;
   line_req_t granted_line;
@@ -48,6 +52,7 @@ module mdc_admit
   assign offer_line  = {scrub.line, port3.line, port2.line, port1.line, port0.line};
   assign offer_wdata = {scrub.wdata, port3.wdata, port2.wdata, port1.wdata, port0.wdata};
   assign offer_wmask = {scrub.wmask, port3.wmask, port2.wmask, port1.wmask, port0.wmask};
+  assign offer_age   = {scrub.age, port3.age, port2.age, port1.age, port0.age};
 
   // Pick the first request after a given source, wrapping around
   function automatic logic [SOURCE_W-1:0] next_after(input source_mask_t request,
@@ -82,7 +87,47 @@ module mdc_admit
     port_req = eligible & source_mask_t'({NUM_PORTS{1'b1}});
   end
 
-  // Arbitrate: starved, urgent, weighted ports, then scrub
+  // Rank the offers by age for the next cycle
+  // Every waiting offer ages by one per cycle, so the order of this cycle holds in
+  // the next one and the compare stays off the grant path. A granted source offers
+  // a new line next, which counts as the youngest for that cycle. Equal ages go
+  // to the lower source, so the scrubber loses ties.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int row = 0; row < NUM_SOURCES; row++) begin
+        older_q[row] <= source_mask_t'(1) << row;
+      end
+    end else begin
+      for (int row = 0; row < NUM_SOURCES; row++) begin
+        for (int column = 0; column < NUM_SOURCES; column++) begin
+          if (row == column) begin
+            older_q[row][column] <= 1'b1;
+          end else if (grant[row]) begin
+            older_q[row][column] <= 1'b0;
+          end else if (grant[column]) begin
+            older_q[row][column] <= 1'b1;
+          end else if (row < column) begin
+            older_q[row][column] <= offer_age[row] >= offer_age[column];
+          end else begin
+            older_q[row][column] <= offer_age[row] > offer_age[column];
+          end
+        end
+      end
+    end
+  end
+
+  // Find the oldest starved offer
+  always_comb begin
+    oldest_source = '0;
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      oldest[source] = starved_req[source] && (~starved_req | older_q[source]) == '1;
+      if (oldest[source]) begin
+        oldest_source |= SOURCE_W'(source);
+      end
+    end
+  end
+
+  // Arbitrate: starved oldest first, urgent, weighted ports, then scrub
   always_comb begin
     logic [7:0] weight;
     winner = '0;
@@ -94,7 +139,7 @@ module mdc_admit
       weight = 8'd1;
     end
     if (starved_req != '0) begin
-      winner = next_after(starved_req, last_priority_q);
+      winner = oldest_source;
     end else if (urgent_req != '0) begin
       winner = next_after(urgent_req, last_priority_q);
     end else if (port_req != '0) begin
@@ -133,8 +178,8 @@ module mdc_admit
       last_priority_q <= SOURCE_W'(NUM_SOURCES - 1);
       current_port_q <= '0;
       used_q <= '0;
-    end else if (any_grant) begin
-      if (starved_req != '0 || urgent_req != '0) begin
+    end else if (any_grant && starved_req == '0) begin
+      if (urgent_req != '0) begin
         last_priority_q <= winner;
       end else begin
         current_port_q <= current_port_d;

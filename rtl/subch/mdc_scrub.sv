@@ -25,6 +25,7 @@ module mdc_scrub
   logic [SCRUB_CREDIT_W-1:0] credit_q;
   logic promoted_q;
   logic taken;
+  logic [ADMIT_AGE_W-1:0] age_q;
 
   // Walk position
   logic [BG_W-1:0] bg_q;
@@ -96,6 +97,18 @@ module mdc_scrub
   assign scrub.valid = rst_n && active && credit_q != '0;
   assign scrub.wdata = '0;
   assign scrub.wmask = '0;
+  assign scrub.age = age_q;
+
+  // Age the offered line from the cycle it was first offered
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      age_q <= '0;
+    end else if (!scrub.valid || taken) begin
+      age_q <= '0;
+    end else if (age_q != '1) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
 
   // Step the walk: bank group fastest, then column, bank, rank and row
   assign bg_wrap = bg_q == BG_W'(NUM_BG - 1);

@@ -167,6 +167,7 @@ module tb_subch
       admit[port].line.line_addr = admit_line_addr[port];
       admit[port].wdata = admit_wdata[port];
       admit[port].wmask = admit_wmask[port];
+      admit[port].age = '0;
     end
 
     assign admit_grant[port] = admit[port].grant;
