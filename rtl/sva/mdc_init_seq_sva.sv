@@ -14,7 +14,11 @@ module mdc_init_seq_sva
     input logic [NUM_SUBCH-1:0] mrw_done,
     input logic [RANK_W-1:0] mrw_rank,
     input logic [7:0] mrw_addr,
-    input logic [7:0] mrw_data
+    input logic [7:0] mrw_data,
+    input logic freeze,
+    input logic settled,
+    input logic reset_level,
+    input logic [SEQ_WAIT_W-1:0] wait_count
 );
 
   // Status bits exclude each other
@@ -34,6 +38,18 @@ module mdc_init_seq_sva
   a_list_stable :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) list_write |-> !busy)
   else $error("command list written while it runs");
+
+  // Stop the list and its WAIT count during a replay freeze
+  a_frozen :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      freeze |=> $stable(wait_count) && $stable(reset_level))
+  else $error("sequencer moved during a replay freeze");
+
+  // Change the reset level only when every command is acknowledged
+  a_reset_settled :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      reset_level != $past(reset_level) |-> $past(settled))
+  else $error("reset level changed before the commands ahead of it were acknowledged");
 
   // Hold each request until its sub-channel answers
   for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
@@ -67,5 +83,9 @@ bind mdc_init_seq mdc_init_seq_sva u_init_seq_sva (
     .mrw_done(done_in),
     .mrw_rank(rank_now),
     .mrw_addr(addr_q),
-    .mrw_data(data_q)
+    .mrw_data(data_q),
+    .freeze(replay_freeze),
+    .settled(settled),
+    .reset_level(reset_level_q),
+    .wait_count(wait_q)
 );

@@ -12,7 +12,8 @@ module mdc_scrub_sva
     input dram_loc_t loc,
     input logic starved,
     input logic [SCRUB_CREDIT_W-1:0] credit,
-    input logic two_ranks
+    input logic two_ranks,
+    input logic past_last
 );
 
   // Offer only with a credit, and hold the line until it is taken
@@ -37,6 +38,11 @@ module mdc_scrub_sva
       credit
   ));
 
+  // Restart at row 0 after a line past a lowered LAST
+  a_restart_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && grant && past_last |=> loc.row == '0
+      && loc.bg == '0 && loc.col == '0 && loc.bank == '0 && loc.rank == '0);
+
   // Observe a promoted line
   c_promoted :
   cover property (@(posedge clk) disable iff (!rst_n) valid && grant && starved);
@@ -53,5 +59,6 @@ bind mdc_scrub mdc_scrub_sva u_scrub_sva (
     .loc      (scrub.line.loc),
     .starved  (scrub.line.starved),
     .credit   (credit_q),
-    .two_ranks(two_ranks)
+    .two_ranks(two_ranks),
+    .past_last(past_last)
 );
