@@ -95,6 +95,13 @@ package mdc_pkg;
   localparam int REPLAY_HISTORY_W = 5;
   localparam int REPLAY_TAU_W = 8;
 
+  // Register windows of the units, in address order
+  localparam int NUM_CSR_WINDOWS = 4;
+  localparam int CSR_WINDOW_REPLAY = 0;
+  localparam int CSR_WINDOW_ERROR = 1;
+  localparam int CSR_WINDOW_POWER = 2;
+  localparam int CSR_WINDOW_PERF = 3;
+
   // Cycles a line has waited for admission, saturating
   localparam int ADMIT_AGE_W = 16;
 

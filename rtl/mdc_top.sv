@@ -221,10 +221,7 @@ module mdc_top
   mdc_admit_if admit_b_if[NUM_PORTS] ();
   mdc_rdret_if rdret_if[NUM_SUBCH] ();
   mdc_err_if err_if[NUM_SUBCH] ();
-  mdc_csr_if csr_replay_if ();
-  mdc_csr_if csr_error_if ();
-  mdc_csr_if csr_power_if ();
-  mdc_csr_if csr_perf_if ();
+  mdc_csr_if csr_if[NUM_CSR_WINDOWS] ();
 
   // ALERT replay between the schedulers and the DFI data paths
   mdc_issue_if sched_issue_if[NUM_SUBCH] ();
@@ -284,10 +281,7 @@ module mdc_top
       .idle             (block_idle),
       .int_set          (int_set),
       .irq              (irq),
-      .csr_replay       (csr_replay_if),
-      .csr_error        (csr_error_if),
-      .csr_power        (csr_power_if),
-      .csr_perf         (csr_perf_if)
+      .csr              (csr_if)
   );
 
   assign block_idle = (&port_idle) && (&subch_idle);
@@ -318,7 +312,7 @@ module mdc_top
       .row_bits         (map_cfg.row_bits),
       .err_a            (err_if[0]),
       .err_b            (err_if[1]),
-      .csr              (csr_error_if),
+      .csr              (csr_if[CSR_WINDOW_ERROR]),
       .int_corr         (err_int_corr),
       .int_uncorr       (err_int_uncorr),
       .int_poison       (err_int_poison),
@@ -331,7 +325,7 @@ module mdc_top
   mdc_init_seq u_init_seq (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .csr              (csr_power_if),
+      .csr              (csr_if[CSR_WINDOW_POWER]),
       .dfi_init_complete(dfi_init_complete),
       .two_ranks        (sched_cfg.two_ranks),
       .rank_state       (rank_state),
@@ -364,7 +358,7 @@ module mdc_top
   mdc_perf u_perf (
       .clk         (clk),
       .rst_n       (rst_sync_n),
-      .csr         (csr_perf_if),
+      .csr         (csr_if[CSR_WINDOW_PERF]),
       .subch_events(subch_events),
       .read_lines  (read_lines),
       .write_lines (write_lines),
@@ -725,7 +719,7 @@ module mdc_top
       .dfi_b        (dfi_issue_if[1]),
       .ctrl_a       (replay_if[0]),
       .ctrl_b       (replay_if[1]),
-      .csr          (csr_replay_if),
+      .csr          (csr_if[CSR_WINDOW_REPLAY]),
       .replay_failed(replay_failed),
       .fail_set      (replay_fail_set),
       .replay_running(replay_running),

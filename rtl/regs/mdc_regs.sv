@@ -38,10 +38,7 @@ module mdc_regs
     output logic irq,
 
     // Register windows of the units
-    mdc_csr_if.host csr_replay,
-    mdc_csr_if.host csr_error,
-    mdc_csr_if.host csr_power,
-    mdc_csr_if.host csr_perf
+    mdc_csr_if.host csr[NUM_CSR_WINDOWS]
 );
 
   localparam int DATA_W = 32;
@@ -59,12 +56,11 @@ module mdc_regs
   localparam int BATCH_W = 8;
   localparam int BATCH_CYCLES_W = 12;
   localparam int REFRESH_COUNT_W = 4;
-  localparam int NUM_WINDOWS = 4;
+  localparam int NUM_WINDOWS = NUM_CSR_WINDOWS;
   localparam int WINDOW_SHIFT = 9;
-  localparam logic [15:0] WINDOW_REPLAY = 16'h0600;
-  localparam logic [15:0] WINDOW_ERROR = 16'h0800;
-  localparam logic [15:0] WINDOW_POWER = 16'h0a00;
-  localparam logic [15:0] WINDOW_PERF = 16'h0c00;
+  localparam logic [NUM_WINDOWS-1:0][15:0] WINDOW_BASE = {
+    16'h0c00, 16'h0a00, 16'h0800, 16'h0600
+  };
 
   // Register layouts
   typedef struct packed {
@@ -372,20 +368,18 @@ module mdc_regs
     sel_raa_decrement = paddr == ADDR_RAA_DECREMENT;
     sel_hammer_window = paddr == ADDR_HAMMER_WINDOW;
     sel_hammer_limit = paddr == ADDR_HAMMER_LIMIT;
-    sel_window[0] = (paddr >> WINDOW_SHIFT) == (WINDOW_REPLAY >> WINDOW_SHIFT);
-    sel_window[1] = (paddr >> WINDOW_SHIFT) == (WINDOW_ERROR >> WINDOW_SHIFT);
-    sel_window[2] = (paddr >> WINDOW_SHIFT) == (WINDOW_POWER >> WINDOW_SHIFT);
-    sel_window[3] = (paddr >> WINDOW_SHIFT) == (WINDOW_PERF >> WINDOW_SHIFT);
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      sel_window[w] = (paddr >> WINDOW_SHIFT) == (WINDOW_BASE[w] >> WINDOW_SHIFT);
+    end
   end
 
   // Offer the address to the unit windows
-  assign csr_replay.addr = paddr;
-  assign csr_error.addr = paddr;
-  assign csr_power.addr = paddr;
-  assign csr_perf.addr = paddr;
-  assign window_hit = sel_window & {csr_perf.hit, csr_power.hit, csr_error.hit, csr_replay.hit};
-  assign window_rdata = {csr_perf.rdata, csr_power.rdata, csr_error.rdata, csr_replay.rdata};
-  assign window_refuse = {csr_perf.refuse, csr_power.refuse, csr_error.refuse, csr_replay.refuse};
+  for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_window_setup
+    assign csr[w].addr = paddr;
+    assign window_hit[w] = sel_window[w] && csr[w].hit;
+    assign window_rdata[w] = csr[w].rdata;
+    assign window_refuse[w] = csr[w].refuse;
+  end
 
   assign addr_static = sel_geometry || sel_refresh || sel_timing != '0 || sel_base_low != '0
       || sel_base_high != '0 || sel_size != '0 || sel_region_cfg != '0 || sel_fold != '0
@@ -605,34 +599,15 @@ module mdc_regs
   assign write_commit = access && pwrite && !pslverr;
 
   // Carry the access phase to the addressed window
-  assign csr_replay.access = access && selected.window[0];
-  assign csr_error.access = access && selected.window[1];
-  assign csr_power.access = access && selected.window[2];
-  assign csr_perf.access = access && selected.window[3];
-  assign csr_replay.commit = csr_replay.access && !pslverr;
-  assign csr_error.commit = csr_error.access && !pslverr;
-  assign csr_power.commit = csr_power.access && !pslverr;
-  assign csr_perf.commit = csr_perf.access && !pslverr;
-  assign csr_replay.write = pwrite;
-  assign csr_error.write = pwrite;
-  assign csr_power.write = pwrite;
-  assign csr_perf.write = pwrite;
-  assign csr_replay.access_addr = addr_q;
-  assign csr_error.access_addr = addr_q;
-  assign csr_power.access_addr = addr_q;
-  assign csr_perf.access_addr = addr_q;
-  assign csr_replay.wdata = write_word;
-  assign csr_error.wdata = write_word;
-  assign csr_power.wdata = write_word;
-  assign csr_perf.wdata = write_word;
-  assign csr_replay.strobe = pstrb;
-  assign csr_error.strobe = pstrb;
-  assign csr_power.strobe = pstrb;
-  assign csr_perf.strobe = pstrb;
-  assign csr_replay.enabled = ctrl_enable;
-  assign csr_error.enabled = ctrl_enable;
-  assign csr_power.enabled = ctrl_enable;
-  assign csr_perf.enabled = ctrl_enable;
+  for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_window_access
+    assign csr[w].access = access && selected.window[w];
+    assign csr[w].commit = access && selected.window[w] && !pslverr;
+    assign csr[w].write = pwrite;
+    assign csr[w].access_addr = addr_q;
+    assign csr[w].wdata = write_word;
+    assign csr[w].strobe = pstrb;
+    assign csr[w].enabled = ctrl_enable;
+  end
 
   // Control, interrupts and policy registers
   always_ff @(posedge clk) begin
