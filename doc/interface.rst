@@ -419,6 +419,18 @@ by deficit-weighted round robin with the ``PORT_WEIGHT`` values. Within the
 queue, urgent lines form a higher priority class than ordinary lines, and every
 entry older than ``SCHED.AGE_CAP`` cycles is served ahead of both.
 
+Lines of the first class, promoted scrub lines included (see Patrol scrub), are
+admitted oldest first. The age of a port line is the number of cycles it has
+waited for admission. The age of a scrub line counts from the credit that
+offered it: it is the number of cycles that the scrubber has offered the line,
+which starts once the scrubber holds a credit and the scrub line before it has
+been admitted. Ages stop at 65,535 and are compared as they stood in the cycle
+before. Equal ages go to the lower port number, and the scrubber loses every
+tie. In the cycle after a grant, the next line of the same source counts as the
+youngest. A port line past the age cap therefore waits only for first-class
+lines that are older than it, and a promoted scrubber never holds it past the
+completion bound.
+
 Read and write batching
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1038,10 +1050,17 @@ clears its credits, and the walk keeps its position.
 A scrub line is admitted at the lowest priority, after every port. Once its
 credits reach ``SCRUB_CTRL.PROMOTE`` (0 never promotes), the scrubber is
 promoted: its lines take part in the first admission class with lines past the
-age cap, and they are starved entries in the queue. A walk of ``n`` lines
-therefore completes within about ``n * INTERVAL`` cycles plus the completion
-bound under any traffic. Scrub lines obey the occupancy cap and the same-line
-order like any other line.
+age cap, oldest first (see Urgency and weights), and they are starved entries
+in the queue. Scrub lines obey the occupancy cap and the same-line order like
+any other line.
+
+A sub-channel reads at most one line every two cycles, so the scrubber cannot
+go faster than that whatever its interval. Without port traffic and with
+``REFRESH.ENABLE`` clear, a walk of ``n`` lines completes within
+``n * max(INTERVAL, 2) + 64`` cycles of running after the write that sets
+``INTERVAL``. Refresh and port traffic take bus cycles from the scrubber and
+lengthen the walk. A scrubber that falls behind its credits is promoted and
+keeps its place among the oldest lines.
 
 A walk is complete when its last line has been admitted. The walk count of the
 sub-channel (``SCRUB_WALKS``) then rises by one. The last lines of a walk can
