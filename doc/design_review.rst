@@ -182,18 +182,38 @@ marked open is listed with the known issues in the README.
    * - NR-5
      - An initialization-list RESET entry follows an MRW whose parity fails. ``dfi_reset_n`` falls before the MRW is replayed, and a WAIT count is not said to freeze during the replay.
      - Lost or reordered command
-     - Open. The sequencer and its WAIT should freeze with the schedulers, and RESET wait for the acknowledgement of every command before it.
-     - Open
+     - The sequencer and its WAIT count stop while the schedulers are frozen. A RESET entry waits until no ALERT is being handled and ``K`` cycles have passed since the last command on the DFI, so its bound is ``K + 4`` cycles after the last appearance of the MRW before it. After a failed replay it no longer waits.
+     - ``test_top_init_alert.alert_on_mrw_before_reset_and_wait``; freeze and reset-level assertions in the sequencer checker
    * - NR-6
      - The end of the consecutive-ALERT window was given one cycle apart in two sentences, which decides between a replay and a failure at ``ALERT_LIMIT`` 2.
      - Verification blocked
      - One rule in the specification and the RTL: a new ALERT is judged against the count of the cycle after its falling edge.
      - ``test_top_replay.model_consecutive_count_clears_at_acknowledgement``; ``dv/unit/replay``
-   * - NR-7 to NR-13, NR-16 to NR-18
-     - Gaps in the specification: a re-read line corrected only at a retired device, a re-read ending a write batch, the slot order of power entry against refresh, the MANAGE request as a level or an edge, the width of the REFI field, the scrub walk bound below an interval of 2, the width of a reset pulse, an idle bank index held back by the refresh round, entry and exit bounds during a replay freeze, and lowering ``SCRUB_ROWS.LAST`` during a walk.
+   * - NR-7
+     - A re-read line that erasure decoding finds correct only at the retired device is both logged and not logged, so ``LOG_STATUS.COUNT`` and ``RETRY_GOOD`` have two readings.
+     - Verification blocked
+     - The erasure exemption covers the verdict only. Such a line is logged with ``VERDICT`` 0 and ``RETRIED`` 1, with the retired device and its syndromes, and counted in ``RETRY_GOOD``, as the RTL already did.
+     - No directed test yet
+   * - NR-8 to NR-11, NR-16, NR-17
+     - Gaps in the specification: a re-read ending a write batch, the slot order of power entry against refresh, the MANAGE request as a level or an edge, the width of the REFI field, an idle bank index held back by the refresh round, and entry and exit bounds during a replay freeze.
      - Verification blocked
      - Open
      - Open
+   * - NR-12
+     - The walk bound cannot hold below an interval of 2, and a promoted scrubber has no order against port lines past the age cap.
+     - Verification blocked
+     - The bound is ``n * max(INTERVAL, 2) + 64`` cycles without port traffic and with refresh off. The first admission class is served oldest first, a scrub line aged from the cycle its credit offered it, and the arbiter keeps the age order in a register so that the compare stays off the grant path.
+     - Oldest-first assertions in the admission checker; ``dv/unit/subch``; no directed test of the walk bound or the order in the suite yet
+   * - NR-13
+     - The width of a reset pulse made with RESET, WAIT, RESET has no lower bound.
+     - Verification blocked
+     - A WAIT of ``n`` right after a RESET entry holds the next entry of any kind, RESET included, for ``n`` cycles after ``dfi_reset_n`` changes, as the RTL already did.
+     - ``test_top_init_alert`` (a 600-cycle pulse); ``test_top_init.bring_up_list``
+   * - NR-18
+     - Lowering ``SCRUB_ROWS.LAST`` below the row in progress has no defined outcome.
+     - Verification blocked
+     - The next scrub line admitted ends the walk, counts in ``SCRUB_WALKS`` and is followed by row 0.
+     - Restart assertion in the scrubber checker; no directed test yet
    * - NR-14
      - The activation limiter's sub-window timer kept running during a replay freeze, so replayed activates could fall into a later sub-window than their originals.
      - Hammer limit exceeded
