@@ -215,7 +215,8 @@ module mdc_init_seq
   // A failed replay never acknowledges anything, and nothing reaches the DRAM after it.
   assign settled = replay_failed || (!replay_running && quiet_q >= ack_cycles);
 
-  // Run the command list
+  // Run the command list, stopping with the schedulers
+  // A start that arrives during a freeze is still taken, because the write is not refused.
   assign list_start = seq_q == SEQ_EXEC && !replay_freeze
       && opcode_e'(entry_q[31:OPCODE_LSB]) == OP_MRW;
 
@@ -229,7 +230,7 @@ module mdc_init_seq
       entry_q <= '0;
       wait_q <= '0;
       reset_level_q <= 1'b1;
-    end else if (!replay_freeze) begin
+    end else if (seq_q == SEQ_IDLE || !replay_freeze) begin
       unique case (seq_q)
         SEQ_IDLE: begin
           if (start_commit) begin
