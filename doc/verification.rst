@@ -190,6 +190,11 @@ Tests
      - A DDR5 bring-up list with the list checker, refusals while it runs, a
        one-rank list, an illegal entry and a list without DONE, run-time MRW
        under traffic and to sleeping ranks
+   * - ``dv/tests/test_top_init_alert.py``
+     - ALERTs on list MRWs: the MRW right before a RESET entry is replayed
+       before ``dfi_reset_n`` falls and within ``K + 4`` cycles of it, the
+       reset pulse of RESET, WAIT 600, RESET lasts 600 cycles, and a WAIT
+       counts from the copy of the MRW before it
    * - ``dv/tests/test_top_regs.py``
      - Every register after reset, random writes with random strobes and
        read-back of every writable field, static registers refused while
