@@ -743,8 +743,13 @@ Refresh
 
 The block keeps a refresh debt per rank and bank index (bank ``b`` of every
 bank group of the rank, eight banks). With ``REFRESH.ENABLE`` set, every debt
-grows by one every ``floor(T_REFI / 4)`` cycles of scheduling, counted from the
-cycle scheduling begins. A REFAB lowers the four debts of its rank by one, and a
+grows by one every ``floor(T_REFI / 4)`` cycles, counted from the cycle
+scheduling first begins after reset. The interval count of a rank then runs in
+every cycle, also while ``CTRL.ENABLE`` is 0, and pauses only while the rank is
+in self-refresh. The interval is held in 14 bits and is never clamped like the
+other converted timing values, so every value of the 16-bit ``T_REFI`` field
+(up to 65,535 tCK, an interval of 16,383 cycles) takes effect as written. A
+new ``T_REFI`` applies from the next interval of each rank. A REFAB lowers the four debts of its rank by one, and a
 REFSB lowers the debt of its own rank and bank index by one. ``REFRESH.SAME_BANK`` selects the command.
 
 In all-bank mode (``SAME_BANK`` 0) a rank is refreshed with REFAB as soon as no
@@ -771,13 +776,19 @@ within a round is free. A REFAB does not count toward the round.
 Because the debts grow together, the index that a round has not reached yet
 always carries the largest debt, and a forced refresh never waits for the
 round. A device model may therefore check, for every rank and bank index, that
-the refreshes issued by cycle ``T`` after scheduling begins (a REFAB counts once
-for each of the four indexes of its rank, a REFSB for its own index) number at
-least ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``. A rank or bank index that
-has no queued request when a refresh becomes owed is refreshed as soon as the
-timing rules allow, whatever the other rank is doing, so its count falls at
-most one behind. Power-down and self-refresh change these rules as the section
-on them describes.
+the refreshes issued by cycle ``T`` after scheduling first begins (a REFAB counts
+once for each of the four indexes of its rank, a REFSB for its own index) number
+at least ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``. ``T`` counts every
+cycle, those with ``CTRL.ENABLE`` at 0 included, and leaves out only the cycles
+that the rank spends in self-refresh (see Refresh in power-down and
+self-refresh). A rank or bank index that has no queued request when a refresh
+becomes owed is refreshed as soon as the timing rules and, in same-bank mode,
+the round allow, whatever the other rank is doing. In all-bank mode its count
+therefore falls at most one behind. In same-bank mode one busy bank index can
+hold the idle indexes of its rank back by up to ``POSTPONE_MAX - 1`` intervals,
+because the round sends no second REFSB to an index before the busy one has
+had its first, and the busy index is forced at ``POSTPONE_MAX``. Power-down and
+self-refresh change these rules as the section on them describes.
 
 ``REFRESH`` is a static register, so the mode can change only while
 ``CTRL.ENABLE`` is 0. The debts and the round are kept across a switch. After a
@@ -1232,8 +1243,8 @@ Both reset to 0, so power management is off after reset.
 Idle count
 ~~~~~~~~~~
 
-The idle count of a rank is 0 in every cycle in which scheduling has not begun,
-in which a queue entry of the sub-channel targets the rank, or in which a
+The idle count of a rank is 0 in every cycle in which the block is not
+scheduling, in which a queue entry of the sub-channel targets the rank, or in which a
 run-time MRW to the rank is waiting. In every other cycle it rises by one, up to
 ``2^24 - 1``. A queue entry targets its rank from its admission until it is
 freed, so the count is 0 in every cycle in which the block issues ACT, RD or WR
@@ -1319,9 +1330,35 @@ rank in power-down or self-refresh leaves that state with its contents lost.
 After reset every rank is active. An access that arrives in the first cycle
 after reset is held until scheduling begins and is then served normally.
 
-While scheduling is stopped (``CTRL.ENABLE`` cleared), no power command issues
-and every rank keeps its state. The rules above apply again when scheduling
-resumes.
+Every change of a static register needs ``CTRL.ENABLE`` at 0, and the timing
+registers among them are rewritten while it is 0, so the block times no DRAM
+command while you change them. Instead it keeps the data safe in self-refresh.
+When you clear ``ENABLE`` after scheduling has begun, the block stops
+scheduling queued requests and brings every populated rank into self-refresh:
+
+#. commands already chosen issue,
+#. forced refreshes and blocked refresh-management requests are served as
+   usual,
+#. each rank in power-down leaves it with PDX,
+#. each rank is closed with PREAB when a bank of it is open, and SRE follows.
+
+These commands keep every rule of the timing table with the register values
+from before the stop. A rank already in self-refresh stays there. The debt at
+SRE is carried as for any self-refresh, so the time spent disabled adds nothing
+to it. ``STATUS.STOPPING`` is 1 from the write that clears ``ENABLE`` until
+every populated rank of both sub-channels is in self-refresh, and a write to a
+static register is refused with ``PSLVERR`` while it is 1. Poll it until it
+reads 0 before you write a static register. Clearing ``ENABLE`` before
+scheduling has begun issues nothing, and ``STOPPING`` falls again in the next
+cycle.
+
+While the block is stopped it issues no DRAM command. No rank leaves
+self-refresh, whatever you write, and queued and newly accepted requests wait.
+When you set ``ENABLE`` again, scheduling resumes and every rank leaves
+self-refresh with SRX, because its idle count starts again from 0. The SRX and
+everything after it use the registers as you left them, and the first command
+to the rank keeps ``T_XS`` after its SRX. A refresh that the new
+``REFRESH.POSTPONE_MAX`` makes forced is issued after the SRX.
 
 Run-time mode-register writes
 -----------------------------
@@ -1647,15 +1684,16 @@ register, field, reset value and access. It is generated from the register
 description.
 
 * Registers marked static (timing, geometry, refresh, region and fold) can be
-  written only while ``CTRL.ENABLE`` is 0. A write to them while it is 1 is
-  refused with ``PSLVERR`` and has no effect.
+  written only while ``CTRL.ENABLE`` and ``STATUS.STOPPING`` are 0. A write to
+  them while either is 1 is refused with ``PSLVERR`` and has no effect.
 * An access to an unmapped address is refused with ``PSLVERR``. A read returns
   0.
 * A write that sets ``CTRL.ENABLE`` while ``STATUS.DIV_BUSY`` is 1 is refused.
 * An address that is not a multiple of 4 is unmapped.
 * Writes honour ``pstrb``. ``INT_STATUS`` bits are cleared by writing 1.
 * A converted timing value that does not fit its 10-bit cycle field is clamped
-  to 1023 cycles.
+  to 1023 cycles. The refresh interval ``floor(T_REFI / 4)`` is the exception,
+  with a 14-bit field (see Refresh).
 * Fields marked wo are triggers. Writing 1 acts once, and they read as 0.
 * The initialization sequencer, the run-time MRW register and the counters
   refuse the accesses that their sections list.
@@ -1708,6 +1746,10 @@ resource, and what happens.
      - The rank leaves power-down and is refreshed, then enters again.
    * - A refresh interval ends in self-refresh
      - Nothing is owed for it, and the debt from before SRE is kept.
+   * - ``CTRL.ENABLE`` is cleared while requests are queued
+     - The requests wait, every rank enters self-refresh, and the requests are
+       served after ``ENABLE`` is set again and their rank has left
+       self-refresh.
    * - A run-time MRW meets queued requests for its rank
      - The MRW issues after the commands already chosen, and the requests
        follow it. The order against requests admitted while it waits is the

@@ -213,6 +213,7 @@ module mdc_top
   timing_cyc_t tcyc;
   logic [NUM_PORTS-1:0] port_idle;
   logic [NUM_SUBCH-1:0] subch_idle;
+  logic [NUM_SUBCH-1:0] subch_stopped;
   logic block_idle;
   logic [NUM_INTERRUPTS-1:0] int_set;
 
@@ -279,6 +280,7 @@ module mdc_top
       .dfi_reset_n      (regs_dram_reset_n),
       .dfi_init_complete(dfi_init_complete),
       .idle             (block_idle),
+      .stopped          (&subch_stopped),
       .int_set          (int_set),
       .irq              (irq),
       .csr_replay       (csr_replay_if),
@@ -658,6 +660,7 @@ module mdc_top
       .sr_idle         (sr_idle),
       .mrw             (mrw_if[0]),
       .rank_state      (rank_state[0]),
+      .stopped         (subch_stopped[0]),
       .events          (subch_events[0])
   );
 
@@ -698,6 +701,7 @@ module mdc_top
       .sr_idle         (sr_idle),
       .mrw             (mrw_if[1]),
       .rank_state      (rank_state[1]),
+      .stopped         (subch_stopped[1]),
       .events          (subch_events[1])
   );
 

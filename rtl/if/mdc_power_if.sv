@@ -10,7 +10,10 @@ interface mdc_power_if;
   logic inject_valid;
   dfi_cmd_t inject_cmd;
 
-  modport unit(output rank_hold, output inject_valid, output inject_cmd);
+  // Ranks are being put into self-refresh after the block was disabled
+  logic parking;
 
-  modport sched(input rank_hold, input inject_valid, input inject_cmd);
+  modport unit(output rank_hold, output inject_valid, output inject_cmd, output parking);
+
+  modport sched(input rank_hold, input inject_valid, input inject_cmd, input parking);
 endinterface

@@ -20,6 +20,7 @@ package mdc_reg_pkg;
   localparam logic [0:0] RESET_STATUS_RUNNING = 1'd0;
   localparam logic [0:0] RESET_STATUS_DIV_BUSY = 1'd0;
   localparam logic [0:0] RESET_STATUS_IDLE = 1'd1;
+  localparam logic [0:0] RESET_STATUS_STOPPING = 1'd0;
 
   // Interrupt status, write one to clear
   localparam logic [15:0] ADDR_INT_STATUS = 16'h0008;

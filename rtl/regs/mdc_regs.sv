@@ -32,6 +32,7 @@ module mdc_regs
     output logic dfi_reset_n,
     input  logic dfi_init_complete,
     input  logic idle,
+    input  logic stopped,
 
     // Interrupts
     input logic [NUM_INTERRUPTS-1:0] int_set,
@@ -75,7 +76,8 @@ module mdc_regs
   } ctrl_reg_t;
 
   typedef struct packed {
-    logic [27:0] reserved;
+    logic [26:0] reserved;
+    logic stopping;
     logic idle;
     logic div_busy;
     logic running;
@@ -294,6 +296,7 @@ module mdc_regs
   logic [15:0] addr_q;
   logic mapped_q;
   logic static_q;
+  logic stopping;
   logic [DATA_W-1:0] held_word;
   logic access;
   logic enable_request;
@@ -428,6 +431,7 @@ module mdc_regs
     status_word.running = ctrl_enable && dfi_init_complete;
     status_word.div_busy = div_busy;
     status_word.idle = idle;
+    status_word.stopping = stopping;
     int_status_word = '0;
     int_status_word.events = int_status;
     int_enable_word = '0;
@@ -571,7 +575,7 @@ module mdc_regs
     pslverr = 1'b0;
     if (access) begin
       if (!mapped_q) pslverr = 1'b1;
-      if (pwrite && static_q && ctrl_enable) pslverr = 1'b1;
+      if (pwrite && static_q && (ctrl_enable || stopping)) pslverr = 1'b1;
       if (pwrite && selected.ctrl && enable_request && div_busy) pslverr = 1'b1;
       if ((selected.window & window_refuse) != '0) pslverr = 1'b1;
     end
@@ -889,6 +893,17 @@ module mdc_regs
       .t_mrw(timing_tck[timing_slot(ADDR_T_MRW)]),
       .tcyc(tcyc)
   );
+
+  // Refuse static writes until every rank has reached self-refresh after a disable
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stopping <= 1'b0;
+    end else if (write_commit && selected.ctrl) begin
+      stopping <= (stopping || ctrl_enable) && !write_ctrl.enable;
+    end else if (stopped) begin
+      stopping <= 1'b0;
+    end
+  end
 
   // Drive the configuration outputs
   // Register the run bit, because it fans out to every scheduler and limiter

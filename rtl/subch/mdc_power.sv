@@ -6,6 +6,7 @@ module mdc_power
     input logic clk,
     input logic rst_n,
     input logic scheduling,
+    input logic started,
     input logic two_ranks,
     input logic [PD_IDLE_W-1:0] pd_idle,
     input logic [IDLE_COUNT_W-1:0] sr_idle,
@@ -16,7 +17,8 @@ module mdc_power
     mdc_issue_if.dst issue,
     mdc_mrw_if.dst mrw,
     mdc_power_if.unit power,
-    output power_state_e [NUM_RANKS-1:0] rank_state
+    output power_state_e [NUM_RANKS-1:0] rank_state,
+    output logic stopped
 );
 
   // Cycles from the hold to the last scheduler command of the rank and its timing
@@ -45,6 +47,7 @@ module mdc_power
   logic [NUM_RANKS-1:0] mrw_wait;
   logic [NUM_RANKS-1:0] requested;
   logic [NUM_RANKS-1:0] owes;
+  logic [NUM_RANKS-1:0] urgent;
   logic [NUM_RANKS-1:0] target_pd_q;
   logic [NUM_RANKS-1:0] target_sr_q;
   logic [NUM_RANKS-1:0] want_pd_q;
@@ -56,6 +59,12 @@ module mdc_power
   // Rank state as the engine sees it
   power_state_e [NUM_RANKS-1:0] state_q;
   logic [NUM_RANKS-1:0] hold_q;
+
+  // Stop into self-refresh while disabled
+  logic park;
+  logic parking;
+  logic parked;
+  logic stopped_q;
 
   // Engine
   engine_e engine_q;
@@ -83,6 +92,8 @@ module mdc_power
   dfi_cmd_t step_cmd;
 
   assign populated = {two_ranks, 1'b1};
+  assign park = started && !scheduling;
+  assign parking = park && !stopped_q;
 
   // Find requests and owed work per rank
   always_comb begin
@@ -92,6 +103,8 @@ module mdc_power
       // Same-bank mode wakes a rank only for a forced refresh, because it has no due flag
       owes[r] = refresh.ref_due[r] || refresh.ref_force[r] || (refresh.sb_force[r] != '0)
           || (refresh.rfm_req[r] != '0) || (refresh.bank_act_block[r] != '0);
+      urgent[r] = refresh.ref_force[r] || (refresh.sb_force[r] != '0)
+          || (refresh.bank_act_block[r] != '0);
     end
   end
 
@@ -137,7 +150,8 @@ module mdc_power
         logic want_pd;
         logic want_sr;
         quiet   = scheduling && populated[r] && !requested[r] && !owes[r];
-        want_sr = quiet && target_sr_q[r];
+        // A stopping block sends every rank to self-refresh once nothing is forced on it
+        want_sr = (quiet && target_sr_q[r]) || (parking && populated[r] && !urgent[r]);
         want_pd = quiet && target_pd_q[r] && !target_sr_q[r];
         want_pd_q[r] <= want_pd;
         want_sr_q[r] <= want_sr;
@@ -148,7 +162,7 @@ module mdc_power
             enter_q[r]  <= 1'b0;
           end
           POWER_SELF_REFRESH: begin
-            exit_q[r]   <= !scheduling || requested[r] || !target_sr_q[r];
+            exit_q[r]   <= scheduling && (requested[r] || !target_sr_q[r]);
             deepen_q[r] <= 1'b0;
             enter_q[r]  <= 1'b0;
           end
@@ -168,14 +182,14 @@ module mdc_power
     start_job = JOB_EXIT;
     start_rank = '0;
     for (int r = NUM_RANKS - 1; r >= 0; r--) begin
-      if (scheduling && enter_q[r]) begin
+      if ((scheduling || parking) && enter_q[r]) begin
         start = 1'b1;
         start_job = want_sr_q[r] ? JOB_ENTER_SR : JOB_ENTER_PD;
         start_rank = RANK_W'(r);
       end
     end
     for (int r = NUM_RANKS - 1; r >= 0; r--) begin
-      if (scheduling && deepen_q[r]) begin
+      if ((scheduling || parking) && deepen_q[r]) begin
         start = 1'b1;
         start_job = JOB_ENTER_SR;
         start_rank = RANK_W'(r);
@@ -187,7 +201,7 @@ module mdc_power
       start_rank = mrw.rank;
     end
     for (int r = NUM_RANKS - 1; r >= 0; r--) begin
-      if (scheduling && exit_q[r]) begin
+      if ((scheduling || parking) && exit_q[r]) begin
         start = 1'b1;
         start_job = JOB_EXIT;
         start_rank = RANK_W'(r);
@@ -308,6 +322,29 @@ module mdc_power
     end
   end
 
+  // Note when every populated rank has reached self-refresh after a stop
+  always_comb begin
+    parked = park && engine_q == ENGINE_IDLE && !start && !mrw.valid;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (populated[r] && state_q[r] != POWER_SELF_REFRESH) begin
+        parked = 1'b0;
+      end
+    end
+  end
+
+  // Start no further job until scheduling resumes, because the registers may change
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stopped_q <= 1'b0;
+    end else if (!park) begin
+      stopped_q <= 1'b0;
+    end else if (parked) begin
+      stopped_q <= 1'b1;
+    end
+  end
+
+  assign stopped = !started || parked || stopped_q;
+  assign power.parking = parking;
   assign power.rank_hold = hold_q;
   assign power.inject_valid = inject_valid_q;
   assign power.inject_cmd = inject_cmd_q;

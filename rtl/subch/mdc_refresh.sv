@@ -10,6 +10,7 @@ module mdc_refresh
     input sched_cfg_t cfg,
     input timing_cyc_t tcyc,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic started,
     input logic freeze,
     mdc_issue_if.dst issue,
     mdc_refresh_if.manager req
@@ -45,7 +46,8 @@ module mdc_refresh
   logic [NUM_RANKS-1:0][NUM_BANK-1:0] visited_q;
   logic [NUM_RANKS-1:0][NUM_BANK-1:0] visited_d;
 
-  assign run = cfg.enable && cfg.refresh_enable;
+  // Keep counting while disabled, because the ranks hold data until they reach self-refresh
+  assign run = started && cfg.refresh_enable;
   assign all_bank_run = run && !cfg.refresh_same_bank;
   assign same_bank_run = run && cfg.refresh_same_bank;
   assign postpone_limit = DEBT_W'(cfg.ref_postpone_max);

@@ -367,7 +367,8 @@ module mdc_sched
           forced = refresh.sb_force[rank][slot];
           blocked = index_blocked[rank][slot];
         end
-        ready = ready && run && !issued_ranks[rank];
+        // A stopping block still serves forced refreshes and blocked refresh management
+        ready = ready && !issued_ranks[rank] && (run || (power.parking && (forced || blocked)));
         if (ready && forced) begin
           found_forced = 1'b1;
           forced_cmd = cmd;
@@ -543,7 +544,7 @@ module mdc_sched
       row_bank_hot_d = maint_banks_q;
       row_rank_hot_d = maint_rank_hot_q;
     end
-    row_valid_d = row_valid_d && run;
+    row_valid_d = row_valid_d && (run || (power.parking && maint_ok && maint_urgent_q));
 
     // Give the row slot to power and mode-register commands first
     if (inject_now) begin

@@ -51,6 +51,7 @@ module mdc_subch
     input logic [IDLE_COUNT_W-1:0] sr_idle,
     mdc_mrw_if.dst mrw,
     output power_state_e [NUM_RANKS-1:0] rank_state,
+    output logic stopped,
 
     // Events for the performance counters
     output subch_events_t events
@@ -68,6 +69,8 @@ module mdc_subch
   mdc_timing_if power_timing_if ();
   logic [1:0] freeze_after_q;
   logic power_gate;
+  logic started_q;
+  logic power_stopped;
 
   logic [NUM_RANKS-1:0] rank_idle;
   // Patrol scrubber
@@ -103,6 +106,19 @@ module mdc_subch
   end
 
   assign power_gate = replay.freeze || freeze_after_q != '0;
+
+  // Note that scheduling has begun since reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else if (sched_cfg.enable) begin
+      started_q <= 1'b1;
+    end
+  end
+
+  // Report the stop only once a held power command has left
+  assign stopped = power_stopped && !power_gate;
+
   assign power_timing_if.bank_act_ok = power_gate ? '0 : timing_if.bank_act_ok;
   assign power_timing_if.bank_pre_ok = power_gate ? '0 : timing_if.bank_pre_ok;
   assign power_timing_if.bank_rd_ok = power_gate ? '0 : timing_if.bank_rd_ok;
@@ -174,6 +190,7 @@ module mdc_subch
       .clk         (clk),
       .rst_n       (rst_n),
       .scheduling  (sched_cfg.enable),
+      .started     (started_q),
       .two_ranks   (sched_cfg.two_ranks),
       .pd_idle     (pd_idle),
       .sr_idle     (sr_idle),
@@ -184,7 +201,8 @@ module mdc_subch
       .issue       (issue_if),
       .mrw         (mrw),
       .power       (power_if),
-      .rank_state  (rank_state)
+      .rank_state  (rank_state),
+      .stopped     (power_stopped)
   );
 
   // Performance events
@@ -212,13 +230,14 @@ module mdc_subch
 
   // Refresh and row-hammer manager
   mdc_refresh u_refresh (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (sched_cfg),
-      .tcyc (tcyc),
-      .freeze(replay.freeze),
-      .issue(issue_if),
-      .req  (refresh_if)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (sched_cfg),
+      .tcyc   (tcyc),
+      .started(started_q),
+      .freeze (replay.freeze),
+      .issue  (issue_if),
+      .req    (refresh_if)
   );
 
   // Write data buffer

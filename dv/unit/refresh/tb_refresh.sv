@@ -6,6 +6,7 @@ module tb_refresh
     input logic clk,
     input logic rst_n,
     input logic enable,
+    input logic started,
     input logic refresh_enable,
     input logic same_bank,
     input logic [3:0] postpone_max,
@@ -73,6 +74,7 @@ module tb_refresh
       .rst_n(rst_n),
       .cfg  (cfg),
       .tcyc (tcyc),
+      .started(started),
       .freeze(1'b0),
       .issue(issue.dst),
       .req  (req.manager)

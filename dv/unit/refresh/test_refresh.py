@@ -71,7 +71,8 @@ class HammerModel:
 class RefreshModel:
     """Debt per rank and bank index: one refresh owed per completed interval of running cycles.
 
-    The interval count of a rank stops while the rank is in self-refresh.
+    The interval count starts when scheduling first begins, keeps running while the block is
+    disabled, and stops while the rank is in self-refresh.
     A REFAB pays one refresh of every bank index of its rank, a REFSB one of its own index.
     REFSB goes in rounds: only to an index with the fewest REFSB commands of its rank.
     """
@@ -80,7 +81,7 @@ class RefreshModel:
         self.debt = [[0] * NUM_BANK for _ in range(NUM_RANKS)]
         self.same_bank_count = [[0] * NUM_BANK for _ in range(NUM_RANKS)]
         self.self_refresh = [False] * NUM_RANKS
-        self.running_cycles = [0] * NUM_RANKS
+        self.remaining = [0] * NUM_RANKS
         self.outputs = (0, 0, 0, 0, 0)
 
     def in_round(self, rank, index):
@@ -88,14 +89,15 @@ class RefreshModel:
         return counts[index] == min(counts)
 
     def cycle(self, run, same_bank, refi, postpone, pullin, kind, rank, bank=0):
+        # Count each interval down, so that a new interval length starts with the next interval
         ticks = []
         for r in range(NUM_RANKS):
             counting = run and not self.self_refresh[r]
-            ticks.append(counting and refi > 0 and (self.running_cycles[r] + 1) % refi == 0)
+            ticks.append(counting and self.remaining[r] == 1)
             if not run:
-                self.running_cycles[r] = 0
+                self.remaining[r] = refi
             elif counting:
-                self.running_cycles[r] += 1
+                self.remaining[r] = refi if self.remaining[r] <= 1 else self.remaining[r] - 1
         if kind == REFSB:
             assert self.in_round(rank, bank), f"REFSB to bank index {bank} of rank {rank} outside its round"
             self.same_bank_count[rank][bank] += 1
@@ -130,6 +132,7 @@ class Bench:
         self.hammer = HammerModel()
         self.config = {
             "enable": 0,
+            "started": 0,
             "refresh_enable": 1,
             "same_bank": 0,
             "postpone_max": 4,
@@ -157,8 +160,12 @@ class Bench:
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
+        # The cycle after reset is not started, so the interval count holds the reset value of refi
+        self.model.remaining = [self.config["refi"]] * NUM_RANKS
 
     def apply(self):
+        # Scheduling stays begun once enabled, as in the sub-channel
+        self.config["started"] = int(self.config["started"] or self.config["enable"])
         for name, value in self.config.items():
             getattr(self.dut, name).value = value
 
@@ -194,7 +201,7 @@ class Bench:
         self.apply()
         self.drive(kind, rank, bg, bank)
         config = self.config
-        run = config["enable"] and config["refresh_enable"]
+        run = config["started"] and config["refresh_enable"]
         self.model.cycle(run, config["same_bank"], config["refi"], config["postpone_max"], config["pullin_max"],
                          kind, rank, bank)
         self.hammer.cycle(config, kind, rank, bg, bank)

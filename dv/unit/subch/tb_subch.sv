@@ -86,6 +86,7 @@ module tb_subch
   mdc_err_if err ();
   mdc_mrw_if mrw ();
   power_state_e [NUM_RANKS-1:0] rank_state;
+  logic stopped;
   subch_events_t events;
 
   // Run without power-down, self-refresh or run-time mode-register writes
@@ -209,6 +210,7 @@ module tb_subch
       .sr_idle         ('0),
       .mrw             (mrw.dst),
       .rank_state      (rank_state),
+      .stopped         (stopped),
       .events          (events)
   );
 
