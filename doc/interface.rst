@@ -695,6 +695,14 @@ offset of the two commands of the rule (``cdiv(n) = ceil(n / 4)``, never below
      - rank
      - ``T_RFMSB``
      - ``cdiv(RFMSB)``
+   * - REFSB; PDE, SRE or MRW
+     - rank
+     - ``T_RFCSB``
+     - ``cdiv(RFCSB)``
+   * - RFMSB; PDE, SRE or MRW
+     - rank
+     - ``T_RFMSB``
+     - ``cdiv(RFMSB)``
    * - MRW, any (MRW included)
      - rank
      - ``max(T_MRD, T_MRW)``

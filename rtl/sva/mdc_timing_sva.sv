@@ -271,6 +271,19 @@ module mdc_timing_sva
         CMD_SRX: fail[RULE_SR_MIN] = early(h.sre[r], now, t.sr_min);
         default: ;
       endcase
+
+      // Power entry and mode-register writes follow the rules of a refresh
+      if (cmd.kind inside {CMD_PDE, CMD_SRE, CMD_MRW}) begin
+        for (int i = 0; i < BANKS_PER_RANK; i++) begin
+          fail[RULE_REF_AFTER_PRE] |= early(h.pre[r][i], now, t.pre_to_act);
+          fail[RULE_REF_AFTER_RDA] |= early(h.rda[r][i], now, t.rda_to_act);
+          fail[RULE_REF_AFTER_WRA] |= early(h.wra[r][i], now, t.wra_to_act);
+        end
+        for (int i = 0; i < NUM_BANK; i++) begin
+          fail[RULE_REF_AFTER_REFSB] |= early(h.refsb[r][i], now, t.refsb_to_any);
+          fail[RULE_REF_AFTER_RFMSB] |= early(h.rfmsb[r][i], now, t.rfmsb_to_any);
+        end
+      end
     end
     return fail;
   endfunction

@@ -449,3 +449,40 @@ async def test_directed_spaced_activates(dut):
         await bench.step()
     assert bench.outputs["rank_act_spaced_ok"] == 0, bench.outputs
     dut._log.info("checked %d cycles against the model", bench.checked)
+
+
+@cocotb.test()
+async def test_directed_same_bank_to_power(dut):
+    """PDE, SRE and MRW wait tRFCsb after REFSB and tRFMsb after RFMSB, and the checker flags them earlier."""
+    layout = timing_layout()
+    timing = {name: 0 for name, _ in layout}
+    timing.update(refsb_to_any=20, refsb_to_other=6, rfmsb_to_any=14)
+    bench = Bench(dut, timing, seed=7)
+    bench.checker = dut.u_timing.u_timing_sva
+    await bench.start()
+    bench.checker.checks_off.value = 1
+    for kind, length in ((REFSB, 20), (RFMSB, 14)):
+        dut._log.info("%s to bank index 2 of rank 1, then watch the rank's entry readiness",
+                      "REFSB" if kind == REFSB else "RFMSB")
+        await bench.step(row=Cmd(kind, 1, 0, 2))
+        seen = []
+        for _ in range(length + 4):
+            await bench.step()
+            seen.append(bench.outputs["rank_ref_ok"] >> 1 & 1)
+        rise = seen.index(1) + 1
+        dut._log.info("PDE, SRE and MRW ready %d cycles after it", rise)
+        assert rise == length - 2, rise
+
+    # Issue each early on purpose and expect the checker to name the rule
+    for kind in (PDE, SRE, MRW):
+        await bench.step(row=Cmd(REFSB, 0, 0, 3))
+        for _ in range(3):
+            await bench.step()
+        faults = await bench.step(row=Cmd(kind, 0))
+        dut._log.info("command %d four cycles after REFSB: checker flags %s", kind, sorted(faults))
+        assert "ref_after_refsb" in faults, faults
+        for _ in range(24):
+            await bench.step()
+    dut._log.info("checked %d cycles against the model", bench.checked)
+    await bench.reset(2)
+    bench.checker.checks_off.value = 0

@@ -232,6 +232,14 @@ class TimingModel:
         elif cmd.kind in (PDE, SRE):
             check("pd_after_rd", ("rd_rank", r))
             check("pd_after_wr", ("wr_rank", r))
+        # Power entry and mode-register writes keep the rules of a refresh
+        if cmd.kind in (PDE, SRE, MRW):
+            check("ref_after_pre", ("pre_rank", r))
+            check("ref_after_rda", ("rda_rank", r))
+            check("ref_after_wra", ("wra_rank", r))
+            for index in range(NUM_BANK):
+                check("ref_after_refsb", ("refsb", r, index))
+                check("ref_after_rfmsb", ("rfmsb", r, index))
         elif cmd.kind == PDX:
             check("pd_min", ("pde", r))
         elif cmd.kind == SRX:
