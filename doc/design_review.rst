@@ -172,8 +172,8 @@ marked open is listed with the known issues in the README.
    * - NR-3
      - Every change of a static register needs ``CTRL.ENABLE`` at 0, and refresh stops while it is 0, so a disable longer than the remaining postponement leaves the DRAM unrefreshed too long.
      - Silent corruption
-     - Open. Refresh should keep running, or every rank enter self-refresh, while the block is disabled after scheduling has begun.
-     - Open
+     - Clearing ``ENABLE`` after scheduling has begun brings every populated rank into self-refresh, after the forced refreshes, and ``STATUS.STOPPING`` refuses static writes until all are there. Nothing is timed with half-written registers, because the block issues no command while stopped. The interval count runs in every cycle outside self-refresh, disabled cycles included, and every rank leaves self-refresh when ``ENABLE`` is set again.
+     - ``test_top_disable`` (eight intervals disabled under load and in power-down with a mode switch, longest gap between refreshes outside self-refresh checked at the DFI); the device model's refresh check; ``dv/unit/refresh``
    * - NR-4
      - With ``RAA_DECREMENT`` at its reset value 0 and ``RAA.BLOCK`` set, refresh management never lowers a blocked counter, and the bank stays blocked.
      - Hang
@@ -189,11 +189,41 @@ marked open is listed with the known issues in the README.
      - Verification blocked
      - One rule in the specification and the RTL: a new ALERT is judged against the count of the cycle after its falling edge.
      - ``test_top_replay.model_consecutive_count_clears_at_acknowledgement``; ``dv/unit/replay``
-   * - NR-7 to NR-13, NR-16 to NR-18
-     - Gaps in the specification: a re-read line corrected only at a retired device, a re-read ending a write batch, the slot order of power entry against refresh, the MANAGE request as a level or an edge, the width of the REFI field, the scrub walk bound below an interval of 2, the width of a reset pulse, an idle bank index held back by the refresh round, entry and exit bounds during a replay freeze, and lowering ``SCRUB_ROWS.LAST`` during a walk.
+   * - NR-7, NR-12, NR-13, NR-18
+     - Gaps in the specification: a re-read line corrected only at a retired device, the scrub walk bound below an interval of 2, the width of a reset pulse, and lowering ``SCRUB_ROWS.LAST`` during a walk.
      - Verification blocked
      - Open
      - Open
+   * - NR-8
+     - A re-read is said to end a write batch after ``BATCH_MIN`` commands, which the batching rules did not provide.
+     - Verification blocked
+     - Read and write batching now lists every way a batch ends, as the scheduler does it: a pressing read (past the age cap, waited on, a re-read or urgent) ends a write batch once it has run ``BATCH_MIN`` column commands.
+     - ``test_top_review.r3_lone_write_then_read`` for the write side; no directed test of a re-read inside a write batch
+   * - NR-9
+     - No slot order between power entry, exit or run-time MRW and pulled-in or forced refreshes, so the REFAB count and the cycle of PDE differ.
+     - Verification blocked
+     - The slot order puts the commands of a rank that the power unit has taken first. No refresh goes to such a rank, so an idle rank pulls in only until its idle count reaches the timer, and a refresh forced during a waiting MRW follows it.
+     - ``test_top_power``; no directed test of the order
+   * - NR-10
+     - Whether a counter that stays at or above ``MANAGE`` after one RFM requests another.
+     - Verification blocked
+     - Both thresholds are levels, so refresh management repeats until every counter is below ``MANAGE``.
+     - ``dv/unit/refresh`` (``test_directed_hammer``, ``test_random_hammer``)
+   * - NR-11
+     - ``T_REFI`` at reset (2,340 cycles) does not fit the 10-bit converted field that is clamped to 1023.
+     - Verification blocked, target at risk
+     - The refresh interval has a 14-bit field and is never clamped, as the RTL always had it.
+     - ``make perf-tile``; ``test_top_power.refresh_due_in_power_down``
+   * - NR-16
+     - An idle bank index that owes a refresh is held back by the round, against "as soon as".
+     - Verification blocked
+     - "As soon as" is qualified by the round, and the hold-back of up to ``POSTPONE_MAX - 1`` intervals is stated.
+     - ``test_top_refresh_sb``; ``dv/unit/refresh``
+   * - NR-17
+     - The 4-cycle exit and 8-cycle entry bounds do not allow for the replay freeze.
+     - Verification blocked
+     - The bounds and "as soon as" count only cycles outside cycles ``A + 2`` to ``A + 3 + S``, the freeze and the two cycles in which the power unit waits after it, as the RTL does.
+     - No directed test yet
    * - NR-14
      - The activation limiter's sub-window timer kept running during a replay freeze, so replayed activates could fall into a later sub-window than their originals.
      - Hammer limit exceeded
@@ -202,5 +232,5 @@ marked open is listed with the known issues in the README.
    * - NR-15
      - No distance is given from REFSB or RFMSB to PDE, SRE or MRW of the rank.
      - Protocol violation
-     - Open
-     - Open
+     - The timing table has the rows REFSB to PDE, SRE or MRW (``T_RFCSB``) and RFMSB to them (``T_RFMSB``). The timing engine already held these commands through its refresh-ready counter, and the issue-point checker now checks the rows too.
+     - ``dv/unit/timing`` (``test_directed_same_bank_to_power``, ``test_random_illegal``)

@@ -410,15 +410,37 @@ Read and write batching
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Each sub-channel issues reads and writes in batches to limit bus turnarounds.
-It turns to writes when the writes that can issue reach ``BATCH.WR_HIGH``, when
-no read is waiting, or when a write has passed the age cap or is waited on, and
-it turns back to reads when the issuable writes fall to ``BATCH.WR_LOW`` or when
-no write can issue. While requests of the other direction wait, a batch ends at
-``BATCH_LIMIT.RD_MAX`` or ``WR_MAX`` column commands or after
-``BATCH_LIMIT.CYCLES_MAX`` cycles, and a read batch with reads waiting runs at
-least ``BATCH.BATCH_MIN`` column commands before the high watermark ends it. A
-steady write stream therefore never keeps waiting reads off the bus for longer
-than about one write batch.
+A write is issuable when its hazards are clear and its data is complete, and a
+read is waiting when it can issue. A request presses when it is older than
+``SCHED.AGE_CAP`` or another entry waits on it, and a read also presses when it
+is a re-read or an urgent line (admitted while its port's ``urgent`` input was
+high). A scrub read presses only by its age.
+
+A read batch turns to writes, provided a write is issuable, when
+
+* no read is waiting,
+* the issuable writes reach ``BATCH.WR_HIGH``,
+* a write presses,
+* the merge buffer is full while a read-modify-write waits for it, or
+* the batch has run ``BATCH_LIMIT.RD_MAX`` column commands or
+  ``BATCH_LIMIT.CYCLES_MAX`` cycles.
+
+A write batch turns to reads when no write is issuable, or, provided a read is
+waiting, when
+
+* the issuable writes fall to ``BATCH.WR_LOW``,
+* a read presses,
+* the batch has run ``BATCH_LIMIT.WR_MAX`` column commands or
+  ``CYCLES_MAX`` cycles, or
+* a refresh is forced or a refresh-management request is blocked (see
+  Row-hammer management).
+
+The high watermark and a pressing request of the other direction end a batch
+only after it has run ``BATCH.BATCH_MIN`` column commands, unless no request of
+its own direction is waiting or issuable. A re-read therefore ends a write
+batch once the batch has run ``BATCH_MIN`` column commands, and a steady write
+stream never keeps waiting reads off the bus for longer than about one write
+batch.
 
 Address mapping
 ---------------
@@ -1194,19 +1216,25 @@ ordinary refresh leaves it unchanged, because otherwise a row activated just
 below the first threshold in every refresh interval would collect activates
 without any refresh-management event.
 
-In all-bank mode, when a counter of a rank reaches ``RAA.MANAGE``, the block
-issues RFMAB to the rank as soon as no queued request targets it. When a
-counter reaches ``RAA.BLOCK``, the block issues no ACT to that bank, closes the
-rank and issues RFMAB.
+A bank requests refresh management in every cycle in which its counter is at
+or above ``RAA.MANAGE``, and it is blocked in every cycle in which its counter is
+at or above ``RAA.BLOCK``. Both are levels, so refresh-management commands
+follow each other until every counter concerned is below the threshold again.
+For example, with ``MANAGE`` 10 and ``RAA_DECREMENT`` 4, a bank at 15 on an idle
+rank receives two RFMAB and ends at 7.
+
+In all-bank mode, while a bank of a rank requests refresh management, the block
+issues RFMAB to the rank as soon as no queued request targets it. While a bank
+is blocked, the block issues no ACT to it, closes the rank and issues RFMAB.
 
 In same-bank mode the block uses RFMSB to the bank index of the bank instead,
 and RFMSB lowers the counters of all eight banks of that index in the rank.
-When a counter reaches ``RAA.MANAGE``, RFMSB is issued as soon as no queued
+While a bank requests refresh management, RFMSB is issued as soon as no queued
 request targets a bank of that index in the rank, after a PRESB if one of them
-is open. When a counter reaches ``RAA.BLOCK``, the request is blocked: no ACT
-goes to that bank, no ACT, RD or WR goes to the other banks of its index in the
-rank, open ones are closed with PRESB, and RFMSB follows. The rest of the rank
-keeps working, subject to ``T_REFSBRD`` after the RFMSB.
+is open. While a bank is blocked, no ACT goes to it, no ACT, RD or WR goes to
+the other banks of its index in the rank, open ones are closed with PRESB, and
+RFMSB follows. The rest of the rank keeps working, subject to ``T_REFSBRD``
+after the RFMSB.
 
 In both modes no row receives more than ``RAA.BLOCK`` activates between two
 refresh-management commands to its bank. A threshold of 0 turns its function
@@ -1221,16 +1249,30 @@ The limiter works independently of the four-activate window. Its sub-window
 timer stops while an ALERT replay freezes the timing counters, so a replayed
 activate counts in the sub-window of its original.
 
-Refresh, refresh management and ordinary traffic share the row command slot
-of a sub-channel. In every cycle the slot takes the first of these that has a
-command ready, across both ranks:
+Refresh, refresh management, power commands, run-time MRW and ordinary
+traffic share the row command slot of a sub-channel. In every cycle the slot
+takes the first of these that has a command ready, across both ranks:
 
+#. a power command (PDE, PDX, SRE or SRX, with the PREAB before an entry) or a
+   run-time MRW with its PREAB, for a rank that the power unit has taken,
 #. a forced refresh of either rank, with its PREAB or PRESB,
 #. a blocked refresh-management request of either rank, with its PREAB or
    PRESB,
 #. ACT and PRE for queued requests,
-#. owed refreshes and refresh management of idle banks, in otherwise empty
-   slots.
+#. owed and pulled-in refreshes and refresh management of idle banks, in
+   otherwise empty slots.
+
+No refresh or refresh-management command goes to a rank that the power unit
+has taken. It takes a rank for an entry once the rank's target state is
+power-down or self-refresh and the entry conditions of Entry and exit hold, for
+an exit once an exit condition arises, and for a run-time MRW when that MRW is
+next, and it gives the rank back after the exit or the MRW or when it gives up
+the entry. An idle rank therefore pulls in refreshes only until its idle count
+reaches ``PD_IDLE`` (or ``SR_IDLE`` when ``PD_IDLE`` is 0), and then enters with
+the debt it has, after any refresh that has already issued. A refresh that
+becomes owed before the entry command issues makes the block give up the entry.
+A refresh that becomes forced on a rank while a run-time MRW waits for it
+issues after the MRW.
 
 A forced refresh therefore outranks a blocked refresh-management request, which
 outranks a write batch. While a refresh is forced or a refresh-management
@@ -1292,13 +1334,15 @@ A rank leaves power-down with PDX when any of these holds:
 A rank leaves self-refresh with SRX when its idle count is 0, when its target is
 no longer self-refresh or when a run-time MRW for it is waiting. The exit command
 issues at most 4 cycles after the condition arises and the minimum time in the
-state allows it. Between the entry and the exit command the block issues no
-other command to the rank. Commands to the other rank and the other sub-channel
-go on as usual.
+state allows it. Both bounds leave out the cycles of a replay freeze (see
+Clear word and replay). Between the entry and the exit command the block issues
+no other command to the rank. Commands to the other rank and the other
+sub-channel go on as usual.
 
 The timing rules table gives every distance that these commands keep. In short,
 PDE and SRE follow the last command of the rank by the rules of a refresh (every
-bank closed for ``T_RP``, ``T_RFC`` after REFAB), PDX follows PDE by
+bank closed for ``T_RP``, ``T_RFC`` after REFAB, ``T_RFCSB`` after REFSB,
+``T_RFM`` after RFMAB and ``T_RFMSB`` after RFMSB), PDX follows PDE by
 ``max(T_PD, T_CPDED)``, SRX follows SRE by ``max(T_CKSRE + T_CKSRX, T_CPDED)``,
 and the first command after PDX or SRX comes ``T_XP`` or ``T_XS`` later. A
 read that wakes a rank therefore waits about 2 cycles plus ``cdiv(T_XP)`` more
@@ -1577,7 +1621,11 @@ in cycle ``A + 2 + S``, and no new command follows it in the next cycle, because
 the choices made while frozen are dropped. The timing counters of both
 sub-channels are frozen for exactly ``S`` cycles, so a rule that held for an
 original command also holds for its copy. Refresh interval counters keep running
-during the replay.
+during the replay. The bounds on power entry and exit in Entry and exit, and
+"as soon as" in Refresh and Row-hammer management, count only cycles outside
+cycles ``A + 2`` to ``A + 3 + S``. These are the frozen cycles and the two after
+them, in which the power unit waits until a power command taken during the
+freeze has issued.
 
 Data of discarded and replayed commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
