@@ -1269,10 +1269,11 @@ an exit once an exit condition arises, and for a run-time MRW when that MRW is
 next, and it gives the rank back after the exit or the MRW or when it gives up
 the entry. An idle rank therefore pulls in refreshes only until its idle count
 reaches ``PD_IDLE`` (or ``SR_IDLE`` when ``PD_IDLE`` is 0), and then enters with
-the debt it has, after any refresh that has already issued. A refresh that
-becomes owed before the entry command issues makes the block give up the entry.
-A refresh that becomes forced on a rank while a run-time MRW waits for it
-issues after the MRW.
+the debt it has. A refresh chosen just before can still issue up to 4 cycles
+after the count reaches the timer, and the entry command waits for it. A
+refresh that becomes owed before the entry command issues makes the block give
+up the entry. A refresh that becomes forced on a rank while a run-time MRW
+waits for it issues after the MRW.
 
 A forced refresh therefore outranks a blocked refresh-management request, which
 outranks a write batch. While a refresh is forced or a refresh-management
@@ -1334,7 +1335,11 @@ A rank leaves power-down with PDX when any of these holds:
 A rank leaves self-refresh with SRX when its idle count is 0, when its target is
 no longer self-refresh or when a run-time MRW for it is waiting. The exit command
 issues at most 4 cycles after the condition arises and the minimum time in the
-state allows it. Both bounds leave out the cycles of a replay freeze (see
+state allows it. The block works on the power state of one rank of a
+sub-channel at a time. An entry or a run-time MRW that still waits for a timing
+rule steps aside when the other rank needs an exit, and each bound grows by at
+most 10 cycles for every power command or MRW that the block issues to the
+other rank first. Both bounds leave out the cycles of a replay freeze (see
 Clear word and replay). Between the entry and the exit command the block issues
 no other command to the rank. Commands to the other rank and the other
 sub-channel go on as usual.

@@ -85,6 +85,7 @@ module mdc_power
   power_state_e job_state;
   power_state_e job_goal;
   logic job_open;
+  logic other_exit;
   logic job_wanted;
   logic step_finish;
   logic step_release;
@@ -211,8 +212,9 @@ module mdc_power
 
   // Work out the next step of the running job
   always_comb begin
-    job_state = state_q[job_rank_q];
-    job_open  = bank_is_open[job_rank_q*BANKS_PER_RANK+:BANKS_PER_RANK] != '0;
+    job_state  = state_q[job_rank_q];
+    job_open   = bank_is_open[job_rank_q*BANKS_PER_RANK+:BANKS_PER_RANK] != '0;
+    other_exit = (exit_q & ~(NUM_RANKS'(1) << job_rank_q)) != '0;
     unique case (job_q)
       JOB_ENTER_PD: job_goal = POWER_DOWN;
       JOB_ENTER_SR: job_goal = POWER_SELF_REFRESH;
@@ -254,6 +256,14 @@ module mdc_power
     end else begin
       step_cmd.kind = job_q == JOB_ENTER_SR ? CMD_SRE : CMD_PDE;
       step_issue = timing.rank_ref_ok[job_rank_q] && timing.rank_pd_ok[job_rank_q];
+    end
+
+    // Step aside for an exit of the other rank while waiting on timing, because an entry
+    // or a mode-register write can wait a whole refresh cycle and the exit must not.
+    if (other_exit && job_q != JOB_EXIT && job_state == POWER_ACTIVE && !step_finish
+        && !step_issue) begin
+      step_finish  = 1'b1;
+      step_release = 1'b1;
     end
   end
 

@@ -70,6 +70,7 @@ module mdc_subch
   logic [1:0] freeze_after_q;
   logic power_gate;
   logic started_q;
+  logic started;
   logic power_stopped;
 
   logic [NUM_RANKS-1:0] rank_idle;
@@ -107,7 +108,7 @@ module mdc_subch
 
   assign power_gate = replay.freeze || freeze_after_q != '0;
 
-  // Note that scheduling has begun since reset
+  // Note that scheduling has begun since reset, from its first cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       started_q <= 1'b0;
@@ -115,6 +116,8 @@ module mdc_subch
       started_q <= 1'b1;
     end
   end
+
+  assign started = started_q || sched_cfg.enable;
 
   // Report the stop only once a held power command has left
   assign stopped = power_stopped && !power_gate;
@@ -190,7 +193,7 @@ module mdc_subch
       .clk         (clk),
       .rst_n       (rst_n),
       .scheduling  (sched_cfg.enable),
-      .started     (started_q),
+      .started     (started),
       .two_ranks   (sched_cfg.two_ranks),
       .pd_idle     (pd_idle),
       .sr_idle     (sr_idle),
@@ -234,7 +237,7 @@ module mdc_subch
       .rst_n  (rst_n),
       .cfg    (sched_cfg),
       .tcyc   (tcyc),
-      .started(started_q),
+      .started(started),
       .freeze (replay.freeze),
       .issue  (issue_if),
       .req    (refresh_if)

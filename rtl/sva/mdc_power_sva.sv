@@ -15,7 +15,10 @@ module mdc_power_sva
     input power_state_e [NUM_RANKS-1:0] rank_state,
     input logic [NUM_BANKS_TOTAL-1:0] bank_is_open,
     input logic mrw_valid,
-    input logic mrw_done
+    input logic mrw_done,
+    input logic stopped,
+    input logic [NUM_RANKS-1:0] populated,
+    input power_state_e [NUM_RANKS-1:0] state
 );
 
   localparam int SPACING = 3;
@@ -116,7 +119,19 @@ module mdc_power_sva
         inject_valid
     ))
     else $error("scheduler %s to held rank %0d", issue_row_cmd.kind, r);
+
+    // A stopped block keeps every populated rank in self-refresh
+    a_stopped_asleep :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        stopped && populated[r] |-> state[r] == POWER_SELF_REFRESH)
+    else $error("stopped with rank %0d outside self-refresh", r);
   end
+
+  // Only an SRE held by a replay freeze may still issue once the block has stopped
+  a_stopped_quiet :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      stopped |-> !issue_col_valid && !(issue_row_valid && issue_row_cmd.kind != CMD_SRE))
+  else $error("%s issued while the block is stopped", issue_row_cmd.kind);
 
   // A done answers a waiting write
   a_mrw_done :
@@ -138,5 +153,8 @@ bind mdc_power mdc_power_sva u_power_sva (
     .rank_state(rank_state),
     .bank_is_open(bank_is_open),
     .mrw_valid(mrw.valid),
-    .mrw_done(mrw.done)
+    .mrw_done(mrw.done),
+    .stopped(stopped_q),
+    .populated(populated),
+    .state(state_q)
 );
