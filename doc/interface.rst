@@ -1244,7 +1244,10 @@ and a mode switch lowers no counter.
 Each bank group also has an activation limiter. It counts the ACTs of the bank
 group in sub-windows of ``HAMMER_WINDOW.SUB_CYCLES`` cycles and admits an ACT
 only while the count of the current and the last eight sub-windows is below
-``HAMMER_LIMIT.ACTS``. A value of 0 in either register turns the limiter off.
+``HAMMER_LIMIT.ACTS``. An ACT counts in the sub-window of the cycle in which it
+issues, also in the last cycle of a sub-window. The first sub-window starts in
+the cycle scheduling begins or resumes. A value of 0 in either register turns
+the limiter off.
 The limiter works independently of the four-activate window. Its sub-window
 timer stops while an ALERT replay freezes the timing counters, so a replayed
 activate counts in the sub-window of its original.

@@ -43,18 +43,22 @@ module mdc_refresh_limiter
   // falls in the sub-window of its original
   assign rollover = active && !freeze && (timer_q == HAMMER_W'(1));
 
-  // Open a new sub-window and drop the oldest from the sum
+  // Count activates in the current sub-window, then open a new one and drop the oldest
+  // An activate in the last cycle of a sub-window belongs to that sub-window, so it is
+  // added before the shift.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       for (int g = 0; g < NUM_BG; g++) begin
+        logic counted;
+        logic [HAMMER_W-1:0] current;
+        counted = act[r][g] && (count_q[r][g][0] != COUNT_MAX);
+        current = count_q[r][g][0] + HAMMER_W'(counted);
         count_d[r][g] = count_q[r][g];
-        sum_d[r][g]   = sum_q[r][g];
+        count_d[r][g][0] = current;
+        sum_d[r][g] = sum_q[r][g] + SUM_W'(counted);
         if (rollover) begin
-          count_d[r][g] = {count_q[r][g][SUB_WINDOWS-2:0], HAMMER_W'(act[r][g])};
-          sum_d[r][g]   = sum_q[r][g] - SUM_W'(count_q[r][g][SUB_WINDOWS-1]) + SUM_W'(act[r][g]);
-        end else if (act[r][g] && (count_q[r][g][0] != COUNT_MAX)) begin
-          count_d[r][g][0] = count_q[r][g][0] + 1'b1;
-          sum_d[r][g] = sum_q[r][g] + 1'b1;
+          count_d[r][g] = {count_q[r][g][SUB_WINDOWS-2:1], current, HAMMER_W'(0)};
+          sum_d[r][g]   = sum_q[r][g] + SUM_W'(counted) - SUM_W'(count_q[r][g][SUB_WINDOWS-1]);
         end
       end
     end

@@ -38,12 +38,7 @@ class HammerModel:
         manage, block, decrement = config["raa_manage"], config["raa_block"], config["raa_decrement"]
         sub, limit = config["hammer_sub_cycles"], config["hammer_limit"]
         active = bool(config["enable"] and sub and limit)
-        if active:
-            if (self.active_cycles + 1) % sub == 0:
-                self.window += 1
-            self.active_cycles += 1
-        else:
-            self.active_cycles = 0
+        # An activate counts in the sub-window of its cycle, also in the last cycle of one
         if kind == ACT:
             index = bg * NUM_BANK + bank
             self.raa[rank][index] = min(self.raa[rank][index] + 1, RAA_MAX)
@@ -53,6 +48,12 @@ class HammerModel:
             for index in range(BANKS_PER_RANK):
                 if kind == RFMAB or index % NUM_BANK == bank:
                     self.raa[rank][index] = max(self.raa[rank][index] - max(decrement, 1), 0)
+        if active:
+            if (self.active_cycles + 1) % sub == 0:
+                self.window += 1
+            self.active_cycles += 1
+        else:
+            self.active_cycles = 0
         request = blocked = group_blocked = rank_blocked = index_blocked = 0
         for r in range(NUM_RANKS):
             for index in range(BANKS_PER_RANK):
