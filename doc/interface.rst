@@ -1223,18 +1223,24 @@ follow each other until every counter concerned is below the threshold again.
 For example, with ``MANAGE`` 10 and ``RAA_DECREMENT`` 4, a bank at 15 on an idle
 rank receives two RFMAB and ends at 7.
 
+No ACT goes to a blocked bank. Its open row, normally opened by the ACT that
+reached ``BLOCK``, first serves the queued requests that hit it, so that those
+requests always get their column commands. Once no queued request hits the open
+row of any blocked bank of the rank (in same-bank mode, of any blocked bank of
+the bank index), the rank or index has a blocked refresh-management request,
+which the rules below and the slot order serve ahead of ordinary traffic.
+
 In all-bank mode, while a bank of a rank requests refresh management, the block
-issues RFMAB to the rank as soon as no queued request targets it. While a bank
-is blocked, the block issues no ACT to it, closes the rank and issues RFMAB.
+issues RFMAB to the rank as soon as no queued request targets it. For a blocked
+request, the block stops issuing to the rank, closes it and issues RFMAB.
 
 In same-bank mode the block uses RFMSB to the bank index of the bank instead,
 and RFMSB lowers the counters of all eight banks of that index in the rank.
 While a bank requests refresh management, RFMSB is issued as soon as no queued
 request targets a bank of that index in the rank, after a PRESB if one of them
-is open. While a bank is blocked, no ACT goes to it, no ACT, RD or WR goes to
-the other banks of its index in the rank, open ones are closed with PRESB, and
-RFMSB follows. The rest of the rank keeps working, subject to ``T_REFSBRD``
-after the RFMSB.
+is open. For a blocked request, no ACT, RD or WR goes to the banks of its index
+in the rank, open ones are closed with PRESB, and RFMSB follows. The rest of the
+rank keeps working, subject to ``T_REFSBRD`` after the RFMSB.
 
 In both modes no row receives more than ``RAA.BLOCK`` activates between two
 refresh-management commands to its bank. A threshold of 0 turns its function

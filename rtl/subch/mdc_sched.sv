@@ -79,6 +79,8 @@ module mdc_sched
   logic [NUM_RANKS-1:0] refresh_owed;
   logic [NUM_RANKS-1:0] manage_wanted;
   logic [NUM_RANKS-1:0] manage_blocked;
+  logic [NUM_RANKS-1:0] blocked_hits_q;
+  logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_blocked_hits_q;
 
   // Same-bank refresh per rank and bank index
   logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_idle_q;
@@ -218,7 +220,7 @@ module mdc_sched
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       refresh_owed[rank] = refresh.ref_force[rank]
           || ((refresh.ref_due[rank] || refresh.ref_pullin[rank]) && queue.rank_idle[rank]);
-      manage_blocked[rank] = !same_bank && refresh.rank_act_block[rank];
+      manage_blocked[rank] = !same_bank && refresh.rank_act_block[rank] && !blocked_hits_q[rank];
       manage_wanted[rank] = manage_blocked[rank]
           || (!same_bank && refresh.rfm_req[rank] != '0 && queue.rank_idle[rank]);
       refresh_wanted[rank] = refreshed_q[rank] == '0
@@ -235,13 +237,40 @@ module mdc_sched
         for (int group = 0; group < NUM_BG; group++) begin
           request_any = request_any || refresh.rfm_req[rank][group*NUM_BANK+index];
         end
-        index_blocked[rank][index] = same_bank && refresh.index_act_block[rank][index];
+        index_blocked[rank][index] = same_bank && refresh.index_act_block[rank][index]
+            && !index_blocked_hits_q[rank][index];
         index_owed[rank][index] = refresh.sb_force[rank][index]
             || (refresh.sb_pullin[rank][index] && index_idle_q[rank][index]);
         index_manage[rank][index] = index_blocked[rank][index]
             || (same_bank && request_any && index_idle_q[rank][index]);
         index_wanted[rank][index] = refreshed_q[rank] == '0
             && (index_owed[rank][index] || index_manage[rank][index]) && !power.rank_hold[rank];
+      end
+    end
+  end
+
+  // Find blocked banks whose open row still has queued hits
+  // The rank or bank index is closed for refresh management only after those hits, because
+  // the activate that reached the block threshold would otherwise lose its row every time.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocked_hits_q <= '0;
+      index_blocked_hits_q <= '0;
+    end else begin
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        logic [BANKS_PER_RANK-1:0] hits;
+        hits = refresh.bank_act_block[rank]
+            & (queue.bank_read_hits[rank*BANKS_PER_RANK+:BANKS_PER_RANK]
+            | queue.bank_write_hits[rank*BANKS_PER_RANK+:BANKS_PER_RANK]);
+        blocked_hits_q[rank] <= hits != '0;
+        for (int index = 0; index < NUM_BANK; index++) begin
+          logic index_hits;
+          index_hits = 1'b0;
+          for (int group = 0; group < NUM_BG; group++) begin
+            index_hits = index_hits || hits[group*NUM_BANK+index];
+          end
+          index_blocked_hits_q[rank][index] <= index_hits;
+        end
       end
     end
   end
