@@ -177,8 +177,8 @@ marked open is listed with the known issues in the README.
    * - NR-4
      - With ``RAA_DECREMENT`` at its reset value 0 and ``RAA.BLOCK`` set, refresh management never lowers a blocked counter, and the bank stays blocked.
      - Hang
-     - A decrement of 0 acts as 1.
-     - Fixed in the RTL and the refresh unit model; no directed test yet
+     - A decrement of 0 acts as 1. A directed test then showed a second loop: the activate that reached ``BLOCK`` lost its row to the rank's closing before its column command, reopened it and was closed again. A blocked bank now serves the row hits of its open row before the rank or bank index is closed.
+     - ``test_top_review.nr4_zero_decrement_all_bank`` and ``nr4_zero_decrement_same_bank`` (run against this RTL from the verification branch); ``dv/unit/refresh``
    * - NR-5
      - An initialization-list RESET entry follows an MRW whose parity fails. ``dfi_reset_n`` falls before the MRW is replayed, and a WAIT count is not said to freeze during the replay.
      - Lost or reordered command
