@@ -776,11 +776,12 @@ bank group of the rank, eight banks). With ``REFRESH.ENABLE`` set, every debt
 grows by one every ``floor(T_REFI / 4)`` cycles, counted from the cycle
 scheduling first begins after reset. The interval count of a rank then runs in
 every cycle, also while ``CTRL.ENABLE`` is 0, and pauses only while the rank is
-in self-refresh. The interval is held in 14 bits and is never clamped like the
-other converted timing values, so every value of the 16-bit ``T_REFI`` field
-(up to 65,535 tCK, an interval of 16,383 cycles) takes effect as written. A
-new ``T_REFI`` applies from the next interval of each rank. A REFAB lowers the four debts of its rank by one, and a
-REFSB lowers the debt of its own rank and bank index by one. ``REFRESH.SAME_BANK`` selects the command.
+in self-refresh. Unlike the other converted timing values, the interval has a
+14-bit field and is never clamped, so every value of the 16-bit ``T_REFI``
+register (up to 65,535 tCK, an interval of 16,383 cycles) takes effect as
+written. A new ``T_REFI`` applies from the next interval of each rank. A REFAB
+lowers the four debts of its rank by one, and a REFSB lowers the debt of its
+own rank and bank index by one. ``REFRESH.SAME_BANK`` selects the command.
 
 In all-bank mode (``SAME_BANK`` 0) a rank is refreshed with REFAB as soon as no
 queued request targets it, while its largest debt is at least 1 or its smallest
@@ -1304,9 +1305,9 @@ Idle count
 ~~~~~~~~~~
 
 The idle count of a rank is 0 in every cycle in which the block is not
-scheduling, in which a queue entry of the sub-channel targets the rank, or in which a
-run-time MRW to the rank is waiting. In every other cycle it rises by one, up to
-``2^24 - 1``. A queue entry targets its rank from its admission until it is
+scheduling, in which a queue entry of the sub-channel targets the rank, or in
+which a run-time MRW to the rank is waiting. In every other cycle it rises by
+one, up to ``2^24 - 1``. A queue entry targets its rank from its admission until it is
 freed, so the count is 0 in every cycle in which the block issues ACT, RD or WR
 to the rank. The count keeps running in power-down and self-refresh and through
 a wake-up for refresh.
@@ -1410,13 +1411,12 @@ scheduling queued requests and brings every populated rank into self-refresh:
 
 These commands keep every rule of the timing table with the register values
 from before the stop. A rank already in self-refresh stays there. The debt at
-SRE is carried as for any self-refresh, so the time spent disabled adds nothing
-to it. ``STATUS.STOPPING`` is 1 from the write that clears ``ENABLE`` until
+SRE is carried as for any self-refresh, so the time that the rank then spends
+in self-refresh adds nothing to it. ``STATUS.STOPPING`` is 1 from the write that clears ``ENABLE`` until
 every populated rank of both sub-channels is in self-refresh, and a write to a
 static register is refused with ``PSLVERR`` while it is 1. Poll it until it
 reads 0 before you write a static register. Clearing ``ENABLE`` before
-scheduling has begun issues nothing, and ``STOPPING`` falls again in the next
-cycle.
+scheduling has begun issues nothing, and ``STOPPING`` is then 1 for one cycle.
 
 While the block is stopped it issues no DRAM command. No rank leaves
 self-refresh, whatever you write, and queued and newly accepted requests wait.
