@@ -1404,8 +1404,8 @@ When you clear ``ENABLE`` after scheduling has begun, the block stops
 scheduling queued requests and brings every populated rank into self-refresh:
 
 #. commands already chosen issue,
-#. forced refreshes and blocked refresh-management requests are served as
-   usual,
+#. forced refreshes are served as usual, and so is refresh management for
+   every blocked bank, without waiting for the row hits of its open row,
 #. each rank in power-down leaves it with PDX,
 #. each rank is closed with PREAB when a bank of it is open, and SRE follows.
 

@@ -220,7 +220,8 @@ module mdc_sched
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       refresh_owed[rank] = refresh.ref_force[rank]
           || ((refresh.ref_due[rank] || refresh.ref_pullin[rank]) && queue.rank_idle[rank]);
-      manage_blocked[rank] = !same_bank && refresh.rank_act_block[rank] && !blocked_hits_q[rank];
+      manage_blocked[rank] = !same_bank && refresh.rank_act_block[rank]
+          && !(run && blocked_hits_q[rank]);
       manage_wanted[rank] = manage_blocked[rank]
           || (!same_bank && refresh.rfm_req[rank] != '0 && queue.rank_idle[rank]);
       refresh_wanted[rank] = refreshed_q[rank] == '0
@@ -238,7 +239,7 @@ module mdc_sched
           request_any = request_any || refresh.rfm_req[rank][group*NUM_BANK+index];
         end
         index_blocked[rank][index] = same_bank && refresh.index_act_block[rank][index]
-            && !index_blocked_hits_q[rank][index];
+            && !(run && index_blocked_hits_q[rank][index]);
         index_owed[rank][index] = refresh.sb_force[rank][index]
             || (refresh.sb_pullin[rank][index] && index_idle_q[rank][index]);
         index_manage[rank][index] = index_blocked[rank][index]
@@ -252,6 +253,7 @@ module mdc_sched
   // Find blocked banks whose open row still has queued hits
   // The rank or bank index is closed for refresh management only after those hits, because
   // the activate that reached the block threshold would otherwise lose its row every time.
+  // A stopping block serves no hits, so it closes the rank at once.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       blocked_hits_q <= '0;
