@@ -435,15 +435,37 @@ Read and write batching
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Each sub-channel issues reads and writes in batches to limit bus turnarounds.
-It turns to writes when the writes that can issue reach ``BATCH.WR_HIGH``, when
-no read is waiting, or when a write has passed the age cap or is waited on, and
-it turns back to reads when the issuable writes fall to ``BATCH.WR_LOW`` or when
-no write can issue. While requests of the other direction wait, a batch ends at
-``BATCH_LIMIT.RD_MAX`` or ``WR_MAX`` column commands or after
-``BATCH_LIMIT.CYCLES_MAX`` cycles, and a read batch with reads waiting runs at
-least ``BATCH.BATCH_MIN`` column commands before the high watermark ends it. A
-steady write stream therefore never keeps waiting reads off the bus for longer
-than about one write batch.
+A write is issuable when its hazards are clear and its data is complete, and a
+read is waiting when it can issue. A request presses when it is older than
+``SCHED.AGE_CAP`` or another entry waits on it, and a read also presses when it
+is a re-read or an urgent line (admitted while its port's ``urgent`` input was
+high). A scrub read presses only by its age.
+
+A read batch turns to writes, provided a write is issuable, when
+
+* no read is waiting,
+* the issuable writes reach ``BATCH.WR_HIGH``,
+* a write presses,
+* the merge buffer is full while a read-modify-write waits for it, or
+* the batch has run ``BATCH_LIMIT.RD_MAX`` column commands or
+  ``BATCH_LIMIT.CYCLES_MAX`` cycles.
+
+A write batch turns to reads when no write is issuable, or, provided a read is
+waiting, when
+
+* the issuable writes fall to ``BATCH.WR_LOW``,
+* a read presses,
+* the batch has run ``BATCH_LIMIT.WR_MAX`` column commands or
+  ``CYCLES_MAX`` cycles, or
+* a refresh is forced or a refresh-management request is blocked (see
+  Row-hammer management).
+
+The high watermark and a pressing request of the other direction end a batch
+only after it has run ``BATCH.BATCH_MIN`` column commands, unless no request of
+its own direction is waiting or issuable. A re-read therefore ends a write
+batch once the batch has run ``BATCH_MIN`` column commands, and a steady write
+stream never keeps waiting reads off the bus for longer than about one write
+batch.
 
 Address mapping
 ---------------
@@ -720,6 +742,14 @@ offset of the two commands of the rule (``cdiv(n) = ceil(n / 4)``, never below
      - rank
      - ``T_RFMSB``
      - ``cdiv(RFMSB)``
+   * - REFSB; PDE, SRE or MRW
+     - rank
+     - ``T_RFCSB``
+     - ``cdiv(RFCSB)``
+   * - RFMSB; PDE, SRE or MRW
+     - rank
+     - ``T_RFMSB``
+     - ``cdiv(RFMSB)``
    * - MRW, any (MRW included)
      - rank
      - ``max(T_MRD, T_MRW)``
@@ -768,9 +798,15 @@ Refresh
 
 The block keeps a refresh debt per rank and bank index (bank ``b`` of every
 bank group of the rank, eight banks). With ``REFRESH.ENABLE`` set, every debt
-grows by one every ``floor(T_REFI / 4)`` cycles of scheduling, counted from the
-cycle scheduling begins. A REFAB lowers the four debts of its rank by one, and a
-REFSB lowers the debt of its own rank and bank index by one. ``REFRESH.SAME_BANK`` selects the command.
+grows by one every ``floor(T_REFI / 4)`` cycles, counted from the cycle
+scheduling first begins after reset. The interval count of a rank then runs in
+every cycle, also while ``CTRL.ENABLE`` is 0, and pauses only while the rank is
+in self-refresh. Unlike the other converted timing values, the interval has a
+14-bit field and is never clamped, so every value of the 16-bit ``T_REFI``
+register (up to 65,535 tCK, an interval of 16,383 cycles) takes effect as
+written. A new ``T_REFI`` applies from the next interval of each rank. A REFAB
+lowers the four debts of its rank by one, and a REFSB lowers the debt of its
+own rank and bank index by one. ``REFRESH.SAME_BANK`` selects the command.
 
 In all-bank mode (``SAME_BANK`` 0) a rank is refreshed with REFAB as soon as no
 queued request targets it, while its largest debt is at least 1 or its smallest
@@ -796,13 +832,19 @@ within a round is free. A REFAB does not count toward the round.
 Because the debts grow together, the index that a round has not reached yet
 always carries the largest debt, and a forced refresh never waits for the
 round. A device model may therefore check, for every rank and bank index, that
-the refreshes issued by cycle ``T`` after scheduling begins (a REFAB counts once
-for each of the four indexes of its rank, a REFSB for its own index) number at
-least ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``. A rank or bank index that
-has no queued request when a refresh becomes owed is refreshed as soon as the
-timing rules allow, whatever the other rank is doing, so its count falls at
-most one behind. Power-down and self-refresh change these rules as the section
-on them describes.
+the refreshes issued by cycle ``T`` after scheduling first begins (a REFAB counts
+once for each of the four indexes of its rank, a REFSB for its own index) number
+at least ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``. ``T`` counts every
+cycle, those with ``CTRL.ENABLE`` at 0 included, and leaves out only the cycles
+that the rank spends in self-refresh (see Refresh in power-down and
+self-refresh). A rank or bank index that has no queued request when a refresh
+becomes owed is refreshed as soon as the timing rules and, in same-bank mode,
+the round allow, whatever the other rank is doing. In all-bank mode its count
+therefore falls at most one behind. In same-bank mode one busy bank index can
+hold the idle indexes of its rank back by up to ``POSTPONE_MAX - 1`` intervals,
+because the round sends no second REFSB to an index before the busy one has
+had its first, and the busy index is forced at ``POSTPONE_MAX``. Power-down and
+self-refresh change these rules as the section on them describes.
 
 ``REFRESH`` is a static register, so the mode can change only while
 ``CTRL.ENABLE`` is 0. The debts and the round are kept across a switch. After a
@@ -1222,19 +1264,31 @@ ordinary refresh leaves it unchanged, because otherwise a row activated just
 below the first threshold in every refresh interval would collect activates
 without any refresh-management event.
 
-In all-bank mode, when a counter of a rank reaches ``RAA.MANAGE``, the block
-issues RFMAB to the rank as soon as no queued request targets it. When a
-counter reaches ``RAA.BLOCK``, the block issues no ACT to that bank, closes the
-rank and issues RFMAB.
+A bank requests refresh management in every cycle in which its counter is at
+or above ``RAA.MANAGE``, and it is blocked in every cycle in which its counter is
+at or above ``RAA.BLOCK``. Both are levels, so refresh-management commands
+follow each other until every counter concerned is below the threshold again.
+For example, with ``MANAGE`` 10 and ``RAA_DECREMENT`` 4, a bank at 15 on an idle
+rank receives two RFMAB and ends at 7.
+
+No ACT goes to a blocked bank. Its open row, normally opened by the ACT that
+reached ``BLOCK``, first serves the queued requests that hit it, so that those
+requests always get their column commands. Once no queued request hits the open
+row of any blocked bank of the rank (in same-bank mode, of any blocked bank of
+the bank index), the rank or index has a blocked refresh-management request,
+which the rules below and the slot order serve ahead of ordinary traffic.
+
+In all-bank mode, while a bank of a rank requests refresh management, the block
+issues RFMAB to the rank as soon as no queued request targets it. For a blocked
+request, the block stops issuing to the rank, closes it and issues RFMAB.
 
 In same-bank mode the block uses RFMSB to the bank index of the bank instead,
 and RFMSB lowers the counters of all eight banks of that index in the rank.
-When a counter reaches ``RAA.MANAGE``, RFMSB is issued as soon as no queued
+While a bank requests refresh management, RFMSB is issued as soon as no queued
 request targets a bank of that index in the rank, after a PRESB if one of them
-is open. When a counter reaches ``RAA.BLOCK``, the request is blocked: no ACT
-goes to that bank, no ACT, RD or WR goes to the other banks of its index in the
-rank, open ones are closed with PRESB, and RFMSB follows. The rest of the rank
-keeps working, subject to ``T_REFSBRD`` after the RFMSB.
+is open. For a blocked request, no ACT, RD or WR goes to the banks of its index
+in the rank, open ones are closed with PRESB, and RFMSB follows. The rest of the
+rank keeps working, subject to ``T_REFSBRD`` after the RFMSB.
 
 In both modes no row receives more than ``RAA.BLOCK`` activates between two
 refresh-management commands to its bank. A threshold of 0 turns its function
@@ -1244,21 +1298,39 @@ and a mode switch lowers no counter.
 Each bank group also has an activation limiter. It counts the ACTs of the bank
 group in sub-windows of ``HAMMER_WINDOW.SUB_CYCLES`` cycles and admits an ACT
 only while the count of the current and the last eight sub-windows is below
-``HAMMER_LIMIT.ACTS``. A value of 0 in either register turns the limiter off.
+``HAMMER_LIMIT.ACTS``. An ACT counts in the sub-window of the cycle in which it
+issues, also in the last cycle of a sub-window. The first sub-window starts in
+the cycle scheduling begins or resumes. A value of 0 in either register turns
+the limiter off.
 The limiter works independently of the four-activate window. Its sub-window
 timer stops while an ALERT replay freezes the timing counters, so a replayed
 activate counts in the sub-window of its original.
 
-Refresh, refresh management and ordinary traffic share the row command slot
-of a sub-channel. In every cycle the slot takes the first of these that has a
-command ready, across both ranks:
+Refresh, refresh management, power commands, run-time MRW and ordinary
+traffic share the row command slot of a sub-channel. In every cycle the slot
+takes the first of these that has a command ready, across both ranks:
 
+#. a power command (PDE, PDX, SRE or SRX, with the PREAB before an entry) or a
+   run-time MRW with its PREAB, for a rank that the power unit has taken,
 #. a forced refresh of either rank, with its PREAB or PRESB,
 #. a blocked refresh-management request of either rank, with its PREAB or
    PRESB,
 #. ACT and PRE for queued requests,
-#. owed refreshes and refresh management of idle banks, in otherwise empty
-   slots.
+#. owed and pulled-in refreshes and refresh management of idle banks, in
+   otherwise empty slots.
+
+No refresh or refresh-management command goes to a rank that the power unit
+has taken. It takes a rank for an entry once the rank's target state is
+power-down or self-refresh and the entry conditions of Entry and exit hold, for
+an exit once an exit condition arises, and for a run-time MRW when that MRW is
+next, and it gives the rank back after the exit or the MRW or when it gives up
+the entry. An idle rank therefore pulls in refreshes only until its idle count
+reaches ``PD_IDLE`` (or ``SR_IDLE`` when ``PD_IDLE`` is 0), and then enters with
+the debt it has. A refresh chosen just before can still issue up to 4 cycles
+after the count reaches the timer, and the entry command waits for it. A
+refresh that becomes owed before the entry command issues makes the block give
+up the entry. A refresh that becomes forced on a rank while a run-time MRW
+waits for it issues after the MRW.
 
 A forced refresh therefore outranks a blocked refresh-management request, which
 outranks a write batch. While a refresh is forced or a refresh-management
@@ -1279,10 +1351,10 @@ Both reset to 0, so power management is off after reset.
 Idle count
 ~~~~~~~~~~
 
-The idle count of a rank is 0 in every cycle in which scheduling has not begun,
-in which a queue entry of the sub-channel targets the rank, or in which a
-run-time MRW to the rank is waiting. In every other cycle it rises by one, up to
-``2^24 - 1``. A queue entry targets its rank from its admission until it is
+The idle count of a rank is 0 in every cycle in which the block is not
+scheduling, in which a queue entry of the sub-channel targets the rank, or in
+which a run-time MRW to the rank is waiting. In every other cycle it rises by
+one, up to ``2^24 - 1``. A queue entry targets its rank from its admission until it is
 freed, so the count is 0 in every cycle in which the block issues ACT, RD or WR
 to the rank. The count keeps running in power-down and self-refresh and through
 a wake-up for refresh.
@@ -1320,13 +1392,19 @@ A rank leaves power-down with PDX when any of these holds:
 A rank leaves self-refresh with SRX when its idle count is 0, when its target is
 no longer self-refresh or when a run-time MRW for it is waiting. The exit command
 issues at most 4 cycles after the condition arises and the minimum time in the
-state allows it. Between the entry and the exit command the block issues no
-other command to the rank. Commands to the other rank and the other sub-channel
-go on as usual.
+state allows it. The block works on the power state of one rank of a
+sub-channel at a time. An entry or a run-time MRW that still waits for a timing
+rule steps aside when the other rank needs an exit, and each bound grows by at
+most 10 cycles for every power command or MRW that the block issues to the
+other rank first. Both bounds leave out the cycles of a replay freeze (see
+Clear word and replay). Between the entry and the exit command the block issues
+no other command to the rank. Commands to the other rank and the other
+sub-channel go on as usual.
 
 The timing rules table gives every distance that these commands keep. In short,
 PDE and SRE follow the last command of the rank by the rules of a refresh (every
-bank closed for ``T_RP``, ``T_RFC`` after REFAB), PDX follows PDE by
+bank closed for ``T_RP``, ``T_RFC`` after REFAB, ``T_RFCSB`` after REFSB,
+``T_RFM`` after RFMAB and ``T_RFMSB`` after RFMSB), PDX follows PDE by
 ``max(T_PD, T_CPDED)``, SRX follows SRE by ``max(T_CKSRE + T_CKSRX, T_CPDED)``,
 and the first command after PDX or SRX comes ``T_XP`` or ``T_XS`` later. A
 read that wakes a rank therefore waits about 2 cycles plus ``cdiv(T_XP)`` more
@@ -1366,9 +1444,34 @@ rank in power-down or self-refresh leaves that state with its contents lost.
 After reset every rank is active. An access that arrives in the first cycle
 after reset is held until scheduling begins and is then served normally.
 
-While scheduling is stopped (``CTRL.ENABLE`` cleared), no power command issues
-and every rank keeps its state. The rules above apply again when scheduling
-resumes.
+Every change of a static register needs ``CTRL.ENABLE`` at 0, and the timing
+registers among them are rewritten while it is 0, so the block times no DRAM
+command while you change them. Instead it keeps the data safe in self-refresh.
+When you clear ``ENABLE`` after scheduling has begun, the block stops
+scheduling queued requests and brings every populated rank into self-refresh:
+
+#. commands already chosen issue,
+#. forced refreshes are served as usual, and so is refresh management for
+   every blocked bank, without waiting for the row hits of its open row,
+#. each rank in power-down leaves it with PDX,
+#. each rank is closed with PREAB when a bank of it is open, and SRE follows.
+
+These commands keep every rule of the timing table with the register values
+from before the stop. A rank already in self-refresh stays there. The debt at
+SRE is carried as for any self-refresh, so the time that the rank then spends
+in self-refresh adds nothing to it. ``STATUS.STOPPING`` is 1 from the write that clears ``ENABLE`` until
+every populated rank of both sub-channels is in self-refresh, and a write to a
+static register is refused with ``PSLVERR`` while it is 1. Poll it until it
+reads 0 before you write a static register. Clearing ``ENABLE`` before
+scheduling has begun issues nothing, and ``STOPPING`` is then 1 for one cycle.
+
+While the block is stopped it issues no DRAM command. No rank leaves
+self-refresh, whatever you write, and queued and newly accepted requests wait.
+When you set ``ENABLE`` again, scheduling resumes and every rank leaves
+self-refresh with SRX, because its idle count starts again from 0. The SRX and
+everything after it use the registers as you left them, and the first command
+to the rank keeps ``T_XS`` after its SRX. A refresh that the new
+``REFRESH.POSTPONE_MAX`` makes forced is issued after the SRX.
 
 Run-time mode-register writes
 -----------------------------
@@ -1579,7 +1682,11 @@ in cycle ``A + 2 + S``, and no new command follows it in the next cycle, because
 the choices made while frozen are dropped. The timing counters of both
 sub-channels are frozen for exactly ``S`` cycles, so a rule that held for an
 original command also holds for its copy. Refresh interval counters keep running
-during the replay.
+during the replay. The bounds on power entry and exit in Entry and exit, and
+"as soon as" in Refresh and Row-hammer management, count only cycles outside
+cycles ``A + 2`` to ``A + 3 + S``. These are the frozen cycles and the two after
+them, in which the power unit waits until a power command taken during the
+freeze has issued.
 
 Data of discarded and replayed commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1694,8 +1801,8 @@ register, field, reset value and access. It is generated from the register
 description.
 
 * Registers marked static (timing, geometry, refresh, region and fold) can be
-  written only while ``CTRL.ENABLE`` is 0. A write to them while it is 1 is
-  refused with ``PSLVERR`` and has no effect.
+  written only while ``CTRL.ENABLE`` and ``STATUS.STOPPING`` are 0. A write to
+  them while either is 1 is refused with ``PSLVERR`` and has no effect.
 * An access to an unmapped address is refused with ``PSLVERR``. A read returns
   0.
 * A write that sets ``CTRL.ENABLE`` while ``STATUS.DIV_BUSY`` is 1 is refused.
@@ -1709,7 +1816,8 @@ description.
   strobe is set. A write with every strobe clear changes nothing, and these
   two registers do not refuse it.
 * A converted timing value that does not fit its 10-bit cycle field is clamped
-  to 1023 cycles.
+  to 1023 cycles. The refresh interval ``floor(T_REFI / 4)`` is the exception,
+  with a 14-bit field (see Refresh).
 * Fields marked wo are triggers. Writing 1 acts once, and they read as 0.
 * The initialization sequencer, the run-time MRW register and the counters
   refuse the accesses that their sections list.
@@ -1762,6 +1870,10 @@ resource, and what happens.
      - The rank leaves power-down and is refreshed, then enters again.
    * - A refresh interval ends in self-refresh
      - Nothing is owed for it, and the debt from before SRE is kept.
+   * - ``CTRL.ENABLE`` is cleared while requests are queued
+     - The requests wait, every rank enters self-refresh, and the requests are
+       served after ``ENABLE`` is set again and their rank has left
+       self-refresh.
    * - A run-time MRW meets queued requests for its rank
      - The MRW issues after the commands already chosen, and the requests
        follow it. The order against requests admitted while it waits is the
