@@ -2,9 +2,11 @@
 """Draw, run and check the RTL mutant table."""
 
 import argparse
+import ast
 import concurrent.futures
 import csv
 import hashlib
+import json
 import os
 import random
 import re
@@ -15,40 +17,38 @@ import sys
 import tempfile
 import time
 from pathlib import Path
+from xml.etree import ElementTree
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.csv"
 SEED_FILE = ROOT / "dv" / "mutants.seed"
 WORK = Path(os.environ.get("MUTANT_WORK", ROOT / "build" / "mutants")).resolve()
-COLUMNS = ["id", "file", "line", "operator", "control", "test", "old", "new", "waiver"]
+COLUMNS = ["id", "file", "line", "operator", "control", "test", "cases", "old", "new", "waiver"]
 NOTE = [
     "# Deliberate test bugs. Each row is a one-line fault that scripts/mutants.py applies to a copy",
-    "# of the RTL under build/mutants/ to show that the named test catches it. The RTL never holds them.",
-    "# A row is removed only when it does not build or its line is gone. A survivor needs a new test",
-    "# or a proof of equivalence, and at most two rows may carry a waiver with its reason.",
+    "# of the RTL under build/mutants/ to show that the named test cases catch it. The RTL never holds them.",
+    "# The test column names the unit whose share the row is. The cases column names, as module.case,",
+    "# the test cases that must catch the fault. It is empty only for a unit with a testbench of its own,",
+    "# whose whole testbench then runs. A row is removed only when it does not build or its line is gone.",
+    "# A survivor needs a new test or a proof of equivalence, and at most two rows may carry a waiver.",
 ]
 MAX_WAIVERS = 2
 PROVED = "proved equivalent"
 PER_FILE_CAP = 3
 TIMEOUT_S = 900
+POLL_S = 0.5
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+UNIT_DIR = ROOT / "dv" / "unit"
+TOP_DIR = ROOT / "dv" / "tests"
+FAILED_CASE = re.compile(r"cocotb\.regression\s+(\S+) failed")
+ASSERTION = re.compile(r"^(?:ERROR|FATAL): .*$", re.M)
+ANSI = re.compile(r"\x1b\[[0-9;]*m")
+RAN_CASE = re.compile(r"cocotb\.regression\s+running ")
 
-# Tests by name, each a command run from the root of the copy
-UNIT_RUN = "PYTHONPATH=dv/unit/{unit} tools/run_cocotb.sh tb_{unit} test_{unit} {build} dv/unit/{unit}/files.f"
-TESTS = {
-    "ecc": UNIT_RUN.format(unit="ecc", build="{build}"),
-    "map": UNIT_RUN.format(unit="map", build="{build}"),
-    "timing": UNIT_RUN.format(unit="timing", build="{build}"),
-    "refresh": UNIT_RUN.format(unit="refresh", build="{build}"),
-    "policy": "make --no-print-directory BUILD={build} top-test_top_policy",
-    "top": "make --no-print-directory -j4 BUILD={build} top-test_top_basic top-test_top_ordering "
-    "top-test_top_ecc top-test_top_hammer",
-    "replay": UNIT_RUN.format(unit="replay", build="{build}"),
-    "errors": "make --no-print-directory BUILD={build} top-test_top_errors",
-    "scrub": "make --no-print-directory BUILD={build} top-test_top_scrub",
-    "power": "make --no-print-directory -j3 BUILD={build} top-test_top_power top-test_top_init top-test_top_regs",
-    "perf": "make --no-print-directory -j2 BUILD={build} top-test_top_regs perf-latency",
-    "regs": "make --no-print-directory BUILD={build} top-test_top_regs",
-}
+
+class TableError(Exception):
+    pass
+
 
 # Units with a testbench of their own; every other file is caught by the top-level tests
 UNIT_OF_FILE = {
@@ -373,6 +373,7 @@ def draw(args):
                 "operator": operator,
                 "control": "yes" if control else "no",
                 "test": UNIT_OF_FILE.get(name, "top"),
+                "cases": "",
                 "old": text.strip(),
                 "new": (indent + choices[operator].strip()).strip(),
                 "waiver": "",
@@ -416,52 +417,194 @@ def apply(row, tree):
     return None
 
 
-def results_state(path):
-    """Read a cocotb results file: 'failed', 'passed' or None when there is none."""
+def units():
+    return sorted(path.name for path in UNIT_DIR.iterdir() if (path / f"test_{path.name}.py").exists())
+
+
+def case_names(module):
+    """Names of the cocotb tests of one module, read from its source."""
+    unit = module[len("test_"):]
+    path = UNIT_DIR / unit / f"{module}.py" if unit in units() else TOP_DIR / f"{module}.py"
     if not path.exists():
         return None
-    text = path.read_text()
-    return "failed" if "<failure" in text or "<error" in text else "passed"
+    names = []
+    for node in ast.parse(path.read_text()).body:
+        if not isinstance(node, (ast.FunctionDef, ast.AsyncFunctionDef)):
+            continue
+        for decorator in node.decorator_list:
+            target = decorator.func if isinstance(decorator, ast.Call) else decorator
+            if isinstance(target, ast.Attribute) and target.attr == "test":
+                names.append(node.name)
+    return names
+
+
+def known_failures():
+    if not KNOWN_FAILURES.exists():
+        return set()
+    names = set()
+    for line in KNOWN_FAILURES.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            names.add(line.split()[0])
+    return names
+
+
+def plan(row):
+    """Testbench, modules and case filter of one row; raise TableError for a row that names none."""
+    cases = row.get("cases", "").split()
+    if not cases:
+        if row["test"] not in units():
+            raise TableError(f"row {row['id']} names no test case and {row['test']} has no testbench of its own")
+        unit = row["test"]
+        return {"top": f"tb_{unit}", "modules": [f"test_{unit}"], "filelist": f"dv/unit/{unit}/files.f",
+                "path": f"dv/unit/{unit}", "cases": [], "filter": None}
+
+    modules = []
+    known = known_failures()
+    for case in cases:
+        module, _, name = case.partition(".")
+        names = case_names(module)
+        if names is None:
+            raise TableError(f"row {row['id']}: no test module {module}")
+        if name not in names:
+            raise TableError(f"row {row['id']}: {module} has no test case {name}")
+        if case in known:
+            raise TableError(f"row {row['id']}: {case} is a known failure and cannot catch a fault")
+        if module not in modules:
+            modules.append(module)
+    unit_modules = [module for module in modules if module[len("test_"):] in units()]
+    if unit_modules and len(modules) > 1:
+        raise TableError(f"row {row['id']}: a unit testbench cannot share a run with other modules")
+    case_filter = "^(" + "|".join(re.escape(case) for case in cases) + ")$"
+    if unit_modules:
+        unit = unit_modules[0][len("test_"):]
+        return {"top": f"tb_{unit}", "modules": modules, "filelist": f"dv/unit/{unit}/files.f",
+                "path": f"dv/unit/{unit}", "cases": cases, "filter": case_filter}
+    return {"top": "mdc_top", "modules": modules, "filelist": "rtl/mdc_sim.f", "path": "",
+            "cases": cases, "filter": case_filter}
+
+
+def results_cases(path):
+    """Each case of a cocotb results file with True when it passed."""
+    if not path.exists():
+        return None
+    try:
+        root = ElementTree.parse(path).getroot()
+    except ElementTree.ParseError:
+        return None
+    outcome = {}
+    for case in root.iter("testcase"):
+        name = f"{case.get('classname')}.{case.get('name')}"
+        outcome[name] = case.find("failure") is None and case.find("error") is None
+    return outcome
+
+
+def first_failure(text):
+    """The first failed case or assertion in a simulation log, or None."""
+    text = ANSI.sub("", text)
+    found = []
+    match = FAILED_CASE.search(text)
+    if match:
+        found.append((match.start(), f"failed {match.group(1)}"))
+    match = ASSERTION.search(text)
+    if match:
+        found.append((match.start(), f"assertion {match.group(0)[:120]}"))
+    return min(found)[1] if found else None
+
+
+def stop(process):
+    try:
+        os.killpg(process.pid, signal.SIGTERM)
+        process.wait(timeout=10)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+    except ProcessLookupError:
+        process.wait()
+
+
+def status_path(mutant):
+    return WORK / "status" / f"m{int(mutant):03d}.json"
 
 
 def run_one(row, timeout):
-    tree = WORK / f"m{int(row['id']):03d}"
+    """Run one row on its own copy; stop at the first failed case or assertion."""
     start = time.time()
+    mutant = row["id"]
+    result = {"id": mutant, "status": "", "detail": "", "seconds": 0.0}
+    try:
+        setup = plan(row)
+    except TableError as err:
+        result.update(status="table error", detail=str(err))
+        return result
+    tree = WORK / f"m{int(mutant):03d}"
     copy_tree(tree)
     reason = apply(row, tree)
     if reason:
-        return row["id"], reason, 0.0
+        result.update(status=reason)
+        return result
+
+    # Start the testbench on the copy
     build = tree / "build" / "test"
-    command = TESTS[row["test"]].format(build="build/test")
+    build.mkdir(parents=True, exist_ok=True)
+    log_path = build / "sim.log"
+    environment = dict(os.environ)
+    environment.pop("COCOTB_TESTCASE", None)
+    environment.pop("COCOTB_TEST_FILTER", None)
+    if setup["filter"]:
+        environment["COCOTB_TEST_FILTER"] = setup["filter"]
+    if setup["path"]:
+        environment["PYTHONPATH"] = str(tree / setup["path"]) + os.pathsep + environment.get("PYTHONPATH", "")
+    command = ["tools/run_cocotb.sh", setup["top"], ",".join(setup["modules"]), "build/test", setup["filelist"]]
     with open(tree / "mutant.log", "w") as log:
-        process = subprocess.Popen(
-            command, shell=True, cwd=tree, stdout=log, stderr=subprocess.STDOUT, start_new_session=True
-        )
-        try:
-            returncode = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            # End the whole test, the simulator included
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return row["id"], "timeout", time.time() - start
-    results = [results_state(path) for path in build.rglob("results.xml")]
-    if returncode == 0:
-        status = "survived"
-    elif "failed" in results:
-        status = "killed"
-    elif not results:
-        status = "build error"
+        process = subprocess.Popen(command, cwd=tree, env=environment, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+
+        # Watch the log and stop at the first failure
+        failure = None
+        while process.poll() is None:
+            time.sleep(POLL_S)
+            if log_path.exists():
+                failure = first_failure(log_path.read_text(errors="replace"))
+            if failure:
+                stop(process)
+                break
+            if time.time() - start > timeout:
+                stop(process)
+                result.update(status="timeout", detail=f"no failure within {timeout} s",
+                              seconds=time.time() - start)
+                return result
+
+    # Judge the finished run
+    text = log_path.read_text(errors="replace") if log_path.exists() else ""
+    failure = failure or first_failure(text)
+    outcome = results_cases(build / "results.xml")
+    if failure:
+        result.update(status="killed", detail=failure)
+    elif outcome and not all(outcome.values()):
+        failed = sorted(name for name, passed in outcome.items() if not passed)
+        result.update(status="killed", detail=f"failed {failed[0]}")
+    elif not RAN_CASE.search(ANSI.sub("", text)):
+        result.update(status="build error", detail="no test case started, see mutant.log")
+    elif outcome is None:
+        result.update(status="error", detail="the run ended without a results file, see mutant.log")
     else:
-        status = "killed"
-    return row["id"], status, time.time() - start
+        missing = [case for case in setup["cases"] if case not in outcome]
+        if missing:
+            result.update(status="error", detail=f"case did not run: {missing[0]}")
+        elif process.returncode != 0:
+            result.update(status="error", detail=f"the run ended with code {process.returncode}, see mutant.log")
+        else:
+            result.update(status="survived", detail=f"{len(outcome)} cases passed")
+    result["seconds"] = time.time() - start
+    return result
 
 
-def read_results():
-    path = WORK / "results.csv"
+def read_status(mutant):
+    path = status_path(mutant)
     if not path.exists():
-        return {}
-    with open(path, newline="") as handle:
-        return {row["id"]: row["status"] for row in csv.DictReader(handle)}
+        return None
+    return json.loads(path.read_text())
 
 
 def selected_rows(args):
@@ -475,28 +618,23 @@ def selected_rows(args):
 
 def run(args):
     rows = selected_rows(args)
-    WORK.mkdir(parents=True, exist_ok=True)
-    print(f"run: {len(rows)} mutants, {args.jobs} at a time")
-    outcome = {}
+    (WORK / "status").mkdir(parents=True, exist_ok=True)
+    print(f"run: {len(rows)} mutants, {args.jobs} at a time", flush=True)
+    counts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, row, args.timeout) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            mutant, status, seconds = future.result()
-            outcome[mutant] = status
-            print(f"run: mutant {mutant}: {status} ({seconds:.0f} s)", flush=True)
-
-    # Merge into the results of earlier runs
-    results = read_results()
-    results.update(outcome)
-    with open(WORK / "results.csv", "w", newline="") as handle:
-        writer = csv.writer(handle, lineterminator="\n")
-        writer.writerow(["id", "status"])
-        for mutant in sorted(results, key=int):
-            writer.writerow([mutant, results[mutant]])
-    counts = {}
-    for status in outcome.values():
-        counts[status] = counts.get(status, 0) + 1
+            result = future.result()
+            status_path(result["id"]).write_text(json.dumps(result) + "\n")
+            counts[result["status"]] = counts.get(result["status"], 0) + 1
+            print(f"run: mutant {result['id']}: {result['status']} ({result['seconds']:.0f} s) {result['detail']}",
+                  flush=True)
     print("run: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+    return 0
+
+
+def ids(args):
+    print(" ".join(row["id"] for row in selected_rows(args)))
     return 0
 
 
@@ -504,25 +642,37 @@ def check(args):
     if not args.no_run:
         run(args)
     rows = selected_rows(args)
-    outcome = read_results()
 
+    # Check the table itself
     failures = 0
-    # A row proved equivalent names its proof and does not count as a waiver
-    waivers = [row for row in rows if row["waiver"].strip() and not row["waiver"].startswith(PROVED)]
+    for row in rows:
+        try:
+            plan(row)
+        except TableError as err:
+            print(f"check: {err}")
+            failures += 1
+    waivers = [row for row in read_table() if row["waiver"].strip() and not row["waiver"].startswith(PROVED)]
     if len(waivers) > MAX_WAIVERS:
         print(f"check: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
         failures += 1
+
+    # Check each row's last run
+    killed = 0
+    seconds = 0.0
     for row in rows:
-        status = outcome.get(row["id"], "not run")
+        result = read_status(row["id"]) or {"status": "not run", "detail": "", "seconds": 0.0}
+        seconds += result["seconds"]
         place = f"{row['file']}:{row['line']} {row['operator']}"
-        if status == "killed":
+        if result["status"] == "killed":
+            killed += 1
+            print(f"check: mutant {row['id']} killed in {result['seconds']:.0f} s: {result['detail']}")
             continue
-        if status == "survived" and row["waiver"].strip():
+        if result["status"] == "survived" and row["waiver"].strip():
             print(f"check: mutant {row['id']} survives, accepted: {row['waiver'].strip()}")
             continue
-        print(f"check: mutant {row['id']} {status}: {place}, test {row['test']}")
+        print(f"check: mutant {row['id']} {result['status']}: {place}, test {row['test']} {result['detail']}")
         failures += 1
-    killed = sum(outcome.get(row["id"]) == "killed" for row in rows)
+    print(f"check: {len(rows)} rows, {seconds:.0f} s of simulation in all")
     print(f"{killed} passed, {failures} failed")
     return 1 if failures else 0
 
@@ -557,10 +707,13 @@ def main():
         sub.add_argument("--ids", help="comma-separated ids to run")
         sub.add_argument("--test", help="comma-separated tests whose rows are run")
     commands.choices["check"].add_argument("--no-run", action="store_true", help="use the last results")
+    ids_parser = commands.add_parser("ids", help="print the ids of the selected rows")
+    ids_parser.add_argument("--ids", help="comma-separated ids")
+    ids_parser.add_argument("--test", help="comma-separated tests whose rows are printed")
     show_parser = commands.add_parser("show", help="print a file with one row applied")
     show_parser.add_argument("id", type=int)
     args = parser.parse_args()
-    return {"draw": draw, "run": run, "check": check, "show": show}[args.command](args)
+    return {"draw": draw, "run": run, "check": check, "ids": ids, "show": show}[args.command](args)
 
 
 if __name__ == "__main__":
