@@ -31,7 +31,7 @@ elab:
 	$(ELAB_CMD)
 
 # Self-checking tests
-test: regs-check test-python test-unit test-top
+test: test-top test-unit test-python regs-check
 
 regs-check:
 	@echo "test: generated register files are current"
@@ -47,7 +47,10 @@ unit-%:
 	@echo "test: unit $*"
 	PYTHONPATH=dv/unit/$* $(SIM_RUN) tb_$* test_$* $(BUILD)/unit/$* dv/unit/$*/files.f
 
-test-top: $(addprefix top-,$(TOP_TESTS)) top-random-init perf
+# Start the longest runs first, so that the pool ends together
+LONG_FIRST := perf-tile perf-random top-test_top_refresh_sb perf-alert top-test_top_scrub top-test_top_replay \
+	unit-subch top-test_top_random top-test_top_review top-test_top_power
+test-top: $(LONG_FIRST) $(addprefix top-,$(TOP_TESTS)) top-random-init perf
 
 # Basic tests again with every flop starting from a random value
 top-random-init:
@@ -57,6 +60,31 @@ top-random-init:
 top-%:
 	@echo "test: top $*"
 	$(SIM_RUN) mdc_top $* $(BUILD)/top/$* rtl/mdc_sim.f
+
+# Long modules run as parts: one job per case named here and one for every other case
+SPLIT_test_top_refresh_sb := same_bank_under_tiled_and_random_traffic deadline_meets_rfm_and_write_batch_all_bank
+SPLIT_test_top_scrub := full_walk_finds_planted_faults_beside_traffic scrub_promotion_under_saturating_traffic
+SPLIT_test_top_replay := dr5_replay_window_edges failed_replay_persistent_fault dr3_shortest_latency_write_reuse
+SPLIT_test_top_random := refresh_under_load
+SPLIT_test_top_review := r5_reader_beside_urgent_streams
+SPLIT_MODULES := test_top_refresh_sb test_top_scrub test_top_replay test_top_random test_top_review
+
+empty :=
+space := $(empty) $(empty)
+part_module = $(basename $(1))
+part_case = $(patsubst .%,%,$(suffix $(1)))
+part_filter = $(if $(filter rest,$(2)),^$(1)\.(?!($(subst $(space),|,$(strip $(SPLIT_$(1)))))$$),^$(1)\.$(2)$$)
+
+define split_rule
+top-$(1): $(addprefix part-$(1).,$(SPLIT_$(1)) rest)
+	@echo "test: top $(1) passed in $(words $(SPLIT_$(1)) rest) parts"
+endef
+$(foreach module,$(SPLIT_MODULES),$(eval $(call split_rule,$(module))))
+
+part-%:
+	@echo "test: top $(call part_module,$*) part $(call part_case,$*)"
+	COCOTB_TEST_FILTER='$(call part_filter,$(call part_module,$*),$(call part_case,$*))' \
+	  $(SIM_RUN) mdc_top $(call part_module,$*) $(BUILD)/top/$(call part_module,$*)/$(call part_case,$*) rtl/mdc_sim.f
 
 # Stated targets, each measured by its own run
 perf: perf-latency perf-random perf-tile perf-alert
@@ -78,28 +106,36 @@ synth:
 synth-units:
 	$(SYNTH_UNITS_CMD) mdc_top rtl/mdc.f syn/mdc_top.sdc $(BUILD)/synth_units
 
-# Planted faults, each run against its test; CI runs the shares of the units with testbenches of their own
-MUTANT_TESTS ?= ecc,map,timing,refresh,replay
+# Planted faults, one make job each in the same pool as the tests
+MUTANT_TESTS ?= ecc,map,timing,refresh,replay,top,policy,errors,scrub,power,perf,regs
+MUTANT_IDS := $(shell python3 scripts/mutants.py ids --test $(MUTANT_TESTS))
 
 mutants:
 	python3 scripts/mutants.py run
 
-mutants-check:
-	python3 scripts/mutants.py check --jobs 4 --test $(MUTANT_TESTS)
+mutants-check: $(addprefix mutant-,$(MUTANT_IDS))
+	@echo "mutants: checking $(words $(MUTANT_IDS)) rows"
+	python3 scripts/mutants.py check --no-run --test $(MUTANT_TESTS)
+
+mutant-%:
+	@echo "mutants: row $*"
+	python3 scripts/mutants.py run --jobs 1 --ids $*
 
 
 # Proofs on small sizes, then the same properties bound in the simulator
 FORMAL_JOBS := mdc_port_fifo mdc_wdb mdc_replay
 
-.PHONY: formal
-formal:
-	@mkdir -p $(BUILD)/formal
-	set -e; for job in $(FORMAL_JOBS); do \
-	  echo "formal: $$job"; \
-	  sby -f --prefix $(BUILD)/formal/$$job dv/formal/$$job.sby; \
-	done
+.PHONY: formal formal-sim
+formal: $(addprefix formal-,$(FORMAL_JOBS)) formal-sim
+
+formal-sim:
 	@echo "formal: properties in the simulator"
 	$(SIM_RUN) mdc_top test_top_basic $(BUILD)/formal/sim dv/formal/sim.f
+
+formal-%:
+	@mkdir -p $(BUILD)/formal
+	@echo "formal: $*"
+	sby -f --prefix $(BUILD)/formal/$* dv/formal/$*.sby
 
 # Protocol models, outside CI
 model:

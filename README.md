@@ -80,8 +80,8 @@ tests with every checker bound in, a run from a random initial state, and the
 four performance targets (`make perf-tile`, `make perf-random`,
 `make perf-latency`, `make perf-alert`). A test listed in
 `dv/known_failures.txt` is reported and does not fail the run. `make formal`
-runs the SymbiYosys proofs and `make mutants-check` the planted-fault rows of
-the units with testbenches of their own. Outside CI, `make model` runs the
+runs the SymbiYosys proofs and `make mutants-check` every planted-fault row,
+each against the test cases named in its row. Outside CI, `make model` runs the
 protocol models, `make synth` the full-size synthesis and `make synth-units` the area per
 unit. The tools behind these targets, and their
 versions, are listed in `tools/README.rst`. Verification is described in
