@@ -43,7 +43,7 @@ TOP_DIR = ROOT / "dv" / "tests"
 FAILED_CASE = re.compile(r"cocotb\.regression\s+(\S+) failed")
 ASSERTION = re.compile(r"^(?:ERROR|FATAL): .*$", re.M)
 ANSI = re.compile(r"\x1b\[[0-9;]*m")
-RAN_CASE = re.compile(r"cocotb\.regression\s+running ")
+RAN_CASE = re.compile(r"cocotb\.regression\s+running (\S+)")
 
 
 class TableError(Exception):
@@ -508,7 +508,9 @@ def first_failure(text):
         found.append((match.start(), f"failed {match.group(1)}"))
     match = ASSERTION.search(text)
     if match:
-        found.append((match.start(), f"assertion {match.group(0)[:120]}"))
+        running = [case.group(1) for case in RAN_CASE.finditer(text, 0, match.start())]
+        where = f" in {running[-1]}" if running else ""
+        found.append((match.start(), f"assertion{where}: {match.group(0)[:120]}"))
     return min(found)[1] if found else None
 
 
@@ -620,6 +622,8 @@ def run(args):
     rows = selected_rows(args)
     (WORK / "status").mkdir(parents=True, exist_ok=True)
     print(f"run: {len(rows)} mutants, {args.jobs} at a time", flush=True)
+    for row in rows:
+        status_path(row["id"]).unlink(missing_ok=True)
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, row, args.timeout) for row in rows]
