@@ -194,6 +194,9 @@ Tests
      - Every register after reset, random writes with random strobes and
        read-back of every writable field, static registers refused while
        enabled, unmapped and unaligned addresses refused
+   * - ``dv/tests/test_top_counters_reset.py``
+     - Every performance counter read from a snapshot taken with no ``CLEAR``
+       after reset, against the monitors
    * - ``dv/tests/test_perf.py``
      - The four stated performance targets, with a same-bank line beside the
        tiled and random ones, utilization, turnarounds and latency checked
@@ -241,53 +244,316 @@ Planted faults
 
 ``dv/mutants.csv`` holds one-line faults drawn with shuf by
 ``scripts/mutants.py``. These are deliberate test bugs. Each is applied to a
-copy of the tree, never to the RTL, and run against the test named in its row.
+copy of the tree under ``build/mutants``, never to the RTL. A row gives the
+file, line, operator, old and new text, the unit whose share it is (column
+``test``) and the test cases that must catch it (column ``cases``, written as
+``module.case``). The cases were chosen from what the fault breaks in the
+specification, before the row was run. A row of a unit with a testbench of its
+own can leave ``cases`` empty, and its whole unit testbench then runs.
+
 The first draw took 30 rows across the units. Rows whose line was gone after a
 later change, or whose fault did not build, were removed and replaced by a
-later draw. A later draw added rows 34 to 45 from the replay, error-manager,
-power and initialization units, and another rows 46 and 47 from the refresh
-manager and the timing engine after the same-bank changes (each with
-``--files``), so the table now has 44 rows.
+later draw. Later draws with ``--files`` added rows 34 to 45 from the replay,
+error-manager, power and initialization units, rows 46 to 48 from the refresh
+manager and the timing engine, and rows 49 to 51 from the performance
+counters, which no earlier draw had reached. The table has 47 rows.
 
-CI runs the rows of the units with testbenches of their own (ECC, mapper,
-timing engine, refresh manager, replay unit) through ``make mutants-check``, and
-every one of them is caught. Row 2, which an equivalence proof had shown
-harmless, left the table when the decrement change removed its line, and row 48
-replaced it. The rows checked by the top-level tests run outside CI
-with ``make mutants-check MUTANT_TESTS=top,policy,errors,scrub,power,regs``,
-because each takes several minutes of top-level simulation. In the last full
-run of the original rows, 24 were caught, row 33 was caught afterwards by
-``test_top_policy.reads_progress_beside_write_streams`` and row 32 by
-``test_top_ordering.read_right_after_write_to_other_rank`` (each run on its own
-against a mutated copy). Of the added rows, 34, 36, 38, 40, 42, 43, 44 and 45
-were caught by their top-level tests, 39 and 41 by ``dv/unit/replay``, and 46
-and 47 by the refresh and timing unit testbenches. Row 37 (the scrub interval
-register) had not finished its run of ``test_top_scrub`` when this page was
-written. These survived:
+Running the rows
+~~~~~~~~~~~~~~~~
+
+``make mutants-check`` runs every row in CI. Each row is a make job of its own
+(``make mutant-N``), so the rows share the make pool with the tests. A job
+copies the tree, applies the row and runs all of the row's cases in one
+simulation, so the mutated copy is built once. The run is stopped at the first
+failed case or failed concurrent assertion. Either counts as a kill, and so
+does the completion watchdog of the testbench, which fails its case. A copy
+that does not build, a named case that does not run, and a run that reaches the
+wall-clock limit of 900 s all fail the check and never count as a kill. A row
+that names a case listed in ``dv/known_failures.txt`` is an error in the
+table, and so is a row with no case outside the units with testbenches of their
+own. At most two rows can carry a waiver.
+
+You can run the share of some units with, for example,
+``make mutants-check MUTANT_TESTS=power,errors``, or a few rows with
+``python3 scripts/mutants.py run --ids 19,35``. ``python3 scripts/mutants.py
+check --no-run`` reads the last results again.
+
+Results
+~~~~~~~
+
+Every row was run with ``python3 scripts/mutants.py run``, two at a time on the
+shared 8-core machine. The time is the wall-clock time of the row's job, from
+the copy to the kill. A case named with an assertion failed because a bound
+checker fired during that case. The 47 rows took 1,219 s in all, so they add
+about 2.5 minutes to CI on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Caught by
+     - Time (s)
+
+   * - 1
+     - ``mdc_reset_sync.sv``
+     - ``test_top_reset.reset_in_mid_traffic``, assertion in ``mdc_regs_sva``
+     - 18
+   * - 3
+     - ``mdc_admit.sv``
+     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_txq_sva``
+     - 20
+   * - 4
+     - ``mdc_dfi_subch.sv``
+     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_err_mgr_sva``
+     - 21
+   * - 5
+     - ``mdc_timing.sv``
+     - ``test_timing.test_random_activate_storm``
+     - 7
+   * - 6
+     - ``mdc_dfi_subch.sv``
+     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_ecc_dec_sva``
+     - 19
+   * - 7
+     - ``mdc_regs.sv``
+     - ``test_top_regs.every_register_after_reset``
+     - 22
+   * - 8
+     - ``mdc_axi_port.sv``
+     - ``test_top_basic.bursts_across_subchannels``
+     - 57
+   * - 10
+     - ``mdc_sched_row.sv``
+     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_sched_sva``
+     - 22
+   * - 11
+     - ``mdc_timing_rank.sv``
+     - ``test_timing.test_directed_freeze``
+     - 3
+   * - 13
+     - ``mdc_regs_region_check.sv``
+     - ``test_top_basic.registers_after_reset``
+     - 22
+   * - 14
+     - ``mdc_addr_map.sv``
+     - ``test_map.linear_map_and_specification_example``
+     - 4
+   * - 15
+     - ``mdc_regs.sv``
+     - ``test_top_regs.every_register_after_reset``
+     - 23
+   * - 16
+     - ``mdc_regs.sv``
+     - ``test_top_regs.every_register_after_reset``
+     - 28
+   * - 17
+     - ``mdc_dfi_subch.sv``
+     - ``test_top_basic.partial_writes``
+     - 32
+   * - 18
+     - ``mdc_txq.sv``
+     - Survives, waived
+     - 30
+   * - 19
+     - ``mdc_txq.sv``
+     - ``test_top_power.idle_rank_sleeps_beside_steady_traffic``
+     - 57
+   * - 20
+     - ``mdc_ecc_dec.sv``
+     - ``test_ecc.decoder_whole_device_localized``
+     - 38
+   * - 21
+     - ``mdc_txq_bank.sv``
+     - ``test_top_policy.starved_write_beside_write_stream``
+     - 95
+   * - 23
+     - ``mdc_timing_rank.sv``
+     - ``test_timing.test_directed_bank_rules``
+     - 2
+   * - 24
+     - ``mdc_axi_port.sv``
+     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_axi_port_sva``
+     - 27
+   * - 25
+     - ``mdc_sched.sv``
+     - Survives, waived
+     - 29
+   * - 26
+     - ``mdc_regs_timing.sv``
+     - ``test_top_policy.row_cycle_longer_than_ras_plus_rp``
+     - 33
+   * - 27
+     - ``mdc_ecc_dec.sv``
+     - ``test_ecc.decoder_double_symbol_errors``
+     - 41
+   * - 28
+     - ``mdc_regs_timing.sv``
+     - ``test_top_policy.row_cycle_longer_than_ras_plus_rp``
+     - 33
+   * - 29
+     - ``mdc_timing_rank.sv``
+     - ``test_timing.test_random_activate_storm``
+     - 4
+   * - 30
+     - ``mdc_timing.sv``
+     - ``test_timing.test_directed_freeze``
+     - 3
+   * - 31
+     - ``mdc_ecc_dec.sv``
+     - ``test_ecc.encoder_matches_reference``, assertion in ``mdc_ecc_dec_sva``
+     - 19
+   * - 32
+     - ``mdc_regs_timing.sv``
+     - ``test_top_ordering.read_right_after_write_to_other_rank``
+     - 35
+   * - 33
+     - ``mdc_sched.sv``
+     - ``test_top_policy.reads_progress_beside_write_streams``
+     - 56
+   * - 34
+     - ``mdc_init_seq.sv``
+     - ``test_top_regs.random_write_and_read_back``
+     - 28
+   * - 35
+     - ``mdc_err_mgr_action.sv``
+     - ``test_top_replay.failed_replay_persistent_fault``, assertion in ``mdc_err_mgr_sva``
+     - 34
+   * - 36
+     - ``mdc_power.sv``
+     - ``test_top_power.one_rank_starts_and_stops``, assertion in ``mdc_power_sva``
+     - 27
+   * - 37
+     - ``mdc_err_mgr.sv``
+     - ``test_top_regs.random_write_and_read_back``
+     - 34
+   * - 38
+     - ``mdc_init_seq.sv``
+     - ``test_top_init.bring_up_list``
+     - 22
+   * - 39
+     - ``mdc_replay.sv``
+     - ``test_replay.test_failed_replay``
+     - 15
+   * - 40
+     - ``mdc_err_mgr.sv``
+     - ``test_top_regs.random_write_and_read_back``
+     - 32
+   * - 41
+     - ``mdc_replay_ctrl.sv``
+     - ``test_replay.test_no_alert``
+     - 3
+   * - 42
+     - ``mdc_init_seq.sv``
+     - ``test_top_init.bring_up_list``
+     - 25
+   * - 43
+     - ``mdc_power.sv``
+     - ``test_top_power.one_rank_starts_and_stops``, assertion in ``mdc_power_sva``
+     - 28
+   * - 44
+     - ``mdc_err_mgr_dev.sv``
+     - ``test_top_errors.retirement_by_count``
+     - 44
+   * - 45
+     - ``mdc_err_mgr_dev.sv``
+     - ``test_top_regs.every_register_after_reset``
+     - 28
+   * - 46
+     - ``mdc_refresh_raa.sv``
+     - ``test_refresh.test_directed_hammer``
+     - 4
+   * - 47
+     - ``mdc_timing.sv``
+     - ``test_timing.test_random_activate_storm``
+     - 3
+   * - 48
+     - ``mdc_refresh_raa.sv``
+     - ``test_refresh.test_random_hammer``
+     - 5
+   * - 49
+     - ``mdc_perf_latency.sv``
+     - ``test_top_counters_reset.counts_from_reset_without_clear``
+     - 33
+   * - 50
+     - ``mdc_perf_probe.sv``
+     - ``test_top_counters_reset.counts_from_reset_without_clear``, assertion in ``mdc_perf_probe_sva``
+     - 27
+   * - 51
+     - ``mdc_perf_latency.sv``
+     - ``test_top_counters_reset.counts_from_reset_without_clear``
+     - 32
+
+Two rows survive, each with a waiver:
 
 .. list-table::
    :header-rows: 1
 
    * - Row
      - Fault
-     - Status
+     - Reason
    * - 18
      - Reset value of the queue's count of issuable writes
-     - Waived: the count is rebuilt every cycle and no entry is queued in the
-       first cycle after reset
+     - The count is rebuilt every cycle and no entry is queued in the first
+       cycle after reset
    * - 25
      - Reset value of the scheduler's new-line rank register
-     - Waived: it is read only while its valid flag is set, which resets to 0
-   * - 19
-     - Rank membership of an entry in its admission cycle
-     - Survives: the one-cycle error delays an idle rank's refresh by a cycle at
-       most, which no test can see; an equivalence proof was tried and did not
-       finish
-   * - 35
-     - Error flag of a read completed by a failed replay
-     - Survives ``test_top_errors``: once ``REPLAY_STATUS.FAILED`` is set the
-       ports answer SLVERR on every beat anyway, so only a read returned in the
-       cycles around the failure could show it; no test is named for it yet
+     - It is read only while its valid flag is set, which resets to 0
+
+Row 19 holds the rank membership of an entry at 1 for every rank in its
+admission cycle, so each admission to one rank makes the other rank look busy
+for a cycle. It is caught by
+``test_top_power.idle_rank_sleeps_beside_steady_traffic``. With steady
+admissions to rank 0, the idle count of rank 1 is cleared every few cycles and
+never reaches ``SR_IDLE``, so rank 1 enters no self-refresh. Rows 49 to 51 are
+caught by ``test_top_counters_reset.counts_from_reset_without_clear``, which
+takes a snapshot with no ``CLEAR`` after reset and compares every counter with
+the monitors.
+
+CI time
+~~~~~~~
+
+The whole CI command was not run for this table. Each of its make jobs was
+timed on its own instead. The tests and proofs come from the last full CI run,
+which took 19 min 54 s on a loaded machine, and the planted-fault rows from the
+runs above. Laid out on 8 cores in the order in which make starts them, the
+jobs take about 8,100 core-seconds and end after 18 minutes. ``.ci/run`` prints the
+time of the test command when it ends.
+
+To keep the pool busy to the end, ``make test`` starts the longest jobs first
+(``LONG_FIRST`` in the Makefile), and the longest modules run as parts. Each
+case named in ``SPLIT_<module>`` is a make job of its own
+(``make part-<module>.<case>``), and one more job runs every other case of the
+module, so a case added later still runs. ``make formal`` runs each proof as
+its own job. The longest jobs are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Make target
+     - Time (s)
+   * - Tiled fetch, all-bank and same-bank refresh
+     - ``make perf-tile``
+     - 890
+   * - Random reads and writes, both refresh modes
+     - ``make perf-random``
+     - 783
+   * - Same-bank refresh under tiled and random traffic
+     - ``make part-test_top_refresh_sb.same_bank_under_tiled_and_random_traffic``
+     - 367
+   * - ALERT to replay at four settings
+     - ``make perf-alert``
+     - 362
+   * - Replay module, the cases not split out
+     - ``make part-test_top_replay.rest``
+     - 320
+   * - Proof of the write data buffer
+     - ``make formal-mdc_wdb``
+     - 306
+
+``make perf-tile`` and ``make perf-random`` each measure two 20,000-cycle
+windows in one simulation and set the length of the run.
 
 Coverage
 --------
