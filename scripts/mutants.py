@@ -506,11 +506,12 @@ def first_failure(text):
     match = FAILED_CASE.search(text)
     if match:
         found.append((match.start(), f"failed {match.group(1)}"))
-    match = ASSERTION.search(text)
+    # An error line before the first case is the simulator's, so only later ones are assertions
+    first_case = RAN_CASE.search(text)
+    match = ASSERTION.search(text, first_case.start()) if first_case else None
     if match:
         running = [case.group(1) for case in RAN_CASE.finditer(text, 0, match.start())]
-        where = f" in {running[-1]}" if running else ""
-        found.append((match.start(), f"assertion{where}: {match.group(0)[:120]}"))
+        found.append((match.start(), f"assertion in {running[-1]}: {match.group(0)[:120]}"))
     return min(found)[1] if found else None
 
 
