@@ -555,6 +555,12 @@ its own job. The longest jobs are these:
 ``make perf-tile`` and ``make perf-random`` each measure two 20,000-cycle
 windows in one simulation and set the length of the run.
 
+Each simulation takes about 18 s before its first case starts and after its
+last one ends. About 9 s of that is the import of the testbench, most of it
+the construction of the Reed-Solomon reference in ``dv/mdc_tb/ecc.py``, and
+about 2 s is the build of the design. Over the 94 jobs of CI this comes to
+about 1,700 core-seconds.
+
 Coverage
 --------
 
