@@ -284,7 +284,7 @@ Results
 Every row was run with ``python3 scripts/mutants.py run``, two at a time on the
 shared 8-core machine. The time is the wall-clock time of the row's job, from
 the copy to the kill. A case named with an assertion failed because a bound
-checker fired during that case. The 47 rows took 1,219 s in all, so they add
+checker fired during that case. The 47 rows took 1,188 s in all, so they add
 about 2.5 minutes to CI on 8 cores.
 
 .. list-table::
@@ -294,7 +294,6 @@ about 2.5 minutes to CI on 8 cores.
      - File
      - Caught by
      - Time (s)
-
    * - 1
      - ``mdc_reset_sync.sv``
      - ``test_top_reset.reset_in_mid_traffic``, assertion in ``mdc_regs_sva``
@@ -474,15 +473,15 @@ about 2.5 minutes to CI on 8 cores.
    * - 49
      - ``mdc_perf_latency.sv``
      - ``test_top_counters_reset.counts_from_reset_without_clear``
-     - 33
+     - 21
    * - 50
      - ``mdc_perf_probe.sv``
      - ``test_top_counters_reset.counts_from_reset_without_clear``, assertion in ``mdc_perf_probe_sva``
-     - 27
+     - 18
    * - 51
      - ``mdc_perf_latency.sv``
      - ``test_top_counters_reset.counts_from_reset_without_clear``
-     - 32
+     - 22
 
 Two rows survive, each with a waiver:
 
@@ -509,6 +508,11 @@ never reaches ``SR_IDLE``, so rank 1 enters no self-refresh. Rows 49 to 51 are
 caught by ``test_top_counters_reset.counts_from_reset_without_clear``, which
 takes a snapshot with no ``CLEAR`` after reset and compares every counter with
 the monitors.
+
+Row 35 clears the error flag of a read completed by a failed replay. The ports
+already answer SLVERR with zero data once ``REPLAY_STATUS.FAILED`` is set, so
+no response shows it, but the error manager's checker
+(``a_return_good_is_decoded``) does.
 
 CI time
 ~~~~~~~
