@@ -565,10 +565,17 @@ def run_one(row, timeout):
 
         # Watch the log and stop at the first failure
         failure = None
+        reader = None
+        seen = ""
         while process.poll() is None:
             time.sleep(POLL_S)
-            if log_path.exists():
-                failure = first_failure(log_path.read_text(errors="replace"))
+            if reader is None and log_path.exists():
+                reader = open(log_path, errors="replace")
+            chunk = reader.read() if reader else ""
+            seen += chunk
+            recent = seen[-len(chunk) - 16:] if chunk else ""
+            if "failed" in recent or "ERROR" in recent or "FATAL" in recent:
+                failure = first_failure(seen)
             if failure:
                 stop(process)
                 break
@@ -577,6 +584,9 @@ def run_one(row, timeout):
                 result.update(status="timeout", detail=f"no failure within {timeout} s",
                               seconds=time.time() - start)
                 return result
+
+    if reader:
+        reader.close()
 
     # Judge the finished run
     text = log_path.read_text(errors="replace") if log_path.exists() else ""
