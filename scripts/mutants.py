@@ -456,8 +456,12 @@ def plan(row):
         if row["test"] not in units():
             raise TableError(f"row {row['id']} names no test case and {row['test']} has no testbench of its own")
         unit = row["test"]
+
+        # Leave out the known failures, which would otherwise count as kills
+        listed = sorted(case.partition(".")[2] for case in known_failures() if case.startswith(f"test_{unit}."))
+        case_filter = f"^test_{unit}\\.(?!({'|'.join(map(re.escape, listed))})$)" if listed else None
         return {"top": f"tb_{unit}", "modules": [f"test_{unit}"], "filelist": f"dv/unit/{unit}/files.f",
-                "path": f"dv/unit/{unit}", "cases": [], "filter": None}
+                "path": f"dv/unit/{unit}", "cases": [], "filter": case_filter}
 
     modules = []
     known = known_failures()
