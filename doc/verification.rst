@@ -271,7 +271,8 @@ that does not build, a named case that does not run, and a run that reaches the
 wall-clock limit of 900 s all fail the check and never count as a kill. A row
 that names a case listed in ``dv/known_failures.txt`` is an error in the
 table, and so is a row with no case outside the units with testbenches of their
-own. At most two rows can carry a waiver.
+own. A whole unit testbench runs without its listed cases. At most two rows can
+carry a waiver.
 
 You can run the share of some units with, for example,
 ``make mutants-check MUTANT_TESTS=power,errors``, or a few rows with
