@@ -284,7 +284,7 @@ Results
 
 Every row was run with ``python3 scripts/mutants.py run``, two at a time on the
 shared 8-core machine. The time is the wall-clock time of the row's job, from
-the copy to the kill. A case named with an assertion failed because a bound
+the copy to the first failure, or to the end for a survivor. A case named with an assertion failed because a bound
 checker fired during that case. The 47 rows took 1,188 s in all, so they add
 about 2.5 minutes to CI on 8 cores.
 
@@ -522,8 +522,8 @@ The whole CI command was not run for this table. Each of its make jobs was
 timed on its own instead. The tests and proofs come from the last full CI run,
 which took 19 min 54 s on a loaded machine, and the planted-fault rows from the
 runs above. Laid out on 8 cores in the order in which make starts them, the
-jobs take about 8,100 core-seconds and end after 18 minutes. ``.ci/run`` prints the
-time of the test command when it ends.
+jobs take about 8,100 core-seconds and end after 18 minutes. ``.ci/run``
+prints the time of the test command when it ends.
 
 To keep the pool busy to the end, ``make test`` starts the longest jobs first
 (``LONG_FIRST`` in the Makefile), and the longest modules run as parts. Each
@@ -563,8 +563,8 @@ windows in one simulation and set the length of the run.
 Each simulation takes about 18 s before its first case starts and after its
 last one ends. About 9 s of that is the import of the testbench, most of it
 the construction of the Reed-Solomon reference in ``dv/mdc_tb/ecc.py``, and
-about 2 s is the build of the design. Over the 94 jobs of CI this comes to
-about 1,700 core-seconds.
+about 2 s is the build of the design. Over the 85 simulations of CI this comes
+to about 1,500 core-seconds.
 
 Coverage
 --------
