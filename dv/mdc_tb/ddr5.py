@@ -96,6 +96,10 @@ REFRESH_SLACK_CYCLES = 4
 # An interval that ends within 2 cycles of SRE or SRX may count on either side
 SELFREFRESH_SLACK_CYCLES = 4
 
+# DDR5 allows 4 refreshes pulled in and 4 postponed, so no bank may go longer than
+# 9 x tREFI without one, counted in every cycle outside self-refresh
+DDR5_REFRESH_INTERVALS = 9
+
 
 @dataclass
 class Bank:
@@ -132,6 +136,11 @@ class Rank:
     selfrefresh_tck: int = 0
     selfrefresh_entries: int = 0
     bg_window: list = field(default_factory=lambda: [deque() for _ in range(NUM_BG)])
+    # Elapsed-time refresh check: last refresh per bank index and time asleep since reset
+    refreshed_at: list = field(default_factory=lambda: [None] * NUM_BANK)
+    asleep_tck: int = 0
+    overdue: list = field(default_factory=lambda: [False] * NUM_BANK)
+    same_bank_kind: list = field(default_factory=lambda: [None] * NUM_BANK)
 
 
 class SubchannelModel:
@@ -171,6 +180,8 @@ class SubchannelModel:
         self.mode_writes = []
         self.powerdown_cycles = [0] * ranks
         self.selfrefresh_cycles = [0] * ranks
+        self.replay_shift = None
+        self.limiter_virtual_acts = []
 
     # Error reporting
     def error(self, t, message):
@@ -260,14 +271,18 @@ class SubchannelModel:
             self.error(t, f"row {cmd.row} of {self.bank_where(cmd)} got {count} activates since the last "
                           f"refresh management of its bank, limit {self.row_activate_limit}")
         if self.bg_window_tck:
+            # The limiter's sub-window timer stops for the replay freeze, so measure in
+            # DFI time minus the replay shift, where a copy lands on its original
+            virtual = t - (self.replay_shift() if self.replay_shift is not None else 0)
             window = rank.bg_window[cmd.bg]
-            window.append(t)
-            while window and window[0] <= t - self.bg_window_tck:
+            window.append(virtual)
+            while window and window[0] <= virtual - self.bg_window_tck:
                 window.popleft()
             self.max_bg_window = max(self.max_bg_window, len(window))
             if self.bg_window_limit and len(window) > self.bg_window_limit:
+                shifted = "" if virtual == t else f" (tCK {virtual} without the replay shift)"
                 self.error(t, f"{len(window)} activates to rank {cmd.rank} bg {cmd.bg} within "
-                              f"{self.bg_window_tck} tCK, limit {self.bg_window_limit}")
+                              f"{self.bg_window_tck} tCK{shifted}, limit {self.bg_window_limit}")
 
     def close_bank(self, t, rank_index, bg, bank_index, closing_time, where, explicit):
         bank = self.banks[(rank_index, bg, bank_index)]
@@ -327,6 +342,12 @@ class SubchannelModel:
         rank.busy_until = t + self.timing.RFC
         rank.busy_reason = "tRFC"
         rank.refreshes += 1
+        for bank in range(NUM_BANK):
+            self.mark_refreshed(t, rank, bank)
+
+    def mark_refreshed(self, t, rank, bank):
+        rank.refreshed_at[bank] = (t // PHASES, rank.asleep_tck)
+        rank.overdue[bank] = False
 
     def same_bank_command(self, t, cmd, rank, cycle_time):
         """Bank-index state and spacing shared by REFSB and RFMSB."""
@@ -339,12 +360,25 @@ class SubchannelModel:
         for key in banks:
             self.banks[key].busy_until = t + cycle_time
         rank.last_same_bank[cmd.bank] = t
+        rank.same_bank_kind[cmd.bank] = cmd.kind.name
         return banks
+
+    def same_bank_settled(self, t, cmd, rank):
+        """A rank-wide command waits until every REFSB and RFMSB of the rank has ended."""
+        timing = self.timing
+        for index in range(NUM_BANK):
+            kind = rank.same_bank_kind[index]
+            if kind is None:
+                continue
+            gap, rule = (timing.RFCSB, "tRFCSB") if kind == "REFSB" else (timing.RFMSB, "tRFMSB")
+            self.require(t, rank.last_same_bank[index], gap, f"{kind} to {cmd.kind.name} ({rule})",
+                         f"{cmd.kind.name} rank {cmd.rank} after {kind} bank {index}")
 
     def do_refsb(self, t, cmd, rank):
         self.same_bank_command(t, cmd, rank, self.timing.RFCSB)
         self.stats[f"REFSB_bank{cmd.bank}_rank{cmd.rank}"] += 1
         rank.bank_refreshes[cmd.bank] += 1
+        self.mark_refreshed(t, rank, cmd.bank)
 
         # Check that every bank index is refreshed once before any is refreshed again
         if self.refresh_sets:
@@ -370,6 +404,7 @@ class SubchannelModel:
     def do_mrw(self, t, cmd, rank):
         self.require(t, rank.last_mrw, self.timing.MRW, "tMRW", f"MRW rank {cmd.rank}")
         self.banks_closed(t, cmd)
+        self.same_bank_settled(t, cmd, rank)
         rank.last_mrw = t
         self.mode_writes.append((t, cmd.rank, bool(cmd.mr_rcd), cmd.mr_addr, cmd.mr_data))
 
@@ -378,6 +413,7 @@ class SubchannelModel:
         """PDE and SRE keep the rules of a refresh, and the data of the rank has left the bus."""
         timing = self.timing
         where = f"{cmd.kind.name} rank {cmd.rank}"
+        self.same_bank_settled(t, cmd, rank)
         self.banks_idle(t, cmd, self.rank_banks(cmd.rank), cmd.kind.name)
         self.require(t, rank.last_rd, timing.CL + BURST_PHASES + 1, "RD to power-down entry (CL + 8 + 1)", where)
         self.require(t, rank.last_wr, timing.wr_to_pre(), "WR to power-down entry (CWL + 8 + tWR)", where)
@@ -414,6 +450,7 @@ class SubchannelModel:
         minimum = self.timing.CKSRE + self.timing.CKSRX
         if self.power_exit(t, cmd, rank, "selfrefresh", minimum, "tCKSRE + tCKSRX"):
             rank.selfrefresh_tck += t - rank.power_entry
+            rank.asleep_tck += t - rank.power_entry
             self.selfrefresh_cycles[cmd.rank] += t // PHASES - rank.power_entry // PHASES
         rank.exit_ready = t + self.timing.XS
 
@@ -638,6 +675,12 @@ class DimmModel:
         self.postpone_max = 4
         self.pullin_max = 4
         self.extra_errors = []
+        self.delivered_listeners = []
+        self.stopped_at = None
+        self.stopped_cycles = 0
+        self.stops = 0
+        self.refresh_clock = None
+        self.refreshed_since_reset = False
 
     @property
     def errors(self):
@@ -652,7 +695,13 @@ class DimmModel:
             self.log.error(text)
 
     def set_enabled(self, cycle):
+        """Scheduling begins: the debt count starts, and so does the DRAM's refresh clock."""
         self.enable_cycle = cycle
+        self.stopped_at = None
+        self.stopped_cycles = 0
+        self.stops = 0
+        if not self.refreshed_since_reset:
+            self.refresh_clock = cycle
         for sub in self.subch:
             for rank in sub.ranks:
                 rank.refreshes = 0
@@ -661,10 +710,25 @@ class DimmModel:
                 rank.selfrefresh_tck = 0
                 rank.selfrefresh_entries = 0
 
+    def stop_scheduling(self, cycle):
+        """CTRL.ENABLE went to 0 after scheduling had begun: the debt count pauses, the DRAM clock does not."""
+        if self.stopped_at is None and self.enable_cycle is not None:
+            self.stopped_at = cycle
+
+    def resume_scheduling(self, cycle):
+        if self.stopped_at is not None:
+            self.stopped_cycles += cycle - self.stopped_at
+            self.stops += 1
+            self.stopped_at = None
+
     def command(self, subch, t, cmd):
         if self.enable_cycle is None:
             self.error(f"subch {'AB'[subch]} tCK {t}: {cmd.kind.name} before the controller was enabled")
+        if cmd.kind in (Cmd.REFAB, Cmd.REFSB):
+            self.refreshed_since_reset = True
         self.subch[subch].command(t, cmd)
+        for listener in self.delivered_listeners:
+            listener(subch, t, cmd)
 
     def check_refresh(self, cycle):
         """Every rank and bank index keeps its refresh count within the debt limits.
@@ -675,14 +739,17 @@ class DimmModel:
         """
         if not self.refresh_enable or self.enable_cycle is None:
             return
+        self.check_refresh_age(cycle)
+        if self.stopped_at is not None:
+            return
         interval = self.timing.REFI // PHASES
         for sub in self.subch:
             for index, rank in enumerate(sub.ranks):
                 if rank.power == "selfrefresh":
                     continue
-                paused = rank.selfrefresh_tck // PHASES
+                paused = rank.selfrefresh_tck // PHASES + self.stopped_cycles
                 running = cycle - self.enable_cycle - paused
-                slack = rank.selfrefresh_entries * SELFREFRESH_SLACK_CYCLES
+                slack = (rank.selfrefresh_entries + self.stops) * SELFREFRESH_SLACK_CYCLES
                 elapsed = running - REFRESH_SLACK_CYCLES - slack
                 due = elapsed // interval - self.postpone_max
                 if self.pullin_max is not None:
@@ -700,6 +767,30 @@ class DimmModel:
                                                   f"outside self-refresh, more than {ahead} allowed with pull-in")
                         self.pullin_max = None
 
+    def check_refresh_age(self, cycle):
+        """No bank index goes longer than the DDR5 limit without a refresh, whether or not the block schedules.
+
+        Cycles in self-refresh do not count, because the DRAM refreshes itself there.
+        """
+        if self.refresh_clock is None:
+            return
+        limit = DDR5_REFRESH_INTERVALS * self.timing.REFI // PHASES + REFRESH_SLACK_CYCLES
+        for sub in self.subch:
+            for index, rank in enumerate(sub.ranks):
+                if rank.power == "selfrefresh":
+                    continue
+                for bank in range(NUM_BANK):
+                    if rank.overdue[bank]:
+                        continue
+                    mark = rank.refreshed_at[bank] or (self.refresh_clock, 0)
+                    age = cycle - mark[0] - (rank.asleep_tck - mark[1]) // PHASES
+                    if age > limit:
+                        since = "its last refresh" if rank.refreshed_at[bank] else "scheduling began"
+                        sub.error(PHASES * cycle, f"rank {index} bank index {bank} has gone {age} cycles outside "
+                                                  f"self-refresh since {since} at cycle {mark[0]}, more than "
+                                                  f"{DDR5_REFRESH_INTERVALS} x tREFI ({limit} cycles)")
+                        rank.overdue[bank] = True
+
     def reset(self):
         """DRAM reset: storage, bank state and bookkeeping are lost."""
         ranks = len(self.subch[0].ranks)
@@ -715,7 +806,13 @@ class DimmModel:
             new.read_listeners = previous.read_listeners
             new.write_listeners = previous.write_listeners
             new.refresh_sets = previous.refresh_sets
+            new.replay_shift = previous.replay_shift
         self.enable_cycle = None
+        self.stopped_at = None
+        self.stopped_cycles = 0
+        self.stops = 0
+        self.refresh_clock = None
+        self.refreshed_since_reset = False
 
 
 # Initialization command list

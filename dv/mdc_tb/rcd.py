@@ -540,4 +540,8 @@ def fit(env, latency, alert_width=1, limit=4):
     rcd = RcdModel(latency, env.phy.dimm.timing, env.log, drive=drive, alert_width=alert_width, limit=limit,
                    on_fail=stop_refresh_check)
     env.phy.fit_rcd(rcd)
+
+    # Let the device model measure the activate limiter without the replay freezes
+    for sub in env.phy.dimm.subch:
+        sub.replay_shift = lambda: rcd.shift
     return rcd

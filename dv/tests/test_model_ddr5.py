@@ -367,6 +367,8 @@ def self_refresh_dimm(refreshes_after):
     """Three refreshes postponed at SRE, ten intervals in self-refresh, then refreshes_after REFABs."""
     dimm = refresh_dimm()
     dimm.pullin_max = None
+    # Counts set by hand leave the elapsed-time check nothing to measure from
+    dimm.refresh_clock = None
     for sub in dimm.subch:
         for rank in sub.ranks:
             rank.refreshes = 100
@@ -618,3 +620,69 @@ def test_init_list_wait_and_early_schedule_caught():
     checker = InitChecker(BRING_UP)
     checker.reset_level(10, 0)
     assert any("stopped at step" in e for e in checker.finish())
+
+
+# Refresh against elapsed time, same-bank refresh before rank-wide commands, limiter across a replay
+def test_refresh_age_counts_stopped_cycles():
+    dimm = refresh_dimm()
+    limit = 9 * INTERVAL
+    for sub in dimm.subch:
+        for rank in range(2):
+            sub.command(4 * 10 + rank, Command(Cmd.REFAB, rank=rank))
+    dimm.stop_scheduling(100)
+    dimm.check_refresh(limit)
+    assert dimm.errors == []
+    dimm.check_refresh(limit + 20)
+    assert any("rank 0 bank index 0 has gone" in e and "9 x tREFI" in e for e in dimm.errors), dimm.errors
+
+
+def test_refresh_age_skips_self_refresh_and_follows_each_index():
+    dimm = refresh_dimm()
+    sub = dimm.subch[0]
+    for other in dimm.subch:
+        for rank in range(2):
+            other.command(4 * 10 + rank, Command(Cmd.REFAB, rank=rank))
+    sub.command(4 * 1000, Command(Cmd.SRE))
+    sub.command(4 * (1000 + 8 * INTERVAL), Command(Cmd.SRX))
+    dimm.refresh_enable = True
+    dimm.pullin_max = None
+    dimm.postpone_max = 100
+    dimm.check_refresh(1000 + 8 * INTERVAL + 100)
+    assert not [e for e in dimm.errors if "subch A" in e and "rank 0" in e], dimm.errors
+    refsb(sub, 4 * (1000 + 9 * INTERVAL), bank=2)
+    dimm.check_refresh(1000 + 8 * INTERVAL + 9 * INTERVAL)
+    found = [e for e in dimm.errors if "subch A" in e and "rank 0" in e]
+    assert any("bank index 0 has gone" in e for e in found) and not any("bank index 2" in e for e in found), found
+
+
+@pytest.mark.parametrize("kind, gap", [(Cmd.REFSB, "RFCSB"), (Cmd.RFMSB, "RFMSB")])
+@pytest.mark.parametrize("follower", [Cmd.MRW, Cmd.PDE, Cmd.SRE])
+def test_same_bank_refresh_before_rank_command(kind, gap, follower):
+    model = fresh()
+    refsb(model, 0, bank=3, kind=kind)
+    model.command(TIMING[gap] - 1, Command(follower))
+    assert any(f"{kind.name} to {follower.name}" in e for e in model.errors), model.errors
+    model = fresh()
+    refsb(model, 0, bank=3, kind=kind)
+    model.command(TIMING[gap], Command(follower))
+    assert model.errors == []
+
+
+def limiter_model(shift):
+    model = fresh()
+    model.bg_window_tck = 8 * 4 * 4
+    model.bg_window_limit = 3
+    model.replay_shift = lambda: shift["tck"]
+    for index, t in enumerate((2, 42, 82)):
+        act(model, t, bank=index, row=1)
+    return model
+
+
+@pytest.mark.parametrize("virtual, caught", [(102, True), (134, False)])
+def test_limiter_measured_without_replay_shift(virtual, caught):
+    # A replay moved every later command by 45 cycles
+    shift = {"tck": 0}
+    model = limiter_model(shift)
+    shift["tck"] = 4 * 45
+    act(model, virtual + 4 * 45, bank=3, row=1)
+    assert any("without the replay shift" in e for e in model.errors) == caught, model.errors
