@@ -262,6 +262,17 @@ class Env:
             raise TestbenchError(f"STATUS {status:#x} does not show RUNNING after enable")
         self.log.info("controller enabled at cycle %d", self.now())
 
+    # Stop and resume scheduling, for changes of static registers
+    async def stop_scheduling(self):
+        await self.write_reg("CTRL", self.regmap.pack("CTRL", DRAM_RESET_N=1, INIT_START=1))
+        self.phy.dimm.stop_scheduling(self.now())
+        self.enabled = False
+
+    async def resume_scheduling(self):
+        await self.write_reg("CTRL", self.regmap.pack("CTRL", DRAM_RESET_N=1, INIT_START=1, ENABLE=1))
+        self.phy.dimm.resume_scheduling(self.now())
+        self.enabled = True
+
     # AXI helpers
     async def write(self, port, address, data, awid=0, size=None, lock=0):
         return await self.masters[port].write(address, data, awid=awid, size=size, lock=lock)
