@@ -838,19 +838,31 @@ def seq_done():
     return SEQ_DONE << 29
 
 
-class InitChecker:
-    """Checks the DFI against a loaded command list: order, waits, reset level and nothing else before done.
+def acknowledge_cycles(latency, cwl):
+    """K of the ALERT replay: cycles from a command's last appearance to its acknowledgement."""
+    latency = min(64, max(1, latency))
+    return max((latency + 3) // PHASES + 2, cwl // PHASES)
 
-    Times are controller cycles. A RESET entry changes dfi_reset_n at most RESET_DELAY cycles
-    after the last MRW or reset level change before it, plus n + ENTRY_SLACK for each WAIT of n
-    cycles in between.
+
+class InitChecker:
+    """Checks the commands against a loaded command list: order, waits, reset level and nothing else before done.
+
+    Times are controller cycles. Fed with the commands that reach the device, a WAIT counts from the
+    copy of a replayed command. A RESET entry waits for the acknowledgement of the MRWs before it,
+    K cycles after the last one appeared, and changes dfi_reset_n by the later of K + RESET_DELAY
+    after that MRW and RESET_DELAY after the last reset level change, plus n + ENTRY_SLACK for each
+    WAIT of n cycles in between and S for each replay freeze.
     """
 
     RESET_DELAY = 4
     ENTRY_SLACK = 2
 
-    def __init__(self, entries, two_ranks=True, log=None):
+    def __init__(self, entries, two_ranks=True, log=None, acknowledge=0, freezes=None):
         self.log = log
+        self.acknowledge = acknowledge
+        self.freezes = freezes
+        self.last_mrw = None
+        self.last_reset = None
         self.errors = []
         self.steps = []
         for entry in entries:
@@ -930,6 +942,13 @@ class InitChecker:
             self.error(f"cycle {cycle}: {what} rcd {seen[0]} address {seen[1]:#04x} data {seen[2]:#04x}, "
                        f"the list expects rank {self.pending_rank} {expected}")
         self.event_done(cycle)
+        self.last_mrw = cycle
+
+    def frozen_cycles(self, first, last):
+        """Cycles of replay freezes whose ALERT falls from cycle first to cycle last."""
+        if self.freezes is None:
+            return 0
+        return sum(shift for alert, shift in self.freezes() if first <= alert <= last)
 
     def reset_level(self, cycle, level):
         """dfi_reset_n changed to level in cycle."""
@@ -942,12 +961,22 @@ class InitChecker:
             self.error(f"cycle {cycle}: dfi_reset_n went {level} where the list expects {step}")
             return
         self.check_wait(cycle, f"dfi_reset_n {level}")
-        latest = (self.last_event or cycle) + self.waited + self.RESET_DELAY + self.ENTRY_SLACK * self.skipped
-        if self.last_event is not None and cycle > latest:
-            self.error(f"cycle {cycle}: dfi_reset_n went {level} {cycle - latest} cycles later than the entry "
-                       f"before it allows")
+        if self.last_mrw is not None and cycle < self.last_mrw + self.acknowledge:
+            self.error(f"cycle {cycle}: dfi_reset_n went {level} {cycle - self.last_mrw} cycles after the last MRW "
+                       f"reached the device, before its acknowledgement K = {self.acknowledge} cycles later")
+        if self.last_event is not None:
+            limits = [self.last_reset + self.RESET_DELAY] if self.last_reset is not None else []
+            if self.last_mrw is not None:
+                limits.append(self.last_mrw + self.acknowledge + self.RESET_DELAY)
+            reference = max(limits)
+            latest = reference + self.waited + self.ENTRY_SLACK * self.skipped + \
+                self.frozen_cycles(self.last_event, cycle)
+            if cycle > latest:
+                self.error(f"cycle {cycle}: dfi_reset_n went {level} {cycle - latest} cycles later than the entry "
+                           f"before it allows")
         self.index += 1
         self.event_done(cycle)
+        self.last_reset = cycle
 
     def finish(self):
         if not self.done:

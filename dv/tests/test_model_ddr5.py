@@ -686,3 +686,13 @@ def test_limiter_measured_without_replay_shift(virtual, caught):
     shift["tck"] = 4 * 45
     act(model, virtual + 4 * 45, bank=3, row=1)
     assert any("without the replay shift" in e for e in model.errors) == caught, model.errors
+
+
+def test_init_list_reset_waits_for_acknowledgement():
+    entries = [seq_mrw(0x00, 0x24, ranks=0b01, subch=0b01), seq_reset(0), seq_done()]
+    for change, message in ((110, "before its acknowledgement"), (111, None), (115, None), (116, "later than")):
+        checker = InitChecker(entries, acknowledge=11)
+        checker.command(0, 4 * 100 + 2, mrw_command(0, 0x00, 0x24))
+        checker.reset_level(change, 0)
+        errors = checker.finish()
+        assert (message is None and not errors) or any(message in e for e in errors), (change, errors)
