@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import Combine, RisingEdge
 
 from mdc_tb.commands import STATUS_CODE, CommandLog, line_address, rank_traffic
-from mdc_tb.ddr5 import Cmd, InitChecker, seq_done, seq_mrw, seq_reset, seq_wait
+from mdc_tb.ddr5 import Cmd, InitChecker, acknowledge_cycles, seq_done, seq_mrw, seq_reset, seq_wait
 from mdc_tb.env import Env, resolve
 from mdc_tb.traffic import random_bytes
 
@@ -40,15 +40,22 @@ BRING_UP = [
 ]
 
 
-async def watch_reset_level(env, checker):
-    """Feed the checker every change of dfi_reset_n."""
+async def watch_reset_level(env, on_change):
+    """Report every change of dfi_reset_n as (cycle, level)."""
     level = resolve(env.dut.dfi_reset_n)
     while True:
         await RisingEdge(env.dut.clk)
         now = resolve(env.dut.dfi_reset_n)
         if now != level:
-            checker.reset_level(env.now(), now)
+            on_change(env.now(), now)
             level = now
+
+
+def list_acknowledge(env):
+    """K of the replay registers as programmed, which a RESET entry waits for after an MRW."""
+    replay = env.reg_values.get("REPLAY_CFG", env.regmap["REPLAY_CFG"].reset)
+    latency = env.regmap.get_field("REPLAY_CFG", "ALERT_LATENCY", replay)
+    return acknowledge_cycles(latency, env.phy.dimm.timing.CWL)
 
 
 async def load_list(env, entries):
@@ -78,9 +85,9 @@ async def bring_up_list(dut):
     regmap = env.regmap
     rng = random.Random(501)
     await env.bring_up(skip_init=False)
-    checker = InitChecker(BRING_UP, log=env.log)
+    checker = InitChecker(BRING_UP, log=env.log, acknowledge=list_acknowledge(env))
     env.phy.command_listeners.append(checker.command)
-    watcher = cocotb.start_soon(watch_reset_level(env, checker))
+    watcher = cocotb.start_soon(watch_reset_level(env, checker.reset_level))
     await load_list(env, BRING_UP)
 
     # Start the list and queue requests that must wait for it
@@ -139,7 +146,7 @@ async def one_rank_list_and_bad_entry(dut):
     geometry = regmap.pack("GEOMETRY", TWO_RANKS=0)
     await env.bring_up(registers={"GEOMETRY": geometry}, skip_init=False)
     entries = [seq_mrw(0x00, 0x24), seq_wait(20), seq_mrw(0x02, 0x01, ranks=0b10), seq_done()]
-    checker = InitChecker(entries, two_ranks=False, log=env.log)
+    checker = InitChecker(entries, two_ranks=False, log=env.log, acknowledge=list_acknowledge(env))
     env.phy.command_listeners.append(checker.command)
     await load_list(env, entries)
     await start_list(env)
@@ -255,4 +262,46 @@ async def run_time_mode_register_writes(dut):
     await env.write_reg("PD_IDLE", 0)
     await env.write_reg("SR_IDLE", 0)
     await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def reset_pulse_width_follows_wait(dut):
+    """A WAIT after a RESET entry holds the next entry, RESET included, for its cycles after dfi_reset_n changes."""
+    env = Env(dut, "reset_pulse")
+    await env.bring_up(skip_init=False)
+    pulses = (1, 7, 40)
+    entries = []
+    for width in pulses:
+        entries += [seq_reset(0), seq_wait(width), seq_reset(1), seq_wait(width)]
+    entries += [seq_mrw(0x00, 0x24), seq_done()]
+    checker = InitChecker(entries, log=env.log, acknowledge=list_acknowledge(env))
+    env.phy.command_listeners.append(checker.command)
+    changes = []
+
+    # Record every change of dfi_reset_n for the checker and for the pulse widths
+    def on_change(cycle, level):
+        changes.append((cycle, level))
+        checker.reset_level(cycle, level)
+
+    watcher = cocotb.start_soon(watch_reset_level(env, on_change))
+    await load_list(env, entries)
+    await start_list(env)
+    status = await wait_list_end(env)
+    env.phy.dimm.set_enabled(env.now())
+    watcher.cancel()
+
+    # Each low and high level lasts at least its WAIT
+    widths = [later[0] - earlier[0] for earlier, later in zip(changes, changes[1:])]
+    env.log.info("dfi_reset_n changes %s, levels lasted %s cycles", changes, widths)
+    wanted = [width for width in pulses for _ in range(2)][:len(widths)]
+    if len(changes) != 2 * len(pulses):
+        env.scoreboard.error(f"{len(changes)} changes of dfi_reset_n, the list has {2 * len(pulses)}")
+    for seen, width in zip(widths, wanted):
+        if seen < width:
+            env.scoreboard.error(f"dfi_reset_n level lasted {seen} cycles after a WAIT of {width}")
+    if status["DONE"] != 1 or status["ERR"]:
+        env.scoreboard.error(f"INIT_STATUS {status} at the end of the list")
+    for text in checker.finish():
+        env.scoreboard.error(f"command list: {text}")
     env.finish()

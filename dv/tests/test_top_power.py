@@ -377,3 +377,56 @@ async def idle_rank_sleeps_beside_steady_traffic(dut):
             env.scoreboard.error(f"sub-channel {subch}: idle rank 1 left self-refresh with no request for it")
     await env.drain()
     env.finish()
+
+
+@cocotb.test()
+async def same_bank_refresh_then_power_down_and_mrw(dut):
+    """PDE, SRE and a run-time MRW right behind REFSB and RFMSB keep the same-bank refresh time."""
+    env = Env(dut, "sb_then_pde")
+    regmap = env.regmap
+    await env.bring_up(registers={
+        "REFRESH": regmap.pack("REFRESH", SAME_BANK=1, PULLIN_MAX=4),
+        "T_REFI": 1600,
+        "RAA": regmap.pack("RAA", MANAGE=4, BLOCK=12),
+        "RAA_DECREMENT": regmap.pack("RAA_DECREMENT", VALUE=4),
+        "PD_IDLE": 4,
+    })
+    log = CommandLog(env)
+    timing = env.phy.dimm.timing
+    rng = random.Random(406)
+
+    # Activate one bank four times, then leave the rank idle so that RFMSB and PDE follow each other
+    for round_index in range(3):
+        for row in range(4):
+            address = line_address(subch=0, rank=0, bg=1, bank=2, row=16 * round_index + row, col=rng.randrange(128))
+            await env.read(0, address, LINE, arid=1)
+        await env.cycles(300)
+
+    # A run-time MRW written as soon as a REFSB appears
+    for number in range(3):
+        seen = len(log.entries)
+        for _ in range(2000):
+            if any(c.kind == Cmd.REFSB and s == 1 for s, _, c in log.entries[seen:]):
+                break
+            await env.cycles(1)
+        else:
+            env.scoreboard.error("no REFSB within 2000 cycles")
+        await env.write_reg("MRW_CMD", regmap.pack("MRW_CMD", ADDR=0x0D, DATA=number, RANKS=3, SUBCH=3))
+        await env.poll_field("MRW_STATUS", "BUSY", 0)
+    await env.write_reg("SR_IDLE", 40)
+    await env.cycles(1200)
+
+    # Report the distances seen; the device model holds every one to tRFCSB or tRFMSB
+    for kind, gap in ((Cmd.REFSB, timing.RFCSB), (Cmd.RFMSB, timing.RFMSB)):
+        distances = []
+        for subch, t, command in log.select((kind,)):
+            following = log.select((Cmd.PDE, Cmd.SRE, Cmd.MRW), subch, command.rank, since=t + 1, until=t + 2 * gap)
+            distances.extend((c.kind.name, following_t - t) for _, following_t, c in following[:1])
+        env.log.info("%s followed within %d tCK by %s", kind.name, 2 * gap, sorted(distances))
+        if not distances:
+            env.scoreboard.error(f"no PDE, SRE or MRW came within {2 * gap} tCK of a {kind.name}, so the case "
+                                 f"was not reached")
+    await env.write_reg("SR_IDLE", 0)
+    await env.write_reg("PD_IDLE", 0)
+    await env.drain()
+    env.finish()

@@ -388,3 +388,189 @@ async def postponed_to_limit_then_forced(dut):
     if not checked:
         env.scoreboard.error("no forced refresh met a bank index that was not forced, so the case was not reached")
     env.finish()
+
+
+def refresh_counts(log, subch, rank, since=0, until=None):
+    """Refreshes per bank index of a rank, a REFAB counting for every index."""
+    counts = [0] * NUM_BANK
+    for _, _, command in log.select((Cmd.REFAB, Cmd.REFSB), subch, rank, since=since, until=until):
+        for bank in range(NUM_BANK):
+            if command.kind == Cmd.REFAB or command.bank == bank:
+                counts[bank] += 1
+    return counts
+
+
+async def switch_mode(env, same_bank, postpone, pullin):
+    """Change REFRESH with scheduling stopped, as a static register must be."""
+    await env.stop_scheduling()
+    await env.write_reg("REFRESH", env.regmap.pack("REFRESH", SAME_BANK=int(same_bank), POSTPONE_MAX=postpone,
+                                                   PULLIN_MAX=pullin))
+    await env.resume_scheduling()
+    env.log.info("switched to %s refresh at cycle %d", "same-bank" if same_bank else "all-bank", env.now())
+    return env.now()
+
+
+@cocotb.test()
+async def mode_switch_with_refresh_owed(dut):
+    """All-bank to same-bank and back while rank 0 owes refreshes, a round left half done at the second switch."""
+    env = Env(dut, "mode_switch")
+    regmap = env.regmap
+    postpone, pullin = 4, 1
+    await env.bring_up(registers=refresh_registers(regmap, False, postpone, pullin, refi=1600))
+    log = CommandLog(env)
+    monitor = DebtMonitor(env, postpone)
+    rng = random.Random(608)
+    interval = env.phy.dimm.timing.REFI // 4
+
+    # Load rank 0 so that its refreshes are postponed, then switch with the requests still queued
+    phases = []
+    for same_bank, cycles in ((True, 3 * interval), (False, 3 * interval + interval // 2), (True, 2 * interval)):
+        until = env.now() + cycles
+        tasks = [cocotb.start_soon(rank_traffic(env, port, random.Random(rng.random()), until, [0],
+                                                outstanding=32)) for port in range(4)]
+        await env.cycles(cycles - 40)
+        owed = {subch: [monitor.debt((subch, 0, bank), env.now()) for bank in range(NUM_BANK)] for subch in range(2)}
+        env.log.info("debts of rank 0 before the switch: %s", owed)
+        if max(max(debts) for debts in owed.values()) < 1:
+            env.scoreboard.error(f"rank 0 owed no refresh at the switch: debts {owed}")
+        switched = await switch_mode(env, same_bank, postpone, pullin)
+
+        # A round left half done may put the reached indexes one further ahead after the switch to all-bank
+        env.phy.dimm.pullin_max = pullin + (0 if same_bank else 1)
+        phases.append((switched, same_bank))
+        await Combine(*tasks)
+    await env.drain()
+    await env.cycles(interval)
+
+    # Each stretch used its own mode's commands, and the indexes stayed within a round of each other
+    for number, (since, same_bank) in enumerate(phases):
+        until = 4 * phases[number + 1][0] if number + 1 < len(phases) else None
+        wrong = (Cmd.REFAB, Cmd.RFMAB) if same_bank else (Cmd.REFSB, Cmd.RFMSB, Cmd.PRESB)
+        found = log.select(wrong, since=4 * since + 4 * FORCED_SLACK, until=until)
+        if found:
+            env.scoreboard.error(f"{'same-bank' if same_bank else 'all-bank'} stretch from cycle {since}: "
+                                 f"{sorted({c.kind.name for _, _, c in found})} issued")
+    for subch in range(2):
+        for rank in range(2):
+            counts = refresh_counts(log, subch, rank)
+            env.log.info("sub-channel %d rank %d: refreshes per bank index %s", subch, rank, counts)
+            if max(counts) - min(counts) > 1:
+                env.scoreboard.error(f"sub-channel {subch} rank {rank}: refreshes per index {counts} differ by more "
+                                     f"than one")
+    env.log.info("largest debts reached: %s", {key: value for key, value in monitor.max_debt.items() if key[1] == 0})
+    for subch in range(2):
+        shown = [(cycle_of(t) - monitor.start, c.kind.name, c.bank) for _, t, c in
+                 log.select((Cmd.REFAB, Cmd.REFSB, Cmd.PREAB, Cmd.PRESB), subch, 0)]
+        env.log.info("sub-channel %d rank 0 refreshes (cycle, kind, bank index): %s", subch, shown)
+    env.finish()
+
+
+@cocotb.test()
+async def power_down_and_self_refresh_same_bank(dut):
+    """Same-bank mode: idle ranks sleep, are woken for each forced REFSB and go back to sleep."""
+    env = Env(dut, "sb_power")
+    regmap = env.regmap
+    postpone = 2
+    await env.bring_up(registers=refresh_registers(regmap, True, postpone, 1, refi=1600, PD_IDLE=16))
+    log = CommandLog(env)
+    rng = random.Random(609)
+    interval = env.phy.dimm.timing.REFI // 4
+    start = env.phy.dimm.enable_cycle
+
+    # Power-down for five intervals, with a little traffic to rank 0 in the middle
+    await env.cycles(2 * interval)
+    until = env.now() + 300
+    await Combine(*[cocotb.start_soon(rank_traffic(env, port, random.Random(rng.random()), until, [0]))
+                    for port in range(2)])
+    await env.drain()
+    await env.cycles(3 * interval)
+    middle = env.now()
+
+    # Each wake-up from power-down is for a refresh, which is a REFSB, and the rank sleeps again
+    wakes = 0
+    for subch in range(2):
+        for rank in range(2):
+            for state, entry, leave in log.power_episodes(subch, rank):
+                if leave is None or cycle_of(leave) > middle:
+                    continue
+                following = log.select(None, subch, rank, since=leave + 1, until=leave + 4 * 300)
+                kinds = [c.kind for _, _, c in following]
+                if Cmd.REFSB in kinds[:3] and Cmd.PDE in kinds:
+                    wakes += 1
+            kinds = {c.kind for _, _, c in log.select(None, subch, rank)}
+            if Cmd.PDE not in kinds or Cmd.REFSB not in kinds:
+                env.scoreboard.error(f"sub-channel {subch} rank {rank}: no power-down or no REFSB in same-bank mode")
+    env.log.info("%d wake-ups from power-down went straight to a REFSB", wakes)
+    if not wakes:
+        env.scoreboard.error("no rank was woken from power-down for a same-bank refresh")
+    mode_commands(env, log, True)
+
+    # Then self-refresh for three intervals, and traffic to both ranks after it
+    await env.write_reg("SR_IDLE", 200)
+    await env.cycles(3 * interval)
+    for subch in range(2):
+        for rank in range(2):
+            if env.phy.dimm.subch[subch].ranks[rank].power != "selfrefresh":
+                env.scoreboard.error(f"sub-channel {subch} rank {rank} not in self-refresh after three idle "
+                                     f"intervals")
+    until = env.now() + 2 * interval
+    await Combine(*[cocotb.start_soon(rank_traffic(env, port, random.Random(rng.random()), until, [0, 1]))
+                    for port in range(4)])
+    await env.drain()
+    await env.write_reg("SR_IDLE", 0)
+    await env.write_reg("PD_IDLE", 0)
+    await env.cycles(interval)
+    mode_commands(env, log, True)
+    env.log.info("%d REFSB, %d PDE, %d SRE in %d cycles", len(log.select((Cmd.REFSB,))), len(log.select((Cmd.PDE,))),
+                 len(log.select((Cmd.SRE,))), env.now() - start)
+    env.finish()
+
+
+@cocotb.test()
+async def disable_longer_than_postponement(dut):
+    """The block is disabled for longer than the postponement allows; the DRAM must still be refreshed."""
+    env = Env(dut, "long_disable")
+    regmap = env.regmap
+    await env.bring_up(registers=refresh_registers(regmap, False, 4, 4, refi=1600))
+    interval = env.phy.dimm.timing.REFI // 4
+    await env.cycles(2 * interval)
+    await env.stop_scheduling()
+    env.log.info("scheduling stopped for %d cycles, %d refresh intervals", 10 * interval, 10)
+    await env.cycles(10 * interval)
+    await env.resume_scheduling()
+    await env.cycles(2 * interval)
+    rng = random.Random(610)
+    address = line_address(subch=1, rank=1, bg=3, bank=2, row=5, col=7)
+    data = random_bytes(rng, LINE)
+    await env.write(0, address, data, awid=1)
+    result = await env.read(1, address, LINE, arid=1)
+    if result.data != data:
+        env.scoreboard.error("a line written after the long disable read back wrong")
+    env.finish()
+
+
+@cocotb.test()
+async def short_disables_keep_the_interval_count(dut):
+    """Brief disables, each shorter than an interval, must not hold back the refresh interval count."""
+    env = Env(dut, "short_disables")
+    regmap = env.regmap
+    await env.bring_up(registers=refresh_registers(regmap, False, 4, 1, refi=1600))
+    log = CommandLog(env)
+    interval = env.phy.dimm.timing.REFI // 4
+    start = env.now()
+
+    # Stop and resume scheduling every three quarters of an interval for eleven intervals
+    stopped = 0
+    while env.now() - start < 11 * interval:
+        await env.cycles(3 * interval // 4)
+        before = env.now()
+        await env.stop_scheduling()
+        await env.resume_scheduling()
+        stopped += env.now() - before
+    elapsed = env.now() - start - stopped
+    for subch in range(2):
+        for rank in range(2):
+            counts = refresh_counts(log, subch, rank)
+            env.log.info("sub-channel %d rank %d: %s refreshes in %d scheduled cycles (%d intervals), %d cycles "
+                         "stopped", subch, rank, counts, elapsed, elapsed // interval, stopped)
+    env.finish()
