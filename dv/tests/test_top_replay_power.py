@@ -10,7 +10,7 @@ from mdc_tb.ddr5 import PHASES, Cmd, InitChecker, seq_done, seq_mrw, seq_reset, 
 from mdc_tb.env import Env, resolve
 from mdc_tb.rcd import fit, on_command
 from mdc_tb.traffic import random_bytes
-from test_top_replay import bring_up, settle, wait_for, wait_replays
+from test_top_replay import bring_up, settle, wait_for, wait_replays, window_of
 
 LINE = 64
 LATENCY = 64
@@ -121,6 +121,23 @@ async def alert_on_power_down_entry_and_exit(dut):
         env.log.info("%s: read through the PDX replay took %s cycles", where, latency.get("read"))
         await wait_state(env, subch, rank, "powerdown")
         await check_power_states(env, rcd, f"after the PDX of {where}")
+
+    # Wake all four ranks together, so that the window of the first PDE holds the others
+    env.log.info("all ranks: parity error on the first PDE after writes to every rank")
+
+    async def every_rank():
+        await Combine(*[cocotb.start_soon(read_back(env, rng, 2 * subch + rank, subch, rank, random_bytes(rng, LINE)))
+                        for subch in range(2) for rank in range(2)])
+
+    event = await hit(env, rcd, on_command(kind=Cmd.PDE, after=tck(env) + 40), every_rank, what="the first PDE")
+    if event is not None:
+        entries = [command.kind for _, _, command in window_of(rcd, event)].count(Cmd.PDE)
+        env.log.info("the window of the first PDE held %d PDE commands", entries)
+        if entries < 2:
+            env.scoreboard.error(f"the window of the first PDE held {entries} PDE, so no good PDE was replayed")
+    for key in RANK_FIELDS:
+        await wait_state(env, key[0], key[1], "powerdown")
+    await check_power_states(env, rcd, "after the PDE window of every rank")
     check_resume(env, rcd)
     await env.write_reg("PD_IDLE", 0)
     await settle(env, rcd)
@@ -384,3 +401,43 @@ async def limiter_sub_window_frozen_in_replay(dut):
         env.scoreboard.error(f"at most {fullest} activates in 8 sub-windows, so the limiter of 3 never bound")
     check_resume(env, rcd)
     await settle(env, rcd)
+
+
+@cocotb.test()
+async def failed_replay_in_list_still_resets(dut):
+    """A replay that fails on a list MRW leaves the RESET entries after it free to run."""
+    env = Env(dut, "failed_list_reset")
+    rcd = fit(env, LATENCY, limit=1)
+    await env.bring_up(registers={"REPLAY_CFG": env.regmap.pack("REPLAY_CFG", ALERT_LATENCY=LATENCY,
+                                                                 ALERT_LIMIT=1)}, skip_init=False)
+    entries = [seq_mrw(0x00, 0x24), seq_reset(0), seq_wait(30), seq_reset(1), seq_done()]
+    changes = []
+
+    async def watch():
+        level = resolve(env.dut.dfi_reset_n)
+        while True:
+            await RisingEdge(env.dut.clk)
+            now = resolve(env.dut.dfi_reset_n)
+            if now != level:
+                changes.append((env.now(), now))
+                level = now
+
+    watcher = cocotb.start_soon(watch())
+    for index, entry in enumerate(entries):
+        await env.write_reg(f"SEQ{index}_ENTRY", entry)
+    rcd.add_fault(on_command(kind=Cmd.MRW, match=of_rank(0, 0)))
+    await env.write_reg("INIT_CTRL", env.regmap.pack("INIT_CTRL", START=1))
+    await wait_for(env, lambda: len(changes) >= 2, 400, "both RESET entries after the failed replay")
+    await env.cycles(20)
+    watcher.cancel()
+    status = env.regmap.unpack("INIT_STATUS", await env.read_reg("INIT_STATUS"))
+    event = rcd.events[0] if rcd.events else None
+    env.log.info("ALERT in cycle %s, fails %s; dfi_reset_n changes %s; INIT_STATUS %s",
+                 None if event is None else event.alert_cycle, None if event is None else event.fails, changes, status)
+    if event is None or not event.fails:
+        env.scoreboard.error("the list MRW did not fail the replay")
+    if [level for _, level in changes] != [0, 1] or (len(changes) == 2 and changes[1][0] - changes[0][0] < 30):
+        env.scoreboard.error(f"dfi_reset_n changes {changes}, expected a low pulse of at least 30 cycles")
+    if status["BUSY"] or status["ERR"] or not status["DONE"]:
+        env.scoreboard.error(f"INIT_STATUS {status} after the list, expected DONE")
+    await settle(env, rcd, contents=False)
