@@ -101,9 +101,15 @@ model checks these rules of the specification on every command it sees:
      - Per rank and bank index (a REFAB counts for all four), at least
        ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX`` refreshes and at most
        ``PULLIN_MAX`` more than owed, with the intervals that end in
-       self-refresh not counted
+       self-refresh or while ``CTRL.ENABLE`` is 0 not counted
+   * - Refresh age
+     - Per rank and bank index, no more than 9 x ``T_REFI`` between two
+       refreshes, or from the start of scheduling to the first, counted in
+       every cycle outside self-refresh, including cycles with ``CTRL.ENABLE``
+       at 0. This is the DDR5 limit with 4 refreshes pulled in and 4 postponed
    * - PDE, SRE
-     - Every bank of the rank closed for ``T_RP`` and out of its refresh,
+     - Every bank of the rank closed for ``T_RP`` and out of its refresh
+       (``T_RFCSB`` after a REFSB and ``T_RFMSB`` after an RFMSB of the rank),
        read data off the bus and write recovery met, every "any" row of the
        timing table
    * - PDX, SRX
@@ -111,12 +117,21 @@ model checks these rules of the specification on every command it sees:
        ``max(T_CKSRE + T_CKSRX, T_CPDED)``, then ``T_XP`` or ``T_XS`` before
        any command. No other command reaches a rank in either state
    * - MRW
-     - Every bank of the rank closed for ``T_RP``, ``max(T_MRD, T_MRW)`` to the
-       next command of the rank, MRW included
+     - Every bank of the rank closed for ``T_RP``, ``T_RFCSB`` or ``T_RFMSB``
+       after a REFSB or RFMSB of the rank, ``max(T_MRD, T_MRW)`` to the next
+       command of the rank, MRW included
+   * - ACT, limiter
+     - With ``HAMMER_WINDOW`` and ``HAMMER_LIMIT`` set, at most
+       ``HAMMER_LIMIT.ACTS`` activates to one bank group of a rank in any
+       ``8 * SUB_CYCLES`` cycles, measured in DFI time less the shift of every
+       replay before the activate, so that a copy counts at its original
    * - Command list
      - List MRWs in entry and rank order with the entry's fields, the WAIT
-       distances and the reset level changes, and no other command before the
-       list is done
+       distances from the last appearance of the command before, the reset
+       level changes no earlier than ``K`` cycles and no later than ``K + 4``
+       cycles after the last MRW (plus each WAIT and replay shift in between),
+       and no other command before the list is done. With an RCD model the
+       checker takes the commands that reach the device
 
 Tests
 -----
@@ -178,18 +193,29 @@ Tests
        long write batch, on one rank and across both, in both modes; same-bank
        refresh under tiled and random traffic; four ports hammering one bank
        group; pull-in on an idle bank index; postponement to the limit and the
-       forced REFSB
+       forced REFSB; switches between all-bank and same-bank refresh with
+       refreshes owed; power-down and self-refresh in same-bank mode; a
+       disable longer than the postponement and short disables repeated
    * - ``dv/tests/test_top_power.py``
      - Power-down and self-refresh under traffic that starts and stops, on one
        rank and both, with the counters compared afterwards; an idle rank
        sleeping on time beside steady traffic to the other; a refresh due in
        power-down; debt carried through self-refresh; reads meeting a
        power-down entry; reset in self-refresh and an access in the first
-       cycle after it
+       cycle after it; PDE, SRE and run-time MRW right after REFSB and RFMSB
    * - ``dv/tests/test_top_init.py``
      - A DDR5 bring-up list with the list checker, refusals while it runs, a
        one-rank list, an illegal entry and a list without DONE, run-time MRW
-       under traffic and to sleeping ranks
+       under traffic and to sleeping ranks, reset pulses as long as their
+       WAIT entries
+   * - ``dv/tests/test_top_replay_power.py``
+     - ALERTs on PDE, PDX, SRE and SRX, on a window holding the PDEs or SREs
+       of every rank, on run-time MRWs under traffic and to a rank in
+       self-refresh, and on list MRWs followed by another MRW, a WAIT or a
+       RESET entry, with the power state compared to ``POWER_STATUS``
+       afterwards; a failed replay on a list MRW; ALERTs on activates to one
+       bank group with the limiter at 3 activates in sub-windows of 4 cycles,
+       ``L`` of 64, ``CL`` 123 and ``CWL`` 16
    * - ``dv/tests/test_top_regs.py``
      - Every register after reset, random writes with random strobes and
        read-back of every writable field, static registers refused while
