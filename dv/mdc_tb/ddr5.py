@@ -677,7 +677,6 @@ class DimmModel:
         self.extra_errors = []
         self.delivered_listeners = []
         self.stopped_at = None
-        self.stopped_cycles = 0
         self.stops = 0
         self.refresh_clock = None
         self.refreshed_since_reset = False
@@ -698,7 +697,6 @@ class DimmModel:
         """Scheduling begins: the debt count starts, and so does the DRAM's refresh clock."""
         self.enable_cycle = cycle
         self.stopped_at = None
-        self.stopped_cycles = 0
         self.stops = 0
         if not self.refreshed_since_reset:
             self.refresh_clock = cycle
@@ -711,13 +709,16 @@ class DimmModel:
                 rank.selfrefresh_entries = 0
 
     def stop_scheduling(self, cycle):
-        """CTRL.ENABLE went to 0 after scheduling had begun: the debt count pauses, the DRAM clock does not."""
+        """CTRL.ENABLE went to 0 after scheduling had begun.
+
+        The interval count runs on while the block is stopped, and every rank is put in
+        self-refresh, so both refresh checks go on as usual.
+        """
         if self.stopped_at is None and self.enable_cycle is not None:
             self.stopped_at = cycle
 
     def resume_scheduling(self, cycle):
         if self.stopped_at is not None:
-            self.stopped_cycles += cycle - self.stopped_at
             self.stops += 1
             self.stopped_at = None
 
@@ -733,21 +734,20 @@ class DimmModel:
     def check_refresh(self, cycle):
         """Every rank and bank index keeps its refresh count within the debt limits.
 
-        By cycle T after enable, not counting cycles in self-refresh, each bank index of a rank has
+        By cycle T after scheduling began, counting every cycle outside self-refresh (cycles
+        with CTRL.ENABLE at 0 included), each bank index of a rank has
         at least floor(T / floor(tREFI / 4)) - POSTPONE_MAX refreshes (a REFAB counts for all four)
         and at most PULLIN_MAX more than it owes.
         """
         if not self.refresh_enable or self.enable_cycle is None:
             return
         self.check_refresh_age(cycle)
-        if self.stopped_at is not None:
-            return
         interval = self.timing.REFI // PHASES
         for sub in self.subch:
             for index, rank in enumerate(sub.ranks):
                 if rank.power == "selfrefresh":
                     continue
-                paused = rank.selfrefresh_tck // PHASES + self.stopped_cycles
+                paused = rank.selfrefresh_tck // PHASES
                 running = cycle - self.enable_cycle - paused
                 slack = (rank.selfrefresh_entries + self.stops) * SELFREFRESH_SLACK_CYCLES
                 elapsed = running - REFRESH_SLACK_CYCLES - slack
@@ -809,7 +809,6 @@ class DimmModel:
             new.replay_shift = previous.replay_shift
         self.enable_cycle = None
         self.stopped_at = None
-        self.stopped_cycles = 0
         self.stops = 0
         self.refresh_clock = None
         self.refreshed_since_reset = False

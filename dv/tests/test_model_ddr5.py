@@ -630,6 +630,7 @@ def test_refresh_age_counts_stopped_cycles():
         for rank in range(2):
             sub.command(4 * 10 + rank, Command(Cmd.REFAB, rank=rank))
     dimm.stop_scheduling(100)
+    dimm.postpone_max = 100
     dimm.check_refresh(limit)
     assert dimm.errors == []
     dimm.check_refresh(limit + 20)

@@ -526,26 +526,56 @@ async def power_down_and_self_refresh_same_bank(dut):
     env.finish()
 
 
+def rank_states(env):
+    return {(subch, rank): env.phy.dimm.subch[subch].ranks[rank].power for subch in range(2) for rank in range(2)}
+
+
 @cocotb.test()
 async def disable_longer_than_postponement(dut):
-    """The block is disabled for longer than the postponement allows; the DRAM must still be refreshed."""
+    """A disable longer than the postponement puts every rank in self-refresh until ENABLE is set again."""
     env = Env(dut, "long_disable")
     regmap = env.regmap
     await env.bring_up(registers=refresh_registers(regmap, False, 4, 4, refi=1600))
+    log = CommandLog(env)
     interval = env.phy.dimm.timing.REFI // 4
-    await env.cycles(2 * interval)
-    await env.stop_scheduling()
-    env.log.info("scheduling stopped for %d cycles, %d refresh intervals", 10 * interval, 10)
-    await env.cycles(10 * interval)
-    await env.resume_scheduling()
-    await env.cycles(2 * interval)
     rng = random.Random(610)
+    until = env.now() + 2 * interval
+    tasks = [cocotb.start_soon(rank_traffic(env, port, random.Random(rng.random()), until, [0, 1]))
+             for port in range(2)]
+    await env.cycles(2 * interval - 100)
+
+    # Stop with traffic queued, then stay stopped for ten intervals
+    await env.stop_scheduling()
+    stopped = env.now()
+    for _ in range(400):
+        if all(state == "selfrefresh" for state in rank_states(env).values()):
+            break
+        await env.cycles(1)
+    asleep = env.now()
+    env.log.info("scheduling stopped at cycle %d, ranks %s at cycle %d", stopped, rank_states(env), asleep)
+    if any(state != "selfrefresh" for state in rank_states(env).values()):
+        env.scoreboard.error(f"ranks {rank_states(env)} {asleep - stopped} cycles after ENABLE was cleared, "
+                             f"every rank must be in self-refresh")
+    await env.cycles(10 * interval)
+    late = log.select(None, since=4 * (asleep + 1))
+    if late:
+        env.scoreboard.error(f"{len(late)} commands while stopped, the first {late[0][2].kind.name} at cycle "
+                             f"{cycle_of(late[0][1])}")
+
+    # Set ENABLE again; every rank leaves self-refresh and the queued traffic completes
+    await env.resume_scheduling()
+    await Combine(*tasks)
+    await env.drain()
+    exits = {(subch, c.rank) for subch, _, c in log.select((Cmd.SRX,), since=4 * asleep)}
+    if len(exits) != 4:
+        env.scoreboard.error(f"SRX after the re-enable only for (sub-channel, rank) {sorted(exits)}")
     address = line_address(subch=1, rank=1, bg=3, bank=2, row=5, col=7)
     data = random_bytes(rng, LINE)
     await env.write(0, address, data, awid=1)
     result = await env.read(1, address, LINE, arid=1)
     if result.data != data:
         env.scoreboard.error("a line written after the long disable read back wrong")
+    await env.cycles(2 * interval)
     env.finish()
 
 

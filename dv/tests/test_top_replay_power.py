@@ -121,25 +121,50 @@ async def alert_on_power_down_entry_and_exit(dut):
         env.log.info("%s: read through the PDX replay took %s cycles", where, latency.get("read"))
         await wait_state(env, subch, rank, "powerdown")
         await check_power_states(env, rcd, f"after the PDX of {where}")
+    await every_rank_window(env, rcd, rng, Cmd.PDE, "powerdown")
+    check_resume(env, rcd)
+    await env.write_reg("PD_IDLE", 0)
+    await env.cycles(100)
+    await settle(env, rcd)
 
-    # Wake all four ranks together, so that the window of the first PDE holds the others
-    env.log.info("all ranks: parity error on the first PDE after writes to every rank")
+
+async def every_rank_window(env, rcd, rng, kind, state):
+    """Wake all four ranks together and give the first following entry bad parity, so its window holds the others."""
+    env.log.info("all ranks: parity error on the first %s after a write and a read to every rank", kind.name)
 
     async def every_rank():
         await Combine(*[cocotb.start_soon(read_back(env, rng, 2 * subch + rank, subch, rank, random_bytes(rng, LINE)))
                         for subch in range(2) for rank in range(2)])
 
-    event = await hit(env, rcd, on_command(kind=Cmd.PDE, after=tck(env) + 40), every_rank, what="the first PDE")
+    event = await hit(env, rcd, on_command(kind=kind, after=tck(env) + 40), every_rank, what=f"the first {kind.name}")
     if event is not None:
-        entries = [command.kind for _, _, command in window_of(rcd, event)].count(Cmd.PDE)
-        env.log.info("the window of the first PDE held %d PDE commands", entries)
-        if entries < 2:
-            env.scoreboard.error(f"the window of the first PDE held {entries} PDE, so no good PDE was replayed")
+        kinds = [command.kind.name for _, _, command in window_of(rcd, event)]
+        env.log.info("the window of the first %s held %s", kind.name, kinds)
+        if kinds.count(kind.name) < 2:
+            env.scoreboard.error(f"the window of the first {kind.name} held {kinds}, so no good {kind.name} was "
+                                 f"replayed")
     for key in RANK_FIELDS:
-        await wait_state(env, key[0], key[1], "powerdown")
-    await check_power_states(env, rcd, "after the PDE window of every rank")
+        await wait_state(env, key[0], key[1], state)
+    await check_power_states(env, rcd, f"after the {kind.name} window of every rank")
+
+
+@cocotb.test()
+async def alert_on_power_down_window_of_every_rank(dut):
+    """Bad parity on the first of the PDEs, then of the SREs, that every rank issues after a write and a read each."""
+    env = Env(dut, "alert_pd_window")
+    rcd = fit(env, LATENCY)
+    await bring_up(env, rcd, latency=LATENCY, registers={"PD_IDLE": 16})
+    rng = random.Random(2106)
+    await env.cycles(200)
+    await every_rank_window(env, rcd, rng, Cmd.PDE, "powerdown")
+
+    # The idle count has passed SR_IDLE already, so each rank leaves power-down for self-refresh at once
+    await env.write_reg("SR_IDLE", 120)
+    await every_rank_window(env, rcd, rng, Cmd.SRE, "selfrefresh")
     check_resume(env, rcd)
+    await env.write_reg("SR_IDLE", 0)
     await env.write_reg("PD_IDLE", 0)
+    await env.cycles(100)
     await settle(env, rcd)
 
 
