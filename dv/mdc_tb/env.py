@@ -264,9 +264,12 @@ class Env:
 
     # Stop and resume scheduling, for changes of static registers
     async def stop_scheduling(self):
+        """Clear CTRL.ENABLE and wait for STATUS.STOPPING to clear, when the register has it."""
         await self.write_reg("CTRL", self.regmap.pack("CTRL", DRAM_RESET_N=1, INIT_START=1))
         self.phy.dimm.stop_scheduling(self.now())
         self.enabled = False
+        if any(field.name == "STOPPING" for field in self.regmap["STATUS"].fields):
+            await self.poll_field("STATUS", "STOPPING", 0)
 
     async def resume_scheduling(self):
         await self.write_reg("CTRL", self.regmap.pack("CTRL", DRAM_RESET_N=1, INIT_START=1, ENABLE=1))
