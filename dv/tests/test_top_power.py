@@ -430,3 +430,44 @@ async def same_bank_refresh_then_power_down_and_mrw(dut):
     await env.write_reg("PD_IDLE", 0)
     await env.drain()
     env.finish()
+
+
+@cocotb.test()
+async def idle_rank_pulls_in_only_before_power_down(dut):
+    """An idle rank pulls refreshes in only until its idle count reaches PD_IDLE, then wakes once per owed refresh."""
+    env = Env(dut, "pull_in_before_pd")
+    regmap = env.regmap
+    await env.bring_up(registers={
+        "T_REFI": 1600,
+        "REFRESH": regmap.pack("REFRESH", POSTPONE_MAX=4, PULLIN_MAX=4),
+        "PD_IDLE": 16,
+    })
+    log = CommandLog(env)
+    interval = env.phy.dimm.timing.REFI // 4
+    await env.cycles(5 * interval + interval // 2)
+
+    for subch in range(2):
+        for rank in range(2):
+            where = f"sub-channel {subch} rank {rank}"
+            entries = log.select((Cmd.PDE,), subch, rank)
+            if not entries:
+                env.scoreboard.error(f"{where}: no power-down entry while idle")
+                continue
+            early = log.select(REFRESH_KINDS, subch, rank, until=entries[0][1])
+            wakes = log.select((Cmd.PDX,), subch, rank)
+            env.log.info("%s: %d refreshes before the first PDE at cycle %d, %d wake-ups, %d refreshes in all",
+                         where, len(early), cycle_of(entries[0][1]), len(wakes),
+                         len(log.select(REFRESH_KINDS, subch, rank)))
+            if len(early) > 1:
+                env.scoreboard.error(f"{where}: {len(early)} refreshes pulled in before the first PDE, only those "
+                                     f"started before the idle count reached PD_IDLE may be")
+
+            # Every wake-up serves exactly one refresh, then the rank enters again
+            for _, t_wake, _ in wakes:
+                following = [c.kind for _, _, c in log.select(None, subch, rank, since=t_wake + 1)]
+                served = following[:following.index(Cmd.PDE)] if Cmd.PDE in following else following
+                refreshes = sum(kind in REFRESH_KINDS for kind in served)
+                if refreshes != 1:
+                    env.scoreboard.error(f"{where}: wake-up at cycle {cycle_of(t_wake)} served {refreshes} refreshes "
+                                         f"({[kind.name for kind in served]}) before the next entry")
+    env.finish()

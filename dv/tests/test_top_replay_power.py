@@ -466,3 +466,71 @@ async def failed_replay_in_list_still_resets(dut):
     if status["BUSY"] or status["ERR"] or not status["DONE"]:
         env.scoreboard.error(f"INIT_STATUS {status} after the list, expected DONE")
     await settle(env, rcd, contents=False)
+
+
+@cocotb.test()
+async def wake_request_during_replay_freeze(dut):
+    """A read for a rank in power-down arrives during a replay freeze; its PDX keeps the exit bound outside the freeze."""
+    env = Env(dut, "wake_in_freeze")
+    rcd = fit(env, LATENCY)
+    await bring_up(env, rcd, latency=LATENCY, registers={"PD_IDLE": 16})
+    rng = random.Random(2107)
+    stop = {"now": False}
+    sent = []
+
+    # Keep rank 0 of sub-channel A busy, so that rank 1 sleeps and an ACT of rank 0 can take the parity error
+    async def rank0_reads(port, local):
+        while not stop["now"]:
+            address = line_address(subch=0, rank=0, bg=local.randrange(8), bank=local.randrange(4),
+                                   row=local.randrange(64), col=local.randrange(128))
+            await env.read(port, address, LINE, arid=port)
+
+    async def wake_rank1(delay):
+        await env.cycles(delay)
+        sent.append(env.now())
+        await read_back(env, rng, 3, 0, 1)
+
+    def pick(seen):
+        if seen.command.kind != Cmd.ACT or seen.subch != 0 or seen.command.rank != 0:
+            return False
+        if env.phy.dimm.subch[0].ranks[1].power != "powerdown":
+            return False
+        cocotb.start_soon(wake_rank1(delays[len(rcd.events) % len(delays)]))
+        return True
+
+    # Send the read at the parity error, and later so that it is admitted inside the freeze
+    delays = (0, 10, 16, 22)
+    tasks = [cocotb.start_soon(rank0_reads(port, random.Random(rng.random()))) for port in range(2)]
+    await env.cycles(300)
+    rounds = 0
+    for number in range(len(delays)):
+        start = tck(env)
+        await hit(env, rcd, pick, what="an ACT of rank 0 while rank 1 sleeps")
+        if not sent:
+            continue
+        event = rcd.events[-1]
+
+        # Admission takes up to 16 cycles; the 4-cycle exit bound skips cycles A + 2 to A + 3 + S
+        latest = sent[-1] + 16 + 4 + event.cycle_shift + 2
+        while env.now() <= latest + 1:
+            await env.cycles(1)
+        wakes = [t for t, s, c, _ in rcd.history if s == 0 and c.kind == Cmd.PDX and c.rank == 1 and t >= start]
+        first = min(wakes) // PHASES if wakes else None
+        env.log.info("round %d: read for rank 1 sent in cycle %d, ALERT in cycle %d, S %d, PDX first shown in cycle %s, "
+                     "bound %d", number, sent[-1], event.alert_cycle, event.cycle_shift, first, latest)
+        if sent[-1] <= event.alert_cycle + 2 + event.cycle_shift:
+            rounds += 1
+        if first is None or first > latest:
+            env.scoreboard.error(f"round {number}: PDX of rank 1 in cycle {first}, bound {latest}")
+        sent.clear()
+        await wait_state(env, 0, 1, "powerdown")
+        await env.cycles(100)
+    stop["now"] = True
+    await Combine(*tasks)
+    env.log.info("%d of %d wake-up reads were sent before the replay ended", rounds, len(delays))
+    if not rounds:
+        env.scoreboard.error("no wake-up read met a replay freeze, so the case was not reached")
+    check_resume(env, rcd)
+    await env.write_reg("PD_IDLE", 0)
+    await env.cycles(100)
+    await settle(env, rcd)
