@@ -117,27 +117,49 @@ async def int_status_clears_on_strobed_lanes(dut):
 
 @cocotb.test()
 async def retire_acts_on_strobed_lanes(dut):
-    """A RETIRE write retires nothing when it strobes none of the lanes of its fields."""
+    """RETIRE takes its fields from strobed lanes only, and does nothing with every strobe clear."""
     bench = await start(dut, "strobe_retire", mark_count=0)
     env = bench.env
     regmap = env.regmap
+    address = regmap.offset("RETIRE")
+    held = {"SUBCH": 0, "RANK": 0, "DEVICE": 0}
 
-    # A RETIRE write that strobes none of its fields retires nothing
-    value = regmap.pack("RETIRE", SUBCH=0, RANK=0, DEVICE=3)
-    for strobe in (0b0000, 0b1100):
+    # Each step: written fields, strobes, and whether the slot it names is refused
+    steps = (
+        ({"SUBCH": 1, "RANK": 1, "DEVICE": 5}, 0b0000, None),
+        ({"SUBCH": 1, "RANK": 1, "DEVICE": 5}, 0b0001, False),
+        ({"SUBCH": 1, "RANK": 1, "DEVICE": 7}, 0b0010, False),
+        ({"SUBCH": 0, "RANK": 1, "DEVICE": 2}, 0b1100, True),
+        ({"SUBCH": 0, "RANK": 1, "DEVICE": 3}, 0b1111, False),
+    )
+    for fields, strobe, refused in steps:
+        value = regmap.pack("RETIRE", **fields)
         env.log.info("write RETIRE = %#010x with PSTRB %s", value, format(strobe, "04b"))
-        _, error = await env.apb_access(regmap.offset("RETIRE"), True, value, strobe)
-        if error:
-            env.scoreboard.error(f"RETIRE with PSTRB {strobe:04b} refused on an empty slot")
-        await env.cycles(8)
-        readback = await env.read_reg("RETIRE")
-        if readback:
-            env.scoreboard.error(f"RETIRE reads {readback:#x} after PSTRB {strobe:04b}, expected its reset value 0")
-        await bench.observer.check_devices()
-        await bench.observer.check_interrupts(clear=False)
+        _, error = await env.apb_access(address, True, value, strobe)
 
-    # A full write of RETIRE retires the device
-    await retire(bench, 0, 0, 3)
+        # Take the fields of strobed lanes, DEVICE in lane 0 and RANK and SUBCH in lane 1
+        named = dict(held)
+        if strobe & 0b0001:
+            named["DEVICE"] = fields["DEVICE"]
+        if strobe & 0b0010:
+            named["RANK"] = fields["RANK"]
+            named["SUBCH"] = fields["SUBCH"]
+        if refused is None:
+            if error:
+                env.scoreboard.error("RETIRE with every strobe clear was refused")
+        else:
+            applied = bench.observer.retire(named["SUBCH"], named["RANK"], named["DEVICE"], env.now())
+            if applied == refused or bool(error) != refused:
+                env.scoreboard.error(f"RETIRE naming {named} with PSTRB {strobe:04b}: PSLVERR {error}, "
+                                     f"expected {int(refused)}")
+            if not refused:
+                held = named
+        await env.cycles(8)
+        readback = regmap.unpack("RETIRE", await env.read_reg("RETIRE"))
+        if readback != held:
+            env.scoreboard.error(f"RETIRE reads {readback} after PSTRB {strobe:04b}, expected {held}")
+        await bench.observer.check_devices()
+        await bench.observer.check_interrupts()
     await bench.check_all()
     env.finish()
 
@@ -171,7 +193,8 @@ async def trigger_fields_act_on_strobed_lanes(dut):
     command = regmap.pack("MRW_CMD", DATA=0x2C, ADDR=0x0D, RANKS=1, SUBCH=1)
     env.log.info("write MRW_CMD = %#010x with PSTRB 0000", command)
     _, error = await env.apb_access(regmap.offset("MRW_CMD"), True, command, 0b0000)
-    env.log.info("PSLVERR %d", error)
+    if error:
+        env.scoreboard.error("MRW_CMD with every strobe clear was refused")
     await env.cycles(200)
     await expect_register(env, "MRW_STATUS", {"BUSY": 0}, "after MRW_CMD with no lane strobed")
     issued = sum(sub.stats["MRW"] for sub in dimm.subch) - mode_writes
