@@ -5,10 +5,37 @@ import random
 import cocotb
 
 from mdc_tb import ecc
+from mdc_tb.commands import CommandLog
+from mdc_tb.ddr5 import Cmd
 from mdc_tb.faults import LINE, fault_mask, line_at, retire, start
 from mdc_tb.refmodel import SOURCE_READ, SOURCE_RMW
 from mdc_tb.scoreboard import ERROR_INTERRUPTS, poison_free
 from mdc_tb.traffic import RandomMix, random_bytes, random_traffic
+
+
+def check_inside_open_row(env, bench, commands, chain, bad_index):
+    """The first read of the bad line falls between corrected reads of its row with no ACT to the bank between."""
+    first_reads = []
+    for line in chain:
+        reads = [t for t, kind, _ in bench.observer.history[env.device_key(line)] if kind == "RD"]
+        first_reads.append(reads[0] if reads else None)
+    if None in first_reads:
+        env.scoreboard.error("a line of the row chain was never read")
+        return
+    bad = first_reads[bad_index]
+    good = [t for index, t in enumerate(first_reads) if index != bad_index]
+    subch, (rank, bg, bank, _, _) = env.device_key(chain[bad_index])
+    before = max((t for t in good if t < bad), default=None)
+    after = min((t for t in good if t > bad), default=None)
+    env.log.info("row chain: corrected reads at tCK %s, uncorrectable first read at tCK %d", good, bad)
+    if before is None or after is None:
+        env.scoreboard.error("the uncorrectable line was not read between corrected lines of its row")
+        return
+    opened = [t for _, t, command in commands.select((Cmd.ACT,), subch, rank, bank, since=before, until=after)
+              if command.bg == bg]
+    if opened:
+        env.scoreboard.error(f"ACT to the chain's bank at tCK {opened[0]} between the corrected reads around "
+                             f"the uncorrectable line, so the row was not kept open")
 
 
 @cocotb.test()
@@ -40,10 +67,12 @@ async def uncorrectable_line_inside_correctable_chain(dut):
         bench.corrupt(line, fault_mask(rng, devices, "uncorrectable" if index == 3 else "corrected"))
     bench.fail(chain[3])
     env.log.info("row chain of 8 reads, read 3 uncorrectable")
+    commands = CommandLog(env)
     events = [env.masters[1].init_read(line * LINE, LINE, arid=5) for line in chain]
     for event in events:
         await event.wait()
     await bench.check_all()
+    check_inside_open_row(env, bench, commands, chain, 3)
 
     # Read everything again: corrected lines were written back and decode clean
     env.log.info("reading every line again")
