@@ -149,7 +149,7 @@ def syndromes(symbols):
     return s1, s2
 
 
-def decode_codeword(symbols, erase_device=None, library_result=None):
+def decode_codeword(symbols, erase_device=None, correction=None):
     """Decode one codeword.
 
     Returns (corrected symbols, status, device or None, (s1, s2)).
@@ -160,16 +160,15 @@ def decode_codeword(symbols, erase_device=None, library_result=None):
         return symbols, CLEAN, None, (s1, s2)
 
     # Let the library decide, on one error or on one erasure at the retired device
-    if library_result is None:
-        library_result = library_decode([symbols], erase_device)[0]
-    decoded, count = library_result
-    if count < 0 or (erase_device is None and count != 1):
+    if correction is None:
+        correction = library_corrections([symbols], erase_device)[0]
+    count, changes = correction
+    if count < 0 or (erase_device is None and count != 1) or len(changes) != 1:
         return symbols, UNCORRECTABLE, None, (s1, s2)
-    fixed = [int(v) for v in decoded]
-    changed = [d for d in range(DEVICES) if fixed[d] != symbols[d]]
-    if len(changed) != 1:
-        return symbols, UNCORRECTABLE, None, (s1, s2)
-    return fixed, CORRECTED, changed[0], (s1, s2)
+    device, value = changes[0]
+    fixed = list(symbols)
+    fixed[device] ^= value
+    return fixed, CORRECTED, device, (s1, s2)
 
 
 def library_decode(words, erase_device=None):
@@ -182,6 +181,29 @@ def library_decode(words, erase_device=None):
         erasures[:, erase_device] = True
         decoded, counts = RS.decode(received, erasures=erasures, output="codeword", errors=True)
     return [(word, int(count)) for word, count in zip(decoded, counts)]
+
+
+_CORRECTIONS = {}
+
+
+def library_corrections(words, erase_device=None):
+    """The library's error count and symbol changes for each codeword.
+
+    The library takes about 8 ms a codeword, so its answer is kept per syndrome pair and
+    erased device. A bounded-distance decoder finds the error from the syndromes alone,
+    so every codeword with the same syndromes gets the same changes.
+    """
+    keys = [(syndromes(word), erase_device) for word in words]
+    unknown = {}
+    for key, word in zip(keys, words):
+        if key not in _CORRECTIONS:
+            unknown.setdefault(key, [int(v) for v in word])
+    if unknown:
+        for (key, word), (decoded, count) in zip(unknown.items(), library_decode(list(unknown.values()),
+                                                                                erase_device)):
+            changes = tuple((d, int(decoded[d]) ^ word[d]) for d in range(DEVICES) if int(decoded[d]) != word[d])
+            _CORRECTIONS[key] = (count, changes)
+    return [_CORRECTIONS[key] for key in keys]
 
 
 def erasure_by_syndromes(symbols, erase_device):
@@ -217,15 +239,15 @@ def decode_burst(burst, erase_device=None):
     data = bytearray()
     results = []
     codewords = burst_to_codewords(burst)
-    library = [None] * CODEWORDS
+    corrections = [None] * CODEWORDS
 
-    # Decode only the codewords with a nonzero syndrome, in one library call
+    # Ask the library only about the codewords with a nonzero syndrome
     dirty = [k for k, symbols in enumerate(codewords) if syndromes(symbols) != (0, 0)]
     if dirty:
-        for k, result in zip(dirty, library_decode([codewords[k] for k in dirty], erase_device)):
-            library[k] = result
+        for k, correction in zip(dirty, library_corrections([codewords[k] for k in dirty], erase_device)):
+            corrections[k] = correction
     for k, symbols in enumerate(codewords):
-        fixed, status, device, syndrome = decode_codeword(symbols, erase_device, library[k])
+        fixed, status, device, syndrome = decode_codeword(symbols, erase_device, corrections[k])
         data += bytes(fixed[:DATA_DEVICES])
         results.append(CodewordResult(status, device, syndrome))
 
