@@ -6,6 +6,7 @@ import cocotb
 
 from mdc_tb.env import Env
 from mdc_tb.faults import LINE, fault_mask, line_at, retire, start
+from mdc_tb.refmodel import SOURCE_READ
 from mdc_tb.scoreboard import ERROR_INTERRUPTS
 from mdc_tb.traffic import random_bytes
 
@@ -166,7 +167,7 @@ async def retire_acts_on_strobed_lanes(dut):
 
 @cocotb.test()
 async def trigger_fields_act_on_strobed_lanes(dut):
-    """PERF_CTRL and MRW_CMD triggers do nothing without their byte lane."""
+    """PERF_CTRL, MRW_CMD and INIT_CTRL.SKIP do nothing without their byte lane."""
     bench = await start(dut, "strobe_trigger")
     env = bench.env
     regmap = env.regmap
@@ -200,6 +201,17 @@ async def trigger_fields_act_on_strobed_lanes(dut):
     issued = sum(sub.stats["MRW"] for sub in dimm.subch) - mode_writes
     if issued:
         env.scoreboard.error(f"{issued} MRW commands after an MRW_CMD write with no lane strobed")
+
+    # SKIP written as 0 in an unstrobed lane stays 1, whether or not the write is refused
+    env.log.info("write INIT_CTRL = 0 with PSTRB 1110 while scheduling on SKIP")
+    _, error = await env.apb_access(regmap.offset("INIT_CTRL"), True, 0, 0b1110)
+    env.log.info("PSLVERR %d", error)
+    await expect_register(env, "INIT_CTRL", {"SKIP": 1}, "after writing it as 0 without its lane")
+    rng = random.Random(4401)
+    bench.observer.tag(0x8000 // LINE, SOURCE_READ)
+    await env.write(2, 0x8000, random_bytes(rng, LINE), awid=1)
+    await env.read(3, 0x8000, LINE, arid=1)
+    await env.drain()
     env.finish()
 
 
