@@ -437,6 +437,12 @@ async def log_fields_and_overflow(dut):
             bench.preload(line, random_bytes(rng, LINE))
             bench.corrupt(line, fault_mask(rng, [rng.randrange(10)], "corrected"))
         await env.read(index, pair * LINE, 2 * LINE, arid=1)
+    bench.observer.settle()
+    edges = [[edge for edge, subch, _, _, _ in bench.observer.outcomes if subch == s] for s in (0, 1)]
+    together = sorted(set(edges[0]) & set(edges[1]))
+    env.log.info("lines of both sub-channels decoded at the same edge: %d pairs", len(together))
+    if not together:
+        env.scoreboard.error("no two lines of A and B arrived in one cycle, so the A-first order is not exercised")
 
     # Reads of corrected, re-read and failing lines, and RMW reads, spread over the DRAM
     plans = []

@@ -1,0 +1,109 @@
+"""Patrol scrub at the shortest intervals and promoted beside aged port lines."""
+
+import random
+
+import cocotb
+
+from mdc_tb.faults import start
+from mdc_tb.scoreboard import COMPLETION_LIMIT
+from mdc_tb.scrub import REGMAP, Walk, small_geometry, traffic, walks
+
+BUS_CYCLES = 2
+BOUND_SLACK = 64
+RUN_CYCLES = 1000
+DRAIN_CYCLES = 200
+
+
+async def scrub_ctrl(env, interval, promote=0):
+    await env.write_reg("SCRUB_CTRL", env.regmap.pack("SCRUB_CTRL", INTERVAL=interval, PROMOTE=promote))
+    return env.now()
+
+
+@cocotb.test()
+async def scrub_rate_at_interval_zero_to_two(dut):
+    """INTERVAL 0 stops the scrubber, and 1 and 2 run it as fast as credits and the data bus allow."""
+    registers = small_geometry(folds=False)
+    registers["REFRESH"] = REGMAP.pack("REFRESH", ENABLE=0)
+    bench = await start(dut, "scrub_rate", mark_count=0, registers=registers)
+    env = bench.env
+    walk = Walk(bench, random.Random(3801))
+    await env.write_reg("SCRUB_ROWS", env.regmap.pack("SCRUB_ROWS", LAST=0))
+
+    # Nothing is scrubbed at INTERVAL 0
+    await scrub_ctrl(env, 0)
+    await env.cycles(300)
+    for subch in (0, 1):
+        if walk.reads(subch):
+            env.scoreboard.error(f"subch {subch}: scrub reads with INTERVAL 0")
+
+    # Each interval runs alone for a fixed time, then stops and drains
+    for interval in (2, 1):
+        mark = 4 * env.now()
+        start_cycle = await scrub_ctrl(env, interval)
+        await env.cycles(RUN_CYCLES)
+        await scrub_ctrl(env, 0)
+        stopped = 4 * env.now()
+        await env.cycles(DRAIN_CYCLES + 100)
+        for subch in (0, 1):
+            walk.check_rate(subch, start_cycle, interval, after=mark)
+            issued = len(walk.reads(subch, mark))
+            late = len(walk.reads(subch, stopped + 4 * DRAIN_CYCLES))
+            floor = (RUN_CYCLES - BOUND_SLACK) // max(interval, BUS_CYCLES)
+            env.log.info("subch %d: %d scrub lines in %d cycles at interval %d", subch, issued, RUN_CYCLES, interval)
+            if issued < floor:
+                env.scoreboard.error(f"subch {subch}: {issued} scrub lines in {RUN_CYCLES} idle cycles at interval "
+                                     f"{interval}, the walk bound gives at least {floor}")
+            if late:
+                env.scoreboard.error(f"subch {subch}: {late} scrub reads more than {DRAIN_CYCLES} cycles after "
+                                     "INTERVAL 0 cleared the credits")
+            walk.check_prefix(subch)
+    if await walks(env) != (0, 0):
+        env.scoreboard.error("SCRUB_WALKS counted a walk before 4,096 lines were scrubbed")
+    await bench.check_all(expect_overflow=None)
+    env.finish()
+
+
+@cocotb.test()
+async def promoted_scrubber_beside_aged_port_lines(dut):
+    """A scrubber promoted at INTERVAL 1 shares admission with port lines past the age cap."""
+    registers = small_geometry(folds=False)
+    bench = await start(dut, "scrub_aged", mark_count=0, registers=registers)
+    env = bench.env
+    regmap = env.regmap
+    walk = Walk(bench, random.Random(3901))
+    age_cap = 64
+    await env.write_reg("SCHED", regmap.pack("SCHED", AGE_CAP=age_cap))
+
+    # Saturate both sub-channels with port traffic, then promote the scrubber for good
+    stop = []
+    ports = [cocotb.start_soon(traffic(env, port, random.Random(3910 + port), stop, outstanding=24))
+             for port in range(4)]
+    await env.cycles(300)
+    mark = 4 * env.now()
+    start_cycle = await scrub_ctrl(env, 1, promote=2)
+    latencies_before = len(env.scoreboard.read_latencies)
+    await env.cycles(2500)
+    await scrub_ctrl(env, 0)
+    stop.append(True)
+    for port in ports:
+        await port
+    await bench.settle()
+
+    # Port reads keep completing, and the scrubber makes progress within its credits
+    latencies = env.scoreboard.read_latencies[latencies_before:]
+    worst = max(latencies, default=0)
+    env.log.info("%d port read bursts started during promotion, longest wait for the first beat %d cycles",
+                 len(latencies), worst)
+    if worst > COMPLETION_LIMIT:
+        env.scoreboard.error(f"a port read waited {worst} cycles for its first beat beside the promoted scrubber")
+    if len(latencies) < 100:
+        env.scoreboard.error(f"only {len(latencies)} port read bursts returned while the scrubber was promoted")
+    for subch in (0, 1):
+        walk.check_rate(subch, start_cycle, 1, after=mark)
+        issued = len(walk.reads(subch, mark))
+        env.log.info("subch %d: %d scrub reads in 2500 cycles", subch, issued)
+        if issued < 50:
+            env.scoreboard.error(f"subch {subch}: only {issued} scrub reads in 2500 cycles while promoted")
+        walk.check_prefix(subch)
+    await bench.check_all(expect_overflow=None)
+    env.finish()
