@@ -11,11 +11,11 @@ import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parent.parent
 TARGET = 90.0
-JOBS = os.cpu_count() or 1
 EXCLUDED_DIRS = ("rtl/models/", "rtl/sva/")
 PERF_CASES = ("perf_latency", "perf_random", "perf_tile")
 RANDOM_INIT = ["+verilator+rand+reset+2", "+verilator+seed+7"]
@@ -217,6 +217,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--only", help="comma separated benches to run (top, ecc, map, ...)")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="simulations and compile jobs at a time")
     args = parser.parse_args()
     out = (ROOT / args.out).resolve()
     started = time.time()
@@ -234,9 +235,11 @@ def main():
     if args.only:
         selected = [bench for bench in selected if bench["name"] in args.only.split(",")]
 
-    # Build every bench and start its runs as soon as it is built
-    say(f"coverage: building {', '.join(bench['name'] for bench in selected)}")
-    with ThreadPoolExecutor(JOBS) as run_pool, ThreadPoolExecutor(len(selected)) as build_pool:
+    # Build the benches one after another, each on the allowed compile jobs,
+    # and start the runs of each bench as soon as it is built
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = args.jobs
+    say(f"coverage: building {', '.join(bench['name'] for bench in selected)} with {args.jobs} jobs")
+    with ThreadPoolExecutor(args.jobs) as run_pool, ThreadPoolExecutor(1) as build_pool:
 
         def build_then_run(bench):
             build(bench, out)
