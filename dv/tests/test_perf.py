@@ -30,23 +30,24 @@ def verdict(value, target, higher_is_better=True):
 
 async def measured_window(env, cycles, label):
     """Utilization and turnarounds from the PHY and device models, checked against the counters."""
+    times = counters.CommandTimes(env)
     await env.cycles(WARMUP)
-    await counters.clear(env)
-    before = counters.model_stats(env)
+    clear_mark = await counters.clear(env)
     env.phy.start_measure()
     turnarounds = sum(sub.stats["turnarounds"] for sub in env.phy.dimm.subch)
     await env.cycles(cycles)
     env.phy.stop_measure()
     turnarounds = sum(sub.stats["turnarounds"] for sub in env.phy.dimm.subch) - turnarounds
 
-    # Cross-check with the counters; events of the last 8 cycles may fall on either side of a copy
-    await counters.take_snapshot(env)
-    after = counters.model_stats(env)
+    # Cross-check with the counters; each kind may differ only by its own events near the two writes
+    snapshot_mark = await counters.take_snapshot(env)
     values = await counters.read_snapshot(env)
     check = counters.CounterCheck(env, label)
     counted = check.utilization(values, env.phy.window_phases, env.phy.window_cycles)
-    check.commands(values, before, after, tolerance=16)
-    check.compare("turnarounds", values[(0, "TURN")] + values[(1, "TURN")], turnarounds, 16)
+    check.command_window(values, times, clear_mark, snapshot_mark)
+    turn_bounds = [times.bounds(subch, "TURN", clear_mark, snapshot_mark) for subch in range(2)]
+    check.compare_range("turnarounds", values[(0, "TURN")] + values[(1, "TURN")],
+                        sum(low for low, _ in turn_bounds), sum(high for _, high in turn_bounds))
     for line in check.lines:
         env.log.info("%s", line)
     return env.phy.utilization, turnarounds, counted
