@@ -1,7 +1,7 @@
 """Directed top-level tests for the design review cases."""
 
 import random
-from collections import defaultdict
+from collections import defaultdict, deque
 
 import cocotb
 from cocotb.triggers import Combine
@@ -9,6 +9,7 @@ from cocotb.triggers import Combine
 from mdc_tb import mapping
 from mdc_tb.ddr5 import Cmd
 from mdc_tb.env import Env
+from mdc_tb.rcd import describe
 from mdc_tb.refmodel import RESP_OKAY
 from mdc_tb.scoreboard import COMPLETION_LIMIT
 from mdc_tb.traffic import Outstanding, random_bytes
@@ -618,3 +619,212 @@ async def r4_row_hammer_four_rows(dut):
     if served["other"] < 50:
         env.scoreboard.error(f"only {served['other']} reads to other bank groups were served")
     env.finish()
+
+
+async def line_reads(env, port, rng, pick_address, until, outstanding=4):
+    """Reads from pick_address on one port until a cycle number."""
+    window = Outstanding(outstanding)
+    issued = 0
+    while env.now() < until:
+        await window.admit()
+        window.add(env.masters[port].init_read(pick_address(rng), LINE, arid=port))
+        issued += 1
+    await window.finish()
+    return issued
+
+
+@cocotb.test()
+async def nr2_skip_left_only_by_reset(dut):
+    """Once scheduling runs on SKIP, a START or a SKIP = 0 write is refused and traffic and refresh go on."""
+    env = Env(dut, "nr2")
+    regmap = env.regmap
+
+    # Refresh every 1,000 cycles with little slack, so that a stop shows within the run
+    refresh_cycles = 1000
+    await env.bring_up(skip_init=False, registers={
+        "T_REFI": 4 * refresh_cycles,
+        "REFRESH": regmap.pack("REFRESH", POSTPONE_MAX=1, PULLIN_MAX=0),
+    })
+    log = CommandLog(env)
+    mrw_seen = []
+    env.phy.command_listeners.append(
+        lambda subch, t, command: mrw_seen.append(t) if command.kind == Cmd.MRW else None)
+
+    # Schedule on SKIP set after the enable
+    await env.write_reg("INIT_CTRL", regmap.pack("INIT_CTRL", SKIP=1))
+    status = await env.read_reg("STATUS")
+    if not regmap.get_field("STATUS", "RUNNING", status):
+        env.scoreboard.error(f"STATUS {status:#x} does not show RUNNING")
+
+    # Load a list whose MRW would show at the DFI if it ever ran
+    mrw = (1 << 29) | (0b11 << 26) | (0b11 << 24) | (0x0D << 8) | 0x5A
+    await env.write_reg("SEQ0_ENTRY", mrw)
+    await env.write_reg("SEQ1_ENTRY", 0)
+
+    rng = random.Random(1201)
+    until = env.now() + 1000 + 4 * refresh_cycles
+    tasks = [cocotb.start_soon(read_write_lines(env, port, random.Random(rng.random()), until)) for port in range(4)]
+
+    # Try every refused value in mid-traffic, then the accepted SKIP write
+    attempts = (
+        ("START with SKIP clear", regmap.pack("INIT_CTRL", START=1), True),
+        ("SKIP clear", 0, True),
+        ("START with SKIP set", regmap.pack("INIT_CTRL", START=1, SKIP=1), True),
+        ("SKIP set again", regmap.pack("INIT_CTRL", SKIP=1), False),
+        ("START with SKIP clear, byte 0 only", regmap.pack("INIT_CTRL", START=1), True),
+    )
+    for what, value, refused in attempts:
+        await env.cycles(200)
+        env.log.info("writing INIT_CTRL = %#x (%s), expecting %s", value, what, "PSLVERR" if refused else "OKAY")
+        strobe = 0x1 if "byte 0" in what else 0xF
+        await env.write_reg("INIT_CTRL", value, expect_error=refused, strobe=strobe)
+        control = await env.read_reg("INIT_CTRL")
+        init_status = await env.read_reg("INIT_STATUS")
+        status = await env.read_reg("STATUS")
+        if control != regmap.pack("INIT_CTRL", SKIP=1):
+            env.scoreboard.error(f"after {what}: INIT_CTRL reads {control:#x}, expected SKIP only")
+        if init_status != 0:
+            env.scoreboard.error(f"after {what}: INIT_STATUS reads {init_status:#x}, expected 0")
+        if not regmap.get_field("STATUS", "RUNNING", status):
+            env.scoreboard.error(f"after {what}: STATUS {status:#x} does not show RUNNING")
+    refused_at = env.now()
+
+    await Combine(*tasks)
+    await env.drain()
+
+    # Check that refresh kept pace for every rank after the last write and no list command issued
+    after = [entry for entry in log.refreshes if entry[2] >= 4 * refused_at]
+    due = (env.now() - refused_at) // refresh_cycles
+    for subch in range(2):
+        for rank in range(2):
+            count = sum(1 for entry in after if entry[:2] == (subch, rank))
+            env.log.info("sub-channel %d rank %d: %d REFAB in the %d intervals after the refused writes",
+                         subch, rank, count, due)
+            if count < due - 2:
+                env.scoreboard.error(f"sub-channel {subch} rank {rank}: {count} REFAB in {due} refresh intervals "
+                                     f"after the refused writes, POSTPONE_MAX 1")
+    if mrw_seen:
+        env.scoreboard.error(f"{len(mrw_seen)} MRW commands of the refused list reached the DFI")
+    env.finish()
+
+
+async def read_write_lines(env, port, rng, until, outstanding=4):
+    """Random single-line reads and writes over both ranks until a cycle number."""
+    window = Outstanding(outstanding)
+    while env.now() < until:
+        await window.admit()
+        address = line_address(subch=rng.randrange(2), rank=rng.randrange(2), bg=rng.randrange(8),
+                               bank=rng.randrange(4), row=rng.randrange(512), col=rng.randrange(128))
+        if rng.random() < 0.6:
+            window.add(env.masters[port].init_read(address, LINE, arid=port))
+        else:
+            window.add(env.masters[port].init_write(address, random_bytes(rng, LINE), awid=port))
+    await window.finish()
+
+
+class ActivateCounters:
+    """Rolling activation count per bank as the specification states it, with a decrement of 1."""
+
+    def __init__(self, env, block):
+        self.env = env
+        self.block = block
+        self.counts = defaultdict(int)
+        self.acts = defaultdict(int)
+        self.managed = 0
+        self.highest = 0
+        self.first = []
+        self.recent = deque(maxlen=24)
+        env.phy.command_listeners.append(self.on_command)
+
+    def show(self):
+        for label, entries in (("first", self.first), ("last", self.recent)):
+            self.env.log.info("%s %d commands:\n  %s", label, len(entries), "\n  ".join(entries))
+
+    async def show_before_watchdog(self):
+        """Show the command stream shortly before the completion watchdog ends the test."""
+        while True:
+            await self.env.cycles(128)
+            oldest = [port.oldest() for port in self.env.scoreboard.ports if port.oldest() is not None]
+            if oldest and self.env.now() - min(oldest) > COMPLETION_LIMIT - 512:
+                self.show()
+                return
+
+    def on_command(self, subch, t, command):
+        entry = describe(subch, t, command)
+        if len(self.first) < 40:
+            self.first.append(entry)
+        self.recent.append(entry)
+        if command.kind == Cmd.ACT:
+            key = (subch, command.rank, command.bg, command.bank)
+            self.counts[key] += 1
+            self.acts[key] += 1
+            self.highest = max(self.highest, self.counts[key])
+            if self.counts[key] > self.block:
+                self.env.scoreboard.error(f"ACT at tCK {t} raises the count of bank {key} to {self.counts[key]}, "
+                                          f"RAA.BLOCK is {self.block}")
+        elif command.kind in (Cmd.RFMAB, Cmd.RFMSB):
+            self.managed += 1
+            for key in self.counts:
+                same_rank = key[0] == subch and key[1] == command.rank
+                if same_rank and (command.kind == Cmd.RFMAB or key[3] == command.bank):
+                    self.counts[key] = max(0, self.counts[key] - 1)
+
+
+async def hammer_at_zero_decrement(dut, name, same_bank):
+    env = Env(dut, name)
+    regmap = env.regmap
+    block = 6
+    registers = {"RAA": regmap.pack("RAA", BLOCK=block)}
+    if same_bank:
+        registers["REFRESH"] = regmap.pack("REFRESH", SAME_BANK=1)
+    await env.bring_up(registers=registers)
+    decrement = await env.read_reg("RAA_DECREMENT")
+    if decrement != 0:
+        env.scoreboard.error(f"RAA_DECREMENT reads {decrement:#x}, expected its reset value 0")
+    model = ActivateCounters(env, block)
+    cocotb.start_soon(model.show_before_watchdog())
+    rng = random.Random(1301 + same_bank)
+    first = len(env.scoreboard.read_latencies)
+
+    # Miss in rank 0 bg 0 bank 0 of sub-channel A from every port
+    def one_bank(local):
+        return line_address(row=local.randrange(64), col=local.randrange(128))
+
+    until = env.now() + 3000
+    env.log.info("four ports miss in one bank, RAA.BLOCK %d, RAA_DECREMENT 0, %s refresh", block,
+                 "same-bank" if same_bank else "all-bank")
+    tasks = [cocotb.start_soon(line_reads(env, port, random.Random(rng.random()), one_bank, until))
+             for port in range(4)]
+    issued = sum([await task for task in tasks])
+    await env.drain()
+
+    # Check the blocks were reached and every read completed in bound
+    latencies = env.scoreboard.read_latencies[first:]
+    hammered = model.acts[(0, 0, 0, 0)]
+    worst = max(latencies) if latencies else None
+    env.log.info("%d reads, %d ACTs to the bank, %d refresh-management commands, worst read %s cycles",
+                 issued, hammered, model.managed, worst)
+    if hammered <= block or model.highest < block:
+        env.scoreboard.error(f"{hammered} ACTs to the bank never reached RAA.BLOCK {block}")
+    if model.managed < hammered - block:
+        env.scoreboard.error(f"{hammered} ACTs with {model.managed} refresh-management commands at a decrement of 1")
+    if len(latencies) != issued:
+        env.scoreboard.error(f"{issued} reads issued, {len(latencies)} answered")
+    if worst is not None and worst > COMPLETION_LIMIT:
+        env.scoreboard.error(f"a read took {worst} cycles, the completion bound is {COMPLETION_LIMIT}")
+
+    if env.errors():
+        model.show()
+    env.finish()
+
+
+@cocotb.test()
+async def nr4_zero_decrement_all_bank(dut):
+    """RAA_DECREMENT 0 acts as 1: a bank blocked at RAA.BLOCK leaves its block after each RFMAB."""
+    await hammer_at_zero_decrement(dut, "nr4_all_bank", same_bank=False)
+
+
+@cocotb.test()
+async def nr4_zero_decrement_same_bank(dut):
+    """The same with same-bank refresh, where RFMSB lowers the counters of the bank index."""
+    await hammer_at_zero_decrement(dut, "nr4_same_bank", same_bank=True)
