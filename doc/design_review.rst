@@ -168,7 +168,7 @@ marked open is listed with the known issues in the README.
      - Scheduling runs on ``INIT_CTRL.SKIP``. A later write of ``INIT_CTRL`` with ``START`` set and ``SKIP`` clear is accepted, clears ``SKIP`` and stops scheduling and refresh for the whole list.
      - Hang, refresh lost
      - A write that clears ``SKIP`` while ``SKIP`` and ``STATUS.RUNNING`` are 1 is refused.
-     - Fixed in the RTL; no directed test yet
+     - ``test_top_review.nr2_skip_left_only_by_reset``
    * - NR-3
      - Every change of a static register needs ``CTRL.ENABLE`` at 0, and refresh stops while it is 0, so a disable longer than the remaining postponement leaves the DRAM unrefreshed too long.
      - Silent corruption
@@ -178,7 +178,10 @@ marked open is listed with the known issues in the README.
      - With ``RAA_DECREMENT`` at its reset value 0 and ``RAA.BLOCK`` set, refresh management never lowers a blocked counter, and the bank stays blocked.
      - Hang
      - A decrement of 0 acts as 1.
-     - Fixed in the RTL and the refresh unit model; no directed test yet
+     - ``test_top_review.nr4_zero_decrement_all_bank`` and
+       ``nr4_zero_decrement_same_bank``, which fail: the rank is closed before
+       the read of the ACT that reached the block, and that read's next ACT
+       reaches it again
    * - NR-5
      - An initialization-list RESET entry follows an MRW whose parity fails. ``dfi_reset_n`` falls before the MRW is replayed, and a WAIT count is not said to freeze during the replay.
      - Lost or reordered command
