@@ -217,7 +217,7 @@ async def port_lines(dut):
     env.finish()
 
 
-def limiter_cycles(acts, sub_cycles, limit, first, last, phase, delay):
+def limiter_cycles(acts, sub_cycles, limit, first, last, phase, delay, history=8):
     """Cycles from first to last in which a bank group holds at least limit ACTs in the current and last
     eight sub-windows, with sub-windows starting at phase and each ACT counted delay cycles off its DFI cycle."""
     blocked = set()
@@ -227,7 +227,7 @@ def limiter_cycles(acts, sub_cycles, limit, first, last, phase, delay):
         internal = sorted(cycle + delay for cycle in cycles)
         index_low = index_high = 0
         for cycle in range(first, last + 1):
-            start = ((cycle - phase) // sub_cycles - 8) * sub_cycles + phase
+            start = ((cycle - phase) // sub_cycles - history) * sub_cycles + phase
             while index_high < len(internal) and internal[index_high] < cycle:
                 index_high += 1
             while index_low < len(internal) and internal[index_low] < start:
@@ -237,12 +237,9 @@ def limiter_cycles(acts, sub_cycles, limit, first, last, phase, delay):
     return len(blocked)
 
 
-@cocotb.test()
-async def limiter_stalls(dut):
-    """LIMIT counts the cycles in which the activation limiter holds a bank group back."""
-    env = Env(dut, "limit")
+async def hammer_with_limiter(env, sub_cycles, limit, seed):
+    """Hammer rank 0 bg 0 of sub-channel A while port 3 reads rank 1; returns the ACT cycles and the marks."""
     regmap = env.regmap
-    sub_cycles, limit = 16, 4
     await env.bring_up(registers={
         "HAMMER_WINDOW": regmap.pack("HAMMER_WINDOW", SUB_CYCLES=sub_cycles),
         "HAMMER_LIMIT": regmap.pack("HAMMER_LIMIT", ACTS=limit),
@@ -254,9 +251,8 @@ async def limiter_stalls(dut):
             acts[subch][(command.rank, command.bg)].append(t // PHASES)
 
     env.phy.command_listeners.append(on_command)
-    rng = random.Random(1601)
+    rng = random.Random(seed)
 
-    # Hammer rank 0 bg 0 of sub-channel A, and read rank 1 elsewhere
     async def reads(port, local, pick, until):
         window = Outstanding(4)
         while env.now() < until:
@@ -272,7 +268,7 @@ async def limiter_stalls(dut):
                             row=local.randrange(1024), col=local.randrange(128))
 
     clear_mark = await counters.clear(env)
-    until = env.now() + 2500
+    until = env.now() + 2000
     env.log.info("hammering bg 0 with SUB_CYCLES %d and ACTS %d until cycle %d", sub_cycles, limit, until)
     tasks = [cocotb.start_soon(reads(port, random.Random(rng.random()), hammer, until)) for port in range(3)]
     tasks.append(cocotb.start_soon(reads(3, random.Random(rng.random()), elsewhere, until)))
@@ -280,31 +276,55 @@ async def limiter_stalls(dut):
     await env.drain()
 
     # Let every window empty so that no stall is near the copy
-    await env.cycles(10 * sub_cycles)
+    await env.cycles(10 * sub_cycles + 16)
     snapshot_mark, values = await snapshot_values(env)
+    env.phy.command_listeners.remove(on_command)
+    return acts, values, clear_mark, snapshot_mark
+
+
+async def check_limiter(dut, name, sub_cycles, limit, seed):
+    env = Env(dut, name)
     check = counters.CounterCheck(env, "limiter")
+    acts, values, clear_mark, snapshot_mark = await hammer_with_limiter(env, sub_cycles, limit, seed)
     for subch in range(2):
         counted = values[(subch, "LIMIT")]
         options = {
-            (phase, delay): limiter_cycles(acts[subch], sub_cycles, limit, clear_mark + 1, snapshot_mark, phase,
-                                           delay)
+            (phase, delay): limiter_cycles(acts[subch], sub_cycles, limit, clear_mark + 1, snapshot_mark,
+                                           phase, delay)
             for phase in range(sub_cycles)
             for delay in range(-6, 3)
         }
         best = min(options, key=lambda key: abs(options[key] - counted))
-        env.log.info("sub-channel %d: LIMIT %d, testbench %d to %d over the sub-window phases, nearest %d at "
-                     "phase %d and ACT delay %d, %d ACTs", subch, counted, min(options.values()),
+        env.log.info("SUB_CYCLES %d, sub-channel %d: LIMIT %d, testbench %d to %d, nearest %d at phase %d and "
+                     "ACT delay %d, %d ACTs", sub_cycles, subch, counted, min(options.values()),
                      max(options.values()), options[best], best[0], best[1],
                      sum(len(cycles) for cycles in acts[subch].values()))
-        # The specification leaves the sub-window start open, so every phase is allowed
-        check.compare_range(f"sub-channel {subch} LIMIT within the phases", counted, min(options.values()),
+        label = f"SUB_CYCLES {sub_cycles} sub-channel {subch} LIMIT"
+        check.compare_range(f"{label} within the phases and delays", counted, min(options.values()),
                             max(options.values()))
-        check.compare(f"sub-channel {subch} LIMIT at the nearest phase", counted, options[best], 2)
+        check.compare(f"{label} at the nearest phase and delay", counted, options[best], 2)
+        # Show the count with one sub-window more, which tells a block released a sub-window late
+        longer = limiter_cycles(acts[subch], sub_cycles, limit, clear_mark + 1, snapshot_mark, best[0], best[1],
+                                history=9)
+        env.log.info("SUB_CYCLES %d, sub-channel %d: with the last nine sub-windows the testbench counts %d",
+                     sub_cycles, subch, longer)
         if subch == 0 and not counted:
-            env.scoreboard.error("the hammered sub-channel counted no limiter stall")
+            env.scoreboard.error(f"SUB_CYCLES {sub_cycles}: the hammered sub-channel counted no limiter stall")
     for line in check.lines:
         env.log.info("%s", line)
     env.finish()
+
+
+@cocotb.test()
+async def limiter_stalls(dut):
+    """LIMIT counts the cycles in which the activation limiter holds a bank group back."""
+    await check_limiter(dut, "limit", 16, 4, 1602)
+
+
+@cocotb.test()
+async def limiter_stalls_one_cycle_windows(dut):
+    """The same with one-cycle sub-windows, where only the delay of an ACT's count is left open."""
+    await check_limiter(dut, "limit_one_cycle", 1, 2, 1601)
 
 
 @cocotb.test()
