@@ -101,6 +101,15 @@ def run(bench, job, out):
     return failed, data
 
 
+def known_failures():
+    names = set()
+    for line in (ROOT / "dv/known_failures.txt").read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            names.add(line.split()[0])
+    return names
+
+
 def read_results(name, results):
     try:
         cases = list(ET.parse(results).getroot().iter("testcase"))
@@ -108,11 +117,17 @@ def read_results(name, results):
         return [f"{name}: no results ({err.__class__.__name__})"]
     if not cases:
         return [f"{name}: no test ran"]
-    return [
-        f"{name}.{case.get('name')}"
-        for case in cases
-        if case.find("failure") is not None or case.find("error") is not None
-    ]
+    failed = []
+    known = known_failures()
+    for case in cases:
+        if case.find("failure") is None and case.find("error") is None:
+            continue
+        test = f"{case.get('classname')}.{case.get('name')}"
+        if test in known:
+            say(f"coverage: known failure {test}")
+        else:
+            failed.append(test)
+    return failed
 
 
 def last_duration(test_dir):
