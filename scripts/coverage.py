@@ -250,6 +250,10 @@ def main():
     if args.only:
         selected = [bench for bench in selected if bench["name"] in args.only.split(",")]
 
+    # Compile the models without optimization, because at the default -Os some
+    # instrumented timing-engine files take over a quarter of an hour each
+    os.environ["MAKEFLAGS"] = "OPT_FAST=-O0"
+
     # Build the benches one after another, each on the allowed compile jobs,
     # and start the runs of each bench as soon as it is built
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = args.jobs
