@@ -33,7 +33,9 @@ the simulator. Its parts sit in ``dv/mdc_tb``:
    * - Command log and counters
      - ``commands.py``, ``counters.py``
      - Every DFI command with its time, power episodes per rank, and the
-       performance counters read over APB beside the models' own figures
+       performance counters read over APB beside the models' own figures. A
+       counter is allowed to differ only by its own commands in the 8 cycles
+       before a ``CLEAR`` or ``SNAPSHOT``
    * - PHY model
      - ``phy.py``
      - Checks the data enables against CL and CWL and returns read data, with
@@ -172,7 +174,8 @@ Tests
        edges of the design review and the replay model's counterexamples, the
        consecutive-ALERT count, a failed replay, and reset during a replay
    * - ``dv/tests/test_top_review.py``
-     - One directed case for each review case of the design review
+     - One directed case for each review case of the design review, and the
+       NR-2 and NR-4 cases of the later review
    * - ``dv/tests/test_top_refresh_sb.py``
      - A refresh deadline meeting a blocked refresh-management request and a
        long write batch, on one rank and across both, in both modes; same-bank
@@ -194,6 +197,11 @@ Tests
      - Every register after reset, random writes with random strobes and
        read-back of every writable field, static registers refused while
        enabled, unmapped and unaligned addresses refused
+   * - ``dv/tests/test_top_counters.py``
+     - ``PERF_CTRL.FREEZE``, ``CLEAR`` and ``SNAPSHOT`` alone, together and
+       with partial strobes, a snapshot read again while the counters run,
+       and ``LIMIT``, ``REPLAY``, ``RD_LINES`` and ``WR_LINES`` against the
+       testbench's own counts of limiter stalls, replays and burst lines
    * - ``dv/tests/test_perf.py``
      - The four stated performance targets, with a same-bank line beside the
        tiled and random ones, utilization, turnarounds and latency checked
