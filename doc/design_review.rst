@@ -168,7 +168,7 @@ marked open is listed with the known issues in the README.
      - Scheduling runs on ``INIT_CTRL.SKIP``. A later write of ``INIT_CTRL`` with ``START`` set and ``SKIP`` clear is accepted, clears ``SKIP`` and stops scheduling and refresh for the whole list.
      - Hang, refresh lost
      - A write that clears ``SKIP`` while ``SKIP`` and ``STATUS.RUNNING`` are 1 is refused.
-     - Fixed in the RTL; no directed test yet
+     - ``test_top_review.nr2_skip_left_only_by_reset``
    * - NR-3
      - Every change of a static register needs ``CTRL.ENABLE`` at 0, and refresh stops while it is 0, so a disable longer than the remaining postponement leaves the DRAM unrefreshed too long.
      - Silent corruption
