@@ -26,6 +26,7 @@ module mdc_axi_port_sva
     input logic axi_rlast,
     input logic axi_rvalid,
     input logic axi_rready,
+    input logic replay_failed,
 
     // Mapper and admission
     input logic map_req_valid,
@@ -158,6 +159,17 @@ module mdc_axi_port_sva
   started_has_current :
   assert property (@(posedge clk) disable iff (!rst_n) started && !head_error |-> cur_valid);
 
+  // Answer SLVERR with zero data on every beat presented after a failed replay
+  a_failed_read_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(replay_failed) && axi_rvalid && !($past(axi_rvalid) && !$past(axi_rready))
+      |-> axi_rresp == RESP_SLVERR && axi_rdata == '0);
+
+  a_failed_write_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(replay_failed) && axi_bvalid && !($past(axi_bvalid) && !$past(axi_bready))
+      |-> axi_bresp == RESP_SLVERR);
+
   // Keep waiting lines out of the skid register
   waiting_not_in_skid :
   assert property (@(posedge clk) disable iff (!rst_n) !waiting_in_skid);
@@ -186,6 +198,7 @@ bind mdc_axi_port mdc_axi_port_sva #(
     .axi_rlast(axi_rlast),
     .axi_rvalid(axi_rvalid),
     .axi_rready(axi_rready),
+    .replay_failed(replay_failed),
     .map_req_valid(map.req_valid),
     .map_req_ready(map.req_ready),
     .map_rsp_valid(map.rsp_valid),

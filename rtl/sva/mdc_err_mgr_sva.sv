@@ -129,12 +129,16 @@ module mdc_err_mgr_sva
       dec_valid && !final_error |-> dec_erased == (erase_set != '0));
 
   // Return only lines that decoded, with their data or an error flag
+  // A line aborted by a failed replay carries neither, because its port answers
+  // SLVERR with zero data by then (checked at the port).
   a_return_follows_decode :
   assert property (@(posedge clk) disable iff (!rst_n) rdret_valid |-> $past(line_valid));
 
   a_return_good_is_decoded :
-  assert property (@(posedge clk) disable iff (!rst_n) rdret_valid && !rdret_error |-> $past(
-      line_status != DEC_UNCORR && !final_error
+  assert property (@(posedge clk) disable iff (!rst_n) rdret_valid && !rdret_error && !$past(
+      final_error
+  ) |-> $past(
+      line_status != DEC_UNCORR
   ) && rdret_data == $past(
       dec_data
   ));
@@ -144,7 +148,7 @@ module mdc_err_mgr_sva
 
   a_uncorrectable_flagged :
   assert property (@(posedge clk) disable iff (!rst_n) rdret_valid && $past(
-      line_status == DEC_UNCORR || final_error
+      line_status == DEC_UNCORR
   ) |-> rdret_error);
 
   // Hold back every result of a first uncorrectable read
