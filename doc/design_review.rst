@@ -183,7 +183,7 @@ marked open is listed with the known issues in the README.
      - An initialization-list RESET entry follows an MRW whose parity fails. ``dfi_reset_n`` falls before the MRW is replayed, and a WAIT count is not said to freeze during the replay.
      - Lost or reordered command
      - The sequencer and its WAIT count stop while the schedulers are frozen. A RESET entry waits until no ALERT is being handled and ``K`` cycles have passed since the last command on the DFI, so its bound is ``K + 4`` cycles after the last appearance of the MRW before it. After a failed replay it no longer waits.
-     - ``test_top_init_alert.alert_on_mrw_before_reset_and_wait``; freeze and reset-level assertions in the sequencer checker
+     - ``test_top_init_alert.alert_on_mrw_before_reset_and_wait``; ``test_top_replay_power.alert_on_init_list_mrw_before_reset`` and ``alert_on_init_list_mrw_before_wait``; freeze and reset-level assertions in the sequencer checker
    * - NR-6
      - The end of the consecutive-ALERT window was given one cycle apart in two sentences, which decides between a replay and a failure at ``ALERT_LIMIT`` 2.
      - Verification blocked
@@ -193,7 +193,7 @@ marked open is listed with the known issues in the README.
      - A re-read line that erasure decoding finds correct only at the retired device is both logged and not logged, so ``LOG_STATUS.COUNT`` and ``RETRY_GOOD`` have two readings.
      - Verification blocked
      - The erasure exemption covers the verdict only. Such a line is logged with ``VERDICT`` 0 and ``RETRIED`` 1, with the retired device and its syndromes, and counted in ``RETRY_GOOD``, as the RTL already did.
-     - No directed test yet
+     - ``test_top_err_cases.reread_corrected_only_at_retired_device``
    * - NR-8 to NR-11, NR-16, NR-17
      - Gaps in the specification: a re-read ending a write batch, the slot order of power entry against refresh, the MANAGE request as a level or an edge, the width of the REFI field, an idle bank index held back by the refresh round, and entry and exit bounds during a replay freeze.
      - Verification blocked
@@ -203,7 +203,7 @@ marked open is listed with the known issues in the README.
      - The walk bound cannot hold below an interval of 2, and a promoted scrubber has no order against port lines past the age cap.
      - Verification blocked
      - The bound is ``n * max(INTERVAL, 2) + 64`` cycles without port traffic and with refresh off. The first admission class is served oldest first, a scrub line aged from the cycle its credit offered it, and the arbiter keeps the age order in a register so that the compare stays off the grant path.
-     - Oldest-first assertions in the admission checker; ``dv/unit/subch``; no directed test of the walk bound or the order in the suite yet
+     - ``test_top_scrub_rows.walk_bound_and_last_row_lowered`` (an interval of 1); ``test_top_scrub_rate.scrub_rate_at_interval_zero_to_two``; ``test_top_scrub_rate.promoted_scrubber_beside_aged_port_lines``, which checks progress on both sides but not the order; oldest-first assertions in the admission checker
    * - NR-13
      - The width of a reset pulse made with RESET, WAIT, RESET has no lower bound.
      - Verification blocked
@@ -213,7 +213,7 @@ marked open is listed with the known issues in the README.
      - Lowering ``SCRUB_ROWS.LAST`` below the row in progress has no defined outcome.
      - Verification blocked
      - The next scrub line admitted ends the walk, counts in ``SCRUB_WALKS`` and is followed by row 0.
-     - Restart assertion in the scrubber checker; no directed test yet
+     - ``test_top_scrub_rows.walk_bound_and_last_row_lowered``; restart assertion in the scrubber checker
    * - NR-14
      - The activation limiter's sub-window timer kept running during a replay freeze, so replayed activates could fall into a later sub-window than their originals.
      - Hammer limit exceeded
