@@ -173,7 +173,7 @@ marked open is listed with the known issues in the README.
      - Every change of a static register needs ``CTRL.ENABLE`` at 0, and refresh stops while it is 0, so a disable longer than the remaining postponement leaves the DRAM unrefreshed too long.
      - Silent corruption
      - Clearing ``ENABLE`` after scheduling has begun brings every populated rank into self-refresh, after the forced refreshes, and ``STATUS.STOPPING`` refuses static writes until all are there. Nothing is timed with half-written registers, because the block issues no command while stopped. The interval count runs in every cycle outside self-refresh, disabled cycles included, and every rank leaves self-refresh when ``ENABLE`` is set again.
-     - ``test_top_disable`` (eight intervals disabled under load and in power-down with a mode switch, longest gap between refreshes outside self-refresh checked at the DFI); the device model's refresh check; ``dv/unit/refresh``
+     - ``test_top_disable`` (eight intervals disabled under load, six in power-down with a mode switch, and a stop while a bank is blocked; the longest gap between refreshes outside self-refresh is checked at the DFI); the device model's refresh check; ``dv/unit/refresh``
    * - NR-4
      - With ``RAA_DECREMENT`` at its reset value 0 and ``RAA.BLOCK`` set, refresh management never lowers a blocked counter, and the bank stays blocked.
      - Hang
@@ -197,13 +197,13 @@ marked open is listed with the known issues in the README.
    * - NR-8
      - A re-read is said to end a write batch after ``BATCH_MIN`` commands, which the batching rules did not provide.
      - Verification blocked
-     - Read and write batching now lists every way a batch ends, as the scheduler does it: a pressing read (past the age cap, waited on, a re-read or urgent) ends a write batch once it has run ``BATCH_MIN`` column commands.
+     - Read and write batching now lists every way a batch ends, as the scheduler does it: a pressing read (past the age cap, waited on, a re-read or urgent) ends a write batch once the batch has run ``BATCH_MIN`` column commands.
      - ``test_top_review.r3_lone_write_then_read`` for the write side; no directed test of a re-read inside a write batch
    * - NR-9
      - No slot order between power entry, exit or run-time MRW and pulled-in or forced refreshes, so the REFAB count and the cycle of PDE differ.
      - Verification blocked
      - The slot order puts the commands of a rank that the power unit has taken first. No refresh goes to such a rank, so an idle rank pulls in only until its idle count reaches the timer, and a refresh forced during a waiting MRW follows it.
-     - ``test_top_power``; no directed test of the order
+     - ``test_top_power_order`` (at most one refresh between an idle rank's last request and its PDE, with ``PULLIN_MAX`` 4); ``test_top_power``
    * - NR-10
      - Whether a counter that stays at or above ``MANAGE`` after one RFM requests another.
      - Verification blocked

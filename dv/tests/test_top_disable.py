@@ -180,3 +180,40 @@ async def disable_in_power_down_with_mode_switch(dut):
     check_episode(env, log, 4 * stop_cycle, resume_tck)
     check_gaps(env, log, start, "disable in power-down")
     env.finish()
+
+
+@cocotb.test()
+async def disable_while_a_bank_is_blocked(dut):
+    """A stop in the middle of row hammering still reaches self-refresh on every rank."""
+    env = Env(dut, "disable_blocked")
+    regmap = env.regmap
+    await env.bring_up(registers={
+        "T_REFI": T_REFI,
+        "REFRESH": regmap.pack("REFRESH", POSTPONE_MAX=POSTPONE_MAX, PULLIN_MAX=0),
+        "RAA": regmap.pack("RAA", MANAGE=0, BLOCK=4),
+        "RAA_DECREMENT": regmap.pack("RAA_DECREMENT", VALUE=1),
+    })
+    log = CommandLog(env)
+    start = env.phy.dimm.enable_cycle
+    rng = random.Random(503)
+
+    # Hammer bank 0 of rank 0 so that it keeps reaching the block threshold
+    env.log.info("four ports read random rows of one bank")
+    until = env.now() + INTERVAL
+    tasks = [cocotb.start_soon(rank_traffic(env, port, random.Random(rng.random()), until, [0], subch=(0,),
+                                            banks=range(1), rows=64))
+             for port in range(4)]
+    await env.cycles(INTERVAL // 2)
+    stop_cycle = await stop(env)
+    parked_tck = 4 * env.now()
+    await env.cycles(2 * INTERVAL)
+    await resume(env, log, parked_tck)
+    resume_tck = 4 * env.now()
+    await Combine(*tasks)
+    await env.drain()
+    env.log.info("%d RFMAB before the disable, %d between the disable and the stop",
+                 len(log.select((Cmd.RFMAB,), until=4 * stop_cycle)),
+                 len(log.select((Cmd.RFMAB,), since=4 * stop_cycle, until=parked_tck)))
+    check_episode(env, log, 4 * stop_cycle, resume_tck)
+    check_gaps(env, log, start, "disable while blocked")
+    env.finish()
