@@ -186,6 +186,15 @@ Tests
        power-down; debt carried through self-refresh; reads meeting a
        power-down entry; reset in self-refresh and an access in the first
        cycle after it
+   * - ``dv/tests/test_top_disable.py``
+     - ``CTRL.ENABLE`` cleared for several refresh intervals under load, in
+       power-down with a switch of the refresh mode, and while a bank is
+       blocked; ``STATUS.STOPPING`` and static writes refused during the stop,
+       every rank in self-refresh, nothing issued while stopped, and the
+       longest stretch without a refresh outside self-refresh
+   * - ``dv/tests/test_top_power_order.py``
+     - An idle rank with ``PULLIN_MAX`` 4 takes at most one refresh before its
+       power-down entry, which follows within 8 cycles of its timing
    * - ``dv/tests/test_top_init.py``
      - A DDR5 bring-up list with the list checker, refusals while it runs, a
        one-rank list, an illegal entry and a list without DONE, run-time MRW
@@ -210,7 +219,8 @@ Tests
        backpressure
    * - ``dv/unit/timing``
      - Every ready bit of the timing engine against a rule model, with freeze,
-       the same-bank refresh rules and the spaced-activate bit
+       the same-bank refresh rules, their distances to power entry and MRW,
+       and the spaced-activate bit
    * - ``dv/unit/refresh``
      - Refresh debt per rank and bank index in both modes, the same-bank
        round, activation counters and the limiter against a model
