@@ -6,6 +6,7 @@ module mdc_sched_sva
     input logic clk,
     input logic rst_n,
     input logic enable,
+    input logic parking,
     input logic col_valid,
     // Only kinds, ranks and banks are checked here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -52,8 +53,10 @@ module mdc_sched_sva
   else $error("power or mode-register command not injected");
 
   // Check the run bit, which the command list does not need
+  // A stopping block still issues the refresh and refresh-management commands that are forced.
   assert property (@(posedge clk) disable iff (!rst_n)
-      (col_valid || (row_valid && !$past(injected))) |-> $past(enable))
+      (col_valid || (row_valid && !$past(injected))) |-> $past(enable)
+      || ($past(parking) && row_maint && !col_valid))
   else $error("command issued while disabled");
 
   // Check column spacing
@@ -160,6 +163,7 @@ bind mdc_sched mdc_sched_sva u_sched_sva (
     .clk(clk),
     .rst_n(rst_n),
     .enable(cfg.enable),
+    .parking(power.parking),
     .col_valid(issue.col_valid),
     .col_cmd(col_cmd_q),
     .col_tag(col_tag_q),
