@@ -222,7 +222,7 @@ marked open is listed with the known issues in the README.
    * - NR-17
      - The 4-cycle exit and 8-cycle entry bounds do not allow for the replay freeze.
      - Verification blocked
-     - The bounds and "as soon as" count only cycles outside cycles ``A + 2`` to ``A + 3 + S``, the freeze and the two cycles in which the power unit waits after it, as the RTL does. Working this through also showed that an entry waiting up to ``T_RFC`` held back an exit of the other rank. Such an entry or a waiting MRW now steps aside for the exit, and each bound grows by at most 10 cycles per command issued to the other rank first.
+     - The bounds and "as soon as" count only cycles outside cycles ``A + 1`` to ``A + 3 + S``, in which the power unit issues nothing. The unit now also waits in cycle ``A + 1``, because a command it passed on then waited in the frozen scheduler while the unit counted it as issued. Working this through also showed that an entry waiting up to ``T_RFC`` held back an exit of the other rank. Such an entry or a waiting MRW now steps aside for the exit, and each bound grows by at most 10 cycles per command issued to the other rank first.
      - ``test_top_power`` (both ranks woken for refresh at once); ``test_top_power_order``; no directed test of a replay during a wake-up
    * - NR-14
      - The activation limiter's sub-window timer kept running during a replay freeze, so replayed activates could fall into a later sub-window than their originals.

@@ -1277,10 +1277,13 @@ has taken. It takes a rank for an entry once the rank's target state is
 power-down or self-refresh and the entry conditions of Entry and exit hold, for
 an exit once an exit condition arises, and for a run-time MRW when that MRW is
 next, and it gives the rank back after the exit or the MRW or when it gives up
-the entry. An idle rank therefore pulls in refreshes only until its idle count
-reaches ``PD_IDLE`` (or ``SR_IDLE`` when ``PD_IDLE`` is 0), and then enters with
-the debt it has. A refresh chosen just before can still issue up to 4 cycles
-after the count reaches the timer, and the entry command waits for it. A
+the entry. The unit works on one rank of a sub-channel at a time (see Entry and
+exit), so it takes an idle rank when its idle count reaches ``PD_IDLE`` (or
+``SR_IDLE`` when ``PD_IDLE`` is 0) or, if it is busy with the other rank then,
+when it is free again. An idle rank therefore pulls in refreshes only until it
+is taken, and then enters with the debt it has. A refresh chosen just before
+can still issue up to 4 cycles after the count reaches the timer or the unit
+becomes free, and the entry command waits for it. A
 refresh that becomes owed before the entry command issues makes the block give
 up the entry. A refresh that becomes forced on a rank while a run-time MRW
 waits for it issues after the MRW.
@@ -1637,9 +1640,9 @@ sub-channels are frozen for exactly ``S`` cycles, so a rule that held for an
 original command also holds for its copy. Refresh interval counters keep running
 during the replay. The bounds on power entry and exit in Entry and exit, and
 "as soon as" in Refresh and Row-hammer management, count only cycles outside
-cycles ``A + 2`` to ``A + 3 + S``. These are the frozen cycles and the two after
-them, in which the power unit waits until a power command taken during the
-freeze has issued.
+cycles ``A + 1`` to ``A + 3 + S``. The power unit issues nothing in these
+cycles, which are the frozen cycles, the cycle before them and the two after
+them, so that none of its commands waits in a frozen scheduler.
 
 Data of discarded and replayed commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -106,7 +106,9 @@ module mdc_subch
     end
   end
 
-  assign power_gate = replay.freeze || freeze_after_q != '0;
+  // Stop the power unit in the ALERT cycle before the freeze too, so that no power command
+  // reaches the scheduler in a frozen cycle and waits there while the unit moves on.
+  assign power_gate = replay.freeze || (replay.cmd_gate && !replay.failed) || freeze_after_q != '0;
 
   // Note that scheduling has begun since reset, from its first cycle
   always_ff @(posedge clk) begin
