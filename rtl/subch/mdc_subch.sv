@@ -121,7 +121,7 @@ module mdc_subch
 
   assign started = started_q || sched_cfg.enable;
 
-  // Report the stop only once a held power command has left
+  // Report the stop only outside a replay freeze
   assign stopped = power_stopped && !power_gate;
 
   assign power_timing_if.bank_act_ok = power_gate ? '0 : timing_if.bank_act_ok;
