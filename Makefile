@@ -48,8 +48,9 @@ unit-%:
 	PYTHONPATH=dv/unit/$* $(SIM_RUN) tb_$* test_$* $(BUILD)/unit/$* dv/unit/$*/files.f
 
 # Start the longest runs first, so that the pool ends together
-LONG_FIRST := perf-tile perf-random top-test_top_refresh_sb perf-alert top-test_top_scrub top-test_top_replay \
-	unit-subch top-test_top_random top-test_top_review top-test_top_power
+LONG_FIRST := perf-tile perf-random top-test_top_scrub_rows top-test_top_refresh_sb perf-alert top-test_top_scrub \
+	top-test_top_replay top-test_top_review unit-subch top-test_top_random top-test_top_power top-test_top_scrub_rate \
+	top-test_top_policy
 test-top: $(LONG_FIRST) $(addprefix top-,$(TOP_TESTS)) top-random-init perf
 
 # Basic tests again with every flop starting from a random value
@@ -62,12 +63,16 @@ top-%:
 	$(SIM_RUN) mdc_top $* $(BUILD)/top/$* rtl/mdc_sim.f
 
 # Long modules run as parts: one job per case named here and one for every other case
-SPLIT_test_top_refresh_sb := same_bank_under_tiled_and_random_traffic deadline_meets_rfm_and_write_batch_all_bank
+SPLIT_test_top_refresh_sb := same_bank_under_tiled_and_random_traffic deadline_meets_rfm_and_write_batch_all_bank \
+	postponed_to_limit_then_forced
 SPLIT_test_top_scrub := full_walk_finds_planted_faults_beside_traffic scrub_promotion_under_saturating_traffic
 SPLIT_test_top_replay := dr5_replay_window_edges failed_replay_persistent_fault dr3_shortest_latency_write_reuse
 SPLIT_test_top_random := refresh_under_load
-SPLIT_test_top_review := r5_reader_beside_urgent_streams
-SPLIT_MODULES := test_top_refresh_sb test_top_scrub test_top_replay test_top_random test_top_review
+SPLIT_test_top_review := r5_reader_beside_urgent_streams nr2_skip_left_only_by_reset
+SPLIT_test_top_power := self_refresh_keeps_refresh_debt
+SPLIT_test_top_scrub_rate := scrub_rate_at_interval_zero_to_two
+SPLIT_MODULES := test_top_refresh_sb test_top_scrub test_top_replay test_top_random test_top_review test_top_power \
+	test_top_scrub_rate
 
 empty :=
 space := $(empty) $(empty)
