@@ -319,9 +319,9 @@ Results
 
 Every row was run with ``python3 scripts/mutants.py run``, two at a time on the
 shared 8-core machine. The time is the wall-clock time of the row's job, from
-the copy to the first failure, or to the end for a survivor. A case named with an assertion failed because a bound
-checker fired during that case. The 47 rows took 1,188 s in all, so they add
-about 2.5 minutes to CI on 8 cores.
+the copy to the first failure, or to the end for a survivor. A case named with
+an assertion failed because a bound checker fired during that case. The 46 rows
+took 1,182 s in all, so they add about 2.5 minutes to CI on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -333,15 +333,15 @@ about 2.5 minutes to CI on 8 cores.
    * - 1
      - ``mdc_reset_sync.sv``
      - ``test_top_reset.reset_in_mid_traffic``, assertion in ``mdc_regs_sva``
-     - 18
+     - 22
    * - 3
      - ``mdc_admit.sv``
      - ``test_top_basic.write_read_each_port``, assertion in ``mdc_txq_sva``
-     - 20
+     - 24
    * - 4
      - ``mdc_dfi_subch.sv``
      - ``test_top_basic.write_read_each_port``, assertion in ``mdc_err_mgr_sva``
-     - 21
+     - 22
    * - 5
      - ``mdc_timing.sv``
      - ``test_timing.test_random_activate_storm``
@@ -353,23 +353,23 @@ about 2.5 minutes to CI on 8 cores.
    * - 7
      - ``mdc_regs.sv``
      - ``test_top_regs.every_register_after_reset``
-     - 22
+     - 21
    * - 8
      - ``mdc_axi_port.sv``
      - ``test_top_basic.bursts_across_subchannels``
-     - 57
+     - 50
    * - 10
      - ``mdc_sched_row.sv``
      - ``test_top_basic.write_read_each_port``, assertion in ``mdc_sched_sva``
-     - 22
+     - 18
    * - 11
      - ``mdc_timing_rank.sv``
      - ``test_timing.test_directed_freeze``
-     - 3
+     - 2
    * - 13
      - ``mdc_regs_region_check.sv``
      - ``test_top_basic.registers_after_reset``
-     - 22
+     - 20
    * - 14
      - ``mdc_addr_map.sv``
      - ``test_map.linear_map_and_specification_example``
@@ -377,59 +377,59 @@ about 2.5 minutes to CI on 8 cores.
    * - 15
      - ``mdc_regs.sv``
      - ``test_top_regs.every_register_after_reset``
-     - 23
+     - 21
    * - 16
      - ``mdc_regs.sv``
      - ``test_top_regs.every_register_after_reset``
-     - 28
+     - 20
    * - 17
      - ``mdc_dfi_subch.sv``
      - ``test_top_basic.partial_writes``
-     - 32
+     - 24
    * - 18
      - ``mdc_txq.sv``
      - Survives, waived
-     - 30
+     - 28
    * - 19
      - ``mdc_txq.sv``
      - ``test_top_power.idle_rank_sleeps_beside_steady_traffic``
-     - 57
+     - 54
    * - 20
      - ``mdc_ecc_dec.sv``
      - ``test_ecc.decoder_whole_device_localized``
-     - 38
+     - 39
    * - 21
      - ``mdc_txq_bank.sv``
      - ``test_top_policy.starved_write_beside_write_stream``
-     - 95
+     - 107
    * - 23
      - ``mdc_timing_rank.sv``
      - ``test_timing.test_directed_bank_rules``
-     - 2
+     - 3
    * - 24
      - ``mdc_axi_port.sv``
      - ``test_top_basic.write_read_each_port``, assertion in ``mdc_axi_port_sva``
-     - 27
+     - 31
    * - 25
      - ``mdc_sched.sv``
      - Survives, waived
-     - 29
+     - 38
    * - 26
      - ``mdc_regs_timing.sv``
      - ``test_top_policy.row_cycle_longer_than_ras_plus_rp``
-     - 33
+     - 44
    * - 27
      - ``mdc_ecc_dec.sv``
      - ``test_ecc.decoder_double_symbol_errors``
-     - 41
+     - 40
    * - 28
      - ``mdc_regs_timing.sv``
      - ``test_top_policy.row_cycle_longer_than_ras_plus_rp``
-     - 33
+     - 44
    * - 29
      - ``mdc_timing_rank.sv``
      - ``test_timing.test_random_activate_storm``
-     - 4
+     - 6
    * - 30
      - ``mdc_timing.sv``
      - ``test_timing.test_directed_freeze``
@@ -437,15 +437,15 @@ about 2.5 minutes to CI on 8 cores.
    * - 31
      - ``mdc_ecc_dec.sv``
      - ``test_ecc.encoder_matches_reference``, assertion in ``mdc_ecc_dec_sva``
-     - 19
+     - 21
    * - 32
      - ``mdc_regs_timing.sv``
      - ``test_top_ordering.read_right_after_write_to_other_rank``
-     - 35
+     - 52
    * - 33
      - ``mdc_sched.sv``
      - ``test_top_policy.reads_progress_beside_write_streams``
-     - 56
+     - 63
    * - 34
      - ``mdc_init_seq.sv``
      - ``test_top_regs.random_write_and_read_back``
@@ -453,23 +453,23 @@ about 2.5 minutes to CI on 8 cores.
    * - 36
      - ``mdc_power.sv``
      - ``test_top_power.one_rank_starts_and_stops``, assertion in ``mdc_power_sva``
-     - 27
+     - 21
    * - 37
      - ``mdc_err_mgr.sv``
      - ``test_top_regs.random_write_and_read_back``
-     - 34
+     - 29
    * - 38
      - ``mdc_init_seq.sv``
      - ``test_top_init.bring_up_list``
-     - 22
+     - 17
    * - 39
      - ``mdc_replay.sv``
      - ``test_replay.test_failed_replay``
-     - 15
+     - 11
    * - 40
      - ``mdc_err_mgr.sv``
      - ``test_top_regs.random_write_and_read_back``
-     - 32
+     - 30
    * - 41
      - ``mdc_replay_ctrl.sv``
      - ``test_replay.test_no_alert``
@@ -477,19 +477,19 @@ about 2.5 minutes to CI on 8 cores.
    * - 42
      - ``mdc_init_seq.sv``
      - ``test_top_init.bring_up_list``
-     - 25
+     - 24
    * - 43
      - ``mdc_power.sv``
      - ``test_top_power.one_rank_starts_and_stops``, assertion in ``mdc_power_sva``
-     - 28
+     - 25
    * - 44
      - ``mdc_err_mgr_dev.sv``
      - ``test_top_errors.retirement_by_count``
-     - 44
+     - 36
    * - 45
      - ``mdc_err_mgr_dev.sv``
      - ``test_top_regs.every_register_after_reset``
-     - 28
+     - 24
    * - 46
      - ``mdc_refresh_raa.sv``
      - ``test_refresh.test_directed_hammer``
@@ -497,23 +497,23 @@ about 2.5 minutes to CI on 8 cores.
    * - 47
      - ``mdc_timing.sv``
      - ``test_timing.test_random_activate_storm``
-     - 3
+     - 4
    * - 48
      - ``mdc_refresh_raa.sv``
      - ``test_refresh.test_random_hammer``
-     - 5
+     - 4
    * - 49
      - ``mdc_perf_latency.sv``
      - ``test_top_counters_reset.counts_from_reset_without_clear``
-     - 21
+     - 28
    * - 50
      - ``mdc_perf_probe.sv``
      - ``test_top_counters_reset.counts_from_reset_without_clear``, assertion in ``mdc_perf_probe_sva``
-     - 18
+     - 22
    * - 51
      - ``mdc_perf_latency.sv``
      - ``test_top_counters_reset.counts_from_reset_without_clear``
-     - 22
+     - 27
 
 Two rows survive, each with a waiver:
 
@@ -549,17 +549,19 @@ the one it was presenting. Before its removal the row was caught only by the
 error manager's checker (``a_return_good_is_decoded``). The port is now the one
 place that decides these responses, so the assignment was removed from the
 error manager's action table and the row left the table because its line is
-gone. The row's time is still counted in the total above.
+gone.
 
 CI time
 ~~~~~~~
 
 The whole CI command was not run for this table. Each of its make jobs was
-timed on its own instead. The tests and proofs come from the last full CI run,
-which took 19 min 54 s on a loaded machine, and the planted-fault rows from the
-runs above. Laid out on 8 cores in the order in which make starts them, the
-jobs take about 8,100 core-seconds and end after 18 minutes. ``.ci/run``
-prints the time of the test command when it ends.
+timed on its own instead. A test case takes its time from the last full CI
+run, which took 19 min 54 s on a loaded machine, or, for a case added since,
+from its latest run on the same shared machine. The planted-fault rows take
+theirs from the runs above. Laid out on 8 cores in the order in which make
+starts them, the 106 jobs take about 9,900 core-seconds and end after
+22 minutes. Because the pieces were timed on a loaded machine, this is an upper
+estimate. ``.ci/run`` prints the time of the test command when it ends.
 
 To keep the pool busy to the end, ``make test`` starts the longest jobs first
 (``LONG_FIRST`` in the Makefile), and the longest modules run as parts. Each
@@ -580,6 +582,9 @@ its own job. The longest jobs are these:
    * - Random reads and writes, both refresh modes
      - ``make perf-random``
      - 783
+   * - Scrub walk with ``SCRUB_ROWS.LAST`` lowered
+     - ``make top-test_top_scrub_rows``
+     - 658
    * - Same-bank refresh under tiled and random traffic
      - ``make part-test_top_refresh_sb.same_bank_under_tiled_and_random_traffic``
      - 367
@@ -594,13 +599,14 @@ its own job. The longest jobs are these:
      - 306
 
 ``make perf-tile`` and ``make perf-random`` each measure two 20,000-cycle
-windows in one simulation and set the length of the run.
+windows in one simulation and set the length of the run. The proof of the
+write data buffer starts only after every test has started, and it ends last.
 
 Each simulation takes about 18 s before its first case starts and after its
 last one ends. About 9 s of that is the import of the testbench, most of it
 the construction of the Reed-Solomon reference in ``dv/mdc_tb/ecc.py``, and
-about 2 s is the build of the design. Over the 85 simulations of CI this comes
-to about 1,500 core-seconds.
+about 2 s is the build of the design. Over the 100 or so simulations of CI this
+comes to about 1,800 core-seconds.
 
 Coverage
 --------
