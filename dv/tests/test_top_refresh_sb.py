@@ -604,3 +604,31 @@ async def short_disables_keep_the_interval_count(dut):
             env.log.info("sub-channel %d rank %d: %s refreshes in %d scheduled cycles (%d intervals), %d cycles "
                          "stopped", subch, rank, counts, elapsed, elapsed // interval, stopped)
     env.finish()
+
+
+@cocotb.test()
+async def busy_index_holds_idle_indexes_back(dut):
+    """One bank index busy in same-bank mode: the idle indexes wait for the round, at most POSTPONE_MAX - 1 behind."""
+    env = Env(dut, "busy_index")
+    regmap = env.regmap
+    postpone = 3
+    await env.bring_up(registers=refresh_registers(regmap, True, postpone, 2, refi=1600))
+    monitor = DebtMonitor(env, postpone)
+    rng = random.Random(611)
+    interval = env.phy.dimm.timing.REFI // 4
+    until = env.now() + 6 * interval
+    await Combine(*[cocotb.start_soon(rank_traffic(env, port, random.Random(rng.random()), until, [0], banks=(0,),
+                                                   outstanding=32)) for port in range(4)])
+    await env.drain()
+
+    # Bank index 0 is forced at the limit; the others never reach it
+    for subch in range(2):
+        debts = [monitor.max_debt[(subch, 0, bank)] for bank in range(NUM_BANK)]
+        env.log.info("sub-channel %d rank 0: largest debt per bank index %s", subch, debts)
+        if debts[0] != postpone:
+            env.scoreboard.error(f"sub-channel {subch}: busy bank index 0 reached a debt of {debts[0]}, expected the "
+                                 f"limit {postpone}")
+        if max(debts[1:]) > postpone - 1:
+            env.scoreboard.error(f"sub-channel {subch}: idle bank indexes reached debts {debts[1:]}, at most "
+                                 f"POSTPONE_MAX - 1 = {postpone - 1} behind the busy one")
+    env.finish()
