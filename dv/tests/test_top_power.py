@@ -453,14 +453,26 @@ async def idle_rank_pulls_in_only_before_power_down(dut):
             if not entries:
                 env.scoreboard.error(f"{where}: no power-down entry while idle")
                 continue
+            # The power unit takes one rank of a sub-channel at a time, so the other may pull in until it is taken
+            start = env.phy.dimm.enable_cycle
             early = log.select(REFRESH_KINDS, subch, rank, until=entries[0][1])
+            other = [cycle_of(t) for _, t, _ in log.select((Cmd.PDE, Cmd.SRE, Cmd.PDX), subch, 1 - rank,
+                                                           until=entries[0][1])]
             wakes = log.select((Cmd.PDX,), subch, rank)
             env.log.info("%s: %d refreshes before the first PDE at cycle %d, %d wake-ups, %d refreshes in all",
-                         where, len(early), cycle_of(entries[0][1]), len(wakes),
+                         where, len(early), cycle_of(entries[0][1]) - start, len(wakes),
                          len(log.select(REFRESH_KINDS, subch, rank)))
-            if len(early) > 1:
-                env.scoreboard.error(f"{where}: {len(early)} refreshes pulled in before the first PDE, only those "
-                                     f"started before the idle count reached PD_IDLE may be")
+            late = []
+            for _, t, _ in early:
+                free = max([start + 16] + [cycle for cycle in other if cycle <= cycle_of(t)])
+                if cycle_of(t) > free + 4:
+                    late.append(cycle_of(t) - start)
+            if late:
+                shown = [(cycle_of(t) - start, c.kind.name) for _, t, c in log.select(None, subch, rank,
+                                                                                      until=entries[0][1] + 1)]
+                env.scoreboard.error(f"{where}: refreshes at cycles {late} after enable, more than 4 cycles after the "
+                                     f"idle count reached PD_IDLE and the power unit was free; commands (cycle after "
+                                     f"enable, kind) {shown}")
 
             # Every wake-up serves exactly one refresh, then the rank enters again
             for _, t_wake, _ in wakes:
