@@ -195,14 +195,18 @@ Tests
        group; pull-in on an idle bank index; postponement to the limit and the
        forced REFSB; switches between all-bank and same-bank refresh with
        refreshes owed; power-down and self-refresh in same-bank mode; a
-       disable longer than the postponement and short disables repeated
+       disable longer than the postponement, with every rank in self-refresh
+       until the re-enable, and short disables repeated; a busy bank index
+       holding the idle ones back by at most ``POSTPONE_MAX - 1`` intervals
    * - ``dv/tests/test_top_power.py``
      - Power-down and self-refresh under traffic that starts and stops, on one
        rank and both, with the counters compared afterwards; an idle rank
        sleeping on time beside steady traffic to the other; a refresh due in
        power-down; debt carried through self-refresh; reads meeting a
        power-down entry; reset in self-refresh and an access in the first
-       cycle after it; PDE, SRE and run-time MRW right after REFSB and RFMSB
+       cycle after it; PDE, SRE and run-time MRW right after REFSB and RFMSB;
+       pull-in of an idle rank only until the power unit takes it, and one
+       refresh per wake-up
    * - ``dv/tests/test_top_init.py``
      - A DDR5 bring-up list with the list checker, refusals while it runs, a
        one-rank list, an illegal entry and a list without DONE, run-time MRW
@@ -213,7 +217,9 @@ Tests
        of every rank, on run-time MRWs under traffic and to a rank in
        self-refresh, and on list MRWs followed by another MRW, a WAIT or a
        RESET entry, with the power state compared to ``POWER_STATUS``
-       afterwards; a failed replay on a list MRW; ALERTs on activates to one
+       afterwards; a failed replay on a list MRW; a read that wakes a rank
+       from power-down during a replay freeze, with the exit bound counted
+       outside the freeze; ALERTs on activates to one
        bank group with the limiter at 3 activates in sub-windows of 4 cycles,
        ``L`` of 64, ``CL`` 123 and ``CWL`` 16
    * - ``dv/tests/test_top_regs.py``
