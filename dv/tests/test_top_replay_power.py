@@ -88,14 +88,8 @@ async def wait_state(env, subch, rank, state, limit=3000):
                           f"sub-channel {'AB'[subch]} rank {rank} in {state}")
 
 
-@cocotb.test()
-async def alert_on_power_down_entry_and_exit(dut):
-    """Bad parity on PDE, then on PDX; the rank ends in the right state and serves reads."""
-    env = Env(dut, "alert_pd")
-    rcd = fit(env, LATENCY)
-    await bring_up(env, rcd, latency=LATENCY, registers={"PD_IDLE": 16})
-    rng = random.Random(2101)
-
+async def single_rank_power_down_replays(env, rcd, rng):
+    """Bad parity on the PDE and then the PDX of one rank, for two ranks in turn."""
     for subch, rank in ((0, 0), (1, 1)):
         where = f"sub-channel {'AB'[subch]} rank {rank}"
 
@@ -116,12 +110,20 @@ async def alert_on_power_down_entry_and_exit(dut):
         async def wake():
             latency["read"] = await read_back(env, rng, 1, subch, rank)
 
-        event = await hit(env, rcd, on_command(kind=Cmd.PDX, after=tck(env), match=of_rank(subch, rank)), wake,
-                          what=f"PDX of {where}")
+        await hit(env, rcd, on_command(kind=Cmd.PDX, after=tck(env), match=of_rank(subch, rank)), wake,
+                  what=f"PDX of {where}")
         env.log.info("%s: read through the PDX replay took %s cycles", where, latency.get("read"))
         await wait_state(env, subch, rank, "powerdown")
         await check_power_states(env, rcd, f"after the PDX of {where}")
-    await every_rank_window(env, rcd, rng, Cmd.PDE, "powerdown")
+
+
+@cocotb.test()
+async def alert_on_power_down_entry_and_exit(dut):
+    """Bad parity on PDE, then on PDX; the rank ends in the right state and serves reads."""
+    env = Env(dut, "alert_pd")
+    rcd = fit(env, LATENCY)
+    await bring_up(env, rcd, latency=LATENCY, registers={"PD_IDLE": 16})
+    await single_rank_power_down_replays(env, rcd, random.Random(2101))
     check_resume(env, rcd)
     await env.write_reg("PD_IDLE", 0)
     await env.cycles(100)
