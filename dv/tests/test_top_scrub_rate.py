@@ -4,7 +4,8 @@ import random
 
 import cocotb
 
-from mdc_tb.faults import start
+from mdc_tb.faults import LINE, line_at, start
+from mdc_tb.refmodel import SOURCE_SCRUB
 from mdc_tb.scoreboard import COMPLETION_LIMIT
 from mdc_tb.scrub import REGMAP, Walk, small_geometry, traffic, walks
 
@@ -12,6 +13,14 @@ BUS_CYCLES = 2
 BOUND_SLACK = 64
 RUN_CYCLES = 1000
 DRAIN_CYCLES = 200
+AGE_CAP = 8
+ADMIT_LIMIT = AGE_CAP + 40
+
+
+async def admitted_lines(env):
+    """Lines of port 0 admitted as reads, from a fresh snapshot."""
+    await env.write_reg("PERF_CTRL", env.regmap.pack("PERF_CTRL", SNAPSHOT=1))
+    return await env.read_reg("PORT0_RD_LINES_LO")
 
 
 async def scrub_ctrl(env, interval, promote=0):
@@ -105,5 +114,45 @@ async def promoted_scrubber_beside_aged_port_lines(dut):
         if issued < 50:
             env.scoreboard.error(f"subch {subch}: only {issued} scrub reads in 2500 cycles while promoted")
         walk.check_prefix(subch)
+    await bench.check_all(expect_overflow=None)
+    env.finish()
+
+
+@cocotb.test()
+async def lone_port_read_beside_flooding_scrubber(dut):
+    """A lone read past the age cap is admitted ahead of a promoted scrubber that keeps the queue full."""
+    bench = await start(dut, "scrub_lone", mark_count=0, registers=small_geometry(folds=False))
+    env = bench.env
+    regmap = env.regmap
+    bench.observer.default_source = SOURCE_SCRUB
+    await env.write_reg("SCHED", regmap.pack("SCHED", AGE_CAP=AGE_CAP))
+
+    # Let the scrubber fill both queues and pile up credits
+    await scrub_ctrl(env, 1, promote=1)
+    await env.cycles(400)
+
+    # Read one line at a time from port 0 and find its admission through the port's line counter
+    rng = random.Random(4001)
+    admissions = []
+    waits = []
+    for index in range(8):
+        line = line_at(env, subch=index % 2, rank=0, bg=rng.randrange(8), bank=rng.randrange(4),
+                       row=2 + rng.randrange(100), col=rng.randrange(128))
+        before = await admitted_lines(env)
+        start_cycle = env.now()
+        event = env.masters[0].init_read(line * LINE, LINE, arid=index % 2)
+        while await admitted_lines(env) == before and env.now() - start_cycle < ADMIT_LIMIT * 4:
+            pass
+        admissions.append(env.now() - start_cycle)
+        await event.wait()
+        waits.append(env.now() - start_cycle)
+    env.log.info("lone reads beside the flooding scrubber: admitted after %s cycles, returned after %s",
+                 admissions, waits)
+    if max(admissions) > ADMIT_LIMIT:
+        env.scoreboard.error(f"a lone port read past the age cap took {max(admissions)} cycles to be admitted "
+                             f"beside a promoted scrubber, expected at most {ADMIT_LIMIT}")
+    reads = [sub.stats["RD"] for sub in env.phy.dimm.subch]
+    env.log.info("RD commands per sub-channel: %s", reads)
+    await scrub_ctrl(env, 0)
     await bench.check_all(expect_overflow=None)
     env.finish()
