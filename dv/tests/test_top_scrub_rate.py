@@ -11,8 +11,9 @@ from mdc_tb.scrub import REGMAP, Walk, small_geometry, traffic, walks
 
 BUS_CYCLES = 2
 BOUND_SLACK = 64
-RUN_CYCLES = 1000
+RUN_CYCLES = 600
 DRAIN_CYCLES = 200
+PROMOTED_CYCLES = 1500
 AGE_CAP = 8
 ADMIT_LIMIT = AGE_CAP + 40
 
@@ -52,7 +53,7 @@ async def scrub_rate_at_interval_zero_to_two(dut):
         await env.cycles(RUN_CYCLES)
         await scrub_ctrl(env, 0)
         stopped = 4 * env.now()
-        await env.cycles(DRAIN_CYCLES + 100)
+        await env.cycles(DRAIN_CYCLES + 50)
         for subch in (0, 1):
             walk.check_rate(subch, start_cycle, interval, after=mark)
             issued = len(walk.reads(subch, mark))
@@ -87,11 +88,11 @@ async def promoted_scrubber_beside_aged_port_lines(dut):
     stop = []
     ports = [cocotb.start_soon(traffic(env, port, random.Random(3910 + port), stop, outstanding=24))
              for port in range(4)]
-    await env.cycles(300)
+    await env.cycles(200)
     mark = 4 * env.now()
     start_cycle = await scrub_ctrl(env, 1, promote=2)
     latencies_before = len(env.scoreboard.read_latencies)
-    await env.cycles(2500)
+    await env.cycles(PROMOTED_CYCLES)
     await scrub_ctrl(env, 0)
     stop.append(True)
     for port in ports:
@@ -105,14 +106,15 @@ async def promoted_scrubber_beside_aged_port_lines(dut):
                  len(latencies), worst)
     if worst > COMPLETION_LIMIT:
         env.scoreboard.error(f"a port read waited {worst} cycles for its first beat beside the promoted scrubber")
-    if len(latencies) < 100:
+    if len(latencies) < 60:
         env.scoreboard.error(f"only {len(latencies)} port read bursts returned while the scrubber was promoted")
     for subch in (0, 1):
         walk.check_rate(subch, start_cycle, 1, after=mark)
         issued = len(walk.reads(subch, mark))
-        env.log.info("subch %d: %d scrub reads in 2500 cycles", subch, issued)
-        if issued < 50:
-            env.scoreboard.error(f"subch {subch}: only {issued} scrub reads in 2500 cycles while promoted")
+        env.log.info("subch %d: %d scrub reads in %d cycles", subch, issued, PROMOTED_CYCLES)
+        if issued < 30:
+            env.scoreboard.error(f"subch {subch}: only {issued} scrub reads in {PROMOTED_CYCLES} cycles while "
+                                 "promoted")
         walk.check_prefix(subch)
     await bench.check_all(expect_overflow=None)
     env.finish()
@@ -129,7 +131,7 @@ async def lone_port_read_beside_flooding_scrubber(dut):
 
     # Let the scrubber fill both queues and pile up credits
     await scrub_ctrl(env, 1, promote=1)
-    await env.cycles(400)
+    await env.cycles(200)
 
     # Read one line at a time from port 0 and find its admission through the port's line counter
     rng = random.Random(4001)

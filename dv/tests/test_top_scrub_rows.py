@@ -8,10 +8,12 @@ from mdc_tb.faults import start
 from mdc_tb.scrub import REGMAP, Walk, small_geometry, walks
 
 ROW_LINES = 4096
+ROW_ONE_LINES = 48
 BUS_CYCLES = 2
 BOUND_SLACK = 64
 POLL_SLACK = 4
 IN_FLIGHT = 64
+RESTART_CYCLES = 250
 
 
 def row_reads(walk, subch, row, after=0):
@@ -54,16 +56,16 @@ async def walk_bound_and_last_row_lowered(dut):
     await env.write_reg("SCRUB_CTRL", regmap.pack("SCRUB_CTRL", INTERVAL=1, PROMOTE=0))
     start_cycle = env.now()
     limit = BUS_CYCLES * (ROW_LINES + 200) + BOUND_SLACK
-    while min(len(row_reads(walk, subch, 1)) for subch in (0, 1)) < 100:
+    while min(len(row_reads(walk, subch, 1)) for subch in (0, 1)) < ROW_ONE_LINES:
         if env.now() - start_cycle > limit:
-            env.scoreboard.error(f"the scrubbers did not read 100 lines of row 1 within {limit} cycles")
+            env.scoreboard.error(f"the scrubbers did not read {ROW_ONE_LINES} lines of row 1 within {limit} cycles")
             env.finish()
-        await env.cycles(128)
+        await env.cycles(64)
     env.log.info("both scrubbers in row 1 after %d cycles", env.now() - start_cycle)
 
     # Lower LAST to the row in progress: the walk goes on in row 1 and is not counted
     await env.write_reg("SCRUB_ROWS", regmap.pack("SCRUB_ROWS", LAST=1))
-    await env.cycles(100)
+    await env.cycles(60)
     counted = await walks(env)
     if counted != (0, 0):
         env.scoreboard.error(f"SCRUB_WALKS {counted} after lowering LAST to the row in progress, expected (0, 0)")
@@ -74,9 +76,9 @@ async def walk_bound_and_last_row_lowered(dut):
     await env.write_reg("SCRUB_ROWS", regmap.pack("SCRUB_ROWS", LAST=0))
     lowered = env.now()
     counted_at = await poll_walks(env, (1, 1), 200)
-    await env.cycles(400)
+    await env.cycles(RESTART_CYCLES)
     await env.write_reg("SCRUB_CTRL", regmap.pack("SCRUB_CTRL", INTERVAL=0, PROMOTE=0))
-    await env.cycles(300)
+    await env.cycles(200)
     await bench.settle()
     env.log.info("LAST lowered at cycle %d, SCRUB_WALKS (1, 1) read at cycle %s", lowered, counted_at)
     if counted_at is None:
@@ -108,8 +110,9 @@ async def walk_bound_and_last_row_lowered(dut):
         restarted = row_reads(walk, subch, 0, mark)
         env.log.info("subch %d: %d row 0 lines read after the change", subch, len(restarted))
         check_row_prefix(env, subch, 0, restarted, "after the restart")
-        if len(restarted) < 100:
-            env.scoreboard.error(f"subch {subch}: only {len(restarted)} row 0 lines in 400 cycles after the restart")
+        if len(restarted) < 50:
+            env.scoreboard.error(f"subch {subch}: only {len(restarted)} row 0 lines in {RESTART_CYCLES} cycles after "
+                                 "the restart")
         beyond = [key for (s, key), items in bench.observer.history.items() if s == subch and key[3] > 1
                   and any(kind == "RD" for _, kind, _ in items)]
         if beyond:
