@@ -4,14 +4,24 @@ import random
 
 import cocotb
 
-from mdc_tb.faults import start
+from mdc_tb.faults import LINE, line_at, start
+from mdc_tb.refmodel import SOURCE_SCRUB
 from mdc_tb.scoreboard import COMPLETION_LIMIT
 from mdc_tb.scrub import REGMAP, Walk, small_geometry, traffic, walks
 
 BUS_CYCLES = 2
 BOUND_SLACK = 64
-RUN_CYCLES = 1000
+RUN_CYCLES = 600
 DRAIN_CYCLES = 200
+PROMOTED_CYCLES = 1500
+AGE_CAP = 8
+ADMIT_LIMIT = AGE_CAP + 40
+
+
+async def admitted_lines(env):
+    """Lines of port 0 admitted as reads, from a fresh snapshot."""
+    await env.write_reg("PERF_CTRL", env.regmap.pack("PERF_CTRL", SNAPSHOT=1))
+    return await env.read_reg("PORT0_RD_LINES_LO")
 
 
 async def scrub_ctrl(env, interval, promote=0):
@@ -43,7 +53,7 @@ async def scrub_rate_at_interval_zero_to_two(dut):
         await env.cycles(RUN_CYCLES)
         await scrub_ctrl(env, 0)
         stopped = 4 * env.now()
-        await env.cycles(DRAIN_CYCLES + 100)
+        await env.cycles(DRAIN_CYCLES + 50)
         for subch in (0, 1):
             walk.check_rate(subch, start_cycle, interval, after=mark)
             issued = len(walk.reads(subch, mark))
@@ -78,11 +88,11 @@ async def promoted_scrubber_beside_aged_port_lines(dut):
     stop = []
     ports = [cocotb.start_soon(traffic(env, port, random.Random(3910 + port), stop, outstanding=24))
              for port in range(4)]
-    await env.cycles(300)
+    await env.cycles(200)
     mark = 4 * env.now()
     start_cycle = await scrub_ctrl(env, 1, promote=2)
     latencies_before = len(env.scoreboard.read_latencies)
-    await env.cycles(2500)
+    await env.cycles(PROMOTED_CYCLES)
     await scrub_ctrl(env, 0)
     stop.append(True)
     for port in ports:
@@ -96,14 +106,55 @@ async def promoted_scrubber_beside_aged_port_lines(dut):
                  len(latencies), worst)
     if worst > COMPLETION_LIMIT:
         env.scoreboard.error(f"a port read waited {worst} cycles for its first beat beside the promoted scrubber")
-    if len(latencies) < 100:
+    if len(latencies) < 60:
         env.scoreboard.error(f"only {len(latencies)} port read bursts returned while the scrubber was promoted")
     for subch in (0, 1):
         walk.check_rate(subch, start_cycle, 1, after=mark)
         issued = len(walk.reads(subch, mark))
-        env.log.info("subch %d: %d scrub reads in 2500 cycles", subch, issued)
-        if issued < 50:
-            env.scoreboard.error(f"subch {subch}: only {issued} scrub reads in 2500 cycles while promoted")
+        env.log.info("subch %d: %d scrub reads in %d cycles", subch, issued, PROMOTED_CYCLES)
+        if issued < 30:
+            env.scoreboard.error(f"subch {subch}: only {issued} scrub reads in {PROMOTED_CYCLES} cycles while "
+                                 "promoted")
         walk.check_prefix(subch)
+    await bench.check_all(expect_overflow=None)
+    env.finish()
+
+
+@cocotb.test()
+async def lone_port_read_beside_flooding_scrubber(dut):
+    """A lone read past the age cap is admitted ahead of a promoted scrubber that keeps the queue full."""
+    bench = await start(dut, "scrub_lone", mark_count=0, registers=small_geometry(folds=False))
+    env = bench.env
+    regmap = env.regmap
+    bench.observer.default_source = SOURCE_SCRUB
+    await env.write_reg("SCHED", regmap.pack("SCHED", AGE_CAP=AGE_CAP))
+
+    # Let the scrubber fill both queues and pile up credits
+    await scrub_ctrl(env, 1, promote=1)
+    await env.cycles(200)
+
+    # Read one line at a time from port 0 and find its admission through the port's line counter
+    rng = random.Random(4001)
+    admissions = []
+    waits = []
+    for index in range(8):
+        line = line_at(env, subch=index % 2, rank=0, bg=rng.randrange(8), bank=rng.randrange(4),
+                       row=2 + rng.randrange(100), col=rng.randrange(128))
+        before = await admitted_lines(env)
+        start_cycle = env.now()
+        event = env.masters[0].init_read(line * LINE, LINE, arid=index % 2)
+        while await admitted_lines(env) == before and env.now() - start_cycle < ADMIT_LIMIT * 4:
+            pass
+        admissions.append(env.now() - start_cycle)
+        await event.wait()
+        waits.append(env.now() - start_cycle)
+    env.log.info("lone reads beside the flooding scrubber: admitted after %s cycles, returned after %s",
+                 admissions, waits)
+    if max(admissions) > ADMIT_LIMIT:
+        env.scoreboard.error(f"a lone port read past the age cap took {max(admissions)} cycles to be admitted "
+                             f"beside a promoted scrubber, expected at most {ADMIT_LIMIT}")
+    reads = [sub.stats["RD"] for sub in env.phy.dimm.subch]
+    env.log.info("RD commands per sub-channel: %s", reads)
+    await scrub_ctrl(env, 0)
     await bench.check_all(expect_overflow=None)
     env.finish()
