@@ -69,13 +69,16 @@ def build(bench, out):
     say(f"coverage: built {bench['name']} in {time.time() - started:.0f} s")
 
 
-def run(bench, job, out):
+def run(bench, job, out, deadline=None):
     started = time.time()
     test_dir = out / bench["name"] / job["name"]
     test_dir.mkdir(parents=True, exist_ok=True)
     data = test_dir / "coverage.dat"
     results = test_dir / "results.xml"
     data.unlink(missing_ok=True)
+    if deadline is not None and started > deadline:
+        say(f"coverage: NOT RUN {bench['name']}/{job['name']}, the time budget is spent")
+        return [f"{job['name']}: not run, the time budget is spent"], data
 
     # Catch the exit that the runner raises when the simulator stops early
     try:
@@ -232,6 +235,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--only", help="comma separated benches to run (top, ecc, map, ...)")
+    parser.add_argument("--tests", help="comma separated runs to keep (test_top_regs, perf_tile, test_ecc, ...)")
+    parser.add_argument("--budget", type=float, help="minutes after which no further run starts")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="simulations and compile jobs at a time")
     args = parser.parse_args()
     out = (ROOT / args.out).resolve()
@@ -249,10 +254,20 @@ def main():
     selected = benches()
     if args.only:
         selected = [bench for bench in selected if bench["name"] in args.only.split(",")]
+    # Keep the named runs, in the order given, and build their benches in that order
+    if args.tests:
+        wanted = args.tests.split(",")
+        for bench in selected:
+            bench["jobs"] = sorted((job for job in bench["jobs"] if job["name"] in wanted),
+                                   key=lambda job: wanted.index(job["name"]))
+        selected = [bench for bench in selected if bench["jobs"]]
+        selected.sort(key=lambda bench: wanted.index(bench["jobs"][0]["name"]))
+    deadline = started + 60 * args.budget if args.budget else None
 
-    # Compile the models without optimization, because at the default -Os some
-    # instrumented timing-engine files take over a quarter of an hour each
-    os.environ["MAKEFLAGS"] = "OPT_FAST=-O0"
+    # Compile the models at -O1, because at the default -Os some instrumented
+    # timing-engine files take over a quarter of an hour each, and at -O0 the
+    # top level runs about twenty times slower than on the simulator
+    os.environ["MAKEFLAGS"] = "OPT_FAST=-O1"
 
     # Build the benches one after another, each on the allowed compile jobs,
     # and start the runs of each bench as soon as it is built
@@ -262,8 +277,10 @@ def main():
 
         def build_then_run(bench):
             build(bench, out)
-            jobs = sorted(bench["jobs"], key=lambda job: -last_duration(out / bench["name"] / job["name"]))
-            return [run_pool.submit(run, bench, job, out) for job in jobs]
+            jobs = bench["jobs"]
+            if not args.tests:
+                jobs = sorted(jobs, key=lambda job: -last_duration(out / bench["name"] / job["name"]))
+            return [run_pool.submit(run, bench, job, out, deadline) for job in jobs]
 
         runs = [run for submitted in build_pool.map(build_then_run, selected) for run in submitted]
         outcomes = [run.result() for run in runs]
