@@ -183,7 +183,7 @@ marked open is listed with the known issues in the README.
      - An initialization-list RESET entry follows an MRW whose parity fails. ``dfi_reset_n`` falls before the MRW is replayed, and a WAIT count is not said to freeze during the replay.
      - Lost or reordered command
      - The sequencer and its WAIT count stop while the schedulers are frozen. A RESET entry waits until no ALERT is being handled and ``K`` cycles have passed since the last command on the DFI, so its bound is ``K + 4`` cycles after the last appearance of the MRW before it. After a failed replay it no longer waits.
-     - ``test_top_init_alert.alert_on_mrw_before_reset_and_wait``; ``test_top_replay_power.alert_on_init_list_mrw_before_reset`` and ``alert_on_init_list_mrw_before_wait``; freeze and reset-level assertions in the sequencer checker
+     - ``test_top_init_alert.alert_on_mrw_before_reset_and_wait``; ``test_top_replay_power.alert_on_init_list_mrw_before_reset``, ``alert_on_init_list_mrw_before_wait`` and ``failed_replay_in_list_still_resets``; freeze and reset-level assertions in the sequencer checker
    * - NR-6
      - The end of the consecutive-ALERT window was given one cycle apart in two sentences, which decides between a replay and a failure at ``ALERT_LIMIT`` 2.
      - Verification blocked
@@ -223,7 +223,7 @@ marked open is listed with the known issues in the README.
      - The width of a reset pulse made with RESET, WAIT, RESET has no lower bound.
      - Verification blocked
      - A WAIT of ``n`` right after a RESET entry holds the next entry of any kind, RESET included, for ``n`` cycles after ``dfi_reset_n`` changes, as the RTL already did.
-     - ``test_top_init_alert`` (a 600-cycle pulse); ``test_top_init.bring_up_list``
+     - ``test_top_init.reset_pulse_width_follows_wait``; ``test_top_init_alert`` (a 600-cycle pulse); ``test_top_init.bring_up_list``
    * - NR-14
      - The activation limiter's sub-window timer kept running during a replay freeze, so replayed activates could fall into a later sub-window than their originals.
      - Hammer limit exceeded
