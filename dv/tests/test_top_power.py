@@ -21,6 +21,7 @@ from mdc_tb.traffic import random_bytes
 
 LINE = 64
 RANK_FIELDS = {(0, 0): "A_RANK0", (0, 1): "A_RANK1", (1, 0): "B_RANK0", (1, 1): "B_RANK1"}
+OTHER_RANK_FIRST = (Cmd.PDE, Cmd.PDX, Cmd.SRE, Cmd.SRX, Cmd.MRW)
 
 
 def cdiv(value):
@@ -176,7 +177,12 @@ async def refresh_due_in_power_down(dut):
                 # The wake-up follows the interval's end, the refresh follows tXP, PDE follows tRFC
                 boundary = start + (index + 1) * interval
                 wake = log.last((Cmd.PDX,), subch, rank, before=t_refresh)
-                if wake is None or cycle_of(wake) > boundary + 4 + 8:
+
+                # The power unit serves one rank at a time, so each power command or MRW to the other rank first
+                # may add 10 cycles
+                first = 0 if wake is None else len(log.select(OTHER_RANK_FIRST, subch, 1 - rank, since=4 * boundary,
+                                                              until=wake))
+                if wake is None or cycle_of(wake) > boundary + 4 + 8 + 10 * first:
                     env.scoreboard.error(f"sub-channel {subch} rank {rank}: refresh {index} owed at cycle {boundary} "
                                          f"woke the rank at cycle {None if wake is None else cycle_of(wake)}")
                 after = log.select((Cmd.PDE,), subch, rank, since=t_refresh + 1)
