@@ -213,6 +213,7 @@ module mdc_top
   timing_cyc_t tcyc;
   logic [NUM_PORTS-1:0] port_idle;
   logic [NUM_SUBCH-1:0] subch_idle;
+  logic [NUM_SUBCH-1:0] subch_stopped;
   logic block_idle;
   logic [NUM_INTERRUPTS-1:0] int_set;
 
@@ -221,10 +222,7 @@ module mdc_top
   mdc_admit_if admit_b_if[NUM_PORTS] ();
   mdc_rdret_if rdret_if[NUM_SUBCH] ();
   mdc_err_if err_if[NUM_SUBCH] ();
-  mdc_csr_if csr_replay_if ();
-  mdc_csr_if csr_error_if ();
-  mdc_csr_if csr_power_if ();
-  mdc_csr_if csr_perf_if ();
+  mdc_csr_if csr_if[NUM_CSR_WINDOWS] ();
 
   // ALERT replay between the schedulers and the DFI data paths
   mdc_issue_if sched_issue_if[NUM_SUBCH] ();
@@ -232,6 +230,9 @@ module mdc_top
   mdc_replay_if replay_if[NUM_SUBCH] ();
   logic replay_failed;
   logic replay_fail_set;
+  logic replay_running;
+  logic [REPLAY_TAU_W-1:0] replay_ack_cycles;
+  logic command_shown;
 
   // Power management and initialization
   sched_cfg_t subch_cfg;
@@ -279,12 +280,10 @@ module mdc_top
       .dfi_reset_n      (regs_dram_reset_n),
       .dfi_init_complete(dfi_init_complete),
       .idle             (block_idle),
+      .stopped          (&subch_stopped),
       .int_set          (int_set),
       .irq              (irq),
-      .csr_replay       (csr_replay_if),
-      .csr_error        (csr_error_if),
-      .csr_power        (csr_power_if),
-      .csr_perf         (csr_perf_if)
+      .csr              (csr_if)
   );
 
   assign block_idle = (&port_idle) && (&subch_idle);
@@ -315,7 +314,7 @@ module mdc_top
       .row_bits         (map_cfg.row_bits),
       .err_a            (err_if[0]),
       .err_b            (err_if[1]),
-      .csr              (csr_error_if),
+      .csr              (csr_if[CSR_WINDOW_ERROR]),
       .int_corr         (err_int_corr),
       .int_uncorr       (err_int_uncorr),
       .int_poison       (err_int_poison),
@@ -328,10 +327,15 @@ module mdc_top
   mdc_init_seq u_init_seq (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .csr              (csr_power_if),
+      .csr              (csr_if[CSR_WINDOW_POWER]),
       .dfi_init_complete(dfi_init_complete),
       .two_ranks        (sched_cfg.two_ranks),
       .rank_state       (rank_state),
+      .replay_freeze    (replay_if[0].freeze),
+      .replay_running   (replay_running),
+      .replay_failed    (replay_failed),
+      .ack_cycles       (replay_ack_cycles),
+      .command_shown    (command_shown),
       .mrw_a            (mrw_if[0]),
       .mrw_b            (mrw_if[1]),
       .sched_go         (sched_go),
@@ -339,6 +343,10 @@ module mdc_top
       .pd_idle          (pd_idle),
       .sr_idle          (sr_idle)
   );
+
+  // Tell the sequencer when a command goes to either DFI
+  assign command_shown = dfi_issue_if[0].col_valid || dfi_issue_if[0].row_valid
+      || dfi_issue_if[1].col_valid || dfi_issue_if[1].row_valid;
 
   // Hold the sub-channels until the command list is done or skipped
   always_comb begin
@@ -352,7 +360,7 @@ module mdc_top
   mdc_perf u_perf (
       .clk         (clk),
       .rst_n       (rst_sync_n),
-      .csr         (csr_perf_if),
+      .csr         (csr_if[CSR_WINDOW_PERF]),
       .subch_events(subch_events),
       .read_lines  (read_lines),
       .write_lines (write_lines),
@@ -658,6 +666,7 @@ module mdc_top
       .sr_idle         (sr_idle),
       .mrw             (mrw_if[0]),
       .rank_state      (rank_state[0]),
+      .stopped         (subch_stopped[0]),
       .events          (subch_events[0])
   );
 
@@ -698,6 +707,7 @@ module mdc_top
       .sr_idle         (sr_idle),
       .mrw             (mrw_if[1]),
       .rank_state      (rank_state[1]),
+      .stopped         (subch_stopped[1]),
       .events          (subch_events[1])
   );
 
@@ -713,9 +723,11 @@ module mdc_top
       .dfi_b        (dfi_issue_if[1]),
       .ctrl_a       (replay_if[0]),
       .ctrl_b       (replay_if[1]),
-      .csr          (csr_replay_if),
+      .csr          (csr_if[CSR_WINDOW_REPLAY]),
       .replay_failed(replay_failed),
-      .fail_set     (replay_fail_set)
+      .fail_set      (replay_fail_set),
+      .replay_running(replay_running),
+      .ack_cycles    (replay_ack_cycles)
   );
 
 endmodule

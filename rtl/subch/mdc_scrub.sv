@@ -25,6 +25,7 @@ module mdc_scrub
   logic [SCRUB_CREDIT_W-1:0] credit_q;
   logic promoted_q;
   logic taken;
+  logic [ADMIT_AGE_W-1:0] age_q;
 
   // Walk position
   logic [BG_W-1:0] bg_q;
@@ -37,6 +38,8 @@ module mdc_scrub
   logic bank_wrap;
   logic rank_wrap;
   logic row_wrap;
+  logic past_last;
+  logic walk_end;
 
   assign active = run && interval != '0;
   assign taken  = scrub.valid && scrub.grant;
@@ -94,6 +97,18 @@ module mdc_scrub
   assign scrub.valid = rst_n && active && credit_q != '0;
   assign scrub.wdata = '0;
   assign scrub.wmask = '0;
+  assign scrub.age = age_q;
+
+  // Age the offered line from the cycle it was first offered
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      age_q <= '0;
+    end else if (!scrub.valid || taken) begin
+      age_q <= '0;
+    end else if (age_q != '1) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
 
   // Step the walk: bank group fastest, then column, bank, rank and row
   assign bg_wrap = bg_q == BG_W'(NUM_BG - 1);
@@ -101,6 +116,10 @@ module mdc_scrub
   assign bank_wrap = col_wrap && bank_q == '1;
   assign rank_wrap = bank_wrap && (!two_ranks || rank_q == RANK_W'(NUM_RANKS - 1));
   assign row_wrap = rank_wrap && row_q >= row_last;
+
+  // End the walk at the next line once LAST drops below the row in progress
+  assign past_last = row_q > row_last;
+  assign walk_end = row_wrap || past_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -111,8 +130,14 @@ module mdc_scrub
       row_q <= '0;
       walk_done <= 1'b0;
     end else begin
-      walk_done <= taken && row_wrap;
-      if (taken) begin
+      walk_done <= taken && walk_end;
+      if (taken && past_last) begin
+        bg_q <= '0;
+        col_q <= '0;
+        bank_q <= '0;
+        rank_q <= '0;
+        row_q <= '0;
+      end else if (taken) begin
         bg_q <= bg_q + 1'b1;
         if (bg_wrap) begin
           col_q <= col_q + 1'b1;
