@@ -512,8 +512,8 @@ async def wake_request_during_replay_freeze(dut):
             continue
         event = rcd.events[-1]
 
-        # Admission takes up to 16 cycles; the 4-cycle exit bound skips cycles A + 2 to A + 3 + S
-        latest = sent[-1] + 16 + 4 + event.cycle_shift + 2
+        # Admission takes up to 16 cycles; the 4-cycle exit bound skips cycles A + 1 to A + 3 + S
+        latest = sent[-1] + 16 + 4 + event.cycle_shift + 3
         while env.now() <= latest + 1:
             await env.cycles(1)
         wakes = [t for t, s, c, _ in rcd.history if s == 0 and c.kind == Cmd.PDX and c.rank == 1 and t >= start]
