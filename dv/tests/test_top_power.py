@@ -74,8 +74,8 @@ async def start_and_stop(dut, name, ranks, seed):
     env = Env(dut, name)
     pd_idle, sr_idle = 32, 800
     await env.bring_up()
-    await counters.clear(env)
-    before = counters.model_stats(env)
+    times = counters.CommandTimes(env)
+    clear_mark = await counters.clear(env)
     await env.write_reg("PD_IDLE", pd_idle)
     await env.write_reg("SR_IDLE", sr_idle)
     log = CommandLog(env)
@@ -119,16 +119,12 @@ async def start_and_stop(dut, name, ranks, seed):
     await env.drain()
     await env.wait_idle()
 
-    # Refresh commands still issue while the block is idle, and one of the last
-    # 8 cycles before the snapshot may fall on either side of it
-    early = counters.model_stats(env)
-    await env.cycles(8)
-    await counters.take_snapshot(env)
-    after = counters.model_stats(env)
-    window = max(sum(after[subch].values()) - sum(early[subch].values()) for subch in range(2))
+    # Refresh commands still issue while the block is idle, so bound each counter by its own kind's
+    # commands near the CLEAR and the SNAPSHOT
+    snapshot_mark = await counters.take_snapshot(env)
     values = await counters.read_snapshot(env)
     check = counters.CounterCheck(env, name)
-    check.commands(values, before, after, tolerance=window)
+    check.command_window(values, times, clear_mark, snapshot_mark)
     for subch, sub in enumerate(env.phy.dimm.subch):
         check.compare(f"sub-channel {subch} PD_CYCLES", values[(subch, "PD_CYCLES")], sum(sub.powerdown_cycles), 0)
         check.compare(f"sub-channel {subch} SR_CYCLES", values[(subch, "SR_CYCLES")], sum(sub.selfrefresh_cycles), 0)
