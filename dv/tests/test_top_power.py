@@ -21,6 +21,7 @@ from mdc_tb.traffic import random_bytes
 
 LINE = 64
 RANK_FIELDS = {(0, 0): "A_RANK0", (0, 1): "A_RANK1", (1, 0): "B_RANK0", (1, 1): "B_RANK1"}
+OTHER_RANK_FIRST = (Cmd.PDE, Cmd.PDX, Cmd.SRE, Cmd.SRX, Cmd.MRW)
 
 
 def cdiv(value):
@@ -73,8 +74,8 @@ async def start_and_stop(dut, name, ranks, seed):
     env = Env(dut, name)
     pd_idle, sr_idle = 32, 800
     await env.bring_up()
-    await counters.clear(env)
-    before = counters.model_stats(env)
+    times = counters.CommandTimes(env)
+    clear_mark = await counters.clear(env)
     await env.write_reg("PD_IDLE", pd_idle)
     await env.write_reg("SR_IDLE", sr_idle)
     log = CommandLog(env)
@@ -118,16 +119,12 @@ async def start_and_stop(dut, name, ranks, seed):
     await env.drain()
     await env.wait_idle()
 
-    # Refresh commands still issue while the block is idle, and one of the last
-    # 8 cycles before the snapshot may fall on either side of it
-    early = counters.model_stats(env)
-    await env.cycles(8)
-    await counters.take_snapshot(env)
-    after = counters.model_stats(env)
-    window = max(sum(after[subch].values()) - sum(early[subch].values()) for subch in range(2))
+    # Refresh commands still issue while the block is idle, so bound each counter by its own kind's
+    # commands near the CLEAR and the SNAPSHOT
+    snapshot_mark = await counters.take_snapshot(env)
     values = await counters.read_snapshot(env)
     check = counters.CounterCheck(env, name)
-    check.commands(values, before, after, tolerance=window)
+    check.command_window(values, times, clear_mark, snapshot_mark)
     for subch, sub in enumerate(env.phy.dimm.subch):
         check.compare(f"sub-channel {subch} PD_CYCLES", values[(subch, "PD_CYCLES")], sum(sub.powerdown_cycles), 0)
         check.compare(f"sub-channel {subch} SR_CYCLES", values[(subch, "SR_CYCLES")], sum(sub.selfrefresh_cycles), 0)
@@ -176,7 +173,12 @@ async def refresh_due_in_power_down(dut):
                 # The wake-up follows the interval's end, the refresh follows tXP, PDE follows tRFC
                 boundary = start + (index + 1) * interval
                 wake = log.last((Cmd.PDX,), subch, rank, before=t_refresh)
-                if wake is None or cycle_of(wake) > boundary + 4 + 8:
+
+                # The power unit serves one rank at a time, so each power command or MRW to the other rank first
+                # may add 10 cycles
+                first = 0 if wake is None else len(log.select(OTHER_RANK_FIRST, subch, 1 - rank, since=4 * boundary,
+                                                              until=wake))
+                if wake is None or cycle_of(wake) > boundary + 4 + 8 + 10 * first:
                     env.scoreboard.error(f"sub-channel {subch} rank {rank}: refresh {index} owed at cycle {boundary} "
                                          f"woke the rank at cycle {None if wake is None else cycle_of(wake)}")
                 after = log.select((Cmd.PDE,), subch, rank, since=t_refresh + 1)
