@@ -305,19 +305,66 @@ branch coverage of the RTL. It builds the top level from ``rtl/mdc_sim.f`` and
 every unit testbench in ``dv/unit`` with assertions on, runs every top-level
 module, the three performance cases, the random-start run of
 ``test_top_basic`` and every unit module, and merges the results. The run fails
-on a failed test, a missing results or coverage file, a total under 90 % of
-lines or of branches, or a cover property that no test hits.
+on a failed test that ``dv/known_failures.txt`` does not list, a missing results
+or coverage file, a run left out by the time budget, a total under 90 % of lines
+or of branches, or a cover property that no test hits.
+
+``scripts/coverage.py`` takes three options beside ``--out``. ``--jobs`` sets
+how many simulations and compile jobs run at once (all cores by default).
+``--tests`` keeps only the named runs (module names such as ``test_top_regs``,
+``test_ecc`` for a unit, or ``perf_tile`` and ``random_init``) and starts them
+in the order given. ``--budget`` gives the minutes after which no further run
+starts. The models are compiled at ``-O1``, because at Verilator's default
+``-Os`` some instrumented timing-engine files take more than a quarter of an
+hour each to compile, and at ``-O0`` the top level runs about twenty times
+slower than on the simulator.
 
 A line counts as covered when a procedural block over it ran, and each arm of an
 ``if``, ``case`` or ``?:`` counts as one branch. Continuous assignments carry no
-points, so files that hold only assignments and instances (``mdc_top.sv``,
-``mdc_subch.sv``, ``mdc_timing_bank.sv``, the interfaces and the packages) are
-listed without figures. The checkers in ``rtl/sva`` and the RAM model in
-``rtl/models`` are not counted. No code is excluded.
+points, so files that hold only assignments and instances
+(``mdc_timing_bank.sv``, the interfaces and the packages) are listed without
+figures. The checkers in ``rtl/sva`` and the RAM model in ``rtl/models`` are not
+counted. No code is excluded.
 
-The last run covered the RTL as it stood before the final timing changes to the
-mapper, the register block and the scheduler. It is not part of CI, because it
-took 37 minutes on 8 shared cores, most of it compiling the testbenches.
+Last run
+~~~~~~~~
+
+The last run took the tree with the replay, error, power and counter units and
+the counter and review tests, before the disable, power-freeze and strobe
+changes of the design branches were merged. It was started with::
+
+   nice -n 10 python3 scripts/coverage.py --out build/coverage --jobs 2 --budget 55 \
+     --tests test_replay,test_refresh,test_timing,test_ecc,test_map,test_subch,\
+   test_top_counters,test_top_regs,test_top_init,test_top_power,test_top_basic,\
+   test_top_replay,test_top_scrub,test_top_errors,test_top_hammer,test_top_review,\
+   test_top_refresh_sb,test_top_reset,test_top_ordering,test_top_policy,\
+   test_top_phase,test_top_ecc,test_top_random,random_init,perf_latency,\
+   perf_random,perf_tile
+
+on 8 cores shared with other work. Building the seven benches took 20 minutes.
+A top-level module ran three to six times longer than on the simulator, so the
+55-minute budget let 17 of the 27 runs start, and the whole run took 68
+minutes. The run therefore fails,
+and the figures below are a lower bound for the full set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Result
+   * - Unit modules ``test_replay``, ``test_refresh``, ``test_timing``,
+       ``test_ecc``, ``test_map``, ``test_subch``
+     - Passed
+   * - ``test_top_regs``, ``test_top_counters``, ``test_top_init``,
+       ``test_top_power``, ``test_top_basic``, ``test_top_replay``,
+       ``test_top_scrub``, ``test_top_errors``, ``test_top_hammer``,
+       ``test_top_review``, ``test_top_refresh_sb``
+     - Passed, apart from the three tests listed in ``dv/known_failures.txt``
+       at the time (the one-cycle limiter windows and the two NR-4 tests)
+   * - ``test_top_reset``, ``test_top_ordering``, ``test_top_policy``,
+       ``test_top_phase``, ``test_top_ecc``, ``test_top_random``,
+       ``random_init``, ``perf_latency``, ``perf_random``, ``perf_tile``
+     - Not run, the time budget was spent
 
 .. list-table::
    :header-rows: 1
@@ -326,26 +373,83 @@ took 37 minutes on 8 shared cores, most of it compiling the testbenches.
      - Covered
      - Share
    * - Lines
-     - 2,539 of 2,545
-     - 99.8 %
+     - 4,038 of 4,054
+     - 99.6 %
    * - Branches
-     - 653 of 658
-     - 99.2 %
+     - 1,085 of 1,098
+     - 98.8 %
    * - Cover properties
-     - 0 of 1
-     - 0 %
+     - 5 of 6
+     - 83 %
 
-The one cover property, an admission that meets an egress read followed by
-another egress read (``c_collision`` in the write data buffer checker), is not
-reached, so ``make coverage`` fails. Lines and arms not reached: the scrub grant
-of the admission arbiter (the scrub source is tied off until the scrubber is
-built), the starved-port path of the arbiter, the RFMAB choice in the refresh
-slot of the scheduler, PSLVERR on an enable while the divider is busy, and three
-arms of the region check (tile height above 16, tile width and height above 11,
-a region rewritten while its check runs).
+Both totals are above the 90 % target. Five of the six cover properties are
+hit. ``c_collision`` in the write data buffer checker (an admission that meets
+an egress read followed by another egress read) was never reached, in this run
+or the one before, so ``make coverage`` fails on it as well.
+
+The lines and arms that no run reached are listed from the report by file and
+line, because the tests are written without the RTL bodies. Items in the units
+that the left-out modules exercise (ordering, policy, reset, random traffic and
+the performance cases) may be reached by those modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines not reached
+     - Arms not reached
+   * - ``rtl/regs/mdc_regs_region_check.sv``
+     -
+     - 193 else
+   * - ``rtl/regs/mdc_init_seq.sv``
+     -
+     - 227 then
+   * - ``rtl/regs/mdc_perf_latency.sv``
+     - 91, 92
+     -
+   * - ``rtl/subch/mdc_sched.sv``
+     - 569, 570
+     - 561 then, 568 if
+   * - ``rtl/subch/mdc_power.sv``
+     -
+     - 106 else
+   * - ``rtl/subch/mdc_timing.sv``
+     - 168
+     -
+   * - ``rtl/subch/mdc_refresh_limiter.sv``
+     -
+     - 37 else
+   * - ``rtl/subch/mdc_wdb.sv``
+     - 200 to 203
+     -
+   * - ``rtl/subch/mdc_err_mgr_action.sv``
+     - 55, 56
+     -
+   * - ``rtl/subch/mdc_dfi_subch.sv``
+     - 472
+     -
+   * - ``rtl/subch/mdc_scrub.sv``
+     -
+     - 64 else, 124 else, 127 else
+   * - ``rtl/subch/mdc_err_mgr_dev.sv``
+     -
+     - 122 else, 126 else
+   * - ``rtl/subch/mdc_replay_ctrl.sv``
+     - 249, 250
+     - 372 else
+   * - ``rtl/subch/mdc_replay.sv``
+     - 254, 255
+     - 254 if
+
+The specification states that ``LAT_MAX`` saturates at 65,535, which no test
+reached before. ``test_top_counters_latency.latency_max_saturates`` holds a read
+for more than 65,535 cycles before the enable and checks ``LAT_MAX``,
+``LAT_SUM`` and ``RD_LINES``. It was added after this run, so whether it reaches
+the two lines of ``mdc_perf_latency.sv`` is not measured.
 
 Not yet run
 -----------
 
-Coverage is run outside CI, as above. Place and route is not run. The
+Coverage is run outside CI, and its last run left out ten of the top-level
+runs, as above. Place and route is not run. The
 known issues in the README list both.
