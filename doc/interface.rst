@@ -289,15 +289,28 @@ meets the MRW rows of the timing rules, so consecutive MRWs to one rank are at
 least ``max(T_MRD, T_MRW)`` apart without a WAIT entry.
 
 The first command after a WAIT of ``n`` cycles appears on the DFI at least
-``n`` cycles after the last command before it. A WAIT of 0 has no effect.
+``n`` cycles after the last appearance of the last command before it. A WAIT of
+0 has no effect.
 
 ``dfi_reset_n`` is low while ``CTRL.DRAM_RESET_N`` is 0 or the sequencer's
-reset level is 0. The level is 1 after reset. A RESET entry changes
-``dfi_reset_n`` at most 4 cycles after the last MRW command or the last change
-of ``dfi_reset_n`` before it, plus ``n + 2`` cycles for each WAIT of ``n`` cycles
-in between. A WAIT of ``n`` cycles right after a RESET entry holds the next
-command for at least ``n`` cycles after ``dfi_reset_n`` changes. Use such a WAIT
-for the DRAM's reset timing.
+reset level is 0. The level is 1 after reset. A RESET entry waits until every
+command before it is acknowledged (see Acknowledgement under ALERT replay), so
+an MRW that the RCD discards is replayed before the DRAM sees the reset change.
+A RESET entry changes ``dfi_reset_n`` by the later of two limits: ``K + 4``
+cycles after the last appearance of the last MRW command before it, with ``K``
+as in Acknowledgement, and 4 cycles after the last change of ``dfi_reset_n``
+before it. Each WAIT of ``n`` cycles in between adds ``n + 2`` cycles.
+
+A WAIT of ``n`` cycles right after a RESET entry holds the next entry of any
+kind, RESET included, for at least ``n`` cycles after ``dfi_reset_n`` changes.
+The list RESET 0, WAIT 600, RESET 1 therefore holds ``dfi_reset_n`` low for at
+least 600 cycles. Use such a WAIT for the DRAM's reset timing.
+
+While an ALERT replay freezes the schedulers (for the ``S`` cycles given in
+Clear word and replay), the sequencer and its WAIT count stop as well, and
+every upper bound of this section grows by ``S`` for each freeze in between.
+After a failed replay no command is acknowledged, and a RESET entry no longer
+waits for acknowledgement.
 
 The sequence also ends, with ``INIT_STATUS.ERR`` set and ``DONE`` left at 0,
 after entry 63 when it is not DONE and at an illegal opcode. Scheduling then
@@ -406,19 +419,53 @@ by deficit-weighted round robin with the ``PORT_WEIGHT`` values. Within the
 queue, urgent lines form a higher priority class than ordinary lines, and every
 entry older than ``SCHED.AGE_CAP`` cycles is served ahead of both.
 
+Lines of the first class, promoted scrub lines included (see Patrol scrub), are
+admitted oldest first. The age of a port line is the number of cycles it has
+waited for admission. The age of a scrub line counts from the credit that
+offered it: it is the number of cycles that the scrubber has offered the line,
+which starts once the scrubber holds a credit and the scrub line before it has
+been admitted. Ages stop at 65,535 and are compared as they stood in the cycle
+before. Equal ages go to the lower port number, and the scrubber loses every
+tie. In the cycle after a grant, the next line of the same source counts as the
+youngest. A port line past the age cap therefore waits only for first-class
+lines that are older than it, and a promoted scrubber never holds it past the
+completion bound.
+
 Read and write batching
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Each sub-channel issues reads and writes in batches to limit bus turnarounds.
-It turns to writes when the writes that can issue reach ``BATCH.WR_HIGH``, when
-no read is waiting, or when a write has passed the age cap or is waited on, and
-it turns back to reads when the issuable writes fall to ``BATCH.WR_LOW`` or when
-no write can issue. While requests of the other direction wait, a batch ends at
-``BATCH_LIMIT.RD_MAX`` or ``WR_MAX`` column commands or after
-``BATCH_LIMIT.CYCLES_MAX`` cycles, and a read batch with reads waiting runs at
-least ``BATCH.BATCH_MIN`` column commands before the high watermark ends it. A
-steady write stream therefore never keeps waiting reads off the bus for longer
-than about one write batch.
+A write is issuable when its hazards are clear and its data is complete, and a
+read is waiting when it can issue. A request presses when it is older than
+``SCHED.AGE_CAP`` or another entry waits on it, and a read also presses when it
+is a re-read or an urgent line (admitted while its port's ``urgent`` input was
+high). A scrub read presses only by its age.
+
+A read batch turns to writes, provided a write is issuable, when
+
+* no read is waiting,
+* the issuable writes reach ``BATCH.WR_HIGH``,
+* a write presses,
+* the merge buffer is full while a read-modify-write waits for it, or
+* the batch has run ``BATCH_LIMIT.RD_MAX`` column commands or
+  ``BATCH_LIMIT.CYCLES_MAX`` cycles.
+
+A write batch turns to reads when no write is issuable, or, provided a read is
+waiting, when
+
+* the issuable writes fall to ``BATCH.WR_LOW``,
+* a read presses,
+* the batch has run ``BATCH_LIMIT.WR_MAX`` column commands or
+  ``CYCLES_MAX`` cycles, or
+* a refresh is forced or a refresh-management request is blocked (see
+  Row-hammer management).
+
+The high watermark and a pressing request of the other direction end a batch
+only after it has run ``BATCH.BATCH_MIN`` column commands, unless no request of
+its own direction is waiting or issuable. A re-read therefore ends a write
+batch once the batch has run ``BATCH_MIN`` column commands, and a steady write
+stream never keeps waiting reads off the bus for longer than about one write
+batch.
 
 Address mapping
 ---------------
@@ -695,6 +742,14 @@ offset of the two commands of the rule (``cdiv(n) = ceil(n / 4)``, never below
      - rank
      - ``T_RFMSB``
      - ``cdiv(RFMSB)``
+   * - REFSB; PDE, SRE or MRW
+     - rank
+     - ``T_RFCSB``
+     - ``cdiv(RFCSB)``
+   * - RFMSB; PDE, SRE or MRW
+     - rank
+     - ``T_RFMSB``
+     - ``cdiv(RFMSB)``
    * - MRW, any (MRW included)
      - rank
      - ``max(T_MRD, T_MRW)``
@@ -743,9 +798,15 @@ Refresh
 
 The block keeps a refresh debt per rank and bank index (bank ``b`` of every
 bank group of the rank, eight banks). With ``REFRESH.ENABLE`` set, every debt
-grows by one every ``floor(T_REFI / 4)`` cycles of scheduling, counted from the
-cycle scheduling begins. A REFAB lowers the four debts of its rank by one, and a
-REFSB lowers the debt of its own rank and bank index by one. ``REFRESH.SAME_BANK`` selects the command.
+grows by one every ``floor(T_REFI / 4)`` cycles, counted from the cycle
+scheduling first begins after reset. The interval count of a rank then runs in
+every cycle, also while ``CTRL.ENABLE`` is 0, and pauses only while the rank is
+in self-refresh. Unlike the other converted timing values, the interval has a
+14-bit field and is never clamped, so every value of the 16-bit ``T_REFI``
+register (up to 65,535 tCK, an interval of 16,383 cycles) takes effect as
+written. A new ``T_REFI`` applies from the next interval of each rank. A REFAB
+lowers the four debts of its rank by one, and a REFSB lowers the debt of its
+own rank and bank index by one. ``REFRESH.SAME_BANK`` selects the command.
 
 In all-bank mode (``SAME_BANK`` 0) a rank is refreshed with REFAB as soon as no
 queued request targets it, while its largest debt is at least 1 or its smallest
@@ -771,13 +832,19 @@ within a round is free. A REFAB does not count toward the round.
 Because the debts grow together, the index that a round has not reached yet
 always carries the largest debt, and a forced refresh never waits for the
 round. A device model may therefore check, for every rank and bank index, that
-the refreshes issued by cycle ``T`` after scheduling begins (a REFAB counts once
-for each of the four indexes of its rank, a REFSB for its own index) number at
-least ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``. A rank or bank index that
-has no queued request when a refresh becomes owed is refreshed as soon as the
-timing rules allow, whatever the other rank is doing, so its count falls at
-most one behind. Power-down and self-refresh change these rules as the section
-on them describes.
+the refreshes issued by cycle ``T`` after scheduling first begins (a REFAB counts
+once for each of the four indexes of its rank, a REFSB for its own index) number
+at least ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``. ``T`` counts every
+cycle, those with ``CTRL.ENABLE`` at 0 included, and leaves out only the cycles
+that the rank spends in self-refresh (see Refresh in power-down and
+self-refresh). A rank or bank index that has no queued request when a refresh
+becomes owed is refreshed as soon as the timing rules and, in same-bank mode,
+the round allow, whatever the other rank is doing. In all-bank mode its count
+therefore falls at most one behind. In same-bank mode one busy bank index can
+hold the idle indexes of its rank back by up to ``POSTPONE_MAX - 1`` intervals,
+because the round sends no second REFSB to an index before the busy one has
+had its first, and the busy index is forced at ``POSTPONE_MAX``. Power-down and
+self-refresh change these rules as the section on them describes.
 
 ``REFRESH`` is a static register, so the mode can change only while
 ``CTRL.ENABLE`` is 0. The debts and the round are kept across a switch. After a
@@ -876,9 +943,11 @@ RMW read (the old data of a partial write) and a scrub read (see Patrol scrub).
 Each entry reads its line once, and a second time only after an uncorrectable
 first read. The second read is the re-read. In this section a corrected verdict
 means a corrected line in normal decoding. A line decoded with erasure whose
-only corrections are at the retired device counts as clean for every rule
-below: it is not written back, counted or logged, because erasure decoding
-corrects it on every read.
+only corrections are at the retired device has the verdict clean, because
+erasure decoding corrects it on every read. It is not written back and is not
+counted or logged for its verdict. The exemption covers the verdict only, so a
+re-read line whose re-read is clean in this way is still logged and counted as
+a re-read (see Error log and Error counters).
 
 Actions
 ~~~~~~~
@@ -1007,6 +1076,12 @@ walk runs on DRAM locations, so the regions and the XOR fold do not change it.
 Scrub lines are admitted in walk order, and the queue may read them in any order,
 as it does with other reads of different lines.
 
+When you lower ``SCRUB_ROWS.LAST`` below the row in progress, the first scrub
+line admitted two or more cycles after the access phase of the write ends the
+walk. That line is still read at the old position, the walk counts as complete,
+and the next line is the first line of row 0. Lowering ``LAST`` to the row in
+progress lets the walk finish that row as usual.
+
 While ``STATUS.RUNNING`` is 1 and ``SCRUB_CTRL.INTERVAL`` is not 0, the scrubber
 gains one credit every ``INTERVAL`` cycles, and it offers a line to admission
 while it holds a credit. Each admitted scrub line takes one credit, so at most
@@ -1017,10 +1092,17 @@ clears its credits, and the walk keeps its position.
 A scrub line is admitted at the lowest priority, after every port. Once its
 credits reach ``SCRUB_CTRL.PROMOTE`` (0 never promotes), the scrubber is
 promoted: its lines take part in the first admission class with lines past the
-age cap, and they are starved entries in the queue. A walk of ``n`` lines
-therefore completes within about ``n * INTERVAL`` cycles plus the completion
-bound under any traffic. Scrub lines obey the occupancy cap and the same-line
-order like any other line.
+age cap, oldest first (see Urgency and weights), and they are starved entries
+in the queue. Scrub lines obey the occupancy cap and the same-line order like
+any other line.
+
+A sub-channel reads at most one line every two cycles, so the scrubber cannot
+go faster than that whatever its interval. Without port traffic and with
+``REFRESH.ENABLE`` clear, a walk of ``n`` lines completes within
+``n * max(INTERVAL, 2) + 64`` cycles of running after the write that sets
+``INTERVAL``. Refresh and port traffic take bus cycles from the scrubber and
+lengthen the walk. A scrubber that falls behind its credits is promoted and
+keeps its place among the oldest lines.
 
 A walk is complete when its last line has been admitted. The walk count of the
 sub-channel (``SCRUB_WALKS``) then rises by one. The last lines of a walk can
@@ -1035,6 +1117,11 @@ corrected or uncorrectable, and for every line that was re-read, whatever its
 final verdict. A line gives one entry, written after its final read. The first
 read of a re-read line writes none. Entries of the two sub-channels in one cycle
 are stored A first.
+
+A re-read line whose re-read is clean only through erasure decoding is logged
+with ``VERDICT`` 0 and ``RETRIED`` 1. Its ``LOCALIZED``, ``DEVICE``,
+``CODEWORD``, ``S1`` and ``S2`` describe that re-read as decoded, so they show
+the retired device and its syndromes.
 
 ``LOG_INFO``, ``LOG_LOC``, ``LOG_SYNDROME``, ``LOG_ADDR_LO`` and ``LOG_ADDR_HI``
 show the oldest entry, and read 0 when the log is empty. Writing 1 to
@@ -1060,7 +1147,8 @@ pop first.
        is the device located in the reported codeword, or 0.
    * - ``CODEWORD``, ``S1``, ``S2``
      - The lowest-numbered codeword with a syndrome that is not 0, and its
-       syndromes (all 0 for a clean final read)
+       syndromes (all 0 for a final read with both syndromes 0 in every
+       codeword)
    * - ``SUBCH``, ``RANK``, ``BG``, ``BANK``, ``ROW``, ``COL``
      - DRAM location of the line (``COL`` is the line column)
    * - ``ADDR_VALID``, ``ADDR``
@@ -1084,7 +1172,8 @@ first read of a re-read line.
    * - ``UNCORR``
      - Final verdict uncorrectable, every kind
    * - ``RETRY_GOOD``
-     - Re-read lines whose re-read was clean or corrected
+     - Re-read lines whose re-read was clean or corrected, including a re-read
+       that is clean only through erasure decoding
    * - ``SCRUB_CORRECTED``
      - Scrub reads whose final verdict is corrected
 
@@ -1175,19 +1264,31 @@ ordinary refresh leaves it unchanged, because otherwise a row activated just
 below the first threshold in every refresh interval would collect activates
 without any refresh-management event.
 
-In all-bank mode, when a counter of a rank reaches ``RAA.MANAGE``, the block
-issues RFMAB to the rank as soon as no queued request targets it. When a
-counter reaches ``RAA.BLOCK``, the block issues no ACT to that bank, closes the
-rank and issues RFMAB.
+A bank requests refresh management in every cycle in which its counter is at
+or above ``RAA.MANAGE``, and it is blocked in every cycle in which its counter is
+at or above ``RAA.BLOCK``. Both are levels, so refresh-management commands
+follow each other until every counter concerned is below the threshold again.
+For example, with ``MANAGE`` 10 and ``RAA_DECREMENT`` 4, a bank at 15 on an idle
+rank receives two RFMAB and ends at 7.
+
+No ACT goes to a blocked bank. Its open row, normally opened by the ACT that
+reached ``BLOCK``, first serves the queued requests that hit it, so that those
+requests always get their column commands. Once no queued request hits the open
+row of any blocked bank of the rank (in same-bank mode, of any blocked bank of
+the bank index), the rank or index has a blocked refresh-management request,
+which the rules below and the slot order serve ahead of ordinary traffic.
+
+In all-bank mode, while a bank of a rank requests refresh management, the block
+issues RFMAB to the rank as soon as no queued request targets it. For a blocked
+request, the block stops issuing to the rank, closes it and issues RFMAB.
 
 In same-bank mode the block uses RFMSB to the bank index of the bank instead,
 and RFMSB lowers the counters of all eight banks of that index in the rank.
-When a counter reaches ``RAA.MANAGE``, RFMSB is issued as soon as no queued
+While a bank requests refresh management, RFMSB is issued as soon as no queued
 request targets a bank of that index in the rank, after a PRESB if one of them
-is open. When a counter reaches ``RAA.BLOCK``, the request is blocked: no ACT
-goes to that bank, no ACT, RD or WR goes to the other banks of its index in the
-rank, open ones are closed with PRESB, and RFMSB follows. The rest of the rank
-keeps working, subject to ``T_REFSBRD`` after the RFMSB.
+is open. For a blocked request, no ACT, RD or WR goes to the banks of its index
+in the rank, open ones are closed with PRESB, and RFMSB follows. The rest of the
+rank keeps working, subject to ``T_REFSBRD`` after the RFMSB.
 
 In both modes no row receives more than ``RAA.BLOCK`` activates between two
 refresh-management commands to its bank. A threshold of 0 turns its function
@@ -1197,21 +1298,42 @@ and a mode switch lowers no counter.
 Each bank group also has an activation limiter. It counts the ACTs of the bank
 group in sub-windows of ``HAMMER_WINDOW.SUB_CYCLES`` cycles and admits an ACT
 only while the count of the current and the last eight sub-windows is below
-``HAMMER_LIMIT.ACTS``. A value of 0 in either register turns the limiter off.
+``HAMMER_LIMIT.ACTS``. An ACT counts in the sub-window of the cycle in which it
+issues, also in the last cycle of a sub-window. The first sub-window starts in
+the cycle scheduling begins or resumes. A value of 0 in either register turns
+the limiter off.
 The limiter works independently of the four-activate window. Its sub-window
 timer stops while an ALERT replay freezes the timing counters, so a replayed
 activate counts in the sub-window of its original.
 
-Refresh, refresh management and ordinary traffic share the row command slot
-of a sub-channel. In every cycle the slot takes the first of these that has a
-command ready, across both ranks:
+Refresh, refresh management, power commands, run-time MRW and ordinary
+traffic share the row command slot of a sub-channel. In every cycle the slot
+takes the first of these that has a command ready, across both ranks:
 
+#. a power command (PDE, PDX, SRE or SRX, with the PREAB before an entry) or a
+   run-time MRW with its PREAB, for a rank that the power unit has taken,
 #. a forced refresh of either rank, with its PREAB or PRESB,
 #. a blocked refresh-management request of either rank, with its PREAB or
    PRESB,
 #. ACT and PRE for queued requests,
-#. owed refreshes and refresh management of idle banks, in otherwise empty
-   slots.
+#. owed and pulled-in refreshes and refresh management of idle banks, in
+   otherwise empty slots.
+
+No refresh or refresh-management command goes to a rank that the power unit
+has taken. It takes a rank for an entry once the rank's target state is
+power-down or self-refresh and the entry conditions of Entry and exit hold, for
+an exit once an exit condition arises, and for a run-time MRW when that MRW is
+next, and it gives the rank back after the exit or the MRW or when it gives up
+the entry. The unit works on one rank of a sub-channel at a time (see Entry and
+exit), so it takes an idle rank when its idle count reaches ``PD_IDLE`` (or
+``SR_IDLE`` when ``PD_IDLE`` is 0) or, if it is busy with the other rank then,
+when it is free again. An idle rank therefore pulls in refreshes only until it
+is taken, and then enters with the debt it has. A refresh chosen just before
+can still issue up to 4 cycles after the count reaches the timer or the unit
+becomes free, and the entry command waits for it. A
+refresh that becomes owed before the entry command issues makes the block give
+up the entry. A refresh that becomes forced on a rank while a run-time MRW
+waits for it issues after the MRW.
 
 A forced refresh therefore outranks a blocked refresh-management request, which
 outranks a write batch. While a refresh is forced or a refresh-management
@@ -1232,10 +1354,10 @@ Both reset to 0, so power management is off after reset.
 Idle count
 ~~~~~~~~~~
 
-The idle count of a rank is 0 in every cycle in which scheduling has not begun,
-in which a queue entry of the sub-channel targets the rank, or in which a
-run-time MRW to the rank is waiting. In every other cycle it rises by one, up to
-``2^24 - 1``. A queue entry targets its rank from its admission until it is
+The idle count of a rank is 0 in every cycle in which the block is not
+scheduling, in which a queue entry of the sub-channel targets the rank, or in
+which a run-time MRW to the rank is waiting. In every other cycle it rises by
+one, up to ``2^24 - 1``. A queue entry targets its rank from its admission until it is
 freed, so the count is 0 in every cycle in which the block issues ACT, RD or WR
 to the rank. The count keeps running in power-down and self-refresh and through
 a wake-up for refresh.
@@ -1273,13 +1395,19 @@ A rank leaves power-down with PDX when any of these holds:
 A rank leaves self-refresh with SRX when its idle count is 0, when its target is
 no longer self-refresh or when a run-time MRW for it is waiting. The exit command
 issues at most 4 cycles after the condition arises and the minimum time in the
-state allows it. Between the entry and the exit command the block issues no
-other command to the rank. Commands to the other rank and the other sub-channel
-go on as usual.
+state allows it. The block works on the power state of one rank of a
+sub-channel at a time. An entry or a run-time MRW that still waits for a timing
+rule steps aside when the other rank needs an exit, and each bound grows by at
+most 10 cycles for every power command or MRW that the block issues to the
+other rank first. Both bounds leave out the cycles of a replay freeze (see
+Clear word and replay). Between the entry and the exit command the block issues
+no other command to the rank. Commands to the other rank and the other
+sub-channel go on as usual.
 
 The timing rules table gives every distance that these commands keep. In short,
 PDE and SRE follow the last command of the rank by the rules of a refresh (every
-bank closed for ``T_RP``, ``T_RFC`` after REFAB), PDX follows PDE by
+bank closed for ``T_RP``, ``T_RFC`` after REFAB, ``T_RFCSB`` after REFSB,
+``T_RFM`` after RFMAB and ``T_RFMSB`` after RFMSB), PDX follows PDE by
 ``max(T_PD, T_CPDED)``, SRX follows SRE by ``max(T_CKSRE + T_CKSRX, T_CPDED)``,
 and the first command after PDX or SRX comes ``T_XP`` or ``T_XS`` later. A
 read that wakes a rank therefore waits about 2 cycles plus ``cdiv(T_XP)`` more
@@ -1319,9 +1447,34 @@ rank in power-down or self-refresh leaves that state with its contents lost.
 After reset every rank is active. An access that arrives in the first cycle
 after reset is held until scheduling begins and is then served normally.
 
-While scheduling is stopped (``CTRL.ENABLE`` cleared), no power command issues
-and every rank keeps its state. The rules above apply again when scheduling
-resumes.
+Every change of a static register needs ``CTRL.ENABLE`` at 0, and the timing
+registers among them are rewritten while it is 0, so the block times no DRAM
+command while you change them. Instead it keeps the data safe in self-refresh.
+When you clear ``ENABLE`` after scheduling has begun, the block stops
+scheduling queued requests and brings every populated rank into self-refresh:
+
+#. commands already chosen issue,
+#. forced refreshes are served as usual, and so is refresh management for
+   every blocked bank, without waiting for the row hits of its open row,
+#. each rank in power-down leaves it with PDX,
+#. each rank is closed with PREAB when a bank of it is open, and SRE follows.
+
+These commands keep every rule of the timing table with the register values
+from before the stop. A rank already in self-refresh stays there. The debt at
+SRE is carried as for any self-refresh, so the time that the rank then spends
+in self-refresh adds nothing to it. ``STATUS.STOPPING`` is 1 from the write that clears ``ENABLE`` until
+every populated rank of both sub-channels is in self-refresh, and a write to a
+static register is refused with ``PSLVERR`` while it is 1. Poll it until it
+reads 0 before you write a static register. Clearing ``ENABLE`` before
+scheduling has begun issues nothing, and ``STOPPING`` is then 1 for one cycle.
+
+While the block is stopped it issues no DRAM command. No rank leaves
+self-refresh, whatever you write, and queued and newly accepted requests wait.
+When you set ``ENABLE`` again, scheduling resumes and every rank leaves
+self-refresh with SRX, because its idle count starts again from 0. The SRX and
+everything after it use the registers as you left them, and the first command
+to the rank keeps ``T_XS`` after its SRX. A refresh that the new
+``REFRESH.POSTPONE_MAX`` makes forced is issued after the SRX.
 
 Run-time mode-register writes
 -----------------------------
@@ -1532,7 +1685,11 @@ in cycle ``A + 2 + S``, and no new command follows it in the next cycle, because
 the choices made while frozen are dropped. The timing counters of both
 sub-channels are frozen for exactly ``S`` cycles, so a rule that held for an
 original command also holds for its copy. Refresh interval counters keep running
-during the replay.
+during the replay. The bounds on power entry and exit in Entry and exit, and
+"as soon as" in Refresh and Row-hammer management, count only cycles outside
+cycles ``A + 1`` to ``A + 3 + S``. The power unit issues nothing in these
+cycles, which are the frozen cycles, the cycle before them and the two after
+them, so that none of its commands waits in a frozen scheduler.
 
 Data of discarded and replayed commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1647,15 +1804,23 @@ register, field, reset value and access. It is generated from the register
 description.
 
 * Registers marked static (timing, geometry, refresh, region and fold) can be
-  written only while ``CTRL.ENABLE`` is 0. A write to them while it is 1 is
-  refused with ``PSLVERR`` and has no effect.
+  written only while ``CTRL.ENABLE`` and ``STATUS.STOPPING`` are 0. A write to
+  them while either is 1 is refused with ``PSLVERR`` and has no effect.
 * An access to an unmapped address is refused with ``PSLVERR``. A read returns
   0.
 * A write that sets ``CTRL.ENABLE`` while ``STATUS.DIV_BUSY`` is 1 is refused.
 * An address that is not a multiple of 4 is unmapped.
-* Writes honour ``pstrb``. ``INT_STATUS`` bits are cleared by writing 1.
+* Writes honour ``pstrb``, as APB4 requires. A byte lane whose strobe is clear
+  leaves every field in it unchanged, whatever its write data. A
+  write-one-to-clear bit (``INT_STATUS``, ``LOG_STATUS.OVERFLOW``) is cleared,
+  and a trigger (``LOG_STATUS.POP``, ``INIT_CTRL.START``, ``PERF_CTRL.CLEAR``
+  and ``SNAPSHOT``) acts, only when 1 is written in a strobed lane.
+* A write to ``RETIRE`` or ``MRW_CMD`` starts its action only when at least one
+  strobe is set. A write with every strobe clear changes nothing, and these
+  two registers do not refuse it.
 * A converted timing value that does not fit its 10-bit cycle field is clamped
-  to 1023 cycles.
+  to 1023 cycles. The refresh interval ``floor(T_REFI / 4)`` is the exception,
+  with a 14-bit field (see Refresh).
 * Fields marked wo are triggers. Writing 1 acts once, and they read as 0.
 * The initialization sequencer, the run-time MRW register and the counters
   refuse the accesses that their sections list.
@@ -1708,6 +1873,10 @@ resource, and what happens.
      - The rank leaves power-down and is refreshed, then enters again.
    * - A refresh interval ends in self-refresh
      - Nothing is owed for it, and the debt from before SRE is kept.
+   * - ``CTRL.ENABLE`` is cleared while requests are queued
+     - The requests wait, every rank enters self-refresh, and the requests are
+       served after ``ENABLE`` is set again and their rank has left
+       self-refresh.
    * - A run-time MRW meets queued requests for its rank
      - The MRW issues after the commands already chosen, and the requests
        follow it. The order against requests admitted while it waits is the

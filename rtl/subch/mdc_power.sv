@@ -6,6 +6,7 @@ module mdc_power
     input logic clk,
     input logic rst_n,
     input logic scheduling,
+    input logic started,
     input logic two_ranks,
     input logic [PD_IDLE_W-1:0] pd_idle,
     input logic [IDLE_COUNT_W-1:0] sr_idle,
@@ -16,7 +17,8 @@ module mdc_power
     mdc_issue_if.dst issue,
     mdc_mrw_if.dst mrw,
     mdc_power_if.unit power,
-    output power_state_e [NUM_RANKS-1:0] rank_state
+    output power_state_e [NUM_RANKS-1:0] rank_state,
+    output logic stopped
 );
 
   // Cycles from the hold to the last scheduler command of the rank and its timing
@@ -45,6 +47,7 @@ module mdc_power
   logic [NUM_RANKS-1:0] mrw_wait;
   logic [NUM_RANKS-1:0] requested;
   logic [NUM_RANKS-1:0] owes;
+  logic [NUM_RANKS-1:0] urgent;
   logic [NUM_RANKS-1:0] target_pd_q;
   logic [NUM_RANKS-1:0] target_sr_q;
   logic [NUM_RANKS-1:0] want_pd_q;
@@ -56,6 +59,12 @@ module mdc_power
   // Rank state as the engine sees it
   power_state_e [NUM_RANKS-1:0] state_q;
   logic [NUM_RANKS-1:0] hold_q;
+
+  // Stop into self-refresh while disabled
+  logic park;
+  logic parking;
+  logic parked;
+  logic stopped_q;
 
   // Engine
   engine_e engine_q;
@@ -76,6 +85,7 @@ module mdc_power
   power_state_e job_state;
   power_state_e job_goal;
   logic job_open;
+  logic other_exit;
   logic job_wanted;
   logic step_finish;
   logic step_release;
@@ -83,6 +93,8 @@ module mdc_power
   dfi_cmd_t step_cmd;
 
   assign populated = {two_ranks, 1'b1};
+  assign park = started && !scheduling;
+  assign parking = park && !stopped_q;
 
   // Find requests and owed work per rank
   always_comb begin
@@ -92,6 +104,8 @@ module mdc_power
       // Same-bank mode wakes a rank only for a forced refresh, because it has no due flag
       owes[r] = refresh.ref_due[r] || refresh.ref_force[r] || (refresh.sb_force[r] != '0)
           || (refresh.rfm_req[r] != '0) || (refresh.bank_act_block[r] != '0);
+      urgent[r] = refresh.ref_force[r] || (refresh.sb_force[r] != '0)
+          || (refresh.bank_act_block[r] != '0);
     end
   end
 
@@ -137,7 +151,8 @@ module mdc_power
         logic want_pd;
         logic want_sr;
         quiet   = scheduling && populated[r] && !requested[r] && !owes[r];
-        want_sr = quiet && target_sr_q[r];
+        // A stopping block sends every rank to self-refresh once nothing is forced on it
+        want_sr = (quiet && target_sr_q[r]) || (parking && populated[r] && !urgent[r]);
         want_pd = quiet && target_pd_q[r] && !target_sr_q[r];
         want_pd_q[r] <= want_pd;
         want_sr_q[r] <= want_sr;
@@ -148,7 +163,7 @@ module mdc_power
             enter_q[r]  <= 1'b0;
           end
           POWER_SELF_REFRESH: begin
-            exit_q[r]   <= !scheduling || requested[r] || !target_sr_q[r];
+            exit_q[r]   <= scheduling && (requested[r] || !target_sr_q[r]);
             deepen_q[r] <= 1'b0;
             enter_q[r]  <= 1'b0;
           end
@@ -168,14 +183,14 @@ module mdc_power
     start_job = JOB_EXIT;
     start_rank = '0;
     for (int r = NUM_RANKS - 1; r >= 0; r--) begin
-      if (scheduling && enter_q[r]) begin
+      if ((scheduling || parking) && enter_q[r]) begin
         start = 1'b1;
         start_job = want_sr_q[r] ? JOB_ENTER_SR : JOB_ENTER_PD;
         start_rank = RANK_W'(r);
       end
     end
     for (int r = NUM_RANKS - 1; r >= 0; r--) begin
-      if (scheduling && deepen_q[r]) begin
+      if ((scheduling || parking) && deepen_q[r]) begin
         start = 1'b1;
         start_job = JOB_ENTER_SR;
         start_rank = RANK_W'(r);
@@ -187,7 +202,7 @@ module mdc_power
       start_rank = mrw.rank;
     end
     for (int r = NUM_RANKS - 1; r >= 0; r--) begin
-      if (scheduling && exit_q[r]) begin
+      if ((scheduling || parking) && exit_q[r]) begin
         start = 1'b1;
         start_job = JOB_EXIT;
         start_rank = RANK_W'(r);
@@ -197,8 +212,9 @@ module mdc_power
 
   // Work out the next step of the running job
   always_comb begin
-    job_state = state_q[job_rank_q];
-    job_open  = bank_is_open[job_rank_q*BANKS_PER_RANK+:BANKS_PER_RANK] != '0;
+    job_state  = state_q[job_rank_q];
+    job_open   = bank_is_open[job_rank_q*BANKS_PER_RANK+:BANKS_PER_RANK] != '0;
+    other_exit = (exit_q & ~(NUM_RANKS'(1) << job_rank_q)) != '0;
     unique case (job_q)
       JOB_ENTER_PD: job_goal = POWER_DOWN;
       JOB_ENTER_SR: job_goal = POWER_SELF_REFRESH;
@@ -240,6 +256,14 @@ module mdc_power
     end else begin
       step_cmd.kind = job_q == JOB_ENTER_SR ? CMD_SRE : CMD_PDE;
       step_issue = timing.rank_ref_ok[job_rank_q] && timing.rank_pd_ok[job_rank_q];
+    end
+
+    // Step aside for an exit of the other rank while waiting on timing, because an entry
+    // or a mode-register write can wait a whole refresh cycle and the exit must not.
+    if (other_exit && job_q != JOB_EXIT && job_state == POWER_ACTIVE && !step_finish
+        && !step_issue) begin
+      step_finish  = 1'b1;
+      step_release = 1'b1;
     end
   end
 
@@ -308,6 +332,29 @@ module mdc_power
     end
   end
 
+  // Note when every populated rank has reached self-refresh after a stop
+  always_comb begin
+    parked = park && engine_q == ENGINE_IDLE && !start && !mrw.valid;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (populated[r] && state_q[r] != POWER_SELF_REFRESH) begin
+        parked = 1'b0;
+      end
+    end
+  end
+
+  // Start no further job until scheduling resumes, because the registers may change
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stopped_q <= 1'b0;
+    end else if (!park) begin
+      stopped_q <= 1'b0;
+    end else if (parked) begin
+      stopped_q <= 1'b1;
+    end
+  end
+
+  assign stopped = !started || parked || stopped_q;
+  assign power.parking = parking;
   assign power.rank_hold = hold_q;
   assign power.inject_valid = inject_valid_q;
   assign power.inject_cmd = inject_cmd_q;
