@@ -245,7 +245,9 @@ Tests
      - ``PERF_CTRL.FREEZE``, ``CLEAR`` and ``SNAPSHOT`` alone, together and
        with partial strobes, a snapshot read again while the counters run,
        and ``LIMIT``, ``REPLAY``, ``RD_LINES`` and ``WR_LINES`` against the
-       testbench's own counts of limiter stalls, replays and burst lines
+       testbench's own counts of limiter stalls, replays and burst lines.
+       ``test_top_counters_latency.py`` holds a read past the saturation of
+       ``LAT_MAX``
    * - ``dv/tests/test_perf.py``
      - The four stated performance targets, with a same-bank line beside the
        tiled and random ones, utilization, turnarounds and latency checked
