@@ -64,7 +64,7 @@ top-%:
 
 # Long modules run as parts: one job per case named here and one for every other case
 SPLIT_test_top_refresh_sb := same_bank_under_tiled_and_random_traffic deadline_meets_rfm_and_write_batch_all_bank \
-	postponed_to_limit_then_forced
+	postponed_to_limit_then_forced mode_switch_with_refresh_owed
 SPLIT_test_top_scrub := full_walk_finds_planted_faults_beside_traffic scrub_promotion_under_saturating_traffic
 SPLIT_test_top_replay := dr5_replay_window_edges failed_replay_persistent_fault dr3_shortest_latency_write_reuse
 SPLIT_test_top_random := refresh_under_load
