@@ -49,8 +49,8 @@ unit-%:
 
 # Start the longest runs first, so that the pool ends together
 LONG_FIRST := perf-tile perf-random top-test_top_scrub_rows top-test_top_refresh_sb perf-alert top-test_top_scrub \
-	top-test_top_replay top-test_top_review unit-subch top-test_top_random top-test_top_power top-test_top_scrub_rate \
-	top-test_top_policy
+	top-test_top_replay top-test_top_review unit-subch top-test_top_random top-test_top_power top-test_top_counters \
+	top-test_top_scrub_rate top-test_top_policy
 test-top: $(LONG_FIRST) $(addprefix top-,$(TOP_TESTS)) top-random-init perf
 
 # Basic tests again with every flop starting from a random value
