@@ -337,7 +337,8 @@ Every row was run with ``python3 scripts/mutants.py run``, two at a time on the
 shared 8-core machine. The time is the wall-clock time of the row's job, from
 the copy to the first failure, or to the end for a survivor. A case named with
 an assertion failed because a bound checker fired during that case. The 46 rows
-took 1,182 s in all, so they add about 2.5 minutes to CI on 8 cores.
+took 1,416 s in all with a load of about 30 on the machine, so they add at most
+3 minutes to CI on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -349,43 +350,43 @@ took 1,182 s in all, so they add about 2.5 minutes to CI on 8 cores.
    * - 1
      - ``mdc_reset_sync.sv``
      - ``test_top_reset.reset_in_mid_traffic``, assertion in ``mdc_regs_sva``
-     - 22
+     - 33
    * - 3
      - ``mdc_admit.sv``
      - ``test_top_basic.write_read_each_port``, assertion in ``mdc_txq_sva``
-     - 24
+     - 33
    * - 4
      - ``mdc_dfi_subch.sv``
      - ``test_top_basic.write_read_each_port``, assertion in ``mdc_err_mgr_sva``
-     - 22
+     - 33
    * - 5
      - ``mdc_timing.sv``
      - ``test_timing.test_random_activate_storm``
-     - 7
+     - 10
    * - 6
      - ``mdc_dfi_subch.sv``
      - ``test_top_basic.write_read_each_port``, assertion in ``mdc_ecc_dec_sva``
-     - 19
+     - 34
    * - 7
      - ``mdc_regs.sv``
      - ``test_top_regs.every_register_after_reset``
-     - 21
+     - 31
    * - 8
      - ``mdc_axi_port.sv``
      - ``test_top_basic.bursts_across_subchannels``
-     - 50
+     - 86
    * - 10
      - ``mdc_sched_row.sv``
      - ``test_top_basic.write_read_each_port``, assertion in ``mdc_sched_sva``
-     - 18
+     - 30
    * - 11
      - ``mdc_timing_rank.sv``
      - ``test_timing.test_directed_freeze``
-     - 2
+     - 3
    * - 13
      - ``mdc_regs_region_check.sv``
      - ``test_top_basic.registers_after_reset``
-     - 20
+     - 32
    * - 14
      - ``mdc_addr_map.sv``
      - ``test_map.linear_map_and_specification_example``
@@ -393,31 +394,31 @@ took 1,182 s in all, so they add about 2.5 minutes to CI on 8 cores.
    * - 15
      - ``mdc_regs.sv``
      - ``test_top_regs.every_register_after_reset``
-     - 21
+     - 25
    * - 16
      - ``mdc_regs.sv``
      - ``test_top_regs.every_register_after_reset``
-     - 20
+     - 28
    * - 17
      - ``mdc_dfi_subch.sv``
      - ``test_top_basic.partial_writes``
-     - 24
+     - 29
    * - 18
      - ``mdc_txq.sv``
      - Survives, waived
-     - 28
+     - 30
    * - 19
      - ``mdc_txq.sv``
      - ``test_top_power.idle_rank_sleeps_beside_steady_traffic``
-     - 54
+     - 53
    * - 20
      - ``mdc_ecc_dec.sv``
      - ``test_ecc.decoder_whole_device_localized``
-     - 39
+     - 37
    * - 21
      - ``mdc_txq_bank.sv``
      - ``test_top_policy.starved_write_beside_write_stream``
-     - 107
+     - 88
    * - 23
      - ``mdc_timing_rank.sv``
      - ``test_timing.test_directed_bank_rules``
@@ -425,19 +426,19 @@ took 1,182 s in all, so they add about 2.5 minutes to CI on 8 cores.
    * - 24
      - ``mdc_axi_port.sv``
      - ``test_top_basic.write_read_each_port``, assertion in ``mdc_axi_port_sva``
-     - 31
+     - 22
    * - 25
      - ``mdc_sched.sv``
      - Survives, waived
-     - 38
+     - 26
    * - 26
      - ``mdc_regs_timing.sv``
      - ``test_top_policy.row_cycle_longer_than_ras_plus_rp``
-     - 44
+     - 42
    * - 27
      - ``mdc_ecc_dec.sv``
      - ``test_ecc.decoder_double_symbol_errors``
-     - 40
+     - 54
    * - 28
      - ``mdc_regs_timing.sv``
      - ``test_top_policy.row_cycle_longer_than_ras_plus_rp``
@@ -445,7 +446,7 @@ took 1,182 s in all, so they add about 2.5 minutes to CI on 8 cores.
    * - 29
      - ``mdc_timing_rank.sv``
      - ``test_timing.test_random_activate_storm``
-     - 6
+     - 5
    * - 30
      - ``mdc_timing.sv``
      - ``test_timing.test_directed_freeze``
@@ -453,39 +454,39 @@ took 1,182 s in all, so they add about 2.5 minutes to CI on 8 cores.
    * - 31
      - ``mdc_ecc_dec.sv``
      - ``test_ecc.encoder_matches_reference``, assertion in ``mdc_ecc_dec_sva``
-     - 21
+     - 20
    * - 32
      - ``mdc_regs_timing.sv``
      - ``test_top_ordering.read_right_after_write_to_other_rank``
-     - 52
+     - 61
    * - 33
      - ``mdc_sched.sv``
      - ``test_top_policy.reads_progress_beside_write_streams``
-     - 63
+     - 83
    * - 34
      - ``mdc_init_seq.sv``
      - ``test_top_regs.random_write_and_read_back``
-     - 28
+     - 42
    * - 36
      - ``mdc_power.sv``
      - ``test_top_power.one_rank_starts_and_stops``, assertion in ``mdc_power_sva``
-     - 21
+     - 31
    * - 37
      - ``mdc_err_mgr.sv``
      - ``test_top_regs.random_write_and_read_back``
-     - 29
+     - 43
    * - 38
      - ``mdc_init_seq.sv``
      - ``test_top_init.bring_up_list``
-     - 17
+     - 26
    * - 39
      - ``mdc_replay.sv``
      - ``test_replay.test_failed_replay``
-     - 11
+     - 15
    * - 40
      - ``mdc_err_mgr.sv``
      - ``test_top_regs.random_write_and_read_back``
-     - 30
+     - 36
    * - 41
      - ``mdc_replay_ctrl.sv``
      - ``test_replay.test_no_alert``
@@ -493,7 +494,7 @@ took 1,182 s in all, so they add about 2.5 minutes to CI on 8 cores.
    * - 42
      - ``mdc_init_seq.sv``
      - ``test_top_init.bring_up_list``
-     - 24
+     - 27
    * - 43
      - ``mdc_power.sv``
      - ``test_top_power.one_rank_starts_and_stops``, assertion in ``mdc_power_sva``
@@ -501,19 +502,19 @@ took 1,182 s in all, so they add about 2.5 minutes to CI on 8 cores.
    * - 44
      - ``mdc_err_mgr_dev.sv``
      - ``test_top_errors.retirement_by_count``
-     - 36
+     - 39
    * - 45
      - ``mdc_err_mgr_dev.sv``
      - ``test_top_regs.every_register_after_reset``
-     - 24
+     - 26
    * - 46
      - ``mdc_refresh_raa.sv``
      - ``test_refresh.test_directed_hammer``
-     - 4
+     - 5
    * - 47
      - ``mdc_timing.sv``
      - ``test_timing.test_random_activate_storm``
-     - 4
+     - 3
    * - 48
      - ``mdc_refresh_raa.sv``
      - ``test_refresh.test_random_hammer``
@@ -521,15 +522,15 @@ took 1,182 s in all, so they add about 2.5 minutes to CI on 8 cores.
    * - 49
      - ``mdc_perf_latency.sv``
      - ``test_top_counters_reset.counts_from_reset_without_clear``
-     - 28
+     - 45
    * - 50
      - ``mdc_perf_probe.sv``
      - ``test_top_counters_reset.counts_from_reset_without_clear``, assertion in ``mdc_perf_probe_sva``
-     - 22
+     - 29
    * - 51
      - ``mdc_perf_latency.sv``
      - ``test_top_counters_reset.counts_from_reset_without_clear``
-     - 27
+     - 36
 
 Two rows survive, each with a waiver:
 
@@ -575,8 +576,8 @@ timed on its own instead. A test case takes its time from the last full CI
 run, which took 19 min 54 s on a loaded machine, or, for a case added since,
 from its latest run on the same shared machine. The planted-fault rows take
 theirs from the runs above. Laid out on 8 cores in the order in which make
-starts them, the 106 jobs take about 9,900 core-seconds and end after
-22 minutes. Because the pieces were timed on a loaded machine, this is an upper
+starts them, the 108 jobs take about 10,600 core-seconds and end after
+23 minutes. Because the pieces were timed on a loaded machine, this is an upper
 estimate. ``.ci/run`` prints the time of the test command when it ends.
 
 To keep the pool busy to the end, ``make test`` starts the longest jobs first
