@@ -8,7 +8,7 @@ TOP_TESTS := $(patsubst dv/tests/%.py,%,$(wildcard dv/tests/test_top_*.py))
 UNIT_TESTS := $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/test_*.py)))
 
 
-.PHONY: mutants mutants-check synth synth-units
+.PHONY: mutants mutants-check synth synth-units pnr
 .PHONY: all lint lint-verilator lint-slang elab test test-python test-unit test-top regs-check \
 	perf perf-tile perf-random perf-latency perf-alert coverage model clean
 
@@ -77,6 +77,17 @@ synth:
 # Cells and area per unit, with every module kept and optimised across its borders
 synth-units:
 	$(SYNTH_UNITS_CMD) mdc_top rtl/mdc.f syn/mdc_top.sdc $(BUILD)/synth_units
+
+# Place and route unit by unit at the slow and fast corners, outside CI, two units at a time
+PNR_UNITS := $(shell awk '!/^#/ && NF {print $$1}' pnr/units.txt)
+
+pnr:
+	-$(MAKE) -k -j2 $(addprefix pnr-,$(PNR_UNITS))
+	set -o pipefail; python3 pnr/summary.py $(BUILD)/pnr $(PNR_UNITS) | tee $(BUILD)/pnr/summary.txt
+
+pnr-%:
+	pnr/prepare.sh $* $(BUILD)/pnr/$*
+	$(PNR_CMD) $* $$(cat $(BUILD)/pnr/$*/top) $(BUILD)/pnr/$*/files.f $(BUILD)/pnr/$*
 
 # Planted faults, each run against its test; CI runs the shares of the units with testbenches of their own
 MUTANT_TESTS ?= ecc,map,timing,refresh,replay

@@ -1,0 +1,31 @@
+# Unit layout settings for ASAP7
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(MDC_TOP)
+export DESIGN_NICKNAME = $(MDC_UNIT)
+export SYNTH_NETLIST_FILES = $(MDC_NETLIST)
+export SDC_FILE = $(MDC_PNR_HOME)/mdc_unit.sdc
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Figures for the unit table
+export POST_FINAL_REPORT_TCL = $(MDC_PNR_HOME)/report.tcl
+
+# Pins on every track of two layers each way, because many units are bounded by their ports
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
