@@ -16,13 +16,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 50
+export CORE_UTILIZATION ?= 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Figures for the unit table
+# Hold buffers and figures for the unit table
+# Repair hold 10 ps past zero, because routed wires can take back a few picoseconds.
+export HOLD_SLACK_MARGIN = 10
+export POST_CTS_TCL = $(MDC_PNR_HOME)/hold.tcl
 export POST_FINAL_REPORT_TCL = $(MDC_PNR_HOME)/report.tcl
 
 # Pins on every track of two layers each way, because many units are bounded by their ports
