@@ -36,15 +36,23 @@ foreach corner $::env(CORNERS) {
 }
 
 # Count the router's violations from its report
+# A report with text but no violation line is written as unparsed, which fails the table.
 set violations 0
+set other_lines 0
 set drc_report [open $::env(REPORTS_DIR)/5_route_drc.rpt]
 while {[gets $drc_report line] >= 0} {
   if {[string match "*violation type*" $line]} {
     incr violations
+  } elseif {[string trim $line] ne ""} {
+    incr other_lines
   }
 }
 close $drc_report
-puts $summary "drc $violations"
+if {$violations == 0 && $other_lines > 0} {
+  puts $summary "drc unparsed"
+} else {
+  puts $summary "drc $violations"
+}
 
 # Count signal nets with two or more pins and no wire
 set unrouted 0

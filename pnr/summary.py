@@ -12,7 +12,10 @@ def read_summary(path):
     figures = {}
     for line in path.read_text().splitlines():
         name, value = line.split()
-        figures[name] = float(value)
+        try:
+            figures[name] = float(value)
+        except ValueError as error:
+            raise ValueError(f"{path}: {name} is {value}") from error
     missing = [name for name in COLUMNS if name not in figures]
     if missing:
         raise ValueError(f"{path}: no {', '.join(missing)}")
