@@ -128,7 +128,8 @@ manager, worst first, are these:
 * the DFI read-data valid input into the read-capture slot
 * the APB address input into the register block's decode registers
 
-Place and route has not been run, so the estimate is the only figure.
+The whole block is not placed and routed, so for it the estimate is the only
+figure. Its units are laid out one by one, as described under Layout.
 
 Area
 ----
@@ -298,3 +299,304 @@ Three findings in the queue and the write data buffer are left to those units:
 * The 64 byte masks of the write data buffer (64 by 64 flops and a 64-way read
   select) fit the PDK's 64x64 one-read one-write register-file macro, which
   the RAM wrapper does not map yet.
+
+Layout
+------
+
+The block is placed and routed unit by unit, because the whole design, at
+about 880,000 cells, is far past the 40,000 cells that one layout run takes.
+``make pnr`` synthesizes each unit with its own module as the top, places and
+routes it in the stock OpenROAD flow for ASAP7, and times it after extraction at
+the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C). The
+tools are listed in ``tools/README.rst``.
+
+Every unit uses the same layout settings, ``pnr/config.mk``, and the same
+constraints, ``pnr/mdc_unit.sdc``. The constraints are those of
+``syn/mdc_top.sdc``: the 1,666 ps clock with 40 ps of uncertainty, and on every
+data port a maximum delay of 550 ps and a minimum delay of 30 ps, so a unit's
+ports are budgeted as if they were the block's own. A unit passes when every
+net is routed, the router reports no violation, and no setup or hold slack is
+negative at either corner.
+
+Running the layout
+~~~~~~~~~~~~~~~~~~
+
+``make pnr`` runs the units listed in ``pnr/units.txt`` two at a time, smallest
+first, on three cores each, and then prints a table of the figures with a
+verdict per unit. It fails when a unit misses or does not finish. You can run
+one unit with ``make pnr-UNIT`` (for example ``make pnr-admit``). Each unit
+leaves its results in ``build/pnr/UNIT``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``6_final.v``
+     - Routed netlist, without fillers and taps
+   * - ``6_final.def``
+     - Routed layout
+   * - ``top``, ``files.f``
+     - Top module and RTL file list that the unit was built from
+   * - ``summary.txt``
+     - Figures of the table below
+   * - ``flow.log``, ``flow/``
+     - Logs, reports and the GDS of the flow
+
+A rerun deletes the unit's earlier results.
+
+Units and reduced sizes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The units are the modules that ``mdc_top`` and ``mdc_subch`` instantiate, each
+laid out once for all of its instances. Three of them are over 40,000 cells at
+full size and are laid out at a reduced size. ``pnr/prepare.sh`` changes the
+localparams that ``pnr/units.txt`` names in copies of their files, and the
+unit is built from the copies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Full size
+     - Cells at full size
+     - Reduced size
+     - Cells reduced
+   * - Transaction queue (``mdc_txq``)
+     - 64 entries
+     - 106,521
+     - 16 entries (``QDEPTH`` 16, ``QIDX_W`` 4)
+     - 27,896
+   * - Scheduler (``mdc_sched``)
+     - 64-entry queue
+     - 51,060
+     - 32-entry queue (``QDEPTH`` 32, ``QIDX_W`` 5)
+     - 19,700
+   * - AXI4 port front end (``mdc_axi_port``)
+     - 8 write staging lines
+     - 48,742
+     - 4 lines (``WBUF_DEPTH`` 4)
+     - 37,777
+
+The reduced queue and scheduler have shallower pick and summary trees than the
+full-size ones, so their layout slack is larger than the full size would have.
+For the full size, the synthesis estimate of ``make synth`` is the only
+figure. The submodules of the scheduler are not laid out apart at full size.
+Its row and column pickers are parts of one pipeline stage whose paths cross
+their ports, so the unit constraints would take 1,100 ps of port delay out of
+paths that are one register stage long in the scheduler, and synthesis of each
+picker alone misses the clock by about 350 ps.
+
+Three parts are not laid out on their own. The glue of ``mdc_top`` (about
+8,500 cells) and of ``mdc_subch`` (about 1,300 cells per instance) has no
+module of its own, and the reset synchronizer is two registers.
+
+Results
+~~~~~~~
+
+The cells after synthesis are those of the unit synthesized alone against
+``pnr/mdc_unit.sdc``. The cells after layout count every placed cell but fillers
+and taps, with port, clock-tree and repair buffers, and the area and
+utilization are taken over the same cells, RAM macros included, and the core.
+The slacks are the worst setup and hold slack in picoseconds. The run time
+covers synthesis, layout and the GDS merge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Cells after layout
+     - Area (um\ :sup:`2`)
+     - Utilization
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Router violations
+     - Unrouted nets
+     - Run time (min:s)
+   * - Performance counter probes (``mdc_perf_probe``)
+     - 427
+     - 572
+     - 69
+     - 44 %
+     - 618 / 46
+     - 863 / 10
+     - 0
+     - 0
+     - 1:47
+   * - Power-down and self-refresh (``mdc_power``)
+     - 698
+     - 1,163
+     - 121
+     - 50 %
+     - 413 / 53
+     - 761 / 10
+     - 0
+     - 0
+     - 1:55
+   * - Patrol scrubber (``mdc_scrub``)
+     - 1,060
+     - 1,189
+     - 90
+     - 33 %
+     - 103 / 58
+     - 330 / 11
+     - 0
+     - 0
+     - 1:59
+   * - Admission arbiter (``mdc_admit``)
+     - 3,739
+     - 11,216
+     - 1,164
+     - 77 %
+     - 57 / 77
+     - 297 / 13
+     - 0
+     - 0
+     - 2:31
+   * - Address mapper (``mdc_addr_map``)
+     - 8,615
+     - 16,149
+     - 1,877
+     - 52 %
+     - 60 / 65
+     - 389 / 9
+     - 0
+     - 0
+     - 3:16
+   * - Initialization sequencer (``mdc_init_seq``)
+     - 9,258
+     - 12,425
+     - 1,628
+     - 42 %
+     - 68 / 69
+     - 300 / 10
+     - 0
+     - 0
+     - 2:36
+   * - Registers (``mdc_regs``)
+     - 13,088
+     - 17,989
+     - 2,233
+     - 43 %
+     - 125 / 66
+     - 326 / 8
+     - 0
+     - 0
+     - 3:08
+   * - Command replay (``mdc_replay``)
+     - 18,247
+     - 26,632
+     - 3,358
+     - 44 %
+     - 89 / 68
+     - 331 / 10
+     - 0
+     - 0
+     - 3:22
+   * - Refresh and row-hammer manager (``mdc_refresh``)
+     - 19,040
+     - 24,070
+     - 2,998
+     - 41 %
+     - 21 / 65
+     - 578 / 9
+     - 0
+     - 0
+     - 2:43
+   * - Error manager (``mdc_err_mgr``)
+     - 26,054
+     - 38,460
+     - 4,902
+     - 45 %
+     - 39 / 65
+     - 292 / 10
+     - 0
+     - 0
+     - 3:19
+   * - DFI data path and ECC (``mdc_dfi_subch``)
+     - 28,107
+     - 45,358
+     - 5,527
+     - 48 %
+     - 112 / 62
+     - 335 / 8
+     - 0
+     - 0
+     - 3:39
+   * - Timing engine (``mdc_timing``)
+     - 30,825
+     - 38,261
+     - 4,577
+     - 41 %
+     - 98 / 68
+     - 604 / 10
+     - 0
+     - 0
+     - 3:51
+   * - Performance counters (``mdc_perf``)
+     - 34,386
+     - 47,473
+     - 6,122
+     - 43 %
+     - 17 / 64
+     - 290 / 7
+     - 0
+     - 0
+     - 4:05
+   * - Write data buffer (``mdc_wdb``)
+     - 36,045
+     - 80,264 and 2 RAM macros
+     - 12,252
+     - 51 %
+     - 90 / 55
+     - 317 / 10
+     - 0
+     - 0
+     - 6:03
+   * - Scheduler (``mdc_sched``), 32-entry queue
+     - 19,700
+     - 34,667
+     - 3,854
+     - 53 %
+     - 16 / 71
+     - 363 / 12
+     - 0
+     - 0
+     - 7:16
+   * - Transaction queue (``mdc_txq``), 16 entries
+     - 27,896
+     - 39,796
+     - 4,603
+     - 45 %
+     - 34 / 20
+     - 299 / 10
+     - 0
+     - 0
+     - 4:52
+   * - AXI4 port front end (``mdc_axi_port``), 4 write lines
+     - 37,777
+     - 79,777 and 4 RAM macros
+     - 15,243
+     - 46 %
+     - 22 / 20
+     - 288 / 8
+     - 0
+     - 0
+     - 8:20
+
+Every unit meets. The least setup slack is at the slow corner, in the
+scheduler (16 ps) and the performance counters (17 ps). The whole run took 37
+minutes, two units at a time on three cores each, and no step used more than
+1 GB.
+
+Most of the cells that layout adds are hold buffers on the inputs that reach
+registers. An input may change 30 ps after the clock edge, but it must not
+reach the register until the clock, delayed by the clock tree, and the 40 ps of
+uncertainty have passed, so at the fast corner every such input needs a buffer
+chain. The flow's hold repair stops at a
+share of the design's cells, so ``pnr/hold.tcl`` repeats it without that limit
+after the clock tree is built. Hold is repaired 10 ps past zero
+(``HOLD_SLACK_MARGIN``), because the routed wires take back a few picoseconds.
+Inside the block most of these inputs come from registers on the same clock
+tree, so these buffers overstate what the whole block needs.

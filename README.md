@@ -83,7 +83,9 @@ four performance targets (`make perf-tile`, `make perf-random`,
 runs the SymbiYosys proofs and `make mutants-check` the planted-fault rows of
 the units with testbenches of their own. Outside CI, `make model` runs the
 protocol models, `make synth` the full-size synthesis and `make synth-units` the area per
-unit. The tools behind these targets, and their
+unit. `make pnr` places and routes the block unit by unit, at both ASAP7
+corners, with the transaction queue, the scheduler and the AXI port at reduced
+sizes (see the layout section of `doc/synthesis.rst`). The tools behind these targets, and their
 versions, are listed in `tools/README.rst`. Verification is described in
 `doc/verification.rst`.
 
