@@ -14,6 +14,13 @@ here=$(dirname "$(realpath "$0")")
 mkdir -p "$out"
 start=$(date +%s)
 
+# Stop without the router, because the flow would fall back to openroad
+router=$(command -v laypnr || true)
+if [[ -z $router ]]; then
+  echo "pnr: laypnr not found" >&2
+  exit 1
+fi
+
 # Synthesize the unit against the layout constraints
 echo "pnr: $unit ($top) synthesis"
 SYNTH_THREADS=$cores "$here/synth.sh" "$top" "$filelist" "$pnr_home/mdc_unit.sdc" "$out/synth" >/dev/null
@@ -29,7 +36,7 @@ fi
 echo "pnr: $unit place and route on $cores cores"
 rm -rf "$out/flow"
 flow=(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$flow_home/Makefile" DESIGN_CONFIG="$pnr_home/config.mk" WORK_HOME="$out/flow"
-  OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores"
+  OPENROAD_EXE="$router" NUM_CORES="$cores"
   MDC_UNIT="$unit" MDC_TOP="$top" MDC_NETLIST="$out/synth/$top.v" MDC_PNR_HOME="$pnr_home")
 results="$out/flow/results/asap7/$unit/base"
 mkdir -p "$results"
