@@ -349,8 +349,9 @@ Units and reduced sizes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The units are the modules that ``mdc_top`` and ``mdc_subch`` instantiate, each
-laid out once for all of its instances. Three of them are over 40,000 cells at
-full size and are laid out at a reduced size. ``pnr/prepare.sh`` changes the
+laid out once for all of its instances. The limit of 40,000 cells applies to
+the cells after synthesis. Three units are over it at full size and are laid
+out at a reduced size. ``pnr/prepare.sh`` changes the
 localparams that ``pnr/units.txt`` names in copies of their files, and the
 unit is built from the copies.
 
@@ -585,7 +586,8 @@ covers synthesis, layout and the GDS merge.
      - 0
      - 8:20
 
-Every unit meets. The least setup slack is at the slow corner, in the
+Every unit meets. Hold buffers take four units past 40,000 cells after
+layout, and these still route cleanly. The least setup slack is at the slow corner, in the
 scheduler (16 ps) and the performance counters (17 ps). The whole run took 37
 minutes, two units at a time on three cores each, and no step used more than
 1 GB.
