@@ -304,7 +304,8 @@ Layout
 ------
 
 The block is placed and routed unit by unit, because the whole design, at
-about 880,000 cells, is far past the 40,000 cells that one layout run takes.
+about 880,000 cells, is far past the 40,000 cells up to which a block is laid
+out whole.
 ``make pnr`` synthesizes each unit with its own module as the top, places and
 routes it in the stock OpenROAD flow for ASAP7, and times it after extraction at
 the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C). The
@@ -351,9 +352,9 @@ Units and reduced sizes
 The units are the modules that ``mdc_top`` and ``mdc_subch`` instantiate, each
 laid out once for all of its instances. The limit of 40,000 cells applies to
 the cells after synthesis. Three units are over it at full size and are laid
-out at a reduced size. ``pnr/prepare.sh`` changes the
-localparams that ``pnr/units.txt`` names in copies of their files, and the
-unit is built from the copies.
+out at a reduced size. ``pnr/prepare.sh`` changes the localparams that
+``pnr/units.txt`` names in copies of their files, and the unit is built from
+the copies.
 
 .. list-table::
    :header-rows: 1
