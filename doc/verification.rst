@@ -33,7 +33,9 @@ the simulator. Its parts sit in ``dv/mdc_tb``:
    * - Command log and counters
      - ``commands.py``, ``counters.py``
      - Every DFI command with its time, power episodes per rank, and the
-       performance counters read over APB beside the models' own figures
+       performance counters read over APB beside the models' own figures. A
+       counter is allowed to differ only by its own commands in the 8 cycles
+       before a ``CLEAR`` or ``SNAPSHOT``
    * - PHY model
      - ``phy.py``
      - Checks the data enables against CL and CWL and returns read data, with
@@ -101,9 +103,15 @@ model checks these rules of the specification on every command it sees:
      - Per rank and bank index (a REFAB counts for all four), at least
        ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX`` refreshes and at most
        ``PULLIN_MAX`` more than owed, with the intervals that end in
-       self-refresh not counted
+       self-refresh or while ``CTRL.ENABLE`` is 0 not counted
+   * - Refresh age
+     - Per rank and bank index, no more than 9 x ``T_REFI`` between two
+       refreshes, or from the start of scheduling to the first, counted in
+       every cycle outside self-refresh, including cycles with ``CTRL.ENABLE``
+       at 0. This is the DDR5 limit with 4 refreshes pulled in and 4 postponed
    * - PDE, SRE
-     - Every bank of the rank closed for ``T_RP`` and out of its refresh,
+     - Every bank of the rank closed for ``T_RP`` and out of its refresh
+       (``T_RFCSB`` after a REFSB and ``T_RFMSB`` after an RFMSB of the rank),
        read data off the bus and write recovery met, every "any" row of the
        timing table
    * - PDX, SRX
@@ -111,12 +119,21 @@ model checks these rules of the specification on every command it sees:
        ``max(T_CKSRE + T_CKSRX, T_CPDED)``, then ``T_XP`` or ``T_XS`` before
        any command. No other command reaches a rank in either state
    * - MRW
-     - Every bank of the rank closed for ``T_RP``, ``max(T_MRD, T_MRW)`` to the
-       next command of the rank, MRW included
+     - Every bank of the rank closed for ``T_RP``, ``T_RFCSB`` or ``T_RFMSB``
+       after a REFSB or RFMSB of the rank, ``max(T_MRD, T_MRW)`` to the next
+       command of the rank, MRW included
+   * - ACT, limiter
+     - With ``HAMMER_WINDOW`` and ``HAMMER_LIMIT`` set, at most
+       ``HAMMER_LIMIT.ACTS`` activates to one bank group of a rank in any
+       ``8 * SUB_CYCLES`` cycles, measured in DFI time less the shift of every
+       replay before the activate, so that a copy counts at its original
    * - Command list
      - List MRWs in entry and rank order with the entry's fields, the WAIT
-       distances and the reset level changes, and no other command before the
-       list is done
+       distances from the last appearance of the command before, the reset
+       level changes no earlier than ``K`` cycles and no later than ``K + 4``
+       cycles after the last MRW (plus each WAIT and replay shift in between),
+       and no other command before the list is done. With an RCD model the
+       checker takes the commands that reach the device
 
 Tests
 -----
@@ -172,28 +189,63 @@ Tests
        edges of the design review and the replay model's counterexamples, the
        consecutive-ALERT count, a failed replay, and reset during a replay
    * - ``dv/tests/test_top_review.py``
-     - One directed case for each review case of the design review
+     - One directed case for each review case of the design review, and the
+       NR-2 and NR-4 cases of the later review
    * - ``dv/tests/test_top_refresh_sb.py``
      - A refresh deadline meeting a blocked refresh-management request and a
        long write batch, on one rank and across both, in both modes; same-bank
        refresh under tiled and random traffic; four ports hammering one bank
        group; pull-in on an idle bank index; postponement to the limit and the
-       forced REFSB
+       forced REFSB; switches between all-bank and same-bank refresh with
+       refreshes owed; power-down and self-refresh in same-bank mode; a
+       disable longer than the postponement, with every rank in self-refresh
+       until the re-enable, and short disables repeated; a busy bank index
+       holding the idle ones back by at most ``POSTPONE_MAX - 1`` intervals
    * - ``dv/tests/test_top_power.py``
      - Power-down and self-refresh under traffic that starts and stops, on one
        rank and both, with the counters compared afterwards; an idle rank
        sleeping on time beside steady traffic to the other; a refresh due in
        power-down; debt carried through self-refresh; reads meeting a
        power-down entry; reset in self-refresh and an access in the first
-       cycle after it
+       cycle after it; PDE, SRE and run-time MRW right after REFSB and RFMSB;
+       pull-in of an idle rank only until the power unit takes it, and one
+       refresh per wake-up
+   * - ``dv/tests/test_top_disable.py``
+     - ``CTRL.ENABLE`` cleared for several refresh intervals under load, in
+       power-down with a switch of the refresh mode, and while a bank is
+       blocked; ``STATUS.STOPPING`` and static writes refused during the stop,
+       every rank in self-refresh, nothing issued while stopped, and the
+       longest stretch without a refresh outside self-refresh
+   * - ``dv/tests/test_top_power_order.py``
+     - An idle rank with ``PULLIN_MAX`` 4 takes at most one refresh before its
+       power-down entry, which follows within 8 cycles of its timing
    * - ``dv/tests/test_top_init.py``
      - A DDR5 bring-up list with the list checker, refusals while it runs, a
        one-rank list, an illegal entry and a list without DONE, run-time MRW
-       under traffic and to sleeping ranks
+       under traffic and to sleeping ranks, reset pulses as long as their
+       WAIT entries
+   * - ``dv/tests/test_top_replay_power.py``
+     - ALERTs on PDE, PDX, SRE and SRX, on a window holding the PDEs or SREs
+       of every rank, on run-time MRWs under traffic and to a rank in
+       self-refresh, and on list MRWs followed by another MRW, a WAIT or a
+       RESET entry, with the power state compared to ``POWER_STATUS``
+       afterwards; a failed replay on a list MRW; a read that wakes a rank
+       from power-down during a replay freeze, with the exit bound counted
+       outside the freeze; ALERTs on activates to one
+       bank group with the limiter at 3 activates in sub-windows of 4 cycles,
+       ``L`` of 64, ``CL`` 123 and ``CWL`` 16
    * - ``dv/tests/test_top_regs.py``
      - Every register after reset, random writes with random strobes and
        read-back of every writable field, static registers refused while
        enabled, unmapped and unaligned addresses refused
+   * - ``dv/tests/test_top_counters_reset.py``
+     - Every performance counter read from a snapshot taken with no ``CLEAR``
+       after reset, against the monitors
+   * - ``dv/tests/test_top_counters.py``
+     - ``PERF_CTRL.FREEZE``, ``CLEAR`` and ``SNAPSHOT`` alone, together and
+       with partial strobes, a snapshot read again while the counters run,
+       and ``LIMIT``, ``REPLAY``, ``RD_LINES`` and ``WR_LINES`` against the
+       testbench's own counts of limiter stalls, replays and burst lines
    * - ``dv/tests/test_perf.py``
      - The four stated performance targets, with a same-bank line beside the
        tiled and random ones, utilization, turnarounds and latency checked
@@ -210,7 +262,8 @@ Tests
        backpressure
    * - ``dv/unit/timing``
      - Every ready bit of the timing engine against a rule model, with freeze,
-       the same-bank refresh rules and the spaced-activate bit
+       the same-bank refresh rules, their distances to power entry and MRW,
+       and the spaced-activate bit
    * - ``dv/unit/refresh``
      - Refresh debt per rank and bank index in both modes, the same-bank
        round, activation counters and the limiter against a model
@@ -241,53 +294,335 @@ Planted faults
 
 ``dv/mutants.csv`` holds one-line faults drawn with shuf by
 ``scripts/mutants.py``. These are deliberate test bugs. Each is applied to a
-copy of the tree, never to the RTL, and run against the test named in its row.
+copy of the tree under ``build/mutants``, never to the RTL. A row gives the
+file, line, operator, old and new text, the unit whose share it is (column
+``test``) and the test cases that must catch it (column ``cases``, written as
+``module.case``). The cases were chosen from what the fault breaks in the
+specification, before the row was run. A row of a unit with a testbench of its
+own can leave ``cases`` empty, and its whole unit testbench then runs.
+
 The first draw took 30 rows across the units. Rows whose line was gone after a
 later change, or whose fault did not build, were removed and replaced by a
-later draw. A later draw added rows 34 to 45 from the replay, error-manager,
-power and initialization units, and another rows 46 and 47 from the refresh
-manager and the timing engine after the same-bank changes (each with
-``--files``), so the table now has 44 rows.
+later draw. Later draws with ``--files`` added rows 34 to 45 from the replay,
+error-manager, power and initialization units, rows 46 to 48 from the refresh
+manager and the timing engine, and rows 49 to 51 from the performance
+counters, which no earlier draw had reached. Row 35 left the table when its
+line was removed (see below), so the table has 46 rows.
 
-CI runs the rows of the units with testbenches of their own (ECC, mapper,
-timing engine, refresh manager, replay unit) through ``make mutants-check``, and
-every one of them is caught. Row 2, which an equivalence proof had shown
-harmless, left the table when the decrement change removed its line, and row 48
-replaced it. The rows checked by the top-level tests run outside CI
-with ``make mutants-check MUTANT_TESTS=top,policy,errors,scrub,power,regs``,
-because each takes several minutes of top-level simulation. In the last full
-run of the original rows, 24 were caught, row 33 was caught afterwards by
-``test_top_policy.reads_progress_beside_write_streams`` and row 32 by
-``test_top_ordering.read_right_after_write_to_other_rank`` (each run on its own
-against a mutated copy). Of the added rows, 34, 36, 38, 40, 42, 43, 44 and 45
-were caught by their top-level tests, 39 and 41 by ``dv/unit/replay``, and 46
-and 47 by the refresh and timing unit testbenches. Row 37 (the scrub interval
-register) had not finished its run of ``test_top_scrub`` when this page was
-written. These survived:
+Running the rows
+~~~~~~~~~~~~~~~~
+
+``make mutants-check`` runs every row in CI. Each row is a make job of its own
+(``make mutant-N``), so the rows share the make pool with the tests. A job
+copies the tree, applies the row and runs all of the row's cases in one
+simulation, so the mutated copy is built once. The run is stopped at the first
+failed case or failed concurrent assertion. Either counts as a kill, and so
+does the completion watchdog of the testbench, which fails its case. A copy
+that does not build, a named case that does not run, and a run that reaches the
+wall-clock limit of 900 s all fail the check and never count as a kill. A row
+that names a case listed in ``dv/known_failures.txt`` is an error in the
+table, and so is a row with no case outside the units with testbenches of their
+own. A whole unit testbench runs without its listed cases. At most two rows can
+carry a waiver.
+
+You can run the share of some units with, for example,
+``make mutants-check MUTANT_TESTS=power,errors``, or a few rows with
+``python3 scripts/mutants.py run --ids 19,32``. ``python3 scripts/mutants.py
+check --no-run`` reads the last results again.
+
+Results
+~~~~~~~
+
+Every row was run with ``python3 scripts/mutants.py run``, two at a time on the
+shared 8-core machine. The time is the wall-clock time of the row's job, from
+the copy to the first failure, or to the end for a survivor. A case named with
+an assertion failed because a bound checker fired during that case. The 46 rows
+took 1,182 s in all, so they add about 2.5 minutes to CI on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Caught by
+     - Time (s)
+   * - 1
+     - ``mdc_reset_sync.sv``
+     - ``test_top_reset.reset_in_mid_traffic``, assertion in ``mdc_regs_sva``
+     - 22
+   * - 3
+     - ``mdc_admit.sv``
+     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_txq_sva``
+     - 24
+   * - 4
+     - ``mdc_dfi_subch.sv``
+     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_err_mgr_sva``
+     - 22
+   * - 5
+     - ``mdc_timing.sv``
+     - ``test_timing.test_random_activate_storm``
+     - 7
+   * - 6
+     - ``mdc_dfi_subch.sv``
+     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_ecc_dec_sva``
+     - 19
+   * - 7
+     - ``mdc_regs.sv``
+     - ``test_top_regs.every_register_after_reset``
+     - 21
+   * - 8
+     - ``mdc_axi_port.sv``
+     - ``test_top_basic.bursts_across_subchannels``
+     - 50
+   * - 10
+     - ``mdc_sched_row.sv``
+     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_sched_sva``
+     - 18
+   * - 11
+     - ``mdc_timing_rank.sv``
+     - ``test_timing.test_directed_freeze``
+     - 2
+   * - 13
+     - ``mdc_regs_region_check.sv``
+     - ``test_top_basic.registers_after_reset``
+     - 20
+   * - 14
+     - ``mdc_addr_map.sv``
+     - ``test_map.linear_map_and_specification_example``
+     - 4
+   * - 15
+     - ``mdc_regs.sv``
+     - ``test_top_regs.every_register_after_reset``
+     - 21
+   * - 16
+     - ``mdc_regs.sv``
+     - ``test_top_regs.every_register_after_reset``
+     - 20
+   * - 17
+     - ``mdc_dfi_subch.sv``
+     - ``test_top_basic.partial_writes``
+     - 24
+   * - 18
+     - ``mdc_txq.sv``
+     - Survives, waived
+     - 28
+   * - 19
+     - ``mdc_txq.sv``
+     - ``test_top_power.idle_rank_sleeps_beside_steady_traffic``
+     - 54
+   * - 20
+     - ``mdc_ecc_dec.sv``
+     - ``test_ecc.decoder_whole_device_localized``
+     - 39
+   * - 21
+     - ``mdc_txq_bank.sv``
+     - ``test_top_policy.starved_write_beside_write_stream``
+     - 107
+   * - 23
+     - ``mdc_timing_rank.sv``
+     - ``test_timing.test_directed_bank_rules``
+     - 3
+   * - 24
+     - ``mdc_axi_port.sv``
+     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_axi_port_sva``
+     - 31
+   * - 25
+     - ``mdc_sched.sv``
+     - Survives, waived
+     - 38
+   * - 26
+     - ``mdc_regs_timing.sv``
+     - ``test_top_policy.row_cycle_longer_than_ras_plus_rp``
+     - 44
+   * - 27
+     - ``mdc_ecc_dec.sv``
+     - ``test_ecc.decoder_double_symbol_errors``
+     - 40
+   * - 28
+     - ``mdc_regs_timing.sv``
+     - ``test_top_policy.row_cycle_longer_than_ras_plus_rp``
+     - 44
+   * - 29
+     - ``mdc_timing_rank.sv``
+     - ``test_timing.test_random_activate_storm``
+     - 6
+   * - 30
+     - ``mdc_timing.sv``
+     - ``test_timing.test_directed_freeze``
+     - 3
+   * - 31
+     - ``mdc_ecc_dec.sv``
+     - ``test_ecc.encoder_matches_reference``, assertion in ``mdc_ecc_dec_sva``
+     - 21
+   * - 32
+     - ``mdc_regs_timing.sv``
+     - ``test_top_ordering.read_right_after_write_to_other_rank``
+     - 52
+   * - 33
+     - ``mdc_sched.sv``
+     - ``test_top_policy.reads_progress_beside_write_streams``
+     - 63
+   * - 34
+     - ``mdc_init_seq.sv``
+     - ``test_top_regs.random_write_and_read_back``
+     - 28
+   * - 36
+     - ``mdc_power.sv``
+     - ``test_top_power.one_rank_starts_and_stops``, assertion in ``mdc_power_sva``
+     - 21
+   * - 37
+     - ``mdc_err_mgr.sv``
+     - ``test_top_regs.random_write_and_read_back``
+     - 29
+   * - 38
+     - ``mdc_init_seq.sv``
+     - ``test_top_init.bring_up_list``
+     - 17
+   * - 39
+     - ``mdc_replay.sv``
+     - ``test_replay.test_failed_replay``
+     - 11
+   * - 40
+     - ``mdc_err_mgr.sv``
+     - ``test_top_regs.random_write_and_read_back``
+     - 30
+   * - 41
+     - ``mdc_replay_ctrl.sv``
+     - ``test_replay.test_no_alert``
+     - 3
+   * - 42
+     - ``mdc_init_seq.sv``
+     - ``test_top_init.bring_up_list``
+     - 24
+   * - 43
+     - ``mdc_power.sv``
+     - ``test_top_power.one_rank_starts_and_stops``, assertion in ``mdc_power_sva``
+     - 25
+   * - 44
+     - ``mdc_err_mgr_dev.sv``
+     - ``test_top_errors.retirement_by_count``
+     - 36
+   * - 45
+     - ``mdc_err_mgr_dev.sv``
+     - ``test_top_regs.every_register_after_reset``
+     - 24
+   * - 46
+     - ``mdc_refresh_raa.sv``
+     - ``test_refresh.test_directed_hammer``
+     - 4
+   * - 47
+     - ``mdc_timing.sv``
+     - ``test_timing.test_random_activate_storm``
+     - 4
+   * - 48
+     - ``mdc_refresh_raa.sv``
+     - ``test_refresh.test_random_hammer``
+     - 4
+   * - 49
+     - ``mdc_perf_latency.sv``
+     - ``test_top_counters_reset.counts_from_reset_without_clear``
+     - 28
+   * - 50
+     - ``mdc_perf_probe.sv``
+     - ``test_top_counters_reset.counts_from_reset_without_clear``, assertion in ``mdc_perf_probe_sva``
+     - 22
+   * - 51
+     - ``mdc_perf_latency.sv``
+     - ``test_top_counters_reset.counts_from_reset_without_clear``
+     - 27
+
+Two rows survive, each with a waiver:
 
 .. list-table::
    :header-rows: 1
 
    * - Row
      - Fault
-     - Status
+     - Reason
    * - 18
      - Reset value of the queue's count of issuable writes
-     - Waived: the count is rebuilt every cycle and no entry is queued in the
-       first cycle after reset
+     - The count is rebuilt every cycle and no entry is queued in the first
+       cycle after reset
    * - 25
      - Reset value of the scheduler's new-line rank register
-     - Waived: it is read only while its valid flag is set, which resets to 0
-   * - 19
-     - Rank membership of an entry in its admission cycle
-     - Survives: the one-cycle error delays an idle rank's refresh by a cycle at
-       most, which no test can see; an equivalence proof was tried and did not
-       finish
-   * - 35
-     - Error flag of a read completed by a failed replay
-     - Survives ``test_top_errors``: once ``REPLAY_STATUS.FAILED`` is set the
-       ports answer SLVERR on every beat anyway, so only a read returned in the
-       cycles around the failure could show it; no test is named for it yet
+     - It is read only while its valid flag is set, which resets to 0
+
+Row 19 holds the rank membership of an entry at 1 for every rank in its
+admission cycle, so each admission to one rank makes the other rank look busy
+for a cycle. It is caught by
+``test_top_power.idle_rank_sleeps_beside_steady_traffic``. With steady
+admissions to rank 0, the idle count of rank 1 is cleared every few cycles and
+never reaches ``SR_IDLE``, so rank 1 enters no self-refresh. Rows 49 to 51 are
+caught by ``test_top_counters_reset.counts_from_reset_without_clear``, which
+takes a snapshot with no ``CLEAR`` after reset and compares every counter with
+the monitors.
+
+Row 35 set the error flag of a read completed by a failed replay. That flag
+could not be seen in any response. A read is aborted only once
+``REPLAY_STATUS.FAILED`` is set, and it reaches its port at least two cycles
+later, when the port already answers SLVERR with zero data on every beat after
+the one it was presenting. Before its removal the row was caught only by the
+error manager's checker (``a_return_good_is_decoded``). The port is now the one
+place that decides these responses, so the assignment was removed from the
+error manager's action table and the row left the table because its line is
+gone.
+
+CI time
+~~~~~~~
+
+The whole CI command was not run for this table. Each of its make jobs was
+timed on its own instead. A test case takes its time from the last full CI
+run, which took 19 min 54 s on a loaded machine, or, for a case added since,
+from its latest run on the same shared machine. The planted-fault rows take
+theirs from the runs above. Laid out on 8 cores in the order in which make
+starts them, the 106 jobs take about 9,900 core-seconds and end after
+22 minutes. Because the pieces were timed on a loaded machine, this is an upper
+estimate. ``.ci/run`` prints the time of the test command when it ends.
+
+To keep the pool busy to the end, ``make test`` starts the longest jobs first
+(``LONG_FIRST`` in the Makefile), and the longest modules run as parts. Each
+case named in ``SPLIT_<module>`` is a make job of its own
+(``make part-<module>.<case>``), and one more job runs every other case of the
+module, so a case added later still runs. ``make formal`` runs each proof as
+its own job. The longest jobs are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Make target
+     - Time (s)
+   * - Tiled fetch, all-bank and same-bank refresh
+     - ``make perf-tile``
+     - 890
+   * - Random reads and writes, both refresh modes
+     - ``make perf-random``
+     - 783
+   * - Scrub walk with ``SCRUB_ROWS.LAST`` lowered
+     - ``make top-test_top_scrub_rows``
+     - 658
+   * - Same-bank refresh under tiled and random traffic
+     - ``make part-test_top_refresh_sb.same_bank_under_tiled_and_random_traffic``
+     - 367
+   * - ALERT to replay at four settings
+     - ``make perf-alert``
+     - 362
+   * - Replay module, the cases not split out
+     - ``make part-test_top_replay.rest``
+     - 320
+   * - Proof of the write data buffer
+     - ``make formal-mdc_wdb``
+     - 306
+
+``make perf-tile`` and ``make perf-random`` each measure two 20,000-cycle
+windows in one simulation and set the length of the run. The proof of the
+write data buffer starts only after every test has started, and it ends last.
+
+Each simulation takes about 18 s before its first case starts and after its
+last one ends. About 9 s of that is the import of the testbench, most of it
+the construction of the Reed-Solomon reference in ``dv/mdc_tb/ecc.py``, and
+about 2 s is the build of the design. Over the 100 or so simulations of CI this
+comes to about 1,800 core-seconds.
 
 Coverage
 --------

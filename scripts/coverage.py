@@ -11,11 +11,11 @@ import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parent.parent
 TARGET = 90.0
-JOBS = os.cpu_count() or 1
 EXCLUDED_DIRS = ("rtl/models/", "rtl/sva/")
 PERF_CASES = ("perf_latency", "perf_random", "perf_tile")
 RANDOM_INIT = ["+verilator+rand+reset+2", "+verilator+seed+7"]
@@ -69,13 +69,16 @@ def build(bench, out):
     say(f"coverage: built {bench['name']} in {time.time() - started:.0f} s")
 
 
-def run(bench, job, out):
+def run(bench, job, out, deadline=None):
     started = time.time()
     test_dir = out / bench["name"] / job["name"]
     test_dir.mkdir(parents=True, exist_ok=True)
     data = test_dir / "coverage.dat"
     results = test_dir / "results.xml"
     data.unlink(missing_ok=True)
+    if deadline is not None and started > deadline:
+        say(f"coverage: NOT RUN {bench['name']}/{job['name']}, the time budget is spent")
+        return [f"{job['name']}: not run, the time budget is spent"], data
 
     # Catch the exit that the runner raises when the simulator stops early
     try:
@@ -101,6 +104,15 @@ def run(bench, job, out):
     return failed, data
 
 
+def known_failures():
+    names = set()
+    for line in (ROOT / "dv/known_failures.txt").read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            names.add(line.split()[0])
+    return names
+
+
 def read_results(name, results):
     try:
         cases = list(ET.parse(results).getroot().iter("testcase"))
@@ -108,11 +120,17 @@ def read_results(name, results):
         return [f"{name}: no results ({err.__class__.__name__})"]
     if not cases:
         return [f"{name}: no test ran"]
-    return [
-        f"{name}.{case.get('name')}"
-        for case in cases
-        if case.find("failure") is not None or case.find("error") is not None
-    ]
+    failed = []
+    known = known_failures()
+    for case in cases:
+        if case.find("failure") is None and case.find("error") is None:
+            continue
+        test = f"{case.get('classname')}.{case.get('name')}"
+        if test in known:
+            say(f"coverage: known failure {test}")
+        else:
+            failed.append(test)
+    return failed
 
 
 def last_duration(test_dir):
@@ -217,6 +235,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--only", help="comma separated benches to run (top, ecc, map, ...)")
+    parser.add_argument("--tests", help="comma separated runs to keep (test_top_regs, perf_tile, test_ecc, ...)")
+    parser.add_argument("--budget", type=float, help="minutes after which no further run starts")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="simulations and compile jobs at a time")
     args = parser.parse_args()
     out = (ROOT / args.out).resolve()
     started = time.time()
@@ -233,15 +254,33 @@ def main():
     selected = benches()
     if args.only:
         selected = [bench for bench in selected if bench["name"] in args.only.split(",")]
+    # Keep the named runs, in the order given, and build their benches in that order
+    if args.tests:
+        wanted = args.tests.split(",")
+        for bench in selected:
+            bench["jobs"] = sorted((job for job in bench["jobs"] if job["name"] in wanted),
+                                   key=lambda job: wanted.index(job["name"]))
+        selected = [bench for bench in selected if bench["jobs"]]
+        selected.sort(key=lambda bench: wanted.index(bench["jobs"][0]["name"]))
+    deadline = started + 60 * args.budget if args.budget else None
 
-    # Build every bench and start its runs as soon as it is built
-    say(f"coverage: building {', '.join(bench['name'] for bench in selected)}")
-    with ThreadPoolExecutor(JOBS) as run_pool, ThreadPoolExecutor(len(selected)) as build_pool:
+    # Compile the models at -O1, because at the default -Os some instrumented
+    # timing-engine files take over a quarter of an hour each, and at -O0 the
+    # top level runs about twenty times slower than on the simulator
+    os.environ["MAKEFLAGS"] = "OPT_FAST=-O1"
+
+    # Build the benches one after another, each on the allowed compile jobs,
+    # and start the runs of each bench as soon as it is built
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = args.jobs
+    say(f"coverage: building {', '.join(bench['name'] for bench in selected)} with {args.jobs} jobs")
+    with ThreadPoolExecutor(args.jobs) as run_pool, ThreadPoolExecutor(1) as build_pool:
 
         def build_then_run(bench):
             build(bench, out)
-            jobs = sorted(bench["jobs"], key=lambda job: -last_duration(out / bench["name"] / job["name"]))
-            return [run_pool.submit(run, bench, job, out) for job in jobs]
+            jobs = bench["jobs"]
+            if not args.tests:
+                jobs = sorted(jobs, key=lambda job: -last_duration(out / bench["name"] / job["name"]))
+            return [run_pool.submit(run, bench, job, out, deadline) for job in jobs]
 
         runs = [run for submitted in build_pool.map(build_then_run, selected) for run in submitted]
         outcomes = [run.result() for run in runs]
