@@ -371,14 +371,14 @@ the copies.
      - 27,896
    * - Scheduler (``mdc_sched``)
      - 64-entry queue
-     - 51,060
+     - 47,966
      - 32-entry queue (``QDEPTH`` 32, ``QIDX_W`` 5)
-     - 19,700
+     - 19,868
    * - AXI4 port front end (``mdc_axi_port``)
      - 8 write staging lines
-     - 48,742
+     - 48,336
      - 4 lines (``WBUF_DEPTH`` 4)
-     - 37,777
+     - 38,069
 
 The reduced queue and scheduler have shallower pick and summary trees than the
 full-size ones, so their layout slack is larger than the full size would have.
@@ -425,37 +425,37 @@ covers synthesis, layout and the GDS merge.
      - 863 / 10
      - 0
      - 0
-     - 1:47
+     - 2:19
    * - Power-down and self-refresh (``mdc_power``)
-     - 698
-     - 1,163
-     - 121
+     - 719
+     - 1,187
+     - 124
      - 50 %
-     - 413 / 53
-     - 761 / 10
+     - 267 / 54
+     - 400 / 10
      - 0
      - 0
-     - 1:55
+     - 2:22
    * - Patrol scrubber (``mdc_scrub``)
-     - 1,060
-     - 1,189
-     - 90
-     - 33 %
-     - 103 / 58
-     - 330 / 11
+     - 1,147
+     - 1,294
+     - 102
+     - 34 %
+     - 111 / 53
+     - 339 / 10
      - 0
      - 0
-     - 1:59
+     - 2:18
    * - Admission arbiter (``mdc_admit``)
-     - 3,739
-     - 11,216
-     - 1,164
-     - 77 %
-     - 57 / 77
-     - 297 / 13
+     - 4,009
+     - 11,693
+     - 1,186
+     - 74 %
+     - 55 / 72
+     - 297 / 16
      - 0
      - 0
-     - 2:31
+     - 2:41
    * - Address mapper (``mdc_addr_map``)
      - 8,615
      - 16,149
@@ -465,67 +465,67 @@ covers synthesis, layout and the GDS merge.
      - 389 / 9
      - 0
      - 0
-     - 3:16
+     - 3:34
    * - Initialization sequencer (``mdc_init_seq``)
-     - 9,258
-     - 12,425
-     - 1,628
+     - 9,421
+     - 12,497
+     - 1,640
      - 42 %
-     - 68 / 69
-     - 300 / 10
+     - 63 / 70
+     - 287 / 9
      - 0
      - 0
-     - 2:36
+     - 3:03
    * - Registers (``mdc_regs``)
-     - 13,088
-     - 17,989
-     - 2,233
+     - 13,256
+     - 18,502
+     - 2,268
      - 43 %
-     - 125 / 66
-     - 326 / 8
+     - 139 / 66
+     - 342 / 10
      - 0
      - 0
-     - 3:08
+     - 3:18
    * - Command replay (``mdc_replay``)
-     - 18,247
-     - 26,632
-     - 3,358
+     - 18,249
+     - 26,758
+     - 3,364
      - 44 %
-     - 89 / 68
-     - 331 / 10
+     - 50 / 66
+     - 312 / 10
      - 0
      - 0
-     - 3:22
+     - 3:34
    * - Refresh and row-hammer manager (``mdc_refresh``)
-     - 19,040
-     - 24,070
-     - 2,998
-     - 41 %
-     - 21 / 65
-     - 578 / 9
+     - 17,425
+     - 21,449
+     - 2,880
+     - 40 %
+     - 42 / 62
+     - 580 / 9
      - 0
      - 0
-     - 2:43
+     - 3:25
    * - Error manager (``mdc_err_mgr``)
-     - 26,054
-     - 38,460
-     - 4,902
+     - 26,309
+     - 38,511
+     - 4,914
      - 45 %
-     - 39 / 65
-     - 292 / 10
+     - 70 / 66
+     - 296 / 10
      - 0
      - 0
-     - 3:19
+     - 4:19
    * - DFI data path and ECC (``mdc_dfi_subch``)
-     - 28,107
-     - 45,358
-     - 5,527
+     - 28,194
+     - 46,005
+     - 5,590
      - 48 %
-     - 112 / 62
-     - 335 / 8
+     - 90 / 63
+     - 320 / 8
      - 0
      - 0
-     - 3:39
+     - 5:34
    * - Timing engine (``mdc_timing``)
      - 30,825
      - 38,261
@@ -535,17 +535,17 @@ covers synthesis, layout and the GDS merge.
      - 604 / 10
      - 0
      - 0
-     - 3:51
+     - 6:37
    * - Performance counters (``mdc_perf``)
-     - 34,386
-     - 47,473
-     - 6,122
-     - 43 %
-     - 17 / 64
-     - 290 / 7
+     - 34,693
+     - 48,146
+     - 6,184
+     - 44 %
+     - 26 / 66
+     - 297 / 9
      - 0
      - 0
-     - 4:05
+     - 7:28
    * - Write data buffer (``mdc_wdb``)
      - 36,045
      - 80,264 and 2 RAM macros
@@ -555,17 +555,17 @@ covers synthesis, layout and the GDS merge.
      - 317 / 10
      - 0
      - 0
-     - 6:03
+     - 11:07
    * - Scheduler (``mdc_sched``), 32-entry queue
-     - 19,700
-     - 34,667
-     - 3,854
-     - 53 %
-     - 16 / 71
-     - 363 / 12
+     - 19,868
+     - 34,049
+     - 3,750
+     - 52 %
+     - -1 / 56
+     - 402 / 4
      - 0
      - 0
-     - 7:16
+     - 12:34
    * - Transaction queue (``mdc_txq``), 16 entries
      - 27,896
      - 39,796
@@ -575,23 +575,34 @@ covers synthesis, layout and the GDS merge.
      - 299 / 10
      - 0
      - 0
-     - 4:52
+     - 6:57
    * - AXI4 port front end (``mdc_axi_port``), 4 write lines
-     - 37,777
-     - 79,777 and 4 RAM macros
-     - 15,243
+     - 38,069
+     - 80,495 and 4 RAM macros
+     - 15,297
      - 46 %
-     - 22 / 20
-     - 288 / 8
+     - 0.4 / 20
+     - 289 / -14
      - 0
      - 0
-     - 8:20
+     - 10:43
 
-Every unit meets. Hold buffers take four units past 40,000 cells after
-layout, and these still route cleanly. The least setup slack is at the slow corner, in the
-scheduler (16 ps) and the performance counters (17 ps). The whole run took 37
-minutes, two units at a time on three cores each, and no step used more than
-1 GB.
+Fifteen of the seventeen units meet. Two miss, and both met on the tree
+before their latest RTL changes, where the scheduler had 16 ps of setup slack
+and the port 22 ps of setup and 8 ps of hold slack:
+
+* The scheduler misses setup at the slow corner by 1.4 ps, on the path from
+  its queue input ``merge_free``, which the constraints give 550 ps of input
+  delay, into its column bank register (``col_banks_q``).
+* The AXI4 port misses hold at the fast corner by 14 ps, from the read-return
+  input ``rdret1.data`` into the skid register of its reorder buffer
+  (``u_rob.skid_data_q``). The same inputs also arrive late, so the hold
+  buffers that the path needs would break setup, which is met by only 0.4 ps.
+
+The misses are left open, because their fix belongs in the RTL of the two
+units. Hold buffers take four units past 40,000 cells after layout, and these
+still route cleanly. The whole run took 51 minutes on the shared machine, two
+units at a time on three cores each, and no step used more than 1.5 GB.
 
 Most of the cells that layout adds are hold buffers on the inputs that reach
 registers. An input may change 30 ps after the clock edge, but it must not
