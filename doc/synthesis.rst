@@ -596,8 +596,9 @@ and the port 22 ps of setup and 8 ps of hold slack:
   delay, into its column bank register (``col_banks_q``).
 * The AXI4 port misses hold at the fast corner by 14 ps, from the read-return
   input ``rdret1.data`` into the skid register of its reorder buffer
-  (``u_rob.skid_data_q``). The same inputs also arrive late, so the hold
-  buffers that the path needs would break setup, which is met by only 0.4 ps.
+  (``u_rob.skid_data_q``). Hold repair gave up buffers on some paths because
+  they cost setup, and the port's setup slack at the slow corner is only
+  0.4 ps (from ``rst_n`` into the reorder buffer's ``hold_q``).
 
 The misses are left open, because their fix belongs in the RTL of the two
 units. Hold buffers take four units past 40,000 cells after layout, and these
