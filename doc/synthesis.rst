@@ -128,7 +128,8 @@ manager, worst first, are these:
 * the DFI read-data valid input into the read-capture slot
 * the APB address input into the register block's decode registers
 
-Place and route has not been run, so the estimate is the only figure.
+The whole block is not placed and routed, so for it the estimate is the only
+figure. Its units are laid out one by one, as described under Layout.
 
 Area
 ----
@@ -298,3 +299,319 @@ Three findings in the queue and the write data buffer are left to those units:
 * The 64 byte masks of the write data buffer (64 by 64 flops and a 64-way read
   select) fit the PDK's 64x64 one-read one-write register-file macro, which
   the RAM wrapper does not map yet.
+
+Layout
+------
+
+The block is placed and routed unit by unit, because the whole design, at
+about 880,000 cells, is far past the 40,000 cells up to which a block is laid
+out whole.
+``make pnr`` synthesizes each unit with its own module as the top, places and
+routes it in the stock OpenROAD flow for ASAP7, and times it after extraction at
+the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C). The
+tools are listed in ``tools/README.rst``.
+
+Every unit uses the same layout settings, ``pnr/config.mk``, and the same
+constraints, ``pnr/mdc_unit.sdc``. The constraints are those of
+``syn/mdc_top.sdc``: the 1,666 ps clock with 40 ps of uncertainty, and on every
+data port a maximum delay of 550 ps and a minimum delay of 30 ps, so a unit's
+ports are budgeted as if they were the block's own. A unit passes when every
+net is routed, the router reports no violation, and no setup or hold slack is
+negative at either corner.
+
+Running the layout
+~~~~~~~~~~~~~~~~~~
+
+``make pnr`` runs the units listed in ``pnr/units.txt`` two at a time, smallest
+first, on three cores each, and then prints a table of the figures with a
+verdict per unit. It fails when a unit misses or does not finish. You can run
+one unit with ``make pnr-UNIT`` (for example ``make pnr-admit``). Each unit
+leaves its results in ``build/pnr/UNIT``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``6_final.v``
+     - Routed netlist, without fillers and taps
+   * - ``6_final.def``
+     - Routed layout
+   * - ``top``, ``files.f``
+     - Top module and RTL file list that the unit was built from
+   * - ``summary.txt``
+     - Figures of the table below
+   * - ``flow.log``, ``flow/``
+     - Logs, reports and the GDS of the flow
+
+A rerun deletes the unit's earlier results.
+
+Units and reduced sizes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The units are the modules that ``mdc_top`` and ``mdc_subch`` instantiate, each
+laid out once for all of its instances. The limit of 40,000 cells applies to
+the cells after synthesis. Three units are over it at full size and are laid
+out at a reduced size. ``pnr/prepare.sh`` changes the localparams that
+``pnr/units.txt`` names in copies of their files, and the unit is built from
+the copies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Full size
+     - Cells at full size
+     - Reduced size
+     - Cells reduced
+   * - Transaction queue (``mdc_txq``)
+     - 64 entries
+     - 106,521
+     - 16 entries (``QDEPTH`` 16, ``QIDX_W`` 4)
+     - 27,896
+   * - Scheduler (``mdc_sched``)
+     - 64-entry queue
+     - 47,966
+     - 32-entry queue (``QDEPTH`` 32, ``QIDX_W`` 5)
+     - 19,868
+   * - AXI4 port front end (``mdc_axi_port``)
+     - 8 write staging lines
+     - 48,336
+     - 4 lines (``WBUF_DEPTH`` 4)
+     - 38,069
+
+The reduced queue and scheduler have shallower pick and summary trees than the
+full-size ones, so their layout slack is larger than the full size would have.
+For the full size, the synthesis estimate of ``make synth`` is the only
+figure. The submodules of the scheduler are not laid out apart at full size.
+Its row and column pickers are parts of one pipeline stage whose paths cross
+their ports, so the unit constraints would take 1,100 ps of port delay out of
+paths that are one register stage long in the scheduler, and synthesis of each
+picker alone misses the clock by about 350 ps.
+
+Three parts are not laid out on their own. The glue of ``mdc_top`` (about
+8,500 cells) and of ``mdc_subch`` (about 1,300 cells per instance) has no
+module of its own, and the reset synchronizer is two registers.
+
+Results
+~~~~~~~
+
+The cells after synthesis are those of the unit synthesized alone against
+``pnr/mdc_unit.sdc``. The cells after layout count every placed cell but fillers
+and taps, with port, clock-tree and repair buffers, and the area and
+utilization are taken over the same cells, RAM macros included, and the core.
+The slacks are the worst setup and hold slack in picoseconds. The run time
+covers synthesis, layout and the GDS merge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Cells after layout
+     - Area (um\ :sup:`2`)
+     - Utilization
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Router violations
+     - Unrouted nets
+     - Run time (min:s)
+   * - Performance counter probes (``mdc_perf_probe``)
+     - 427
+     - 572
+     - 69
+     - 44 %
+     - 618 / 46
+     - 863 / 10
+     - 0
+     - 0
+     - 2:19
+   * - Power-down and self-refresh (``mdc_power``)
+     - 719
+     - 1,187
+     - 124
+     - 50 %
+     - 267 / 54
+     - 400 / 10
+     - 0
+     - 0
+     - 2:22
+   * - Patrol scrubber (``mdc_scrub``)
+     - 1,147
+     - 1,294
+     - 102
+     - 34 %
+     - 111 / 53
+     - 339 / 10
+     - 0
+     - 0
+     - 2:18
+   * - Admission arbiter (``mdc_admit``)
+     - 4,009
+     - 11,693
+     - 1,186
+     - 74 %
+     - 55 / 72
+     - 297 / 16
+     - 0
+     - 0
+     - 2:41
+   * - Address mapper (``mdc_addr_map``)
+     - 8,615
+     - 16,149
+     - 1,877
+     - 52 %
+     - 60 / 65
+     - 389 / 9
+     - 0
+     - 0
+     - 3:34
+   * - Initialization sequencer (``mdc_init_seq``)
+     - 9,421
+     - 12,497
+     - 1,640
+     - 42 %
+     - 63 / 70
+     - 287 / 9
+     - 0
+     - 0
+     - 3:03
+   * - Registers (``mdc_regs``)
+     - 13,256
+     - 18,502
+     - 2,268
+     - 43 %
+     - 139 / 66
+     - 342 / 10
+     - 0
+     - 0
+     - 3:18
+   * - Command replay (``mdc_replay``)
+     - 18,249
+     - 26,758
+     - 3,364
+     - 44 %
+     - 50 / 66
+     - 312 / 10
+     - 0
+     - 0
+     - 3:34
+   * - Refresh and row-hammer manager (``mdc_refresh``)
+     - 17,425
+     - 21,449
+     - 2,880
+     - 40 %
+     - 42 / 62
+     - 580 / 9
+     - 0
+     - 0
+     - 3:25
+   * - Error manager (``mdc_err_mgr``)
+     - 26,309
+     - 38,511
+     - 4,914
+     - 45 %
+     - 70 / 66
+     - 296 / 10
+     - 0
+     - 0
+     - 4:19
+   * - DFI data path and ECC (``mdc_dfi_subch``)
+     - 28,194
+     - 46,005
+     - 5,590
+     - 48 %
+     - 90 / 63
+     - 320 / 8
+     - 0
+     - 0
+     - 5:34
+   * - Timing engine (``mdc_timing``)
+     - 30,825
+     - 38,261
+     - 4,577
+     - 41 %
+     - 98 / 68
+     - 604 / 10
+     - 0
+     - 0
+     - 6:37
+   * - Performance counters (``mdc_perf``)
+     - 34,693
+     - 48,146
+     - 6,184
+     - 44 %
+     - 26 / 66
+     - 297 / 9
+     - 0
+     - 0
+     - 7:28
+   * - Write data buffer (``mdc_wdb``)
+     - 36,045
+     - 80,264 and 2 RAM macros
+     - 12,252
+     - 51 %
+     - 90 / 55
+     - 317 / 10
+     - 0
+     - 0
+     - 11:07
+   * - Scheduler (``mdc_sched``), 32-entry queue
+     - 19,868
+     - 34,049
+     - 3,750
+     - 52 %
+     - -1 / 56
+     - 402 / 4
+     - 0
+     - 0
+     - 12:34
+   * - Transaction queue (``mdc_txq``), 16 entries
+     - 27,896
+     - 39,796
+     - 4,603
+     - 45 %
+     - 34 / 20
+     - 299 / 10
+     - 0
+     - 0
+     - 6:57
+   * - AXI4 port front end (``mdc_axi_port``), 4 write lines
+     - 38,069
+     - 80,495 and 4 RAM macros
+     - 15,297
+     - 46 %
+     - 0.4 / 20
+     - 289 / -14
+     - 0
+     - 0
+     - 10:43
+
+Fifteen of the seventeen units meet. Two miss, and both met on the tree
+before their latest RTL changes, where the scheduler had 16 ps of setup slack
+and the port 22 ps of setup and 8 ps of hold slack:
+
+* The scheduler misses setup at the slow corner by 1.4 ps, on the path from
+  its queue input ``merge_free``, which the constraints give 550 ps of input
+  delay, into its column bank register (``col_banks_q``).
+* The AXI4 port misses hold at the fast corner by 14 ps, from the read-return
+  input ``rdret1.data`` into the skid register of its reorder buffer
+  (``u_rob.skid_data_q``). Hold repair gave up buffers on some paths because
+  they cost setup, and the port's setup slack at the slow corner is only
+  0.4 ps (from ``rst_n`` into the reorder buffer's ``hold_q``).
+
+The misses are left open, because their fix belongs in the RTL of the two
+units. Hold buffers take four units past 40,000 cells after layout, and these
+still route cleanly. The whole run took 51 minutes on the shared machine, two
+units at a time on three cores each, and no step used more than 1.5 GB.
+
+Most of the cells that layout adds are hold buffers on the inputs that reach
+registers. An input may change 30 ps after the clock edge, but it must not
+reach the register until the clock, delayed by the clock tree, and the 40 ps of
+uncertainty have passed, so at the fast corner every such input needs a buffer
+chain. The flow's hold repair stops at a
+share of the design's cells, so ``pnr/hold.tcl`` repeats it without that limit
+after the clock tree is built. Hold is repaired 10 ps past zero
+(``HOLD_SLACK_MARGIN``), because the routed wires take back a few picoseconds.
+Inside the block most of these inputs come from registers on the same clock
+tree, so these buffers overstate what the whole block needs.
