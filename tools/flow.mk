@@ -6,3 +6,7 @@ FLOW_HOME ?= /opt/orfs/flow
 SYNTH_CMD := tools/synth.sh
 RANDOM_INIT_OPTS := --two-state=random:7 --two-state-module mdc_top
 SYNTH_UNITS_CMD := SYNTH_UNITS=1 tools/synth.sh
+
+# Gate level
+EQUIV_CMD := tools/equiv.sh
+GATE_SIM_CMD := tools/gate_sim.sh

@@ -1,0 +1,138 @@
+#!/usr/bin/env bash
+# Equivalence of a unit netlist and its RTL
+# usage: tools/equiv.sh --top T --out DIR [--files LIST] [--netlist FILE] [--param NAME=VALUE].. [--box MODULE]..
+# Without --netlist the unit is synthesized here first. LIST is rtl/mdc.f unless given, with paths from
+# the project root. EQUIV_WALL_S and EQUIV_THREADS set the budget.
+set -euo pipefail
+root=$(cd "$(dirname "$0")/.." && pwd)
+platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
+lib_dir=$platform/lib/NLDM
+wall=${EQUIV_WALL_S:-1800}
+threads=${EQUIV_THREADS:-2}
+top=
+out=
+netlist=
+files=rtl/mdc.f
+params=()
+boxes=()
+while [[ $# -gt 0 ]]; do
+  case $1 in
+    --top) top=$2; shift 2 ;;
+    --out) out=$2; shift 2 ;;
+    --netlist) netlist=$2; shift 2 ;;
+    --files) files=$2; shift 2 ;;
+    --param) params+=(-G "$2"); shift 2 ;;
+    --box) boxes+=(--blackbox "$2"); shift 2 ;;
+    *) echo "equiv: unknown option $1" >&2; exit 5 ;;
+  esac
+done
+if [[ -z $top || -z $out ]]; then
+  echo "equiv: --top and --out are required" >&2
+  exit 5
+fi
+
+if [[ -n $netlist ]]; then
+  netlist=$(realpath -m "$netlist")
+fi
+
+# Gather the inputs one folder below the run folder, which the checker needs
+rm -rf "$out"
+mkdir -p "$out/in"
+out=$(cd "$out" && pwd -P)
+result=$out/result.txt
+name=$(basename "$out")
+
+cell_libs=()
+for cell_lib in SEQ_RVT_SS_nldm_220123.lib AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz; do
+  cell_libs+=("$lib_dir/asap7sc7p5t_$cell_lib")
+done
+lib_flags=()
+for lib in "${cell_libs[@]}"; do
+  lib_flags+=(--lib "$lib")
+done
+lib_flags+=(--lib "$lib_dir/fakeram7_64x256.lib")
+
+sources=(-f "$files" --blackbox fakeram7_64x256 "$platform/verilog/fakeram7_64x256.sv" "${boxes[@]}")
+by_params=()
+if [[ ${#boxes[@]} -gt 0 ]]; then
+  by_params=(--boxes-by-parameters)
+fi
+
+fail() {
+  echo "$name $top FAIL $1" > "$result"
+  echo "equiv: $name FAIL: $1"
+  exit 1
+}
+
+cd "$root"
+
+# Synthesize the unit with its stages, or take the given netlist
+if [[ -z $netlist ]]; then
+  echo "equiv: synthesizing $top ${params[*]}"
+  gatesyn --top "$top" "${lib_flags[@]}" --threads "$threads" --period 1666 \
+    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+    --same-polarity "${params[@]}" "${by_params[@]}" --stages "$out/in/stages" -o "$out/in/net.v" \
+    "${sources[@]}" > "$out/synth.log" 2>&1 || fail "synthesis exited non-zero, see $out/synth.log"
+  grep -E '\[FLOW-040\]' "$out/synth.log" | sed 's/^/equiv: /' || true
+else
+  echo "equiv: taking $netlist"
+  [[ -f $netlist ]] || fail "no netlist at $netlist"
+  cp "$(readlink -f "$netlist")" "$out/in/net.v"
+fi
+
+# Write the reference from the RTL at the same parameters
+echo "equiv: writing the reference of $top"
+gatesyn ref --top "$top" --lib "${cell_libs[0]}" "${params[@]}" "${by_params[@]}" \
+  --findings "$out/in/ref.findings" -o "$out/in/ref.v" "${sources[@]}" > "$out/ref.log" 2>&1 \
+  || fail "reference not written, see $out/ref.log"
+
+# Let an x of the reference take any value only where the findings name one
+golden_x=free
+kinds=$(awk '{print $1}' "$out/in/ref.findings" | sort -u | tr '\n' ' ')
+for kind in $kinds; do
+  case $kind in
+    wire | memory | module | file | box | init | timing | checks | library) ;;
+    x | undriven | full_case | parallel_case) golden_x=dont_care ;;
+    *) fail "reference finding of kind $kind, see $out/in/ref.findings" ;;
+  esac
+done
+
+# Write the job
+hints=""
+if [[ -d $out/in/stages ]]; then
+  hints="hints: ['in/stages']"
+fi
+libs_yaml=$(printf "'%s', " "${cell_libs[@]}")
+cat > "$out/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${libs_yaml%, }]
+mode: replace
+golden_x: $golden_x
+coarse_cells: true
+clock: ['clk']
+$hints
+threads: $threads
+budget_wall_s: $wall
+budget_rss_gb: 8
+report_json: report.json
+log_file: eqcheck.log
+JOB
+
+# Prove; only exit 0 passes
+echo "equiv: proving $top (golden_x $golden_x, budget ${wall} s)"
+start=$(date +%s)
+status=0
+(cd "$out" && eqcheck --config job.yaml > run.log 2>&1) || status=$?
+seconds=$(( $(date +%s) - start ))
+verdict=$(grep -m1 -o 'Verdict: .*' "$out/run.log" "$out/eqcheck.log" 2>/dev/null | head -n 1 | cut -d: -f2- || true)
+echo "equiv: exit $status after ${seconds} s:${verdict:- no verdict}"
+if [[ $status -ne 0 ]]; then
+  tail -n 20 "$out/run.log"
+  fail "exit $status after ${seconds} s"
+fi
+echo "$name $top PASS ${seconds} s golden_x=$golden_x" > "$result"
