@@ -107,3 +107,92 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# Equivalence of each synthesized unit with its RTL, outside CI. The glue of the
+# sub-channel and of the top is proved with the units inside as black boxes.
+SUBCH_PARTS := scrub admit txq sched power perf_probe timing refresh wdb dfi_subch
+TOP_PARTS := reset_sync regs err_mgr init_seq perf addr_map axi_port subch replay
+EQUIV_LEAVES := reset_sync regs err_mgr init_seq perf addr_map replay admit txq sched power perf_probe \
+	timing refresh wdb dfi_subch
+EQUIV_UNITS := $(EQUIV_LEAVES) port0 port1 port2 port3 scrub_a scrub_b subch_a subch_b top
+$(foreach unit,$(EQUIV_LEAVES),$(eval EQUIV_TOP_$(unit) := mdc_$(unit)))
+$(foreach index,0 1 2 3,$(eval EQUIV_TOP_port$(index) := mdc_axi_port) \
+	$(eval EQUIV_ARGS_port$(index) := --param PORT_INDEX=$(index)))
+EQUIV_TOP_scrub_a := mdc_scrub
+EQUIV_ARGS_scrub_a := --param SUBCH_INDEX=0
+EQUIV_TOP_scrub_b := mdc_scrub
+EQUIV_ARGS_scrub_b := --param SUBCH_INDEX=1
+EQUIV_TOP_subch_a := mdc_subch
+EQUIV_ARGS_subch_a := --param SUBCH_INDEX=0 $(addprefix --box mdc_,$(SUBCH_PARTS))
+EQUIV_TOP_subch_b := mdc_subch
+EQUIV_ARGS_subch_b := --param SUBCH_INDEX=1 $(addprefix --box mdc_,$(SUBCH_PARTS))
+EQUIV_TOP_top := mdc_top
+EQUIV_ARGS_top := $(addprefix --box mdc_,$(TOP_PARTS))
+
+EQUIV_JOBS ?= 2
+
+.PHONY: equiv equiv-summary
+equiv:
+	-$(MAKE) -k -j$(EQUIV_JOBS) $(addprefix equiv-,$(EQUIV_UNITS))
+	$(MAKE) --no-print-directory equiv-summary
+
+equiv-summary:
+	@echo "equiv: results"
+	@status=0; for unit in $(EQUIV_UNITS); do \
+	  result=$(BUILD)/equiv/$$unit/result.txt; \
+	  if [ -f $$result ]; then cat $$result; else echo "$$unit FAIL no result"; fi; \
+	  grep -q " PASS " $$result 2>/dev/null || status=1; \
+	done > $(BUILD)/equiv/summary.txt; \
+	cat $(BUILD)/equiv/summary.txt; \
+	exit $$status
+
+equiv-%:
+	@echo "equiv: $*"
+	$(EQUIV_CMD) --top $(EQUIV_TOP_$*) $(EQUIV_ARGS_$*) --out $(BUILD)/equiv/$*
+
+# Equivalence of each routed unit with its RTL at the sizes of its layout, outside CI
+PNR_DIR ?= $(BUILD)/pnr
+ROUTED_UNITS ?= $(shell awk '!/^\#/ && NF {print $$1}' pnr/units.txt 2>/dev/null)
+
+.PHONY: equiv-routed
+equiv-routed:
+	@test -n "$(ROUTED_UNITS)" || { echo "equiv: no routed units listed"; exit 1; }
+	-$(MAKE) -k -j$(EQUIV_JOBS) $(addprefix equiv-routed-,$(ROUTED_UNITS))
+	@echo "equiv: routed results"
+	@status=0; for unit in $(ROUTED_UNITS); do \
+	  result=$(BUILD)/equiv_routed/$$unit/result.txt; \
+	  if [ -f $$result ]; then cat $$result; else echo "$$unit FAIL no result"; fi; \
+	  grep -q " PASS " $$result 2>/dev/null || status=1; \
+	done > $(BUILD)/equiv_routed/summary.txt; \
+	cat $(BUILD)/equiv_routed/summary.txt; \
+	exit $$status
+
+equiv-routed-%:
+	@echo "equiv: routed $*"
+	@mkdir -p $(BUILD)/equiv_routed
+	$(EQUIV_CMD) --top "$$(cat $(PNR_DIR)/$*/top)" --files $(PNR_DIR)/$*/files.f \
+	  --netlist $(PNR_DIR)/$*/6_final.v --out $(BUILD)/equiv_routed/$*
+
+# Gate-level runs of the synthesized netlist, outside CI
+GATE_NETLIST ?= $(BUILD)/synth/mdc_top.v
+GATE_TRACE := $(CURDIR)/$(BUILD)/gates/record/trace.txt
+
+.PHONY: gates gates-record gates-xreset gates-cocotb
+gates: gates-record
+	@echo "gates: test_top_basic port trace on $(GATE_NETLIST)"
+	$(GATE_SIM_CMD) --out $(BUILD)/gates/replay --netlist $(GATE_NETLIST) --top tb_replay \
+	  --plusarg trace=$(GATE_TRACE) -f dv/gates/replay.f
+
+gates-record:
+	@echo "gates: test_top_basic on the RTL with its port trace"
+	$(SIM_RUN) mdc_top test_top_basic $(BUILD)/gates/record dv/gates/record.f +trace=$(GATE_TRACE)
+
+gates-xreset:
+	@echo "gates: leave reset from X on $(GATE_NETLIST)"
+	$(GATE_SIM_CMD) --out $(BUILD)/gates/xreset --netlist $(GATE_NETLIST) --top tb_xreset -f dv/gates/xreset.f
+
+# The cocotb test itself on the netlist; it needs more memory than the trace replay
+gates-cocotb:
+	@echo "gates: test_top_basic on $(GATE_NETLIST)"
+	$(GATE_SIM_CMD) --out $(BUILD)/gates/cocotb --netlist $(GATE_NETLIST) --top mdc_gates_top \
+	  --test test_top_basic -f dv/gates/cocotb.f

@@ -1,0 +1,3 @@
+rtl/mdc_pkg.sv
+rtl/models/fakeram7_64x256.sv
+dv/gates/mdc_gates_top.sv

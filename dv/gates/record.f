@@ -1,0 +1,3 @@
+-f rtl/mdc_sim.f
++incdir+dv/gates
+dv/gates/mdc_port_recorder.sv
