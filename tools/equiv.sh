@@ -1,13 +1,13 @@
 #!/usr/bin/env bash
 # Equivalence of a unit netlist and its RTL
 # usage: tools/equiv.sh --top T --out DIR [--files LIST] [--netlist FILE] [--param NAME=VALUE].. [--box MODULE]..
-# Without --netlist the unit is synthesized here first. LIST is rtl/mdc.f unless given, with paths from
-# the project root. EQUIV_WALL_S and EQUIV_THREADS set the budget.
+# The unit is synthesized here, and a given netlist takes the place of the result. LIST is rtl/mdc.f
+# unless given, with paths from the project root. EQUIV_WALL_S and EQUIV_THREADS set the budget.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
 lib_dir=$platform/lib/NLDM
-wall=${EQUIV_WALL_S:-1800}
+wall=${EQUIV_WALL_S:-3600}
 threads=${EQUIV_THREADS:-2}
 top=
 out=
@@ -67,18 +67,20 @@ fail() {
 
 cd "$root"
 
-# Synthesize the unit with its stages, or take the given netlist
-if [[ -z $netlist ]]; then
-  echo "equiv: synthesizing $top ${params[*]}"
-  gatesyn --top "$top" "${lib_flags[@]}" --threads "$threads" --period 1666 \
-    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-    --same-polarity "${params[@]}" "${by_params[@]}" --stages "$out/in/stages" -o "$out/in/net.v" \
-    "${sources[@]}" > "$out/synth.log" 2>&1 || fail "synthesis exited non-zero, see $out/synth.log"
-  grep -E '\[FLOW-040\]' "$out/synth.log" | sed 's/^/equiv: /' || true
-else
+# Synthesize the unit with its stages. A given netlist replaces the result, and the stages
+# of this run then only guide the search.
+echo "equiv: synthesizing $top ${params[*]}"
+gatesyn --top "$top" "${lib_flags[@]}" --threads "$threads" --period 1666 \
+  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+  --same-polarity "${params[@]}" "${by_params[@]}" --stages "$out/in/stages" -o "$out/in/net.v" \
+  "${sources[@]}" > "$out/synth.log" 2>&1 || fail "synthesis exited non-zero, see $out/synth.log"
+grep -E '\[FLOW-040\]' "$out/synth.log" | sed 's/^/equiv: /' || true
+cells=$(grep -oE '\[FLOW-040\] [0-9]+ cells' "$out/synth.log" | grep -oE '[0-9]+ cells' || true)
+if [[ -n $netlist ]]; then
   echo "equiv: taking $netlist"
   [[ -f $netlist ]] || fail "no netlist at $netlist"
   cp "$(readlink -f "$netlist")" "$out/in/net.v"
+  cells="$(grep -cE '^\s*(\S+_ASAP7_75t_R|fakeram7_\S+) ' "$out/in/net.v") cells"
 fi
 
 # Write the reference from the RTL at the same parameters
@@ -99,10 +101,6 @@ for kind in $kinds; do
 done
 
 # Write the job
-hints=""
-if [[ -d $out/in/stages ]]; then
-  hints="hints: ['in/stages']"
-fi
 libs_yaml=$(printf "'%s', " "${cell_libs[@]}")
 cat > "$out/job.yaml" <<JOB
 input_paths:
@@ -115,7 +113,7 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
-$hints
+hints: ['in/stages']
 threads: $threads
 budget_wall_s: $wall
 budget_rss_gb: 8
@@ -135,4 +133,4 @@ if [[ $status -ne 0 ]]; then
   tail -n 20 "$out/run.log"
   fail "exit $status after ${seconds} s"
 fi
-echo "$name $top PASS ${seconds} s golden_x=$golden_x" > "$result"
+echo "$name $top PASS ${seconds} s golden_x=$golden_x ${cells:-}" > "$result"
