@@ -110,9 +110,10 @@ clean:
 
 # Equivalence of each synthesized unit with its RTL, outside CI. The glue of the
 # sub-channel and of the top is proved with the units inside as black boxes.
+# The longest proofs come first, so that two jobs end close together.
 SUBCH_PARTS := scrub admit txq sched power perf_probe timing refresh wdb dfi_subch
 TOP_PARTS := reset_sync regs err_mgr init_seq perf addr_map axi_port subch replay
-EQUIV_LEAVES := reset_sync regs err_mgr init_seq perf addr_map replay admit txq sched power perf_probe \
+EQUIV_LEAVES := addr_map txq sched reset_sync regs err_mgr init_seq perf replay admit power perf_probe \
 	timing refresh wdb dfi_subch
 EQUIV_UNITS := $(EQUIV_LEAVES) port0 port1 port2 port3 scrub_a scrub_b subch_a subch_b top
 $(foreach unit,$(EQUIV_LEAVES),$(eval EQUIV_TOP_$(unit) := mdc_$(unit)))
@@ -154,11 +155,15 @@ equiv-%:
 PNR_DIR ?= $(BUILD)/pnr
 ROUTED_UNITS ?= $(shell awk '!/^\#/ && NF {print $$1}' pnr/units.txt 2>/dev/null)
 
-.PHONY: equiv-routed
+.PHONY: equiv-routed equiv-routed-summary
 equiv-routed:
 	@test -n "$(ROUTED_UNITS)" || { echo "equiv: no routed units listed"; exit 1; }
 	-$(MAKE) -k -j$(EQUIV_JOBS) $(addprefix equiv-routed-,$(ROUTED_UNITS))
+	$(MAKE) --no-print-directory equiv-routed-summary
+
+equiv-routed-summary:
 	@echo "equiv: routed results"
+	@mkdir -p $(BUILD)/equiv_routed
 	@status=0; for unit in $(ROUTED_UNITS); do \
 	  result=$(BUILD)/equiv_routed/$$unit/result.txt; \
 	  if [ -f $$result ]; then cat $$result; else echo "$$unit FAIL no result"; fi; \
