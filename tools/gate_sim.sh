@@ -34,7 +34,7 @@ fi
 mkdir -p "$out"
 list=$out/netlist.f
 printf '%s\n' "$@" "$netlist" "$cells"/*RVT*.v "$cells/empty.v" > "$list"
-echo "gates: $top on $netlist, $(grep -c . "$list") files"
+echo "gates: $top on $netlist"
 
 # Run the cocotb modules, which read their own results
 if [[ -n $tests ]]; then
