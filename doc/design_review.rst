@@ -168,32 +168,62 @@ marked open is listed with the known issues in the README.
      - Scheduling runs on ``INIT_CTRL.SKIP``. A later write of ``INIT_CTRL`` with ``START`` set and ``SKIP`` clear is accepted, clears ``SKIP`` and stops scheduling and refresh for the whole list.
      - Hang, refresh lost
      - A write that clears ``SKIP`` while ``SKIP`` and ``STATUS.RUNNING`` are 1 is refused.
-     - Fixed in the RTL; no directed test yet
+     - ``test_top_review.nr2_skip_left_only_by_reset``
    * - NR-3
      - Every change of a static register needs ``CTRL.ENABLE`` at 0, and refresh stops while it is 0, so a disable longer than the remaining postponement leaves the DRAM unrefreshed too long.
      - Silent corruption
-     - Open. Refresh should keep running, or every rank enter self-refresh, while the block is disabled after scheduling has begun.
-     - Open
+     - Clearing ``ENABLE`` after scheduling has begun brings every populated rank into self-refresh, after the forced refreshes, and ``STATUS.STOPPING`` refuses static writes until all are there. Nothing is timed with half-written registers, because the block issues no command while stopped. The interval count runs in every cycle outside self-refresh, disabled cycles included, and every rank leaves self-refresh when ``ENABLE`` is set again.
+     - ``test_top_disable`` (eight intervals disabled under load, six in power-down with a mode switch, and a stop while a bank is blocked; the longest gap between refreshes outside self-refresh is checked at the DFI); the device model's refresh check; ``dv/unit/refresh``
    * - NR-4
      - With ``RAA_DECREMENT`` at its reset value 0 and ``RAA.BLOCK`` set, refresh management never lowers a blocked counter, and the bank stays blocked.
      - Hang
-     - A decrement of 0 acts as 1.
-     - Fixed in the RTL and the refresh unit model; no directed test yet
+     - A decrement of 0 acts as 1. A directed test then showed a second loop: the activate that reached ``BLOCK`` lost its row to the rank's closing before its column command, reopened it and was closed again. A blocked bank now serves the row hits of its open row before the rank or bank index is closed.
+     - ``test_top_review.nr4_zero_decrement_all_bank`` and ``nr4_zero_decrement_same_bank`` (run against this RTL from the verification branch); ``dv/unit/refresh``
    * - NR-5
      - An initialization-list RESET entry follows an MRW whose parity fails. ``dfi_reset_n`` falls before the MRW is replayed, and a WAIT count is not said to freeze during the replay.
      - Lost or reordered command
-     - Open. The sequencer and its WAIT should freeze with the schedulers, and RESET wait for the acknowledgement of every command before it.
-     - Open
+     - The sequencer and its WAIT count stop while the schedulers are frozen. A RESET entry waits until no ALERT is being handled and ``K`` cycles have passed since the last command on the DFI, so its bound is ``K + 4`` cycles after the last appearance of the MRW before it. After a failed replay it no longer waits.
+     - ``test_top_init_alert.alert_on_mrw_before_reset_and_wait``; ``test_top_replay_power.alert_on_init_list_mrw_before_reset`` and ``alert_on_init_list_mrw_before_wait``; freeze and reset-level assertions in the sequencer checker
    * - NR-6
      - The end of the consecutive-ALERT window was given one cycle apart in two sentences, which decides between a replay and a failure at ``ALERT_LIMIT`` 2.
      - Verification blocked
      - One rule in the specification and the RTL: a new ALERT is judged against the count of the cycle after its falling edge.
      - ``test_top_replay.model_consecutive_count_clears_at_acknowledgement``; ``dv/unit/replay``
-   * - NR-7 to NR-13, NR-16 to NR-18
-     - Gaps in the specification: a re-read line corrected only at a retired device, a re-read ending a write batch, the slot order of power entry against refresh, the MANAGE request as a level or an edge, the width of the REFI field, the scrub walk bound below an interval of 2, the width of a reset pulse, an idle bank index held back by the refresh round, entry and exit bounds during a replay freeze, and lowering ``SCRUB_ROWS.LAST`` during a walk.
+   * - NR-7
+     - A re-read line that erasure decoding finds correct only at the retired device is both logged and not logged, so ``LOG_STATUS.COUNT`` and ``RETRY_GOOD`` have two readings.
      - Verification blocked
-     - Open
-     - Open
+     - The erasure exemption covers the verdict only. Such a line is logged with ``VERDICT`` 0 and ``RETRIED`` 1, with the retired device and its syndromes, and counted in ``RETRY_GOOD``, as the RTL already did.
+     - ``test_top_err_cases.reread_corrected_only_at_retired_device``
+   * - NR-8
+     - A re-read is said to end a write batch after ``BATCH_MIN`` commands, which the batching rules did not provide.
+     - Verification blocked
+     - Read and write batching now lists every way a batch ends, as the scheduler does it: a pressing read (past the age cap, waited on, a re-read or urgent) ends a write batch once the batch has run ``BATCH_MIN`` column commands.
+     - ``test_top_review.r3_lone_write_then_read`` for the write side; no directed test of a re-read inside a write batch
+   * - NR-9
+     - No slot order between power entry, exit or run-time MRW and pulled-in or forced refreshes, so the REFAB count and the cycle of PDE differ.
+     - Verification blocked
+     - The slot order puts the commands of a rank that the power unit has taken first. No refresh goes to such a rank, so an idle rank pulls in only until its idle count reaches the timer, and a refresh forced during a waiting MRW follows it.
+     - ``test_top_power_order`` (at most one refresh between an idle rank's last request and its PDE, with ``PULLIN_MAX`` 4); ``test_top_power``
+   * - NR-10
+     - Whether a counter that stays at or above ``MANAGE`` after one RFM requests another.
+     - Verification blocked
+     - Both thresholds are levels, so refresh management repeats until every counter is below ``MANAGE``.
+     - ``dv/unit/refresh`` (``test_directed_hammer``, ``test_random_hammer``)
+   * - NR-11
+     - ``T_REFI`` at reset (2,340 cycles) does not fit the 10-bit converted field that is clamped to 1023.
+     - Verification blocked, target at risk
+     - The refresh interval has a 14-bit field and is never clamped, as the RTL always had it.
+     - ``make perf-tile``; ``test_top_power.refresh_due_in_power_down``
+   * - NR-12
+     - The walk bound cannot hold below an interval of 2, and a promoted scrubber has no order against port lines past the age cap.
+     - Verification blocked
+     - The bound is ``n * max(INTERVAL, 2) + 64`` cycles without port traffic and with refresh off. The first admission class is served oldest first, a scrub line aged from the cycle its credit offered it, and the arbiter keeps the age order in a register so that the compare stays off the grant path.
+     - ``test_top_scrub_rows.walk_bound_and_last_row_lowered`` (an interval of 1); ``test_top_scrub_rate.scrub_rate_at_interval_zero_to_two``; ``test_top_scrub_rate.promoted_scrubber_beside_aged_port_lines``, which checks progress on both sides but not the order; oldest-first assertions in the admission checker
+   * - NR-13
+     - The width of a reset pulse made with RESET, WAIT, RESET has no lower bound.
+     - Verification blocked
+     - A WAIT of ``n`` right after a RESET entry holds the next entry of any kind, RESET included, for ``n`` cycles after ``dfi_reset_n`` changes, as the RTL already did.
+     - ``test_top_init_alert`` (a 600-cycle pulse); ``test_top_init.bring_up_list``
    * - NR-14
      - The activation limiter's sub-window timer kept running during a replay freeze, so replayed activates could fall into a later sub-window than their originals.
      - Hammer limit exceeded
@@ -202,5 +232,21 @@ marked open is listed with the known issues in the README.
    * - NR-15
      - No distance is given from REFSB or RFMSB to PDE, SRE or MRW of the rank.
      - Protocol violation
-     - Open
-     - Open
+     - The timing table has the rows REFSB to PDE, SRE or MRW (``T_RFCSB``) and RFMSB to them (``T_RFMSB``). The timing engine already held these commands through its refresh-ready counter, and the issue-point checker now checks the rows too.
+     - ``dv/unit/timing`` (``test_directed_same_bank_to_power``, ``test_random_illegal``)
+   * - NR-16
+     - An idle bank index that owes a refresh is held back by the round, against "as soon as".
+     - Verification blocked
+     - "As soon as" is qualified by the round, and the hold-back of up to ``POSTPONE_MAX - 1`` intervals is stated.
+     - ``test_top_refresh_sb``; ``dv/unit/refresh``
+   * - NR-17
+     - The 4-cycle exit and 8-cycle entry bounds do not allow for the replay freeze.
+     - Verification blocked
+     - The bounds and "as soon as" count only cycles outside cycles ``A + 1`` to ``A + 3 + S``, in which the power unit issues nothing. The unit now also waits in cycle ``A + 1``, because a command it passed on then waited in the frozen scheduler while the unit counted it as issued. Working this through also showed that an entry waiting up to ``T_RFC`` held back an exit of the other rank. Such an entry or a waiting MRW now steps aside for the exit, and each bound grows by at most 10 cycles per command issued to the other rank first.
+     - ``test_top_power`` (both ranks woken for refresh at once); ``test_top_power_order``; no directed test of a replay during a wake-up
+   * - NR-18
+     - Lowering ``SCRUB_ROWS.LAST`` below the row in progress has no defined outcome.
+     - Verification blocked
+     - The next scrub line admitted ends the walk, counts in ``SCRUB_WALKS`` and is followed by row 0.
+     - ``test_top_scrub_rows.walk_bound_and_last_row_lowered``; restart assertion in the scrubber checker
+

@@ -377,3 +377,109 @@ async def idle_rank_sleeps_beside_steady_traffic(dut):
             env.scoreboard.error(f"sub-channel {subch}: idle rank 1 left self-refresh with no request for it")
     await env.drain()
     env.finish()
+
+
+@cocotb.test()
+async def same_bank_refresh_then_power_down_and_mrw(dut):
+    """PDE, SRE and a run-time MRW right behind REFSB and RFMSB keep the same-bank refresh time."""
+    env = Env(dut, "sb_then_pde")
+    regmap = env.regmap
+    await env.bring_up(registers={
+        "REFRESH": regmap.pack("REFRESH", SAME_BANK=1, PULLIN_MAX=4),
+        "T_REFI": 1600,
+        "RAA": regmap.pack("RAA", MANAGE=4, BLOCK=12),
+        "RAA_DECREMENT": regmap.pack("RAA_DECREMENT", VALUE=4),
+        "PD_IDLE": 4,
+    })
+    log = CommandLog(env)
+    timing = env.phy.dimm.timing
+    rng = random.Random(406)
+
+    # Activate one bank four times, then leave the rank idle so that RFMSB and PDE follow each other
+    for round_index in range(3):
+        for row in range(4):
+            address = line_address(subch=0, rank=0, bg=1, bank=2, row=16 * round_index + row, col=rng.randrange(128))
+            await env.read(0, address, LINE, arid=1)
+        await env.cycles(300)
+
+    # A run-time MRW written as soon as a REFSB appears
+    for number in range(3):
+        seen = len(log.entries)
+        for _ in range(2000):
+            if any(c.kind == Cmd.REFSB and s == 1 for s, _, c in log.entries[seen:]):
+                break
+            await env.cycles(1)
+        else:
+            env.scoreboard.error("no REFSB within 2000 cycles")
+        await env.write_reg("MRW_CMD", regmap.pack("MRW_CMD", ADDR=0x0D, DATA=number, RANKS=3, SUBCH=3))
+        await env.poll_field("MRW_STATUS", "BUSY", 0)
+    await env.write_reg("SR_IDLE", 40)
+    await env.cycles(1200)
+
+    # Report the distances seen; the device model holds every one to tRFCSB or tRFMSB
+    for kind, gap in ((Cmd.REFSB, timing.RFCSB), (Cmd.RFMSB, timing.RFMSB)):
+        distances = []
+        for subch, t, command in log.select((kind,)):
+            following = log.select((Cmd.PDE, Cmd.SRE, Cmd.MRW), subch, command.rank, since=t + 1, until=t + 2 * gap)
+            distances.extend((c.kind.name, following_t - t) for _, following_t, c in following[:1])
+        env.log.info("%s followed within %d tCK by %s", kind.name, 2 * gap, sorted(distances))
+        if not distances:
+            env.scoreboard.error(f"no PDE, SRE or MRW came within {2 * gap} tCK of a {kind.name}, so the case "
+                                 f"was not reached")
+    await env.write_reg("SR_IDLE", 0)
+    await env.write_reg("PD_IDLE", 0)
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def idle_rank_pulls_in_only_before_power_down(dut):
+    """An idle rank pulls refreshes in only until its idle count reaches PD_IDLE, then wakes once per owed refresh."""
+    env = Env(dut, "pull_in_before_pd")
+    regmap = env.regmap
+    await env.bring_up(registers={
+        "T_REFI": 1600,
+        "REFRESH": regmap.pack("REFRESH", POSTPONE_MAX=4, PULLIN_MAX=4),
+        "PD_IDLE": 16,
+    })
+    log = CommandLog(env)
+    interval = env.phy.dimm.timing.REFI // 4
+    await env.cycles(5 * interval + interval // 2)
+
+    for subch in range(2):
+        for rank in range(2):
+            where = f"sub-channel {subch} rank {rank}"
+            entries = log.select((Cmd.PDE,), subch, rank)
+            if not entries:
+                env.scoreboard.error(f"{where}: no power-down entry while idle")
+                continue
+            # The power unit takes one rank of a sub-channel at a time, so the other may pull in until it is taken
+            start = env.phy.dimm.enable_cycle
+            early = log.select(REFRESH_KINDS, subch, rank, until=entries[0][1])
+            other = [cycle_of(t) for _, t, _ in log.select((Cmd.PDE, Cmd.SRE, Cmd.PDX), subch, 1 - rank,
+                                                           until=entries[0][1])]
+            wakes = log.select((Cmd.PDX,), subch, rank)
+            env.log.info("%s: %d refreshes before the first PDE at cycle %d, %d wake-ups, %d refreshes in all",
+                         where, len(early), cycle_of(entries[0][1]) - start, len(wakes),
+                         len(log.select(REFRESH_KINDS, subch, rank)))
+            late = []
+            for _, t, _ in early:
+                free = max([start + 16] + [cycle for cycle in other if cycle <= cycle_of(t)])
+                if cycle_of(t) > free + 4:
+                    late.append(cycle_of(t) - start)
+            if late:
+                shown = [(cycle_of(t) - start, c.kind.name) for _, t, c in log.select(None, subch, rank,
+                                                                                      until=entries[0][1] + 1)]
+                env.scoreboard.error(f"{where}: refreshes at cycles {late} after enable, more than 4 cycles after the "
+                                     f"idle count reached PD_IDLE and the power unit was free; commands (cycle after "
+                                     f"enable, kind) {shown}")
+
+            # Every wake-up serves exactly one refresh, then the rank enters again
+            for _, t_wake, _ in wakes:
+                following = [c.kind for _, _, c in log.select(None, subch, rank, since=t_wake + 1)]
+                served = following[:following.index(Cmd.PDE)] if Cmd.PDE in following else following
+                refreshes = sum(kind in REFRESH_KINDS for kind in served)
+                if refreshes != 1:
+                    env.scoreboard.error(f"{where}: wake-up at cycle {cycle_of(t_wake)} served {refreshes} refreshes "
+                                         f"({[kind.name for kind in served]}) before the next entry")
+    env.finish()
