@@ -298,3 +298,470 @@ Three findings in the queue and the write data buffer are left to those units:
 * The 64 byte masks of the write data buffer (64 by 64 flops and a 64-way read
   select) fit the PDK's 64x64 one-read one-write register-file macro, which
   the RAM wrapper does not map yet.
+
+Gate level
+----------
+
+The synthesized and routed netlists are checked against the RTL outside CI.
+Equivalence proofs cover every module of the block, the port trace of the basic
+top-level test is replayed on the full synthesized netlist, and that netlist
+must leave reset with every control output known when all its registers start
+unknown. The tools and their settings are listed in ``tools/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Check
+   * - ``make equiv``
+     - Each unit is synthesized alone and proved equal to its RTL
+   * - ``make equiv-routed``
+     - Each routed unit of ``make pnr`` is proved equal to its RTL at the sizes
+       of its layout
+   * - ``make gates``
+     - ``test_top_basic`` runs on the RTL and records its port trace, which is
+       then replayed on ``build/synth/mdc_top.v``
+   * - ``make gates-xreset``
+     - ``build/synth/mdc_top.v`` starts from unknown and leaves reset
+   * - ``make gates-cocotb``
+     - ``test_top_basic`` itself on ``build/synth/mdc_top.v``
+
+You must run ``make synth`` before the ``gates`` targets, and ``make pnr``
+before ``make equiv-routed``. ``GATE_NETLIST`` and ``PNR_DIR`` point them at
+other results.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv`` synthesizes each unit with its own module as the top, with the
+cells and options of ``make synth`` and the 1,666 ps clock, and proves the
+netlist equal to the unit's RTL at the parameters of its instances. The proof
+is one way: whatever state the netlist powers up in, it acts as the RTL does
+from some start state, at every output and on every later cycle. The
+sub-channel wrapper and the top level are proved with the units inside them as
+black boxes, which are compared at their pins, so the proofs together cover
+every module of the block. The RAM macro is a black box in every proof. You can
+run one row with ``make equiv-ROW`` (for example ``make equiv-txq``). Two rows
+run at a time.
+
+A row passes only when the checker ends with a proof within its budget of 60
+minutes and 8 GB. An undecided proof, a spent budget or a refused input fails
+the row. Where a ``unique case`` of the RTL matches no item, the reference
+holds an unknown value, which the netlist may fill as it likes. The rows with
+"don't care" under unknowns were proved in this way. The results below are
+from ``make equiv`` on this tree. The mapper's row took 27 to 51 minutes on
+the shared machine, and every other row took under 8 minutes. The mapper's row
+was run on an earlier state of the RTL, for which its reference, written from
+the mapper's RTL, is the same byte for byte.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Module
+     - Parameters
+     - Cells
+     - Unknowns in the RTL
+     - Result
+     - Proof (s)
+   * - addr_map
+     - ``mdc_addr_map``
+     -
+     - 8,652
+     - none
+     - proved
+     - 3039
+   * - txq
+     - ``mdc_txq``
+     -
+     - 105,588
+     - don't care
+     - proved
+     - 421
+   * - sched
+     - ``mdc_sched``
+     -
+     - 46,887
+     - none
+     - proved
+     - 270
+   * - dfi_subch
+     - ``mdc_dfi_subch``
+     -
+     - 28,037
+     - none
+     - proved
+     - 123
+   * - timing
+     - ``mdc_timing``
+     -
+     - 30,867
+     - none
+     - proved
+     - 47
+   * - refresh
+     - ``mdc_refresh``
+     -
+     - 18,043
+     - don't care
+     - proved
+     - 31
+   * - wdb
+     - ``mdc_wdb``
+     -
+     - 35,986
+     - none
+     - proved
+     - 34
+   * - admit
+     - ``mdc_admit``
+     -
+     - 3,913
+     - none
+     - proved
+     - 8
+   * - power
+     - ``mdc_power``
+     -
+     - 715
+     - don't care
+     - proved
+     - 6
+   * - perf_probe
+     - ``mdc_perf_probe``
+     -
+     - 429
+     - none
+     - proved
+     - 4
+   * - port0
+     - ``mdc_axi_port``
+     - PORT_INDEX 0
+     - 48,163
+     - don't care
+     - proved
+     - 49
+   * - port1
+     - ``mdc_axi_port``
+     - PORT_INDEX 1
+     - 49,141
+     - don't care
+     - proved
+     - 54
+   * - port2
+     - ``mdc_axi_port``
+     - PORT_INDEX 2
+     - 48,377
+     - don't care
+     - proved
+     - 51
+   * - port3
+     - ``mdc_axi_port``
+     - PORT_INDEX 3
+     - 48,356
+     - don't care
+     - proved
+     - 46
+   * - scrub_a
+     - ``mdc_scrub``
+     - SUBCH_INDEX 0
+     - 1,123
+     - none
+     - proved
+     - 4
+   * - scrub_b
+     - ``mdc_scrub``
+     - SUBCH_INDEX 1
+     - 1,123
+     - none
+     - proved
+     - 3
+   * - subch_a
+     - ``mdc_subch``
+     - SUBCH_INDEX 0, units as boxes
+     - 346
+     - none
+     - proved
+     - 6
+   * - subch_b
+     - ``mdc_subch``
+     - SUBCH_INDEX 1, units as boxes
+     - 346
+     - none
+     - proved
+     - 8
+   * - reset_sync
+     - ``mdc_reset_sync``
+     -
+     - 4
+     - none
+     - proved
+     - 2
+   * - regs
+     - ``mdc_regs``
+     -
+     - 13,177
+     - don't care
+     - proved
+     - 23
+   * - err_mgr
+     - ``mdc_err_mgr``
+     -
+     - 26,355
+     - none
+     - proved
+     - 61
+   * - init_seq
+     - ``mdc_init_seq``
+     -
+     - 9,360
+     - don't care
+     - proved
+     - 18
+   * - perf
+     - ``mdc_perf``
+     -
+     - 33,798
+     - none
+     - proved
+     - 76
+   * - replay
+     - ``mdc_replay``
+     -
+     - 18,262
+     - don't care
+     - proved
+     - 32
+   * - top
+     - ``mdc_top``
+     - units as boxes
+     - 70
+     - none
+     - proved
+     - 6
+
+``make equiv-routed`` takes ``6_final.v`` of every unit that ``make pnr`` lists
+in ``pnr/units.txt``, from ``build/pnr/UNIT``, with the RTL file list that the
+layout was synthesized from. The reduced units are therefore proved at the
+sizes of their layout. The routed netlist replaces the unit's own synthesis in
+the proof, and the stages of that synthesis only guide the search.
+
+The routed netlists below were laid out from an earlier state of the RTL than
+the rows above, before the latest changes to admission, the scheduler, power,
+scrub, the registers, the initialization sequencer, the error manager, replay,
+the counters and the port. Each was proved against the RTL that it was made
+from. The layouts of this tree have not been proved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Sizes
+     - Cells
+     - Unknowns in the RTL
+     - Result
+     - Proof (s)
+   * - addr_map
+     - ``mdc_addr_map``
+     - full
+     - 16,149
+     - none
+     - proved
+     - 3296
+   * - txq
+     - ``mdc_txq``
+     - QDEPTH 16, QIDX_W 4
+     - 39,796
+     - don't care
+     - proved
+     - 49
+   * - sched
+     - ``mdc_sched``
+     - QDEPTH 32, QIDX_W 5
+     - 34,667
+     - none
+     - proved
+     - 36
+   * - dfi_subch
+     - ``mdc_dfi_subch``
+     - full
+     - 45,358
+     - none
+     - proved
+     - 60
+   * - timing
+     - ``mdc_timing``
+     - full
+     - 38,261
+     - none
+     - proved
+     - 43
+   * - refresh
+     - ``mdc_refresh``
+     - full
+     - 24,070
+     - don't care
+     - proved
+     - 18
+   * - wdb
+     - ``mdc_wdb``
+     - full
+     - 80,266
+     - none
+     - proved
+     - 19
+   * - admit
+     - ``mdc_admit``
+     - full
+     - 11,216
+     - none
+     - proved
+     - 6
+   * - power
+     - ``mdc_power``
+     - full
+     - 1,163
+     - don't care
+     - proved
+     - 3
+   * - perf_probe
+     - ``mdc_perf_probe``
+     - full
+     - 572
+     - none
+     - proved
+     - 3
+   * - scrub
+     - ``mdc_scrub``
+     - full
+     - 1,189
+     - none
+     - proved
+     - 3
+   * - axi_port
+     - ``mdc_axi_port``
+     - WBUF_DEPTH 4
+     - 79,781
+     - don't care
+     - proved
+     - 19
+   * - regs
+     - ``mdc_regs``
+     - full
+     - 17,989
+     - don't care
+     - proved
+     - 13
+   * - err_mgr
+     - ``mdc_err_mgr``
+     - full
+     - 38,460
+     - none
+     - proved
+     - 32
+   * - init_seq
+     - ``mdc_init_seq``
+     - full
+     - 12,425
+     - don't care
+     - proved
+     - 11
+   * - perf
+     - ``mdc_perf``
+     - full
+     - 47,473
+     - none
+     - proved
+     - 39
+   * - replay
+     - ``mdc_replay``
+     - full
+     - 26,632
+     - don't care
+     - proved
+     - 19
+
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+The full netlist is too large for cocotb on this machine. Through the
+simulator's VPI it passed 8 GB within two minutes, with its log still at time
+0, and ``make gates-cocotb`` was stopped there, so it has not run. The queue
+depth of the reduced layouts cannot shrink the whole top, because the write
+data buffer holds one line per queue entry and the RAM wrapper has no macro
+for a depth under 64. A top with only the port staging reduced was not tried.
+
+``make gates`` therefore takes the test to the netlist by its port trace. It
+first runs ``test_top_basic`` on the RTL with a recorder bound into ``mdc_top``,
+which writes every input and output at each rising edge. It then drives the
+recorded inputs into the netlist, with the ASAP7 RVT cell models and the RAM
+model, and compares every output just before each edge. An output bit that the
+trace holds as unknown is not compared, and the comparison starts three edges
+into the first reset, because before the reset reaches the registers the RTL
+reads unknown values as 0 where the netlist keeps them unknown. The testbench
+reacts only to the outputs, so a netlist that gives the same outputs at every
+edge takes the test along the same path to the same verdict.
+
+``make gates-xreset`` runs ``dv/gates/tb_xreset.sv`` on the netlist in four
+states with every register unknown. It parks every input at an idle value,
+holds ``rst_n`` low for 8 cycles and checks every control output in the last 4
+cycles of reset and the 64 cycles after it. It fails on any X or Z bit of these
+outputs:
+
+* ``awready``, ``wready``, ``bvalid``, ``arready`` and ``rvalid`` of every AXI
+  port
+* ``pready``, ``pslverr`` and ``irq``
+* every DFI command output (``dfi_cmd_kind`` to ``dfi_cmd_mr_data``, which the
+  specification sets to NOP with every field 0 in reset), ``dfi_wrdata_en``,
+  ``dfi_rddata_en``, ``dfi_reset_n`` and ``dfi_init_start``
+
+It also reports unknown bits of the data outputs (IDs, responses, ``rlast``,
+``rdata``, ``prdata`` and ``dfi_wrdata``) without failing on them.
+
+The results below are from ``build/synth/mdc_top.v`` of this tree (884,233
+cells).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Run
+     - Result
+   * - ``make gates``
+     - ``test_top_basic`` on the RTL, then its trace of 11,046 rising edges on
+       the netlist
+     - The 10 tests pass on the RTL. 11,043 edges are compared with no
+       mismatch, and the 3 edges before the first reset are not compared. The
+       replay takes about 2 minutes and 1.8 GB
+   * - ``make gates-xreset``
+     - 8 cycles of reset and 64 idle cycles on the netlist
+     - After the first edge one control output and 1,780 data output bits are
+       unknown. In the last 4 cycles of reset and the 64 cycles after it, no
+       control output and no data output bit is unknown. The run takes 18 s
+   * - ``make gates-cocotb``
+     - Not run
+     - Stopped at 8 GB, with its log still at time 0
+
+Both checks were seen to fail on a planted gate fault in a copy of a netlist.
+With the AND gate that drives ``pready`` changed to an OR, the replay reported
+its first mismatch at edge 7,447. With one AND gate of the write data buffer's
+netlist changed to an OR, the equivalence check of that unit ended as not
+equivalent in 7 s.
+
+Limits
+~~~~~~
+
+These checks were not run or do not cover the following:
+
+* ``make gates-cocotb`` has not run, because of the memory noted above. The
+  cocotb test itself has therefore not run on a netlist, only its trace.
+* The flat netlist of ``make synth`` is not proved as one piece. The proofs
+  take the same RTL through a synthesis of each unit with the same cells and
+  options, and the glue between units is proved with the units as black boxes.
+* The routed netlists are those of the units alone. The block is not laid out
+  whole, so there is no routed netlist of the sub-channel wrapper or of the top
+  level. The routed netlists proved are of the earlier RTL noted above.
+* The start from X is checked on an idle block. No request is driven before
+  the check ends.
