@@ -30,14 +30,14 @@ module mdc_port_recorder;
   // Sample every port at each rising edge, as the registers see them; repeat a line as '='
   always @(posedge mdc_top.clk) begin
     if (trace_file != 0) begin
-      inputs = `MDC_TOP_INPUTS(mdc_top);
+      inputs  = `MDC_TOP_INPUTS(mdc_top);
       outputs = `MDC_TOP_OUTPUTS(mdc_top);
       if (samples > 0 && inputs === last_inputs && outputs === last_outputs) begin
         $fwrite(trace_file, "=\n");
       end else begin
         $fwrite(trace_file, "%b %b\n", `MDC_TOP_INPUTS(mdc_top), `MDC_TOP_OUTPUTS(mdc_top));
       end
-      last_inputs = inputs;
+      last_inputs  = inputs;
       last_outputs = outputs;
       samples++;
     end

@@ -62,7 +62,9 @@ module tb_replay;
     end
     $display("replay: reading %s", path);
 
-    while ($fgets(line, trace_file) != 0) begin
+    while ($fgets(
+        line, trace_file
+    ) != 0) begin
       // Apply the sampled inputs half a cycle before the edge
       if (line != "=\n") begin
         if ($sscanf(line, "%b %b", inputs, expected) != 2) begin
@@ -104,8 +106,9 @@ module tb_replay;
       clk = 1'b0;
     end
 
-    $display("replay: %0d edges replayed, %0d before the first reset not compared, %0d with every output known in the trace, %0d mismatches",
-             edges, skipped_edges, known_edges, mismatches);
+    $display(
+        "replay: %0d edges replayed, %0d before the first reset not compared, %0d with every output known in the trace, %0d mismatches",
+        edges, skipped_edges, known_edges, mismatches);
     if (edges == 0) begin
       $error("replay: FAIL, empty trace");
     end else if (mismatches != 0) begin

@@ -87,7 +87,8 @@ module tb_xreset;
       unknown_controls++;
       if (!first_unknown.exists(name)) begin
         first_unknown[name] = cycle;
-        $error("xreset: %s has %0d unknown bits at cycle %0d", name, $countbits(value, 'x, 'z), cycle);
+        $error("xreset: %s has %0d unknown bits at cycle %0d", name, $countbits(value, 'x, 'z),
+               cycle);
       end
     end
   endfunction
@@ -172,8 +173,9 @@ module tb_xreset;
         check_outputs();
       end
       if (cycle == 1) begin
-        $display("xreset: after the first edge %0d control outputs and %0d data output bits are unknown",
-                 unknown_at_start, payload_at_start);
+        $display(
+            "xreset: after the first edge %0d control outputs and %0d data output bits are unknown",
+            unknown_at_start, payload_at_start);
       end
     end
 
@@ -198,9 +200,10 @@ module tb_xreset;
     if (payload_bits == 0) begin
       $display("xreset: no data output holds an unknown bit");
     end
-    $display("xreset: checked %0d cycles (the last %0d of reset and %0d after it), %0d unknown control samples in %0d outputs",
-             CHECKED_RESET_CYCLES + IDLE_CYCLES, CHECKED_RESET_CYCLES, IDLE_CYCLES, unknown_controls,
-             first_unknown.num());
+    $display(
+        "xreset: checked %0d cycles (the last %0d of reset and %0d after it), %0d unknown control samples in %0d outputs",
+        CHECKED_RESET_CYCLES + IDLE_CYCLES, CHECKED_RESET_CYCLES, IDLE_CYCLES, unknown_controls,
+        first_unknown.num());
     if (unknown_controls == 0) begin
       $display("xreset: PASS");
     end else begin
