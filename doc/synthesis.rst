@@ -546,11 +546,12 @@ layout was synthesized from. The reduced units are therefore proved at the
 sizes of their layout. The routed netlist replaces the unit's own synthesis in
 the proof, and the stages of that synthesis only guide the search.
 
-The routed netlists below were laid out from an earlier state of the RTL than
-the rows above, before the latest changes to admission, the scheduler, power,
-scrub, the registers, the initialization sequencer, the error manager, replay,
-the counters and the port. Each was proved against the RTL that it was made
-from. The layouts of this tree have not been proved.
+The table gives the proofs of the layouts of this tree. The mapper's layout
+was not proved in the time, and the port's layout had not finished. The last
+column is for the layouts of an earlier state of the RTL, before the latest
+changes to admission, the scheduler, power, scrub, the registers, the
+initialization sequencer, the error manager, replay, the counters and the
+port. Each of those was proved against the RTL that it was made from.
 
 .. list-table::
    :header-rows: 1
@@ -562,126 +563,143 @@ from. The layouts of this tree have not been proved.
      - Unknowns in the RTL
      - Result
      - Proof (s)
-   * - addr_map
-     - ``mdc_addr_map``
-     - full
-     - 16,149
-     - none
-     - proved
-     - 3296
+     - Earlier layout
    * - txq
      - ``mdc_txq``
      - QDEPTH 16, QIDX_W 4
      - 39,796
      - don't care
      - proved
-     - 49
+     - 68
+     - proved (49 s)
    * - sched
      - ``mdc_sched``
      - QDEPTH 32, QIDX_W 5
-     - 34,667
+     - 34,049
      - none
      - proved
-     - 36
+     - 76
+     - proved (36 s)
+   * - axi_port
+     - ``mdc_axi_port``
+     - WBUF_DEPTH 4
+     - -
+     - -
+     - not run
+     - -
+     - proved (19 s)
    * - dfi_subch
      - ``mdc_dfi_subch``
      - full
-     - 45,358
+     - 46,005
      - none
      - proved
-     - 60
+     - 99
+     - proved (60 s)
    * - timing
      - ``mdc_timing``
      - full
      - 38,261
      - none
      - proved
-     - 43
+     - 53
+     - proved (43 s)
    * - refresh
      - ``mdc_refresh``
      - full
-     - 24,070
+     - 21,449
      - don't care
      - proved
-     - 18
+     - 45
+     - proved (18 s)
    * - wdb
      - ``mdc_wdb``
      - full
      - 80,266
      - none
      - proved
-     - 19
+     - 52
+     - proved (19 s)
    * - admit
      - ``mdc_admit``
      - full
-     - 11,216
+     - 11,693
      - none
      - proved
-     - 6
+     - 7
+     - proved (6 s)
    * - power
      - ``mdc_power``
      - full
-     - 1,163
+     - 1,187
      - don't care
      - proved
-     - 3
+     - 5
+     - proved (3 s)
    * - perf_probe
      - ``mdc_perf_probe``
      - full
      - 572
      - none
      - proved
-     - 3
+     - 6
+     - proved (3 s)
    * - scrub
      - ``mdc_scrub``
      - full
-     - 1,189
+     - 1,294
      - none
      - proved
-     - 3
-   * - axi_port
-     - ``mdc_axi_port``
-     - WBUF_DEPTH 4
-     - 79,781
-     - don't care
-     - proved
-     - 19
+     - 5
+     - proved (3 s)
    * - regs
      - ``mdc_regs``
      - full
-     - 17,989
+     - 18,502
      - don't care
      - proved
-     - 13
+     - 30
+     - proved (13 s)
    * - err_mgr
      - ``mdc_err_mgr``
      - full
-     - 38,460
+     - 38,511
      - none
      - proved
-     - 32
+     - 53
+     - proved (32 s)
    * - init_seq
      - ``mdc_init_seq``
      - full
-     - 12,425
+     - 12,497
      - don't care
      - proved
-     - 11
+     - 22
+     - proved (11 s)
    * - perf
      - ``mdc_perf``
      - full
-     - 47,473
+     - 48,146
      - none
      - proved
-     - 39
+     - 65
+     - proved (39 s)
    * - replay
      - ``mdc_replay``
      - full
-     - 26,632
+     - 26,758
      - don't care
      - proved
-     - 19
-
+     - 35
+     - proved (19 s)
+   * - addr_map
+     - ``mdc_addr_map``
+     - full
+     - -
+     - -
+     - not run
+     - -
+     - proved (3296 s)
 
 Gate-level test
 ~~~~~~~~~~~~~~~
@@ -762,6 +780,7 @@ These checks were not run or do not cover the following:
   options, and the glue between units is proved with the units as black boxes.
 * The routed netlists are those of the units alone. The block is not laid out
   whole, so there is no routed netlist of the sub-channel wrapper or of the top
-  level. The routed netlists proved are of the earlier RTL noted above.
+  level. The routed netlists of the mapper and the port in this tree are not
+  proved (see above).
 * The start from X is checked on an idle block. No request is driven before
   the check ends.
