@@ -547,7 +547,7 @@ sizes of their layout. The routed netlist replaces the unit's own synthesis in
 the proof, and the stages of that synthesis only guide the search.
 
 The table gives the proofs of the layouts of this tree. The mapper's layout
-was not proved in the time, and the port's layout had not finished. The last
+was not proved in the time. The last
 column is for the layouts of an earlier state of the RTL, before the latest
 changes to admission, the scheduler, power, scrub, the registers, the
 initialization sequencer, the error manager, replay, the counters and the
@@ -583,10 +583,10 @@ port. Each of those was proved against the RTL that it was made from.
    * - axi_port
      - ``mdc_axi_port``
      - WBUF_DEPTH 4
-     - -
-     - -
-     - not run
-     - -
+     - 80,499
+     - don't care
+     - proved
+     - 8
      - proved (19 s)
    * - dfi_subch
      - ``mdc_dfi_subch``
@@ -780,7 +780,7 @@ These checks were not run or do not cover the following:
   options, and the glue between units is proved with the units as black boxes.
 * The routed netlists are those of the units alone. The block is not laid out
   whole, so there is no routed netlist of the sub-channel wrapper or of the top
-  level. The routed netlists of the mapper and the port in this tree are not
-  proved (see above).
+  level. The routed netlist of the mapper in this tree is not proved (see
+  above).
 * The start from X is checked on an idle block. No request is driven before
   the check ends.
