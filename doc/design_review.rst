@@ -173,12 +173,12 @@ marked open is listed with the known issues in the README.
      - Every change of a static register needs ``CTRL.ENABLE`` at 0, and refresh stops while it is 0, so a disable longer than the remaining postponement leaves the DRAM unrefreshed too long.
      - Silent corruption
      - Clearing ``ENABLE`` after scheduling has begun brings every populated rank into self-refresh, after the forced refreshes, and ``STATUS.STOPPING`` refuses static writes until all are there. Nothing is timed with half-written registers, because the block issues no command while stopped. The interval count runs in every cycle outside self-refresh, disabled cycles included, and every rank leaves self-refresh when ``ENABLE`` is set again.
-     - ``test_top_disable`` (eight intervals disabled under load, six in power-down with a mode switch, and a stop while a bank is blocked; the longest gap between refreshes outside self-refresh is checked at the DFI); the device model's refresh check; ``dv/unit/refresh``
+     - ``test_top_disable`` (eight intervals disabled under load, six in power-down with a mode switch, and a stop while a bank is blocked; the longest gap between refreshes outside self-refresh is checked at the DFI); ``test_top_refresh_sb`` (a disable longer than the postponement, short disables, a mode switch with refresh owed); the device model's refresh check; ``dv/unit/refresh``
    * - NR-4
      - With ``RAA_DECREMENT`` at its reset value 0 and ``RAA.BLOCK`` set, refresh management never lowers a blocked counter, and the bank stays blocked.
      - Hang
      - A decrement of 0 acts as 1. A directed test then showed a second loop: the activate that reached ``BLOCK`` lost its row to the rank's closing before its column command, reopened it and was closed again. A blocked bank now serves the row hits of its open row before the rank or bank index is closed.
-     - ``test_top_review.nr4_zero_decrement_all_bank`` and ``nr4_zero_decrement_same_bank`` (run against this RTL from the verification branch); ``dv/unit/refresh``
+     - ``test_top_review.nr4_zero_decrement_all_bank`` and ``nr4_zero_decrement_same_bank``; ``dv/unit/refresh``
    * - NR-5
      - An initialization-list RESET entry follows an MRW whose parity fails. ``dfi_reset_n`` falls before the MRW is replayed, and a WAIT count is not said to freeze during the replay.
      - Lost or reordered command
@@ -243,7 +243,7 @@ marked open is listed with the known issues in the README.
      - The 4-cycle exit and 8-cycle entry bounds do not allow for the replay freeze.
      - Verification blocked
      - The bounds and "as soon as" count only cycles outside cycles ``A + 1`` to ``A + 3 + S``, in which the power unit issues nothing. The unit now also waits in cycle ``A + 1``, because a command it passed on then waited in the frozen scheduler while the unit counted it as issued. Working this through also showed that an entry waiting up to ``T_RFC`` held back an exit of the other rank. Such an entry or a waiting MRW now steps aside for the exit, and each bound grows by at most 10 cycles per command issued to the other rank first.
-     - ``test_top_power`` (both ranks woken for refresh at once); ``test_top_power_order``; no directed test of a replay during a wake-up
+     - ``test_top_replay_power`` and ``test_top_replay_power_down`` (ALERTs on power and MRW commands); ``test_top_power`` (both ranks woken for refresh at once); ``test_top_power_order``
    * - NR-18
      - Lowering ``SCRUB_ROWS.LAST`` below the row in progress has no defined outcome.
      - Verification blocked

@@ -1330,10 +1330,10 @@ exit), so it takes an idle rank when its idle count reaches ``PD_IDLE`` (or
 when it is free again. An idle rank therefore pulls in refreshes only until it
 is taken, and then enters with the debt it has. A refresh chosen just before
 can still issue up to 4 cycles after the count reaches the timer or the unit
-becomes free, and the entry command waits for it. A
-refresh that becomes owed before the entry command issues makes the block give
-up the entry. A refresh that becomes forced on a rank while a run-time MRW
-waits for it issues after the MRW.
+becomes free, and the entry command waits for it. A refresh that becomes owed
+before the entry command issues makes the block give up the entry. A refresh
+that becomes forced on a rank while a run-time MRW waits for it issues after
+the MRW.
 
 A forced refresh therefore outranks a blocked refresh-management request, which
 outranks a write batch. While a refresh is forced or a refresh-management
