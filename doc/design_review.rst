@@ -198,7 +198,7 @@ marked open is listed with the known issues in the README.
      - A re-read is said to end a write batch after ``BATCH_MIN`` commands, which the batching rules did not provide.
      - Verification blocked
      - Read and write batching now lists every way a batch ends, as the scheduler does it: a pressing read (past the age cap, waited on, a re-read or urgent) ends a write batch once the batch has run ``BATCH_MIN`` column commands.
-     - ``test_top_review.r3_lone_write_then_read`` for the write side; no directed test of a re-read inside a write batch
+     - ``test_top_reread_batch``; ``test_top_review.r3_lone_write_then_read`` for the write side
    * - NR-9
      - No slot order between power entry, exit or run-time MRW and pulled-in or forced refreshes, so the REFAB count and the cycle of PDE differ.
      - Verification blocked
@@ -228,7 +228,7 @@ marked open is listed with the known issues in the README.
      - The activation limiter's sub-window timer kept running during a replay freeze, so replayed activates could fall into a later sub-window than their originals.
      - Hammer limit exceeded
      - The timer stops while the timing counters are frozen.
-     - Fixed in the RTL; no directed test yet
+     - ``test_top_replay_power.limiter_sub_window_frozen_in_replay``
    * - NR-15
      - No distance is given from REFSB or RFMSB to PDE, SRE or MRW of the rank.
      - Protocol violation

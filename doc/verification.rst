@@ -180,6 +180,37 @@ Tests
        its credits, promotion under saturating traffic, port writes to lines
        the scrubber corrects, and a device retired by software and by count
        while scrub reads of its rank are in flight
+   * - ``dv/tests/test_top_err_cases.py``
+     - A re-read corrected only at the retired device (logged with
+       ``RETRIED`` and counted in ``RETRY_GOOD``), a poisoned line under
+       erasure decoding, a marked device retired by software, and the latest
+       candidate device taking the mark
+   * - ``dv/tests/test_top_reread_batch.py``
+     - A re-read inside a write batch, held until the batch has run
+       ``BATCH_MIN`` column commands and issued soon after
+   * - ``dv/tests/test_top_scrub_rate.py``
+     - Scrub rates at ``INTERVAL`` 0, 1 and 2, a promoted scrubber beside
+       port lines past the age cap, and a lone port read beside a flooding
+       scrubber
+   * - ``dv/tests/test_top_scrub_rows.py``
+     - The walk bound at ``INTERVAL`` 1, and ``SCRUB_ROWS.LAST`` lowered to
+       and then below the row in progress while the scrubber runs
+   * - ``dv/tests/test_top_strobes.py``
+     - Register writes with partial byte strobes to ``LOG_STATUS``,
+       ``INT_STATUS``, ``RETIRE``, ``MRW_CMD``, ``PERF_CTRL`` and
+       ``INIT_CTRL``, each acting only in its strobed lanes
+   * - ``dv/tests/test_top_init_alert.py``
+     - ALERTs on command-list MRWs right before a RESET entry and before a
+       WAIT, with a 600-cycle reset pulse
+   * - ``dv/tests/test_top_replay_power_down.py``
+     - A replayed window of PDEs to every rank after replays of single
+       power-down entries and exits
+   * - ``dv/tests/test_top_phase.py``
+     - DFI data timing at every phase offset of CL and CWL, and partial
+       writes at odd offsets
+   * - ``dv/tests/test_top_policy.py``
+     - An idle rank refreshed on time, the row cycle when it is longer than
+       tRAS plus tRP, and starved reads and writes beside write streams
    * - ``dv/tests/test_top_hammer.py``
      - Refresh management at the programmed thresholds, bank-group limiter
    * - ``dv/tests/test_top_replay.py``

@@ -85,7 +85,12 @@ each against the test cases named in its row. Outside CI, `make model` runs the
 protocol models, `make synth` the full-size synthesis and `make synth-units` the area per
 unit. `make pnr` places and routes the block unit by unit, at both ASAP7
 corners, with the transaction queue, the scheduler and the AXI port at reduced
-sizes (see the layout section of `doc/synthesis.rst`). The tools behind these targets, and their
+sizes (see the layout section of `doc/synthesis.rst`). `make equiv` and
+`make equiv-routed` prove the synthesized and routed unit netlists equal to the
+RTL, `make gates` replays the port trace of the basic test on the full
+synthesized netlist, and `make gates-xreset` starts that netlist from unknown
+values (see the gate-level section). `make coverage` measures line and branch
+coverage. The tools behind these targets, and their
 versions, are listed in `tools/README.rst`. Verification is described in
 `doc/verification.rst`.
 
@@ -102,41 +107,55 @@ with the testbench.
 | Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 76.6 %, 18.8 turnarounds per 1,000 cycles (same-bank refresh: 79.5 %) | `make perf-random` |
 | Idle read latency added, AR to first R beat, closed bank / open-row hit | at most 20 cycles | 18 / 19 cycles (linear and tiled alike); waking a rank adds 8 cycles from power-down and 186 from self-refresh | `make perf-latency` |
 | Traffic resumes after ALERT, ALERT to the first replayed command | within 64 cycles | 3 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 29 cycles with CL 123 and CWL 16 | `make perf-alert` |
-| Clock at the ASAP7 slow corner, synthesis estimate | 600 MHz (1,666 ps) | met with 3 ps to spare (1,663 ps, 601 MHz), 881,846 cells | `make synth` |
+| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 44 ps to spare (1,622 ps, 617 MHz), 884,233 cells | `make synth` |
+| Place and route, unit by unit, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | 15 of 17 units pass; the scheduler misses setup at the slow corner by 1.4 ps and the AXI port misses hold at the fast corner by 14.3 ps | `make pnr` |
+| Equivalence of unit netlists to the RTL | proved | 25 of 25 synthesized units and glue; 16 of 17 routed units (the mapper's routed netlist not run) | `make equiv`, `make equiv-routed` |
+| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed with 0 mismatches in 11,043 edges; every control output known after reset from X | `make gates`, `make gates-xreset` |
 
 ## Known issues
 
 Each line is a missed target, a failing test, an open review finding or a check
 not run, with its reason.
 
-- Open findings of the design review of the replay, error-handling, same-bank
-  refresh and power specification (`doc/design_review.rst`, NR rows). NR-3 is
-  the serious one: refresh stops while `CTRL.ENABLE` is 0, which every change
-  of a static register needs, so a disable longer than the remaining
-  postponement can lose DRAM data. NR-5 (an initialization-list RESET meeting a
-  replayed MRW, and whether WAIT freezes during a replay) and NR-15 (the
-  distance from REFSB or RFMSB to PDE, SRE or MRW) can give protocol errors.
-  NR-7 to NR-13 and NR-16 to NR-18 are gaps in the specification.
-- NR-2, NR-4 and NR-14 were fixed in the RTL after the review, and no directed
-  test exercises them yet.
-- ALERT on PDE, PDX, SRE, SRX and MRW commands is not tested, nor are a mode
-  switch between all-bank and same-bank refresh with debt, power-down in
-  same-bank mode, `PERF_CTRL.FREEZE` and the LIMIT, REPLAY and WR_LINES
-  counters.
-- A write to `LOG_STATUS` with partial byte strobes can clear
-  `LOG_STATUS.OVERFLOW`, because the register windows of the units receive the
-  merged write word without the strobes.
-- Planted faults: CI runs the rows of the units with testbenches of their own
-  (ECC, mapper, timing engine, refresh manager, replay). The rows checked by
-  the top-level tests run outside CI, with
-  `make mutants-check MUTANT_TESTS=top,policy,errors,scrub,power,regs`, because
-  they take too long for the CI budget and some survive: rows 19 and 35 (see
-  `doc/verification.rst`).
-- Line and branch coverage (`make coverage`) was not run on this tree. Its last
-  run, before the replay, error, power and counter units, measured 99.8 % of
-  lines and 99.2 % of branches, and its one cover property was not reached.
-- The clock is met by the synthesis estimate only, by 3 ps. Place and route,
-  the gate-level test and the equivalence check of the routed netlist are not
-  run.
+- Place and route (`make pnr`, first run on this tree): the scheduler misses
+  setup at the slow corner by 1.4 ps (from the queue input `merge_free`, given
+  550 ps of input delay, into `col_banks_q`) and the AXI port misses hold at the
+  fast corner by 14.3 ps (from `rdret1.data` into the reorder buffer's skid
+  register, where hold repair stopped because the port has 0.4 ps of setup
+  slack). Both met on the tree before the review fixes (16 ps of setup and 8 ps
+  of hold). Every unit port is budgeted like a port of the block (550 ps
+  maximum, 30 ps minimum delay), which adds most of the hold buffers.
+- The transaction queue (16 of 64 entries), the scheduler (a 32-entry queue)
+  and the AXI port (4 of 8 write lines) are laid out at reduced sizes only, so
+  their full-size timing is the synthesis estimate. The glue of `mdc_top` and
+  `mdc_subch` and the reset synchronizer are not laid out on their own, so no
+  routed netlist of the whole block exists.
+- Gate level: `test_top_basic` itself was not run on the full netlist, because
+  the simulator with cocotb passed 8 GB at time 0; `make gates` replays its port
+  trace instead. The flat netlist of `make synth` is proved only per unit and
+  glue, and the routed netlist of the mapper on this tree was not proved (about
+  55 minutes). The start from X covers an idle block only.
+- Line and branch coverage (`make coverage`) ran 17 of its 27 runs within its
+  time budget, on the tree before the disable, power-freeze and strobe changes:
+  at least 99.6 % of lines and 98.8 % of branches, and the cover property
+  `c_collision` of the write data buffer was not reached. `test_top_reset`,
+  `test_top_ordering`, `test_top_policy`, `test_top_phase`, `test_top_ecc`,
+  `test_top_random`, the random-initial-state run and the performance targets
+  were not part of it.
+- A `RETIRE` write with only unused byte lanes strobed (`PSTRB` 1100) acts with
+  the field values the register already holds, so it can retire a device.
+- The oldest-first order of the first admission class is checked only by the
+  admission checker's assertions; no top-level test tells it from the earlier
+  order. The scrub walk bound of `n * max(INTERVAL, 2) + 64` cycles was measured
+  on short walks only.
+- No test places a power-entry bound (design review NR-17) inside a replay
+  freeze. The device model's activation-limiter check is a sliding window of
+  eight sub-windows, looser than the nine-sub-window rule.
+- Untested: an interrupt event in the cycle of the write that clears it, a log
+  pop in the cycle of new entries, error counters wrapping, and a software and
+  a count retirement in the same cycle.
+- Planted-fault rows 44 and 49 name a line by text (`if (!rst_n) begin`) that
+  occurs several times, so a shift of their line number makes the row fail as
+  gone rather than be applied elsewhere.
 - Read bursts of different IDs on one port return in AR order; the
   specification allows them to pass each other, so this costs only latency.
