@@ -71,6 +71,13 @@ between the rows, and they account for most of the growth in cells.
      - 881,846
      - 149,981 um\ :sup:`2`
      - Scheduler's all-bank rank mask into its column tag register
+   * - With the disable into self-refresh, the byte strobes and the
+       oldest-first admission
+     - met with 44 ps to spare (1,622 ps, 617 MHz)
+     - 884,233
+     - 150,080 um\ :sup:`2`
+     - Scheduler's row command register into the queue's shared row-hit
+       register
 
 The estimate moves by tens of picoseconds with changes elsewhere in the design,
 as the last three rows show for the same RTL of the port, mapper and admission,
