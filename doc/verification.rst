@@ -604,14 +604,14 @@ gone.
 CI time
 ~~~~~~~
 
-The whole CI command was not run for this table. Each of its make jobs was
-timed on its own instead. A test case takes its time from the last full CI
-run, which took 19 min 54 s on a loaded machine, or, for a case added since,
-from its latest run on the same shared machine. The planted-fault rows take
-theirs from the runs above. Laid out on 8 cores in the order in which make
-starts them, the 108 jobs take about 10,600 core-seconds and end after
-23 minutes. Because the pieces were timed on a loaded machine, this is an upper
-estimate. ``.ci/run`` prints the time of the test command when it ends.
+``.ci/run`` was run from a clean clone with an empty home folder on the
+8-core machine with no other load. Its test command, with every test, proof and
+planted-fault row above, took 1,066 s (17 min 46 s), and the whole script,
+with the package installation, 17 min 48 s. The 46 planted-fault rows took
+909 s of simulation in that run. Before that run, the jobs had been timed one
+by one on the loaded machine, and laid out on 8 cores in the order in which
+make starts them they came to about 10,600 core-seconds and 23 minutes. On a
+two-core machine the run would take about 90 minutes.
 
 To keep the pool busy to the end, ``make test`` starts the longest jobs first
 (``LONG_FIRST`` in the Makefile), and the longest modules run as parts. Each

@@ -103,7 +103,7 @@ with the testbench.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports fetching 2D blocks from tiled frames, refresh and limiter on, 20,000 cycles | at least 85 % | 95.0 % (same-bank refresh: 97.1 %) | `make perf-tile` |
+| Data-bus utilization, four ports fetching 2D blocks from tiled frames, refresh and limiter on, 20,000 cycles | at least 85 % | 95.0 % (same-bank refresh: 97.0 %) | `make perf-tile` |
 | Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 76.6 %, 18.8 turnarounds per 1,000 cycles (same-bank refresh: 79.5 %) | `make perf-random` |
 | Idle read latency added, AR to first R beat, closed bank / open-row hit | at most 20 cycles | 18 / 19 cycles (linear and tiled alike); waking a rank adds 8 cycles from power-down and 186 from self-refresh | `make perf-latency` |
 | Traffic resumes after ALERT, ALERT to the first replayed command | within 64 cycles | 3 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 29 cycles with CL 123 and CWL 16 | `make perf-alert` |
