@@ -88,33 +88,38 @@ async def wait_state(env, subch, rank, state, limit=3000):
                           f"sub-channel {'AB'[subch]} rank {rank} in {state}")
 
 
-async def single_rank_power_down_replays(env, rcd, rng):
-    """Bad parity on the PDE and then the PDX of one rank, for two ranks in turn."""
-    for subch, rank in ((0, 0), (1, 1)):
+async def entry_and_exit_replays(env, rcd, rng, entry, leave, state, ranks):
+    """Bad parity on the entry and then the exit of one rank, for each rank given in turn."""
+    for subch, rank in ranks:
         where = f"sub-channel {'AB'[subch]} rank {rank}"
 
         # Hit the entry after a write, so that the idle timer runs out with every rank idle
-        env.log.info("%s: parity error on PDE", where)
+        env.log.info("%s: parity error on %s", where, entry.name)
         data = random_bytes(rng, LINE)
-        event = await hit(env, rcd, on_command(kind=Cmd.PDE, after=tck(env), match=of_rank(subch, rank)),
-                          lambda: read_back(env, rng, 0, subch, rank, data), what=f"PDE of {where}")
+        event = await hit(env, rcd, on_command(kind=entry, after=tck(env), match=of_rank(subch, rank)),
+                          lambda: read_back(env, rng, 0, subch, rank, data), what=f"{entry.name} of {where}")
         if event is None:
             continue
-        await wait_state(env, subch, rank, "powerdown")
-        await check_power_states(env, rcd, f"after the PDE of {where}")
+        await wait_state(env, subch, rank, state)
+        await check_power_states(env, rcd, f"after the {entry.name} of {where}")
 
         # Hit the exit that a read causes
-        env.log.info("%s: parity error on PDX", where)
+        env.log.info("%s: parity error on %s", where, leave.name)
         latency = {}
 
         async def wake():
             latency["read"] = await read_back(env, rng, 1, subch, rank)
 
-        await hit(env, rcd, on_command(kind=Cmd.PDX, after=tck(env), match=of_rank(subch, rank)), wake,
-                  what=f"PDX of {where}")
-        env.log.info("%s: read through the PDX replay took %s cycles", where, latency.get("read"))
-        await wait_state(env, subch, rank, "powerdown")
-        await check_power_states(env, rcd, f"after the PDX of {where}")
+        await hit(env, rcd, on_command(kind=leave, after=tck(env), match=of_rank(subch, rank)), wake,
+                  what=f"{leave.name} of {where}")
+        env.log.info("%s: read through the %s replay took %s cycles", where, leave.name, latency.get("read"))
+        await wait_state(env, subch, rank, state)
+        await check_power_states(env, rcd, f"after the {leave.name} of {where}")
+
+
+async def single_rank_power_down_replays(env, rcd, rng):
+    """Bad parity on the PDE and then the PDX of one rank, for two ranks in turn."""
+    await entry_and_exit_replays(env, rcd, rng, Cmd.PDE, Cmd.PDX, "powerdown", ((0, 0), (1, 1)))
 
 
 @cocotb.test()
@@ -177,29 +182,7 @@ async def alert_on_self_refresh_entry_and_exit(dut):
     rcd = fit(env, LATENCY)
     await bring_up(env, rcd, latency=LATENCY, registers={"PD_IDLE": 16, "SR_IDLE": 96})
     rng = random.Random(2102)
-
-    for subch, rank in ((1, 0), (0, 1)):
-        where = f"sub-channel {'AB'[subch]} rank {rank}"
-        env.log.info("%s: parity error on SRE", where)
-        data = random_bytes(rng, LINE)
-        event = await hit(env, rcd, on_command(kind=Cmd.SRE, after=tck(env), match=of_rank(subch, rank)),
-                          lambda: read_back(env, rng, 0, subch, rank, data), what=f"SRE of {where}")
-        if event is None:
-            continue
-        await wait_state(env, subch, rank, "selfrefresh")
-        await check_power_states(env, rcd, f"after the SRE of {where}")
-
-        env.log.info("%s: parity error on SRX", where)
-        latency = {}
-
-        async def wake():
-            latency["read"] = await read_back(env, rng, 1, subch, rank)
-
-        await hit(env, rcd, on_command(kind=Cmd.SRX, after=tck(env), match=of_rank(subch, rank)), wake,
-                  what=f"SRX of {where}")
-        env.log.info("%s: read through the SRX replay took %s cycles", where, latency.get("read"))
-        await wait_state(env, subch, rank, "selfrefresh")
-        await check_power_states(env, rcd, f"after the SRX of {where}")
+    await entry_and_exit_replays(env, rcd, rng, Cmd.SRE, Cmd.SRX, "selfrefresh", ((1, 0), (0, 1)))
     check_resume(env, rcd)
     await env.write_reg("SR_IDLE", 0)
     await env.write_reg("PD_IDLE", 0)
