@@ -21,3 +21,13 @@ rtl/sva/mdc_err_mgr_dev_sva.sv
 rtl/sva/mdc_scrub_sva.sv
 rtl/sva/mdc_admit_sva.sv
 rtl/sva/mdc_replay_sva.sv
+rtl/sva/mdc_refresh_cover.sv
+rtl/sva/mdc_replay_cover.sv
+rtl/sva/mdc_admit_cover.sv
+rtl/sva/mdc_txq_cover.sv
+rtl/sva/mdc_dfi_subch_cover.sv
+rtl/sva/mdc_err_mgr_cover.sv
+rtl/sva/mdc_ecc_dec_cover.sv
+rtl/sva/mdc_power_cover.sv
+rtl/sva/mdc_init_seq_cover.sv
+rtl/sva/mdc_subch_cover.sv
