@@ -205,6 +205,16 @@ Tests
    * - ``dv/tests/test_top_replay_power_down.py``
      - A replayed window of PDEs to every rank after replays of single
        power-down entries and exits
+   * - ``dv/tests/test_top_cover_replay.py``
+     - ALERTs on PRESB, REFSB, RFMSB and PRE in same-bank refresh mode and on
+       PREAB, REFAB and RFMAB in all-bank mode, under hammering and mixed
+       traffic
+   * - ``dv/tests/test_top_cover_admit.py``
+     - Port lines admitted by weight beside a scrubber with promotion off,
+       which takes only the slots left idle
+   * - ``dv/tests/test_top_cover_init.py``
+     - A command list with WAIT entries of 0 cycles between its MRWs, checked
+       by the list checker
    * - ``dv/tests/test_top_phase.py``
      - DFI data timing at every phase offset of CL and CWL, and partial
        writes at odd offsets
@@ -807,6 +817,202 @@ reached before. ``test_top_counters_latency.latency_max_saturates`` holds a read
 for more than 65,535 cycles before the enable and checks ``LAT_MAX``,
 ``LAT_SUM`` and ``RD_LINES``. It was added after this run, so whether it reaches
 the two lines of ``mdc_perf_latency.sv`` is not measured.
+
+Cover points
+------------
+
+The cover points of the test plan are cover properties in bound checker
+modules in ``rtl/sva``. Each unit's points sit in its own ``mdc_<unit>_cover``
+module, which watches the unit's ports and interfaces wherever they show the
+event, and a few points stay in the unit's assertion checker. The simulator
+does not count cover hits, so you read them from Verilator's coverage data.
+``make coverage`` lists every property with its count and fails when one has
+none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Checker and property
+     - Test that hits it
+   * - ACT, RD, WR and PRE copies in a replayed window
+     - ``c_replay_act``, ``c_replay_rd``, ``c_replay_wr``, ``c_replay_pre`` in
+       ``mdc_replay_cover``
+     - ``test_top_replay.alert_in_chained_burst_at_turnaround``,
+       ``test_top_replay.second_alert_during_replay``
+   * - PRESB, REFSB and RFMSB copies
+     - ``c_replay_presb``, ``c_replay_refsb``, ``c_replay_rfmsb`` in
+       ``mdc_replay_cover``
+     - ``test_top_cover_replay.alert_on_same_bank_kinds``
+   * - PREAB, REFAB and RFMAB copies
+     - ``c_replay_preab``, ``c_replay_refab``, ``c_replay_rfmab`` in
+       ``mdc_replay_cover``
+     - ``test_top_replay.alert_on_refresh``,
+       ``test_top_replay.alert_on_refresh_management``
+   * - MRW copies
+     - ``c_replay_mrw`` in ``mdc_replay_cover``
+     - ``test_top_replay_power.alert_on_run_time_mode_register_write``
+   * - PDE, PDX, SRE and SRX copies
+     - ``c_replay_pde``, ``c_replay_pdx``, ``c_replay_sre``, ``c_replay_srx``
+       in ``mdc_replay_cover``
+     - ``test_top_replay_power.alert_on_power_down_entry_and_exit``,
+       ``test_top_replay_power.alert_on_power_down_window_of_every_rank``
+   * - A second ALERT inside a replay
+     - ``c_alert_in_replay`` in ``mdc_replay_cover``
+     - ``test_top_replay.second_alert_during_replay``
+   * - A failed replay
+     - ``c_replay_failed`` in ``mdc_replay_cover``
+     - ``test_top_replay.failed_replay_persistent_fault``
+   * - REFAB and REFSB with the debt at zero
+     - ``c_refab_debt_zero``, ``c_refsb_debt_zero`` in ``mdc_refresh_cover``
+     - ``test_top_hammer.bank_group_limiter``,
+       ``test_top_refresh_sb.pull_in_on_idle_bank_index``
+   * - REFAB and REFSB at the postponement limit
+     - ``c_refab_debt_postponed``, ``c_refsb_debt_postponed`` in
+       ``mdc_refresh_cover``
+     - ``test_top_refresh_sb.deadline_meets_rfm_and_write_batch_all_bank``,
+       ``test_top_refresh_sb.postponed_to_limit_then_forced``
+   * - REFAB and REFSB that reach the pull-in limit
+     - ``c_refab_debt_pulled_in``, ``c_refsb_debt_pulled_in`` in
+       ``mdc_refresh_cover``
+     - ``test_top_hammer.bank_group_limiter``,
+       ``test_top_refresh_sb.pull_in_on_idle_bank_index``
+   * - Refresh-management threshold reached on a bank
+     - ``c_rfm_threshold`` in ``mdc_refresh_cover``
+     - ``test_top_hammer.refresh_management_thresholds``
+   * - Block threshold reached on a bank
+     - ``c_block_threshold`` in ``mdc_refresh_cover``
+     - ``test_top_hammer.refresh_management_thresholds``
+   * - Limiter blocking a bank group
+     - ``c_limiter_block`` in ``mdc_refresh_cover``
+     - ``test_top_hammer.bank_group_limiter``
+   * - Each admission class winning against a lower class
+     - ``c_admit_starved_wins``, ``c_admit_urgent_wins``,
+       ``c_admit_weighted_wins``, ``c_admit_scrub_wins`` in
+       ``mdc_admit_cover``
+     - ``test_top_review.r5_reader_beside_urgent_streams`` (starved and
+       urgent),
+       ``test_top_cover_admit.ports_win_over_waiting_scrubber``
+       (weighted),
+       ``test_top_scrub.device_retired_by_software_while_scrub_in_flight``
+       (scrub)
+   * - A starved scrub line and a starved port line offered together
+     - ``c_scrub_beside_port`` in ``mdc_admit_sva``
+     - ``test_top_scrub_rate.promoted_scrubber_beside_aged_port_lines``
+   * - A promoted scrub line granted
+     - ``c_promoted`` in ``mdc_scrub_sva``
+     - ``test_top_scrub_rate.promoted_scrubber_beside_aged_port_lines``
+   * - A full queue with all four ports offering
+     - ``c_queue_full_all_ports`` in ``mdc_admit_cover``
+     - ``test_top_ordering.ids_and_same_id_order``
+   * - A read held by an older write to its line
+     - ``c_read_behind_write`` in ``mdc_txq_cover``
+     - ``test_top_basic.partial_writes``
+   * - New bytes merged into the old line of a partial write
+     - ``c_partial_write_merge`` in ``mdc_dfi_subch_cover``
+     - ``test_top_basic.partial_writes``
+   * - An admission meeting an egress read of the write data buffer, then
+       the next egress read two cycles later
+     - ``c_collision`` in ``mdc_wdb_sva``
+     - ``test_top_ordering.ids_and_same_id_order``
+   * - A correctable error
+     - ``c_correctable`` in ``mdc_err_mgr_cover``
+     - ``test_top_errors.uncorrectable_line_inside_correctable_chain``
+   * - An uncorrectable first read, and its re-read
+     - ``c_uncorrectable`` in ``mdc_err_mgr_cover``, ``c_retry`` in
+       ``mdc_err_mgr_sva``
+     - ``test_top_errors.uncorrectable_line_inside_correctable_chain``
+   * - An uncorrectable error after the re-read
+     - ``c_uncorrectable_reread`` in ``mdc_err_mgr_cover``
+     - ``test_top_errors.uncorrectable_line_inside_correctable_chain``
+   * - Poison returned as SLVERR
+     - ``c_poison_returned`` in ``mdc_err_mgr_cover``
+     - ``test_top_errors.uncorrectable_line_inside_correctable_chain``
+   * - Poison written by a partial write
+     - ``c_poison_written`` in ``mdc_dfi_subch_cover``
+     - ``test_top_errors.poisoned_line_after_failed_rmw``
+   * - A write-back
+     - ``c_write_back`` in ``mdc_err_mgr_sva``
+     - ``test_top_errors.uncorrectable_line_inside_correctable_chain``
+   * - A write-back meeting a newer write to its line
+     - ``c_write_back_collision`` in ``mdc_txq_cover``
+     - ``test_top_errors.write_after_corrected_read_keeps_the_write``
+   * - A line decoded with erasure
+     - ``c_erased_line`` in ``mdc_err_mgr_sva``
+     - ``test_top_errors.retirement_by_count``
+   * - Erasure decoding of a second faulty device
+     - ``c_erasure_second_fault`` in ``mdc_ecc_dec_cover``
+     - ``test_top_errors.second_device_after_retirement_is_uncorrectable``
+   * - A full error log
+     - ``c_full`` in ``mdc_err_mgr_log_sva``
+     - ``test_top_errors.device_count_stops_at_255``
+   * - A device retired during a scrub of its rank
+     - ``c_retire_during_scrub`` in ``mdc_subch_cover``
+     - ``test_top_scrub.device_retired_by_software_while_scrub_in_flight``
+   * - Power-down entered and left under traffic
+     - ``c_power_down_entry_under_traffic``,
+       ``c_power_down_exit_under_traffic`` in ``mdc_power_cover``
+     - ``test_top_power.one_rank_starts_and_stops``,
+       ``test_top_replay_power.alert_on_power_down_entry_and_exit``
+   * - Self-refresh entered and left under traffic
+     - ``c_self_refresh_entry_under_traffic``,
+       ``c_self_refresh_exit_under_traffic`` in ``mdc_power_cover``
+     - ``test_top_power.one_rank_starts_and_stops``,
+       ``test_top_replay_power.alert_on_self_refresh_entry_and_exit``,
+       ``test_top_replay_power.alert_on_power_down_window_of_every_rank``
+   * - Command list MRW, WAIT, RESET to 0 and to 1, and DONE entries
+     - ``c_init_mrw``, ``c_init_wait``, ``c_init_reset_assert``,
+       ``c_init_reset_release``, ``c_init_done`` in ``mdc_init_seq_cover``
+     - ``test_top_init.bring_up_list``
+   * - A WAIT entry of 0 cycles
+     - ``c_init_wait_zero`` in ``mdc_init_seq_cover``
+     - ``test_top_cover_init.wait_of_zero_has_no_effect``
+   * - An illegal entry
+     - ``c_init_illegal`` in ``mdc_init_seq_cover``
+     - ``test_top_init.one_rank_list_and_bad_entry``
+
+Some points are narrower or wider than their name suggests:
+
+* A replayed command counts in the cycles in which the replay shows copies.
+  The MRW of the clear word that opens every replay is not a copy.
+* The debt of a REFSB is that of its bank index, and a REFAB counts when any
+  bank index of its rank has the debt. A refresh reaches the pull-in limit when it leaves the debt at
+  ``-PULLIN_MAX``, so with ``PULLIN_MAX`` 1 it is also a refresh at zero debt.
+  The postponement and pull-in points need a nonzero limit.
+* A class wins when its line is granted while a line of a lower class is
+  offered, and the scrubber wins when its line is granted with no starved
+  flag. The offers are taken from the admission ports, so a lower-class line
+  may be one that the queue could not take in that cycle.
+* The queue does not forward write data to reads. A read admitted after a
+  write to its line waits on the write and then reads what it wrote, so the
+  forwarding point is the read held by an older queued write of its line.
+* A write-back meets a newer write when an entry that a corrected read turned
+  into a write-back still waits for its WR while a write or partial write to
+  its line, admitted after the read, is queued.
+* A device counts as retired during a scrub when its rank switches to erasure
+  decoding while a scrub line of that rank lies between its admission and its
+  final verdict. A scrub line aborted by a failed replay is never taken off
+  that count.
+* Power states count under traffic when the other rank has queued requests at
+  the entry and the rank itself has queued requests at the exit.
+
+Hits seen
+~~~~~~~~~
+
+The simulator's log holds no cover counts, so the table was found with
+copies of the checkers, made outside the tree, in which each cover property
+prints its name at its first hit. The modules and cases of the table were run
+on the simulator with those copies, and every point was hit. The new modules
+``test_top_cover_replay``, ``test_top_cover_admit`` and
+``test_top_cover_init`` pass on the simulator.
+
+The cases of the table were then run on a Verilator build made with the
+options of ``scripts/coverage.py``, 16 runs of one to five cases each, and the
+hits were read from its coverage data. Every point had a count above zero
+except ``c_collision``. The build held the earlier form of that property,
+which asked for egress reads in two consecutive cycles and could not be
+reached. The present form was checked on the simulator only, where
+``test_top_ordering.ids_and_same_id_order`` hits it on both sub-channels.
 
 Not yet run
 -----------
