@@ -17,6 +17,7 @@ rtl/if/mdc_power_if.sv
 rtl/if/mdc_mrw_if.sv
 rtl/common/mdc_reset_sync.sv
 rtl/common/mdc_ram_1p.sv
+rtl/common/mdc_ram_1r1w.sv
 rtl/regs/mdc_regs_timing.sv
 rtl/regs/mdc_regs_region_check.sv
 rtl/regs/mdc_regs.sv

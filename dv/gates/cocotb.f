@@ -1,3 +1,4 @@
 rtl/mdc_pkg.sv
 rtl/models/fakeram7_64x256.sv
+rtl/models/fakeregfile_64x64.sv
 dv/gates/mdc_gates_top.sv

@@ -15,6 +15,7 @@ rtl/if/mdc_err_if.sv
 rtl/if/mdc_replay_if.sv
 rtl/common/mdc_reset_sync.sv
 rtl/common/mdc_ram_1p.sv
+rtl/common/mdc_ram_1r1w.sv
 rtl/subch/mdc_admit.sv
 rtl/subch/mdc_txq_age.sv
 rtl/subch/mdc_txq_link.sv
@@ -42,6 +43,7 @@ rtl/subch/mdc_dfi_subch.sv
 rtl/subch/mdc_scrub.sv
 rtl/subch/mdc_subch.sv
 rtl/models/fakeram7_64x256.sv
+rtl/models/fakeregfile_64x64.sv
 rtl/sva/mdc_dfi_subch_sva.sv
 rtl/sva/mdc_ecc_dec_sva.sv
 rtl/sva/mdc_refresh_sva.sv
