@@ -32,7 +32,8 @@ module mdc_wdb
   logic [LINE_W-1:0] ram_rdata;
 
   // Masks and merge lines
-  logic [QDEPTH-1:0][LINE_MASK_W-1:0] mask_q;
+  logic [QDEPTH-1:0] full_mask_q;
+  logic [LINE_MASK_W-1:0] mask_rdata;
   logic [MERGE_DEPTH-1:0][LINE_W-1:0] merge_data_q;
   logic [MERGE_DEPTH-1:0] merge_poison_q;
 
@@ -42,7 +43,8 @@ module mdc_wdb
   logic read_forward_wb_q;
   logic read_merge_q;
   logic [MERGE_IDX_W-1:0] read_merge_idx_q;
-  logic [LINE_MASK_W-1:0] read_mask_q;
+  logic read_full_mask_q;
+  logic [LINE_MASK_W-1:0] read_mask;
   logic [LINE_W-1:0] buffer_line;
   logic [LINE_W-1:0] merge_line;
   logic [LINE_W-1:0] merged_line;
@@ -146,12 +148,29 @@ module mdc_wdb
       .rdata(ram_rdata)
   );
 
-  // Store the byte mask at admission, a full mask for a write-back
+  // Store the byte mask at admission
+  mdc_ram_1r1w #(
+      .DEPTH(QDEPTH),
+      .WIDTH(LINE_MASK_W)
+  ) u_mask_ram (
+      .clk       (clk),
+      .write_en  (adm_fire),
+      .write_addr(wdb.adm_idx),
+      .write_data(wdb.adm_mask),
+      .read_en   (wdb.egr_valid),
+      .read_addr (wdb.egr_idx),
+      .read_data (mask_rdata)
+  );
+
+  // Mark a written-back line as fully masked
+  // A write-back needs no stored mask, so the mask RAM keeps one write port.
   always_ff @(posedge clk) begin
-    if (adm_fire) begin
-      mask_q[wdb.adm_idx] <= wdb.adm_mask;
+    if (!rst_n) begin
+      full_mask_q <= '0;
+    end else if (adm_fire) begin
+      full_mask_q[wdb.adm_idx] <= 1'b0;
     end else if (wdb.wb_valid) begin
-      mask_q[wdb.wb_idx] <= '1;
+      full_mask_q[wdb.wb_idx] <= 1'b1;
     end
   end
 
@@ -180,20 +199,18 @@ module mdc_wdb
       read_forward_wb_q <= 1'b0;
       read_merge_q <= 1'b0;
       read_merge_idx_q <= '0;
+      read_full_mask_q <= 1'b0;
     end else begin
       read_valid_q <= wdb.egr_valid;
       read_forward_q <= wdb.egr_valid && skid_valid_q && (skid_idx_q == wdb.egr_idx);
       read_forward_wb_q <= wdb.egr_valid && wb_valid_q && (wb_idx_q == wdb.egr_idx);
       read_merge_q <= wdb.egr_valid && wdb.egr_merge;
       read_merge_idx_q <= wdb.egr_merge_idx;
+      read_full_mask_q <= full_mask_q[wdb.egr_idx];
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (wdb.egr_valid) begin
-      read_mask_q <= mask_q[wdb.egr_idx];
-    end
-  end
+  assign read_mask = read_full_mask_q ? '1 : mask_rdata;
 
   // Merge old bytes under the mask
   always_comb begin
@@ -204,11 +221,11 @@ module mdc_wdb
     end else begin
       buffer_line = ram_rdata;
     end
-    merge_line  = merge_data_q[read_merge_idx_q];
+    merge_line = merge_data_q[read_merge_idx_q];
     for (int byte_index = 0; byte_index < LINE_MASK_W; byte_index++) begin
       merged_line[BYTE_W*byte_index+:BYTE_W] =
-          (!read_merge_q || read_mask_q[byte_index]) ? buffer_line[BYTE_W*byte_index+:BYTE_W]
-                                                     : merge_line[BYTE_W*byte_index+:BYTE_W];
+          (!read_merge_q || read_mask[byte_index]) ? buffer_line[BYTE_W*byte_index+:BYTE_W]
+                                                   : merge_line[BYTE_W*byte_index+:BYTE_W];
     end
   end
 
