@@ -1,7 +1,8 @@
 # Tool commands for the make targets; the only make file that names the tools.
 
 SIM_RUN := tools/run_cocotb.sh
-ELAB_CMD = gatesyn lint --top mdc_top --rules chip --no-latches --blackbox fakeram7_64x256 -f rtl/mdc.f rtl/models/fakeram7_64x256.sv
+ELAB_CMD = gatesyn lint --top mdc_top --rules chip --no-latches --blackbox fakeram7_64x256 --blackbox fakeregfile_64x64 \
+  -f rtl/mdc.f rtl/models/fakeram7_64x256.sv rtl/models/fakeregfile_64x64.sv
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_CMD := tools/synth.sh
 RANDOM_INIT_OPTS := --two-state=random:7 --two-state-module mdc_top
