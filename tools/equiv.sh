@@ -51,9 +51,10 @@ lib_flags=()
 for lib in "${cell_libs[@]}"; do
   lib_flags+=(--lib "$lib")
 done
-lib_flags+=(--lib "$lib_dir/fakeram7_64x256.lib")
+lib_flags+=(--lib "$lib_dir/fakeram7_64x256.lib" --lib "$lib_dir/fakeregfile_64x64.lib")
 
-sources=(-f "$files" --blackbox fakeram7_64x256 "$platform/verilog/fakeram7_64x256.sv" "${boxes[@]}")
+sources=(-f "$files" --blackbox fakeram7_64x256 "$platform/verilog/fakeram7_64x256.sv"
+  --blackbox fakeregfile_64x64 "$root/rtl/models/fakeregfile_64x64.sv" "${boxes[@]}")
 by_params=()
 if [[ ${#boxes[@]} -gt 0 ]]; then
   by_params=(--boxes-by-parameters)
