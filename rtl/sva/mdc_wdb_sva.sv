@@ -87,8 +87,10 @@ module mdc_wdb_sva
       !egr_valid |-> ##WDB_READ_LATENCY !egr_rvalid);
 
   // Observe collisions
+  // Egress never comes in two consecutive cycles, so the parked line has one
+  // cycle to drain before the earliest next egress read.
   c_collision :
-  cover property (@(posedge clk) disable iff (!rst_n) adm_fire && egr_valid ##1 egr_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) adm_fire && egr_valid ##2 egr_valid);
 
 endmodule
 
