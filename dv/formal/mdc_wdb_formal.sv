@@ -74,13 +74,42 @@ module mdc_wdb_formal
       .wb_announce  (wdb.wb_announce),
       .wb_valid     (wdb.wb_valid),
       .wb_idx       (wdb.wb_idx),
-      .wb_data      (wdb.wb_data)
+      .wb_data      (wdb.wb_data),
+      .ram_ce       (u_wdb.ram_ce),
+      .ram_we       (u_wdb.ram_we),
+      .ram_addr     (u_wdb.ram_addr),
+      .skid_idx     (u_wdb.skid_idx_q),
+      .skid_drain   (u_wdb.skid_drain),
+      .skid_dead    (u_wdb.skid_dead),
+      .wb_parked    (u_wdb.wb_valid_q),
+      .wb_parked_idx(u_wdb.wb_idx_q)
   );
 
   // Tie the watched RAM word to the watched entry
   always_comb begin
     assume (u_wdb.u_ram.g_macro.g_column[0].u_macro.watch_addr == u_props.watch_idx);
     assume (u_wdb.u_ram.g_macro.g_column[1].u_macro.watch_addr == u_props.watch_idx);
+    assume (u_wdb.u_mask_ram.g_macro.g_column[0].u_macro.watch_addr == u_props.watch_idx);
+  end
+
+  // Reach an admission parked by egress and the earliest next egress
+  logic collision_q;
+  logic collision_after_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      collision_q <= 1'b0;
+      collision_after_q <= 1'b0;
+    end else begin
+      collision_q <= adm_valid && egr_valid;
+      collision_after_q <= collision_q;
+    end
+  end
+
+  always_comb begin
+    if (u_props.started_q && rst_n) begin
+      cover (collision_after_q && egr_valid);
+    end
   end
 
   // Reach a read of the watched line forwarded from the skid

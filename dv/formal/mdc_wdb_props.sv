@@ -26,10 +26,19 @@ module mdc_wdb_props
     input logic                   wb_announce,
     input logic                   wb_valid,
     input logic [     QIDX_W-1:0] wb_idx,
-    input logic [     LINE_W-1:0] wb_data
+    input logic [     LINE_W-1:0] wb_data,
+    input logic                   ram_ce,
+    input logic                   ram_we,
+    input logic [     QIDX_W-1:0] ram_addr,
+    input logic [     QIDX_W-1:0] skid_idx,
+    input logic                   skid_drain,
+    input logic                   skid_dead,
+    input logic                   wb_parked,
+    input logic [     QIDX_W-1:0] wb_parked_idx
 );
 
   localparam int BYTE_W = 8;
+  localparam int HOLD_W = 3;
 
   // Choose the watched lines
   // The solver watches one symbolic entry and one symbolic merge line, while
@@ -71,6 +80,10 @@ module mdc_wdb_props
   assign egr_slot = '0;
   assign egr_merge_slot = '0;
   assign mrg_slot = '0;
+
+  logic [QIDX_W-1:0] slot_idx[LINE_SLOTS];
+
+  assign slot_idx[0] = watch_idx;
 `else
   localparam int LINE_SLOTS = QDEPTH;
   localparam int MERGE_SLOTS = MERGE_DEPTH;
@@ -98,7 +111,61 @@ module mdc_wdb_props
   assign egr_slot = egr_idx;
   assign egr_merge_slot = egr_merge_idx;
   assign mrg_slot = mrg_idx;
+
+  logic [QIDX_W-1:0] slot_idx[LINE_SLOTS];
+
+  for (genvar slot = 0; slot < LINE_SLOTS; slot++) begin : g_slot_idx
+    assign slot_idx[slot] = QIDX_W'(slot);
+  end
 `endif
+
+  // Count the lines each entry holds
+  // A line is taken at admission or write-back and given up when the buffer
+  // writes it into the RAM, or drops it from the skid for a newer write-back.
+  // A held line must be given up in the first cycle in which the RAM is free
+  // of egress and of another entry's parked write-back. The wait for such a
+  // cycle is not bounded at the ports, because egress and write-backs may
+  // alternate at full rate.
+  logic [HOLD_W-1:0] held_q[LINE_SLOTS];
+  logic [HOLD_W-1:0] taken[LINE_SLOTS];
+  logic [HOLD_W-1:0] given[LINE_SLOTS];
+  logic line_freed_twice;
+  logic line_taken_twice;
+  logic line_not_freed;
+
+  always_comb begin
+    line_freed_twice = 1'b0;
+    line_taken_twice = 1'b0;
+    line_not_freed   = 1'b0;
+    for (int slot = 0; slot < LINE_SLOTS; slot++) begin
+      taken[slot] = HOLD_W'(adm_valid && adm_idx == slot_idx[slot])
+          + HOLD_W'(wb_valid && wb_idx == slot_idx[slot]);
+      given[slot] = HOLD_W'(ram_ce && ram_we && ram_addr == slot_idx[slot])
+          + HOLD_W'(skid_dead && !skid_drain && skid_idx == slot_idx[slot]);
+      if (given[slot] > held_q[slot] + taken[slot]) begin
+        line_freed_twice = 1'b1;
+      end
+      if (given[slot] + 1 < held_q[slot] + taken[slot]) begin
+        line_taken_twice = 1'b1;
+      end
+      if (held_q[slot] != '0 && given[slot] == '0 && !egr_valid
+          && !(wb_parked && wb_parked_idx != slot_idx[slot])) begin
+        line_not_freed = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < LINE_SLOTS; slot++) begin
+        held_q[slot] <= '0;
+      end
+    end else begin
+      for (int slot = 0; slot < LINE_SLOTS; slot++) begin
+        held_q[slot] <= held_q[slot] + taken[slot] - given[slot];
+      end
+    end
+  end
 
   // Shadow lines
   logic line_valid_q[LINE_SLOTS];
@@ -284,6 +351,23 @@ module mdc_wdb_props
     end
   end
 
+  // Check that every line is taken once and given up once
+  always_comb begin
+    if (started_q && rst_n) begin
+      assert (!line_freed_twice);
+      assert (!line_taken_twice);
+      assert (!line_not_freed);
+    end
+  end
+
+  // Reach a held line dropped for a newer write-back
+  always_comb begin
+    if (started_q && rst_n) begin
+      cover (held_q[0] != '0 && skid_dead && !skid_drain && skid_idx == slot_idx[0]);
+    end
+  end
+
+`ifndef OWNERSHIP_ONLY
   // Check latency, data and poison
   always_comb begin
     if (started_q && rst_n) begin
@@ -299,6 +383,7 @@ module mdc_wdb_props
       cover (egr_rvalid && egr_poison && (care_q[WDB_READ_LATENCY-1] == '1));
     end
   end
+`endif
 `else
   // Keep to the users' rules
   a_admission_follows_ready :
@@ -321,6 +406,19 @@ module mdc_wdb_props
 
   a_egress_poison :
   assert property (@(posedge clk) disable iff (!rst_n) poison_match)
+      else $fatal(1, "%m failed");
+
+  // Check that every line is taken once and given up once
+  a_line_never_freed_twice :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_freed_twice)
+      else $fatal(1, "%m failed");
+
+  a_line_never_taken_twice :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_taken_twice)
+      else $fatal(1, "%m failed");
+
+  a_line_freed_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_not_freed)
       else $fatal(1, "%m failed");
 `endif
 
