@@ -6,7 +6,6 @@ interface mdc_dpath_if;
   // Decoder verdict of one line, in column command order of reads
   logic dec_valid;
   col_tag_t dec_tag;
-  dec_status_e dec_status;
   line_action_e dec_action;
 
   // Write burst read out of the write data buffer
@@ -16,7 +15,6 @@ interface mdc_dpath_if;
   modport src(
       output dec_valid,
       output dec_tag,
-      output dec_status,
       output dec_action,
       output wr_out_valid,
       output wr_out_qidx
@@ -25,7 +23,6 @@ interface mdc_dpath_if;
   modport dst(
       input dec_valid,
       input dec_tag,
-      input dec_status,
       input dec_action,
       input wr_out_valid,
       input wr_out_qidx

@@ -60,9 +60,7 @@ module mdc_addr_map
   // Reciprocal multiply stages, giving the frame row
   // The low product bits are the fraction and are dropped.
   logic [RECIP_PARTS*RECIP_PART_W-1:0] recip_parts;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [PRODUCT_W-1:0] product_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [REGION_SIZE_W-1:0] frame_y;
   logic [TAG_W-1:0] s2_tag;
   logic [LINE_ADDR_W-1:0] s2_line;

@@ -24,10 +24,7 @@ module mdc_port_fifo_head #(
   logic rest_pop;
   logic [WIDTH-1:0] rest_data;
   logic rest_empty;
-  // The head holds one entry, so the rest never fills.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic rest_full;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign empty = !head_valid_q;
   assign full = (count_q == COUNT_W'(DEPTH));

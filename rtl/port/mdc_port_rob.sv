@@ -108,10 +108,7 @@ module mdc_port_rob
   order_entry_t order_in;
   order_entry_t order_head;
   logic order_empty;
-  // Slots bound the lines in the queue, so only the assertions read full.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic order_full;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [NUM_SUBCH-1:0] mine;
   logic [NUM_SUBCH-1:0][LINE_W-1:0] ram_rdata;

@@ -122,9 +122,9 @@ module mdc_port_write
   // The ID of a burst is read at the B pointer, not here.
   /* verilator lint_off UNUSEDSIGNAL */
   aw_entry_t current;
+  /* verilator lint_on UNUSEDSIGNAL */
   aw_entry_t current_kept;
   aw_entry_t current_next;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [BURST_IDX_W-1:0] w_ptr_next;
   logic w_active;
   logic current_error;
@@ -146,11 +146,8 @@ module mdc_port_write
   map_entry_t map_push;
   map_entry_t map_head;
   logic map_empty;
-  // The queue holds one entry per staging line, so only the assertions read full.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic map_full;
   logic [PAGE_LINE_W-1:0] unused_last_line;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic head_held;
   logic b_owed;

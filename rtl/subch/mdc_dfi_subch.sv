@@ -167,7 +167,6 @@ module mdc_dfi_subch
   logic result_report_q;
   line_action_e result_action_q;
   col_tag_t result_tag_q;
-  dec_status_e result_status_q;
   err_line_t result_err_q;
   logic [LINE_W-1:0] result_data_q;
 
@@ -509,7 +508,6 @@ module mdc_dfi_subch
       result_report_q <= 1'b0;
       result_action_q <= ACTION_FREE;
       result_tag_q <= '0;
-      result_status_q <= DEC_CLEAN;
       result_err_q <= '0;
     end else begin
       result_valid_q <= read_tag_pop;
@@ -522,7 +520,6 @@ module mdc_dfi_subch
         result_poison_q <= line_poison;
         result_action_q <= line_action;
         result_tag_q <= read_tag_head;
-        result_status_q <= line_verdict;
         result_err_q.kind <= read_tag_head.kind;
         result_err_q.retry <= read_tag_head.retry;
         result_err_q.status <= line_verdict;
@@ -566,7 +563,6 @@ module mdc_dfi_subch
   // Report every decoded line
   assign dpath.dec_valid = result_valid_q;
   assign dpath.dec_tag = result_tag_q;
-  assign dpath.dec_status = result_status_q;
   assign dpath.dec_action = result_action_q;
 
   // Report the line to the error manager

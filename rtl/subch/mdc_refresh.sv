@@ -5,9 +5,9 @@ module mdc_refresh
 (
     input logic clk,
     input logic rst_n,
-    // Only the enables, the refresh limits and the hammer thresholds are used.
-    /* verilator lint_off UNUSEDSIGNAL */
     input sched_cfg_t cfg,
+    // Only the refresh interval and the refresh timings are used.
+    /* verilator lint_off UNUSEDSIGNAL */
     input timing_cyc_t tcyc,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic started,

@@ -81,10 +81,7 @@ module mdc_replay
   // Write acknowledgements
   logic [NUM_SUBCH-1:0] ack_valid;
   logic [NUM_SUBCH-1:0][QIDX_W-1:0] ack_qidx;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the checker reads the full flags.
   logic [NUM_SUBCH-1:0] ack_full;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_SUBCH-1:0] ack_push;
 
   // Gather the scheduler issue

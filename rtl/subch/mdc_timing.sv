@@ -5,10 +5,7 @@ module mdc_timing
 (
     input logic clk,
     input logic rst_n,
-    // The refresh interval and the latencies in tcyc belong to other units.
-    /* verilator lint_off UNUSEDSIGNAL */
     input timing_cyc_t tcyc,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic freeze,
     mdc_issue_if.dst issue,
     mdc_timing_if.engine ok

@@ -6,17 +6,11 @@ module mdc_timing_sva
     input logic clk,
     input logic rst_n,
     input logic freeze,
-    // The refresh interval and the latencies in tcyc are not timing rules here.
-    /* verilator lint_off UNUSEDSIGNAL */
     input timing_cyc_t tcyc,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic col_valid,
-    // Only the kind, rank, bank group, bank and ap of a command are checked.
-    /* verilator lint_off UNUSEDSIGNAL */
     input dfi_cmd_t col_cmd,
     input logic row_valid,
     input dfi_cmd_t row_cmd
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int STAMP_W = 32;
