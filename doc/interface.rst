@@ -525,6 +525,13 @@ write that sets ``CTRL.ENABLE`` is refused. When the check ends, ``READY``
 returns to 1 and ``CFG_ERR`` gives the result. A line in no region reports
 region 0 as linear.
 
+A refused region setting is the only configuration error. ``INT_STATUS.CFG_ERR``
+is set one cycle after the check ends, that is in the cycle after the one in
+which ``REGIONn_STATUS.READY`` returns to 1 with ``CFG_ERR`` set. A setting that
+passes its check leaves ``INT_STATUS.CFG_ERR`` unchanged. A write refused with
+``PSLVERR``, such as a static register written while the controller is enabled
+or stopping, is not a configuration error and does not set it.
+
 Field cut
 ~~~~~~~~~
 
@@ -1190,7 +1197,7 @@ in the cycle of the clearing write leaves the bit set.
    * - Bit
      - Set when
    * - ``CFG_ERR``
-     - A region setting is refused
+     - A region setting is refused by its check (see Regions)
    * - ``CORR``
      - A line is counted in ``CORRECTED``
    * - ``UNCORR``

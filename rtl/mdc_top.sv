@@ -216,6 +216,7 @@ module mdc_top
   logic [NUM_SUBCH-1:0] subch_stopped;
   logic block_idle;
   logic [NUM_INTERRUPTS-1:0] int_set;
+  logic cfg_refused;
 
   mdc_map_if map_if[NUM_PORTS] ();
   mdc_admit_if admit_a_if[NUM_PORTS] ();
@@ -283,6 +284,7 @@ module mdc_top
       .stopped          (&subch_stopped),
       .int_set          (int_set),
       .irq              (irq),
+      .cfg_refused      (cfg_refused),
       .csr              (csr_if)
   );
 
@@ -297,7 +299,7 @@ module mdc_top
   logic err_int_dev_candidate;
   logic err_int_log_ovf;
 
-  assign int_set[INT_CFG_ERR] = 1'b0;
+  assign int_set[INT_CFG_ERR] = cfg_refused;
   assign int_set[INT_CORR] = err_int_corr;
   assign int_set[INT_UNCORR] = err_int_uncorr;
   assign int_set[INT_POISON] = err_int_poison;

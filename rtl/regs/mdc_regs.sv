@@ -37,6 +37,7 @@ module mdc_regs
     // Interrupts
     input logic [NUM_INTERRUPTS-1:0] int_set,
     output logic irq,
+    output logic cfg_refused,
 
     // Register windows of the units
     mdc_csr_if.host csr[NUM_CSR_WINDOWS]
@@ -698,11 +699,8 @@ module mdc_regs
       // Clear on write one, but let a new event win
       begin
         logic [NUM_INTERRUPTS-1:0] clear;
-        logic [NUM_INTERRUPTS-1:0] set;
         clear = (write_commit && selected.int_status) ? NUM_INTERRUPTS'(pwdata & byte_mask) : '0;
-        set = int_set;
-        set[0] = set[0] || region_refused;
-        int_status <= (int_status & ~clear) | set;
+        int_status <= (int_status & ~clear) | int_set;
       end
     end
   end
@@ -939,5 +937,6 @@ module mdc_regs
   assign dfi_init_start = ctrl_init_start && rst_n;
   assign dfi_reset_n = ctrl_dram_reset_n && rst_n;
   assign irq = (int_status & int_enable) != '0;
+  assign cfg_refused = region_refused;
 
 endmodule

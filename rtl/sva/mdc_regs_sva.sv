@@ -19,6 +19,7 @@ module mdc_regs_sva
     input logic [NUM_INTERRUPTS-1:0] int_status,
     input logic [NUM_INTERRUPTS-1:0] int_enable,
     input logic irq,
+    input logic cfg_refused,
     input logic [NUM_REGIONS-1:0] region_ready,
     input logic [NUM_REGIONS-1:0] region_accepted,
     input map_cfg_t map_cfg,
@@ -84,6 +85,10 @@ module mdc_regs_sva
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == ((int_status & int_enable) != '0))
   else $error("irq does not match the enabled status bits");
+
+  a_cfg_err_set :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_refused |=> int_status[INT_CFG_ERR])
+  else $error("refused region setting did not set INT_STATUS.CFG_ERR");
 
   a_running :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -157,6 +162,7 @@ bind mdc_regs mdc_regs_sva u_regs_sva (
     .int_status(int_status),
     .int_enable(int_enable),
     .irq(irq),
+    .cfg_refused(cfg_refused),
     .region_ready(region_ready),
     .region_accepted(region_accepted),
     .map_cfg(map_cfg),
