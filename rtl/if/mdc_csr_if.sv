@@ -12,6 +12,8 @@ interface mdc_csr_if;
   logic [15:0] access_addr;
   logic [31:0] wdata;
   logic [3:0] strobe;
+  // Write data masked by the strobes, for write-one and trigger fields
+  logic [31:0] written_ones;
   logic refuse;
   logic commit;
 
@@ -27,6 +29,7 @@ interface mdc_csr_if;
       output access_addr,
       output wdata,
       output strobe,
+      output written_ones,
       input refuse,
       output commit,
       output enabled
@@ -41,6 +44,7 @@ interface mdc_csr_if;
       input access_addr,
       input wdata,
       input strobe,
+      input written_ones,
       output refuse,
       input commit,
       input enabled

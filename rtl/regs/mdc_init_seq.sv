@@ -111,6 +111,7 @@ module mdc_init_seq
   // Only the control bits of a written word are used.
   /* verilator lint_off UNUSEDSIGNAL */
   init_ctrl_t ctrl_word;
+  init_ctrl_t ctrl_ones;
   /* verilator lint_on UNUSEDSIGNAL */
   mrw_word_t mrw_word;
   logic start_commit;
@@ -154,6 +155,7 @@ module mdc_init_seq
   assign write_access = csr.access && csr.write;
   assign write_commit = csr.commit && csr.write;
   assign ctrl_word = csr.wdata;
+  assign ctrl_ones = csr.written_ones;
   assign mrw_word = csr.wdata;
 
   always_comb begin
@@ -163,7 +165,7 @@ module mdc_init_seq
         csr.refuse = 1'b1;
       end
       if (csr.access_addr == ADDR_INIT_CTRL && (busy_q
-          || (ctrl_word.start && (!running || done_q || ctrl_word.skip))
+          || (ctrl_ones.start && (!running || done_q || ctrl_word.skip))
           || (running && skip_q && !ctrl_word.skip))) begin
         csr.refuse = 1'b1;
       end
@@ -175,8 +177,7 @@ module mdc_init_seq
     end
   end
 
-  assign start_commit = write_commit && csr.access_addr == ADDR_INIT_CTRL && csr.strobe[0]
-      && ctrl_word.start;
+  assign start_commit = write_commit && csr.access_addr == ADDR_INIT_CTRL && ctrl_ones.start;
   assign mrw_commit = write_commit && csr.access_addr == ADDR_MRW_CMD && csr.strobe != '0;
 
   // Apply register writes

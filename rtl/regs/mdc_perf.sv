@@ -44,6 +44,7 @@ module mdc_perf
   // Only the control bits of a written word are used.
   /* verilator lint_off UNUSEDSIGNAL */
   perf_ctrl_t ctrl_word;
+  perf_ctrl_t ctrl_ones;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [PERF_W-1:0] cycles_snap;
@@ -63,10 +64,10 @@ module mdc_perf
 
   // Apply control writes
   assign ctrl_word = csr.wdata;
-  assign clear = csr.commit && csr.write && csr.access_addr == ADDR_PERF_CTRL && csr.strobe[0]
-      && ctrl_word.clear;
-  assign snapshot = csr.commit && csr.write && csr.access_addr == ADDR_PERF_CTRL && csr.strobe[0]
-      && ctrl_word.snapshot;
+  assign ctrl_ones = csr.written_ones;
+  assign clear = csr.commit && csr.write && csr.access_addr == ADDR_PERF_CTRL && ctrl_ones.clear;
+  assign snapshot = csr.commit && csr.write && csr.access_addr == ADDR_PERF_CTRL
+      && ctrl_ones.snapshot;
   assign csr.refuse = 1'b0;
 
   always_ff @(posedge clk) begin

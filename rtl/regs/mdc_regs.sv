@@ -300,6 +300,7 @@ module mdc_regs
   logic write_commit;
   logic [DATA_W-1:0] byte_mask;
   logic [DATA_W-1:0] write_word;
+  logic [DATA_W-1:0] written_ones;
 
   // Written word seen through each layout, reserved bits are dropped
   /* verilator lint_off UNUSEDSIGNAL */
@@ -583,7 +584,10 @@ module mdc_regs
     end
   end
 
-  assign write_word = (pwdata & byte_mask) | (held_word & ~byte_mask);
+  // Give the units the written ones apart from the merged word, because an
+  // unstrobed lane of the merged word holds the read value, which can be 1
+  assign written_ones = pwdata & byte_mask;
+  assign write_word = written_ones | (held_word & ~byte_mask);
   assign write_ctrl = write_word;
   assign write_interrupt = write_word;
   assign write_geometry = write_word;
@@ -611,6 +615,7 @@ module mdc_regs
     assign csr[w].access_addr = addr_q;
     assign csr[w].wdata = write_word;
     assign csr[w].strobe = pstrb;
+    assign csr[w].written_ones = written_ones;
     assign csr[w].enabled = ctrl_enable;
   end
 
@@ -699,7 +704,7 @@ module mdc_regs
       // Clear on write one, but let a new event win
       begin
         logic [NUM_INTERRUPTS-1:0] clear;
-        clear = (write_commit && selected.int_status) ? NUM_INTERRUPTS'(pwdata & byte_mask) : '0;
+        clear = (write_commit && selected.int_status) ? NUM_INTERRUPTS'(written_ones) : '0;
         int_status <= (int_status & ~clear) | int_set;
       end
     end

@@ -101,7 +101,6 @@ module mdc_err_mgr
   logic [ERR_SLOT_W-1:0] write_retire_slot;
   logic retire_refused;
   logic overflow_clear;
-  logic [31:0] write_ones;
   logic read_hit;
   logic [31:0] read_word;
 
@@ -294,14 +293,6 @@ module mdc_err_mgr
   assign err_b.scrub_row_last = scrub_row_last_q;
 
   // Decode register writes
-  // Write-one fields act only in strobed byte lanes, because an unstrobed lane
-  // carries the read value, which is 1 for a set OVERFLOW.
-  always_comb begin
-    for (int bit_index = 0; bit_index < 32; bit_index++) begin
-      write_ones[bit_index] = csr.wdata[bit_index] && csr.strobe[bit_index/8];
-    end
-  end
-
   assign write_commit = csr.commit && csr.write;
   assign write_retire_device = csr.wdata[3:0];
   assign write_retire_slot = {csr.wdata[12], csr.wdata[8]};
@@ -310,9 +301,9 @@ module mdc_err_mgr
   assign csr.refuse = csr.access && csr.write && csr.access_addr == ADDR_RETIRE && csr.strobe != '0
       && retire_refused;
   assign retire_write = write_commit && csr.access_addr == ADDR_RETIRE && csr.strobe != '0;
-  assign log_pop = write_commit && csr.access_addr == ADDR_LOG_STATUS && write_ones[LOG_POP_BIT];
+  assign log_pop = write_commit && csr.access_addr == ADDR_LOG_STATUS && csr.written_ones[LOG_POP_BIT];
   assign overflow_clear = write_commit && csr.access_addr == ADDR_LOG_STATUS
-      && write_ones[LOG_OVERFLOW_BIT];
+      && csr.written_ones[LOG_OVERFLOW_BIT];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
