@@ -1822,9 +1822,13 @@ description.
   write-one-to-clear bit (``INT_STATUS``, ``LOG_STATUS.OVERFLOW``) is cleared,
   and a trigger (``LOG_STATUS.POP``, ``INIT_CTRL.START``, ``PERF_CTRL.CLEAR``
   and ``SNAPSHOT``) acts, only when 1 is written in a strobed lane.
-* A write to ``RETIRE`` or ``MRW_CMD`` starts its action only when at least one
-  strobe is set. A write with every strobe clear changes nothing, and these
-  two registers do not refuse it.
+* A write to ``RETIRE`` starts its action only when byte lane 0 or 1, which
+  hold its fields, is strobed. A write to ``MRW_CMD`` starts its action only
+  when at least one strobe is set. A write without these strobes changes
+  nothing, and the two registers do not refuse it. For example, a ``RETIRE``
+  write with ``pstrb`` 1100 retires nothing, leaves ``RETIRE`` as it was and
+  completes without ``PSLVERR``, even when the slot that the held fields name
+  already has a retired device.
 * A converted timing value that does not fit its 10-bit cycle field is clamped
   to 1023 cycles. The refresh interval ``floor(T_REFI / 4)`` is the exception,
   with a 14-bit field (see Refresh).

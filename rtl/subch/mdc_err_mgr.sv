@@ -33,6 +33,8 @@ module mdc_err_mgr
   localparam int DEVCOUNT_STRIDE = 16;
   localparam int LOG_OVERFLOW_BIT = 8;
   localparam int LOG_POP_BIT = 16;
+  // Lanes 0 and 1 hold every RETIRE field
+  localparam logic [3:0] RETIRE_LANES = 4'b0011;
 
   // Lines from both sub-channels
   logic [NUM_SUBCH-1:0] in_adm_valid;
@@ -100,6 +102,7 @@ module mdc_err_mgr
   logic [DEVICE_IDX_W-1:0] write_retire_device;
   logic [ERR_SLOT_W-1:0] write_retire_slot;
   logic retire_refused;
+  logic retire_strobed;
   logic overflow_clear;
   logic read_hit;
   logic [31:0] read_word;
@@ -298,9 +301,10 @@ module mdc_err_mgr
   assign write_retire_slot = {csr.wdata[12], csr.wdata[8]};
   assign retire_refused = write_retire_device >= DEVICE_IDX_W'(NUM_DEVICES)
       || slot_retired[write_retire_slot];
-  assign csr.refuse = csr.access && csr.write && csr.access_addr == ADDR_RETIRE && csr.strobe != '0
+  assign retire_strobed = (csr.strobe & RETIRE_LANES) != '0;
+  assign csr.refuse = csr.access && csr.write && csr.access_addr == ADDR_RETIRE && retire_strobed
       && retire_refused;
-  assign retire_write = write_commit && csr.access_addr == ADDR_RETIRE && csr.strobe != '0;
+  assign retire_write = write_commit && csr.access_addr == ADDR_RETIRE && retire_strobed;
   assign log_pop = write_commit && csr.access_addr == ADDR_LOG_STATUS && csr.written_ones[LOG_POP_BIT];
   assign overflow_clear = write_commit && csr.access_addr == ADDR_LOG_STATUS
       && csr.written_ones[LOG_OVERFLOW_BIT];
