@@ -101,11 +101,10 @@ module mdc_power
     for (int r = 0; r < NUM_RANKS; r++) begin
       mrw_wait[r] = mrw.valid && (int'(mrw.rank) == r);
       requested[r] = !rank_idle[r] || mrw_wait[r];
-      // Same-bank mode wakes a rank only for a forced refresh, because it has no due flag
-      owes[r] = refresh.ref_due[r] || refresh.ref_force[r] || (refresh.sb_force[r] != '0)
-          || (refresh.rfm_req[r] != '0) || (refresh.bank_act_block[r] != '0);
       urgent[r] = refresh.ref_force[r] || (refresh.sb_force[r] != '0)
           || (refresh.bank_act_block[r] != '0);
+      // Same-bank mode wakes a rank only for a forced refresh, because it has no due flag
+      owes[r] = urgent[r] || refresh.ref_due[r] || (refresh.rfm_req[r] != '0);
     end
   end
 
