@@ -102,6 +102,38 @@ def group_of(name, groups):
     return None
 
 
+def packed(width):
+    return "logic" if width == 1 else f"logic [{width - 1}:0]"
+
+
+def sv_layouts(data):
+    """Return one packed struct per register, giving the bit layout of its word."""
+    data_width = data["data_width"]
+    lines = ["  // Field layouts of the register words, one for each series of copies", ""]
+    for reg in data["registers"]:
+        match = GROUP_NAME.match(reg["name"])
+        if match and int(match.group(2)) > 0:
+            continue
+        name = f"{match.group(1)}_{match.group(3)}" if match else reg["name"]
+        members = []
+        position = data_width
+        gap = 0
+        for field in sorted(reg["fields"], key=lambda item: item["lsb"], reverse=True):
+            top = field["lsb"] + field["width"]
+            if top < position:
+                members.append(f"    {packed(position - top)} reserved{gap};")
+                gap += 1
+            members.append(f"    {packed(field['width'])} {field['name'].lower()};")
+            position = field["lsb"]
+        if position > 0:
+            members.append(f"    {packed(position)} reserved{gap};")
+        lines.append("  typedef struct packed {")
+        lines.extend(members)
+        lines.append(f"  }} {name.lower()}_layout_t;")
+        lines.append("")
+    return lines
+
+
 def sv_package(data):
     addr_width = data["addr_width"]
     data_width = data["data_width"]
@@ -133,6 +165,7 @@ def sv_package(data):
         lines.append("")
     lines.append("  /* verilator lint_on UNUSEDPARAM */")
     lines.append("")
+    lines.extend(sv_layouts(data))
     lines.append("endpackage")
     return "\n".join(lines) + "\n"
 

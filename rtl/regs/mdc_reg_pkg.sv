@@ -1659,4 +1659,777 @@ package mdc_reg_pkg;
 
   /* verilator lint_on UNUSEDPARAM */
 
+  // Field layouts of the register words, one for each series of copies
+
+  typedef struct packed {
+    logic [28:0] reserved0;
+    logic dram_reset_n;
+    logic init_start;
+    logic enable;
+  } ctrl_layout_t;
+
+  typedef struct packed {
+    logic [26:0] reserved0;
+    logic stopping;
+    logic idle;
+    logic div_busy;
+    logic running;
+    logic init_complete;
+  } status_layout_t;
+
+  typedef struct packed {
+    logic [22:0] reserved0;
+    logic dev_candidate;
+    logic replay_fail;
+    logic log_ovf;
+    logic dev_retired;
+    logic dev_marked;
+    logic poison;
+    logic uncorr;
+    logic corr;
+    logic cfg_err;
+  } int_status_layout_t;
+
+  typedef struct packed {
+    logic [22:0] reserved0;
+    logic dev_candidate;
+    logic replay_fail;
+    logic log_ovf;
+    logic dev_retired;
+    logic dev_marked;
+    logic poison;
+    logic uncorr;
+    logic corr;
+    logic cfg_err;
+  } int_enable_layout_t;
+
+  typedef struct packed {
+    logic [18:0] reserved0;
+    logic [4:0] row_bits;
+    logic [6:0] reserved1;
+    logic two_ranks;
+  } geometry_layout_t;
+
+  typedef struct packed {
+    logic [15:0] age_cap;
+    logic [14:0] reserved0;
+    logic auto_precharge;
+  } sched_layout_t;
+
+  typedef struct packed {
+    logic [7:0] reserved0;
+    logic [7:0] batch_min;
+    logic reserved1;
+    logic [6:0] wr_low;
+    logic reserved2;
+    logic [6:0] wr_high;
+  } batch_layout_t;
+
+  typedef struct packed {
+    logic [3:0] reserved0;
+    logic [11:0] cycles_max;
+    logic [7:0] wr_max;
+    logic [7:0] rd_max;
+  } batch_limit_layout_t;
+
+  typedef struct packed {
+    logic [24:0] reserved0;
+    logic [6:0] occ_cap;
+  } admit_layout_t;
+
+  typedef struct packed {
+    logic [7:0] w3;
+    logic [7:0] w2;
+    logic [7:0] w1;
+    logic [7:0] w0;
+  } port_weight_layout_t;
+
+  typedef struct packed {
+    logic [19:0] reserved0;
+    logic [3:0] pullin_max;
+    logic [3:0] postpone_max;
+    logic [1:0] reserved1;
+    logic same_bank;
+    logic enable;
+  } refresh_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_cl_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_cwl_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_rcd_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_rp_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_ras_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_rc_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_rrd_s_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_rrd_l_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_faw_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_ccd_s_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_ccd_l_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_ccd_l_wr_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_rdwr_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_wtr_s_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_wtr_l_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_rtp_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_wr_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_rtrs_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_rfc_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_rfcsb_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_rfm_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_rfmsb_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_refi_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_mrd_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_xp_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_xs_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_pd_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_cksre_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_refsbrd_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_cpded_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_cksrx_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] value;
+  } t_mrw_layout_t;
+
+  typedef struct packed {
+    logic [25:0] addr;
+    logic [5:0] reserved0;
+  } region_base_lo_layout_t;
+
+  typedef struct packed {
+    logic [23:0] reserved0;
+    logic [7:0] addr;
+  } region_base_hi_layout_t;
+
+  typedef struct packed {
+    logic [5:0] reserved0;
+    logic [25:0] lines;
+  } region_size_layout_t;
+
+  typedef struct packed {
+    logic [4:0] reserved0;
+    logic [10:0] pitch;
+    logic [4:0] reserved1;
+    logic [2:0] tile_h_log2;
+    logic reserved2;
+    logic [2:0] tile_w_log2;
+    logic [1:0] reserved3;
+    logic tiled;
+    logic enable;
+  } region_cfg_layout_t;
+
+  typedef struct packed {
+    logic [29:0] reserved0;
+    logic cfg_err;
+    logic ready;
+  } region_status_layout_t;
+
+  typedef struct packed {
+    logic [12:0] reserved0;
+    logic [18:0] mask;
+  } fold_subch_layout_t;
+
+  typedef struct packed {
+    logic [12:0] reserved0;
+    logic [18:0] mask;
+  } fold_bg0_layout_t;
+
+  typedef struct packed {
+    logic [12:0] reserved0;
+    logic [18:0] mask;
+  } fold_bg1_layout_t;
+
+  typedef struct packed {
+    logic [12:0] reserved0;
+    logic [18:0] mask;
+  } fold_bg2_layout_t;
+
+  typedef struct packed {
+    logic [12:0] reserved0;
+    logic [18:0] mask;
+  } fold_bank0_layout_t;
+
+  typedef struct packed {
+    logic [12:0] reserved0;
+    logic [18:0] mask;
+  } fold_bank1_layout_t;
+
+  typedef struct packed {
+    logic [5:0] reserved0;
+    logic [9:0] block;
+    logic [5:0] reserved1;
+    logic [9:0] manage;
+  } raa_layout_t;
+
+  typedef struct packed {
+    logic [21:0] reserved0;
+    logic [9:0] value;
+  } raa_decrement_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] sub_cycles;
+  } hammer_window_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] acts;
+  } hammer_limit_layout_t;
+
+  typedef struct packed {
+    logic [19:0] reserved0;
+    logic [3:0] alert_limit;
+    logic reserved1;
+    logic [6:0] alert_latency;
+  } replay_cfg_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [7:0] data;
+    logic [7:0] addr;
+  } replay_clear_layout_t;
+
+  typedef struct packed {
+    logic [19:0] reserved0;
+    logic [3:0] consecutive;
+    logic [5:0] reserved1;
+    logic active;
+    logic failed;
+  } replay_status_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } replay_alerts_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } replay_commands_layout_t;
+
+  typedef struct packed {
+    logic [22:0] reserved0;
+    logic auto_retire;
+    logic [7:0] mark_count;
+  } err_ctrl_layout_t;
+
+  typedef struct packed {
+    logic [15:0] promote;
+    logic [15:0] interval;
+  } scrub_ctrl_layout_t;
+
+  typedef struct packed {
+    logic [13:0] reserved0;
+    logic [17:0] last;
+  } scrub_rows_layout_t;
+
+  typedef struct packed {
+    logic [18:0] reserved0;
+    logic subch;
+    logic [2:0] reserved1;
+    logic rank;
+    logic [3:0] reserved2;
+    logic [3:0] device;
+  } retire_layout_t;
+
+  typedef struct packed {
+    logic [14:0] reserved0;
+    logic pop;
+    logic [6:0] reserved1;
+    logic overflow;
+    logic [2:0] reserved2;
+    logic [4:0] count;
+  } log_status_layout_t;
+
+  typedef struct packed {
+    logic [8:0] reserved0;
+    logic [2:0] codeword;
+    logic [3:0] device;
+    logic [1:0] reserved1;
+    logic rank;
+    logic subch;
+    logic [2:0] reserved2;
+    logic addr_valid;
+    logic localized;
+    logic retried;
+    logic [1:0] verdict;
+    logic reserved3;
+    logic [1:0] source;
+    logic valid;
+  } log_info_layout_t;
+
+  typedef struct packed {
+    logic [17:0] row;
+    logic reserved0;
+    logic [2:0] bg;
+    logic [1:0] bank;
+    logic reserved1;
+    logic [6:0] col;
+  } log_loc_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [7:0] s2;
+    logic [7:0] s1;
+  } log_syndrome_layout_t;
+
+  typedef struct packed {
+    logic [25:0] addr;
+    logic [5:0] reserved0;
+  } log_addr_lo_layout_t;
+
+  typedef struct packed {
+    logic [23:0] reserved0;
+    logic [7:0] addr;
+  } log_addr_hi_layout_t;
+
+  typedef struct packed {
+    logic [15:0] b;
+    logic [15:0] a;
+  } scrub_walks_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } errcnt_corrected_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } errcnt_uncorr_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } errcnt_retry_good_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } errcnt_scrub_corrected_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [3:0] candidate_device;
+    logic [2:0] reserved1;
+    logic candidate;
+    logic [3:0] device;
+    logic [1:0] reserved2;
+    logic retired;
+    logic marked;
+  } devstate0_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [3:0] candidate_device;
+    logic [2:0] reserved1;
+    logic candidate;
+    logic [3:0] device;
+    logic [1:0] reserved2;
+    logic retired;
+    logic marked;
+  } devstate1_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [3:0] candidate_device;
+    logic [2:0] reserved1;
+    logic candidate;
+    logic [3:0] device;
+    logic [1:0] reserved2;
+    logic retired;
+    logic marked;
+  } devstate2_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [3:0] candidate_device;
+    logic [2:0] reserved1;
+    logic candidate;
+    logic [3:0] device;
+    logic [1:0] reserved2;
+    logic retired;
+    logic marked;
+  } devstate3_layout_t;
+
+  typedef struct packed {
+    logic [7:0] dev3;
+    logic [7:0] dev2;
+    logic [7:0] dev1;
+    logic [7:0] dev0;
+  } devcount_d0_layout_t;
+
+  typedef struct packed {
+    logic [7:0] dev7;
+    logic [7:0] dev6;
+    logic [7:0] dev5;
+    logic [7:0] dev4;
+  } devcount_d4_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [7:0] dev9;
+    logic [7:0] dev8;
+  } devcount_d8_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] cycles;
+  } pd_idle_layout_t;
+
+  typedef struct packed {
+    logic [7:0] reserved0;
+    logic [23:0] cycles;
+  } sr_idle_layout_t;
+
+  typedef struct packed {
+    logic [23:0] reserved0;
+    logic [1:0] b_rank1;
+    logic [1:0] b_rank0;
+    logic [1:0] a_rank1;
+    logic [1:0] a_rank0;
+  } power_status_layout_t;
+
+  typedef struct packed {
+    logic [29:0] reserved0;
+    logic skip;
+    logic start;
+  } init_ctrl_layout_t;
+
+  typedef struct packed {
+    logic [17:0] reserved0;
+    logic [5:0] pointer;
+    logic [4:0] reserved1;
+    logic err;
+    logic done;
+    logic busy;
+  } init_status_layout_t;
+
+  typedef struct packed {
+    logic [2:0] reserved0;
+    logic rcd;
+    logic [1:0] subch;
+    logic [1:0] ranks;
+    logic [7:0] reserved1;
+    logic [7:0] addr;
+    logic [7:0] data;
+  } mrw_cmd_layout_t;
+
+  typedef struct packed {
+    logic [30:0] reserved0;
+    logic busy;
+  } mrw_status_layout_t;
+
+  typedef struct packed {
+    logic [31:0] command;
+  } seq_entry_layout_t;
+
+  typedef struct packed {
+    logic [28:0] reserved0;
+    logic snapshot;
+    logic clear;
+    logic freeze;
+  } perf_ctrl_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } cycles_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } cycles_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } subch_rd_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } subch_rd_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } subch_wr_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } subch_wr_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } subch_act_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } subch_act_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } subch_pre_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } subch_pre_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } subch_row_hit_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } subch_row_hit_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } subch_row_miss_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } subch_row_miss_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } subch_turn_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } subch_turn_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } subch_refab_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } subch_refab_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } subch_refsb_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } subch_refsb_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } subch_rfm_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } subch_rfm_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } subch_limit_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } subch_limit_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } subch_replay_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } subch_replay_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } subch_data_phases_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } subch_data_phases_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } subch_pd_cycles_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } subch_pd_cycles_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } subch_sr_cycles_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } subch_sr_cycles_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } subch_mrw_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } subch_mrw_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } port_rd_lines_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } port_rd_lines_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } port_wr_lines_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } port_wr_lines_hi_layout_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+  } port_lat_sum_lo_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } port_lat_sum_hi_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } port_lat_max_layout_t;
+
 endpackage
