@@ -49,9 +49,14 @@ module mdc_replay
   clear_reg_t clear_q;
   logic [COUNT_W-1:0] alert_count_q;
   logic [COUNT_W-1:0] command_count_q;
-  logic [31:0] cfg_word;
-  logic [31:0] clear_word;
-  logic [31:0] status_word;
+  replay_cfg_layout_t cfg_word;
+  replay_clear_layout_t clear_word;
+  replay_status_layout_t status_word;
+  // Reserved bits of a written word are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  replay_cfg_layout_t write_cfg;
+  replay_clear_layout_t write_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Control outputs
   logic [NUM_SUBCH-1:0] sched_col_valid;
@@ -195,15 +200,15 @@ module mdc_replay
   // Decode the register window
   always_comb begin
     cfg_word = '0;
-    cfg_word[6:0] = cfg_q.latency;
-    cfg_word[11:8] = cfg_q.limit;
+    cfg_word.alert_latency = cfg_q.latency;
+    cfg_word.alert_limit = cfg_q.limit;
     clear_word = '0;
-    clear_word[7:0] = clear_q.addr;
-    clear_word[15:8] = clear_q.data;
+    clear_word.addr = clear_q.addr;
+    clear_word.data = clear_q.data;
     status_word = '0;
-    status_word[0] = failed;
-    status_word[1] = active;
-    status_word[11:8] = consecutive;
+    status_word.failed = failed;
+    status_word.active = active;
+    status_word.consecutive = consecutive;
   end
 
   always_comb begin
@@ -225,6 +230,9 @@ module mdc_replay
   assign csr.refuse = csr.access && csr.write && csr.enabled
       && (csr.access_addr == ADDR_REPLAY_CFG || csr.access_addr == ADDR_REPLAY_CLEAR);
 
+  assign write_cfg = csr.wdata;
+  assign write_clear = csr.wdata;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cfg_q.latency <= RESET_REPLAY_CFG_ALERT_LATENCY;
@@ -233,12 +241,12 @@ module mdc_replay
       clear_q.data <= RESET_REPLAY_CLEAR_DATA;
     end else if (csr.commit && csr.write) begin
       if (csr.access_addr == ADDR_REPLAY_CFG) begin
-        cfg_q.latency <= csr.wdata[6:0];
-        cfg_q.limit <= csr.wdata[11:8];
+        cfg_q.latency <= write_cfg.alert_latency;
+        cfg_q.limit <= write_cfg.alert_limit;
       end
       if (csr.access_addr == ADDR_REPLAY_CLEAR) begin
-        clear_q.addr <= csr.wdata[7:0];
-        clear_q.data <= csr.wdata[15:8];
+        clear_q.addr <= write_clear.addr;
+        clear_q.data <= write_clear.data;
       end
     end
   end
