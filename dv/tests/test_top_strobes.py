@@ -118,19 +118,19 @@ async def int_status_clears_on_strobed_lanes(dut):
 
 @cocotb.test()
 async def retire_acts_on_strobed_lanes(dut):
-    """RETIRE takes its fields from strobed lanes only, and does nothing with every strobe clear."""
+    """RETIRE takes its fields from strobed lanes only, and does nothing without lane 0 or 1."""
     bench = await start(dut, "strobe_retire", mark_count=0)
     env = bench.env
     regmap = env.regmap
     address = regmap.offset("RETIRE")
     held = {"SUBCH": 0, "RANK": 0, "DEVICE": 0}
 
-    # Each step: written fields, strobes, and whether the slot it names is refused
+    # Each step: written fields, strobes, and whether the slot it names is refused (None: no action)
     steps = (
         ({"SUBCH": 1, "RANK": 1, "DEVICE": 5}, 0b0000, None),
         ({"SUBCH": 1, "RANK": 1, "DEVICE": 5}, 0b0001, False),
         ({"SUBCH": 1, "RANK": 1, "DEVICE": 7}, 0b0010, False),
-        ({"SUBCH": 0, "RANK": 1, "DEVICE": 2}, 0b1100, True),
+        ({"SUBCH": 0, "RANK": 1, "DEVICE": 2}, 0b1100, None),
         ({"SUBCH": 0, "RANK": 1, "DEVICE": 3}, 0b1111, False),
     )
     for fields, strobe, refused in steps:
@@ -147,7 +147,7 @@ async def retire_acts_on_strobed_lanes(dut):
             named["SUBCH"] = fields["SUBCH"]
         if refused is None:
             if error:
-                env.scoreboard.error("RETIRE with every strobe clear was refused")
+                env.scoreboard.error(f"RETIRE with PSTRB {strobe:04b} was refused")
         else:
             applied = bench.observer.retire(named["SUBCH"], named["RANK"], named["DEVICE"], env.now())
             if applied == refused or bool(error) != refused:
