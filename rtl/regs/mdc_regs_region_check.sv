@@ -194,7 +194,7 @@ module mdc_regs_region_check
             ready[current] <= 1'b1;
             accepted[current] <= passed;
             cfg_err[current] <= !passed;
-            refused <= !passed;
+            refused <= !passed && !check_request[current];
           end
           if (tiled[current]) begin
             recip[current] <= recip_dividend + RECIP_W'(recip_remainder != '0);
