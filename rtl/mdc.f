@@ -19,6 +19,8 @@ rtl/common/mdc_reset_sync.sv
 rtl/common/mdc_ram_1p.sv
 rtl/regs/mdc_regs_timing.sv
 rtl/regs/mdc_regs_region_check.sv
+rtl/regs/mdc_regs_timing_file.sv
+rtl/regs/mdc_regs_map_file.sv
 rtl/regs/mdc_regs.sv
 rtl/regs/mdc_init_seq.sv
 rtl/regs/mdc_perf_counter.sv

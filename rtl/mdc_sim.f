@@ -11,6 +11,7 @@ rtl/sva/mdc_perf_probe_sva.sv
 rtl/sva/mdc_power_sva.sv
 rtl/sva/mdc_refresh_sva.sv
 rtl/sva/mdc_regs_sva.sv
+rtl/sva/mdc_regs_map_sva.sv
 rtl/sva/mdc_sched_sva.sv
 rtl/sva/mdc_timing_sva.sv
 rtl/sva/mdc_txq_sva.sv

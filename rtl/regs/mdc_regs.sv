@@ -45,12 +45,6 @@ module mdc_regs
 
   localparam int DATA_W = 32;
   localparam int STRB_W = DATA_W / 8;
-  localparam int WORD_SHIFT = 2;
-  localparam int TIMING_COUNT = ((int'(ADDR_T_MRW) - int'(ADDR_T_CL)) >> WORD_SHIFT) + 1;
-  localparam int REGION_STRIDE = int'(ADDR_REGION1_BASE_LO) - int'(ADDR_REGION0_BASE_LO);
-  localparam int NUM_FOLD = NUM_FOLD_OUT;
-  localparam int BASE_LOW_W = 26;
-  localparam int BASE_HIGH_W = LINE_ADDR_W - BASE_LOW_W;
   localparam int WEIGHT_W = 8;
   localparam int ROW_BITS_W = 5;
   localparam int AGE_W = 16;
@@ -132,49 +126,6 @@ module mdc_regs
   } refresh_reg_t;
 
   typedef struct packed {
-    logic [15:0] reserved;
-    logic [TCK_W-1:0] value;
-  } timing_reg_t;
-
-  typedef struct packed {
-    logic [BASE_LOW_W-1:0] addr;
-    logic [LINE_OFFSET_W-1:0] reserved;
-  } base_low_reg_t;
-
-  typedef struct packed {
-    logic [23:0] reserved;
-    logic [BASE_HIGH_W-1:0] addr;
-  } base_high_reg_t;
-
-  typedef struct packed {
-    logic [5:0] reserved;
-    logic [REGION_SIZE_W-1:0] lines;
-  } size_reg_t;
-
-  typedef struct packed {
-    logic [4:0] reserved_top;
-    logic [PITCH_W-1:0] pitch;
-    logic [4:0] reserved_high;
-    logic [TILE_LOG_W-1:0] tile_h_log2;
-    logic reserved_mid;
-    logic [TILE_LOG_W-1:0] tile_w_log2;
-    logic [1:0] reserved_low;
-    logic tiled;
-    logic enable;
-  } region_cfg_reg_t;
-
-  typedef struct packed {
-    logic [29:0] reserved;
-    logic cfg_err;
-    logic ready;
-  } region_status_reg_t;
-
-  typedef struct packed {
-    logic [12:0] reserved;
-    logic [FOLD_SRC_W-1:0] mask;
-  } fold_reg_t;
-
-  typedef struct packed {
     logic [5:0] reserved_high;
     logic [RAA_W-1:0] block;
     logic [5:0] reserved_low;
@@ -213,16 +164,6 @@ module mdc_regs
   logic refresh_same_bank;
   logic [REFRESH_COUNT_W-1:0] ref_postpone_max;
   logic [REFRESH_COUNT_W-1:0] ref_pullin_max;
-  logic [TIMING_COUNT-1:0][TCK_W-1:0] timing_tck;
-  logic [NUM_REGIONS-1:0][BASE_LOW_W-1:0] region_base_low;
-  logic [NUM_REGIONS-1:0][BASE_HIGH_W-1:0] region_base_high;
-  logic [NUM_REGIONS-1:0][REGION_SIZE_W-1:0] region_size;
-  logic [NUM_REGIONS-1:0] region_enable;
-  logic [NUM_REGIONS-1:0] region_tiled;
-  logic [NUM_REGIONS-1:0][TILE_LOG_W-1:0] region_tile_w;
-  logic [NUM_REGIONS-1:0][TILE_LOG_W-1:0] region_tile_h;
-  logic [NUM_REGIONS-1:0][PITCH_W-1:0] region_pitch;
-  logic [NUM_FOLD-1:0][FOLD_SRC_W-1:0] fold_mask;
   logic [RAA_W-1:0] raa_manage;
   logic [RAA_W-1:0] raa_block;
   logic [RAA_W-1:0] raa_decrement;
@@ -241,13 +182,9 @@ module mdc_regs
   logic sel_admit;
   logic sel_port_weight;
   logic sel_refresh;
-  logic [TIMING_COUNT-1:0] sel_timing;
-  logic [NUM_REGIONS-1:0] sel_base_low;
-  logic [NUM_REGIONS-1:0] sel_base_high;
-  logic [NUM_REGIONS-1:0] sel_size;
-  logic [NUM_REGIONS-1:0] sel_region_cfg;
-  logic [NUM_REGIONS-1:0] sel_region_status;
-  logic [NUM_FOLD-1:0] sel_fold;
+  logic sel_timing;
+  logic sel_map;
+  logic sel_map_static;
   logic sel_raa;
   logic sel_raa_decrement;
   logic sel_hammer_window;
@@ -269,12 +206,8 @@ module mdc_regs
     logic admit;
     logic port_weight;
     logic refresh;
-    logic [TIMING_COUNT-1:0] timing;
-    logic [NUM_REGIONS-1:0] base_low;
-    logic [NUM_REGIONS-1:0] base_high;
-    logic [NUM_REGIONS-1:0] size;
-    logic [NUM_REGIONS-1:0] region_cfg;
-    logic [NUM_FOLD-1:0] fold;
+    logic timing;
+    logic map;
     logic raa;
     logic raa_decrement;
     logic hammer_window;
@@ -312,36 +245,19 @@ module mdc_regs
   batch_limit_reg_t write_batch_limit;
   admit_reg_t write_admit;
   refresh_reg_t write_refresh;
-  timing_reg_t write_timing;
-  base_low_reg_t write_base_low;
-  base_high_reg_t write_base_high;
-  size_reg_t write_size;
-  region_cfg_reg_t write_region_cfg;
-  fold_reg_t write_fold;
   raa_reg_t write_raa;
   raa_decrement_reg_t write_raa_decrement;
   hammer_reg_t write_hammer;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Region checker
-  logic [NUM_REGIONS-1:0] check_request;
-  logic [NUM_REGIONS-1:0] region_ready;
-  logic [NUM_REGIONS-1:0] region_accepted;
-  logic [NUM_REGIONS-1:0] region_cfg_err;
-  logic [NUM_REGIONS-1:0][RECIP_W-1:0] region_recip;
-  logic [NUM_REGIONS-1:0][LINE_ADDR_W-1:0] region_base;
-  logic [NUM_REGIONS-1:0][LINE_ADDR_W:0] region_end;
+  // Timing, region and fold register units
+  logic [DATA_W-1:0] timing_rdata;
+  logic [DATA_W-1:0] map_rdata;
+  logic timing_write;
+  logic map_write;
   logic div_busy;
   logic region_refused;
   logic running;
-
-  function automatic int timing_slot(input logic [15:0] address);
-    return (int'(address) - int'(ADDR_T_CL)) >> WORD_SHIFT;
-  endfunction
-
-  function automatic logic [15:0] region_address(input logic [15:0] first, input int region);
-    return first + 16'(region * REGION_STRIDE);
-  endfunction
 
   // Decode the address
   always_comb begin
@@ -356,19 +272,6 @@ module mdc_regs
     sel_admit = paddr == ADDR_ADMIT;
     sel_port_weight = paddr == ADDR_PORT_WEIGHT;
     sel_refresh = paddr == ADDR_REFRESH;
-    for (int i = 0; i < TIMING_COUNT; i++) begin
-      sel_timing[i] = paddr == ADDR_T_CL + 16'(i << WORD_SHIFT);
-    end
-    for (int r = 0; r < NUM_REGIONS; r++) begin
-      sel_base_low[r] = paddr == region_address(ADDR_REGION0_BASE_LO, r);
-      sel_base_high[r] = paddr == region_address(ADDR_REGION0_BASE_HI, r);
-      sel_size[r] = paddr == region_address(ADDR_REGION0_SIZE, r);
-      sel_region_cfg[r] = paddr == region_address(ADDR_REGION0_CFG, r);
-      sel_region_status[r] = paddr == region_address(ADDR_REGION0_STATUS, r);
-    end
-    for (int k = 0; k < NUM_FOLD; k++) begin
-      sel_fold[k] = paddr == ADDR_FOLD_SUBCH + 16'(k << WORD_SHIFT);
-    end
     sel_raa = paddr == ADDR_RAA;
     sel_raa_decrement = paddr == ADDR_RAA_DECREMENT;
     sel_hammer_window = paddr == ADDR_HAMMER_WINDOW;
@@ -386,12 +289,11 @@ module mdc_regs
     assign window_refuse[w] = csr[w].refuse;
   end
 
-  assign addr_static = sel_geometry || sel_refresh || sel_timing != '0 || sel_base_low != '0
-      || sel_base_high != '0 || sel_size != '0 || sel_region_cfg != '0 || sel_fold != '0
-      || sel_raa || sel_raa_decrement || sel_hammer_window || sel_hammer_limit;
+  assign addr_static = sel_geometry || sel_refresh || sel_timing || sel_map_static || sel_raa
+      || sel_raa_decrement || sel_hammer_window || sel_hammer_limit;
   assign addr_mapped = addr_static || sel_ctrl || sel_status || sel_int_status || sel_int_enable
-      || sel_sched || sel_batch || sel_batch_limit || sel_admit || sel_port_weight
-      || sel_region_status != '0 || window_hit != '0;
+      || sel_sched || sel_batch || sel_batch_limit || sel_admit || sel_port_weight || sel_map
+      || window_hit != '0;
 
   // Assemble the addressed word
   always_comb begin
@@ -406,13 +308,6 @@ module mdc_regs
     admit_reg_t admit_word;
     port_weight_reg_t port_weight_word;
     refresh_reg_t refresh_word;
-    timing_reg_t timing_word;
-    base_low_reg_t base_low_word;
-    base_high_reg_t base_high_word;
-    size_reg_t size_word;
-    region_cfg_reg_t region_cfg_word;
-    region_status_reg_t region_status_word;
-    fold_reg_t fold_word;
     raa_reg_t raa_word;
     raa_decrement_reg_t raa_decrement_word;
     hammer_reg_t hammer_window_word;
@@ -480,38 +375,8 @@ module mdc_regs
     if (sel_raa_decrement) read_word |= raa_decrement_word;
     if (sel_hammer_window) read_word |= hammer_window_word;
     if (sel_hammer_limit) read_word |= hammer_limit_word;
-    for (int i = 0; i < TIMING_COUNT; i++) begin
-      timing_word = '0;
-      timing_word.value = timing_tck[i];
-      if (sel_timing[i]) read_word |= timing_word;
-    end
-    for (int r = 0; r < NUM_REGIONS; r++) begin
-      base_low_word = '0;
-      base_low_word.addr = region_base_low[r];
-      base_high_word = '0;
-      base_high_word.addr = region_base_high[r];
-      size_word = '0;
-      size_word.lines = region_size[r];
-      region_cfg_word = '0;
-      region_cfg_word.enable = region_enable[r];
-      region_cfg_word.tiled = region_tiled[r];
-      region_cfg_word.tile_w_log2 = region_tile_w[r];
-      region_cfg_word.tile_h_log2 = region_tile_h[r];
-      region_cfg_word.pitch = region_pitch[r];
-      region_status_word = '0;
-      region_status_word.ready = region_ready[r];
-      region_status_word.cfg_err = region_cfg_err[r];
-      if (sel_base_low[r]) read_word |= base_low_word;
-      if (sel_base_high[r]) read_word |= base_high_word;
-      if (sel_size[r]) read_word |= size_word;
-      if (sel_region_cfg[r]) read_word |= region_cfg_word;
-      if (sel_region_status[r]) read_word |= region_status_word;
-    end
-    for (int k = 0; k < NUM_FOLD; k++) begin
-      fold_word = '0;
-      fold_word.mask = fold_mask[k];
-      if (sel_fold[k]) read_word |= fold_word;
-    end
+    if (sel_timing) read_word |= timing_rdata;
+    if (sel_map) read_word |= map_rdata;
     for (int w = 0; w < NUM_WINDOWS; w++) begin
       if (window_hit[w]) read_word |= window_rdata[w];
     end
@@ -545,11 +410,7 @@ module mdc_regs
         selected.port_weight <= sel_port_weight;
         selected.refresh <= sel_refresh;
         selected.timing <= sel_timing;
-        selected.base_low <= sel_base_low;
-        selected.base_high <= sel_base_high;
-        selected.size <= sel_size;
-        selected.region_cfg <= sel_region_cfg;
-        selected.fold <= sel_fold;
+        selected.map <= sel_map;
         selected.raa <= sel_raa;
         selected.raa_decrement <= sel_raa_decrement;
         selected.hammer_window <= sel_hammer_window;
@@ -596,12 +457,6 @@ module mdc_regs
   assign write_batch_limit = write_word;
   assign write_admit = write_word;
   assign write_refresh = write_word;
-  assign write_timing = write_word;
-  assign write_base_low = write_word;
-  assign write_base_high = write_word;
-  assign write_size = write_word;
-  assign write_region_cfg = write_word;
-  assign write_fold = write_word;
   assign write_raa = write_word;
   assign write_raa_decrement = write_word;
   assign write_hammer = write_word;
@@ -711,169 +566,36 @@ module mdc_regs
   end
 
   // DDR5 timing registers
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      timing_tck[timing_slot(ADDR_T_CL)] <= RESET_T_CL_VALUE;
-      timing_tck[timing_slot(ADDR_T_CWL)] <= RESET_T_CWL_VALUE;
-      timing_tck[timing_slot(ADDR_T_RCD)] <= RESET_T_RCD_VALUE;
-      timing_tck[timing_slot(ADDR_T_RP)] <= RESET_T_RP_VALUE;
-      timing_tck[timing_slot(ADDR_T_RAS)] <= RESET_T_RAS_VALUE;
-      timing_tck[timing_slot(ADDR_T_RC)] <= RESET_T_RC_VALUE;
-      timing_tck[timing_slot(ADDR_T_RRD_S)] <= RESET_T_RRD_S_VALUE;
-      timing_tck[timing_slot(ADDR_T_RRD_L)] <= RESET_T_RRD_L_VALUE;
-      timing_tck[timing_slot(ADDR_T_FAW)] <= RESET_T_FAW_VALUE;
-      timing_tck[timing_slot(ADDR_T_CCD_S)] <= RESET_T_CCD_S_VALUE;
-      timing_tck[timing_slot(ADDR_T_CCD_L)] <= RESET_T_CCD_L_VALUE;
-      timing_tck[timing_slot(ADDR_T_CCD_L_WR)] <= RESET_T_CCD_L_WR_VALUE;
-      timing_tck[timing_slot(ADDR_T_RDWR)] <= RESET_T_RDWR_VALUE;
-      timing_tck[timing_slot(ADDR_T_WTR_S)] <= RESET_T_WTR_S_VALUE;
-      timing_tck[timing_slot(ADDR_T_WTR_L)] <= RESET_T_WTR_L_VALUE;
-      timing_tck[timing_slot(ADDR_T_RTP)] <= RESET_T_RTP_VALUE;
-      timing_tck[timing_slot(ADDR_T_WR)] <= RESET_T_WR_VALUE;
-      timing_tck[timing_slot(ADDR_T_RTRS)] <= RESET_T_RTRS_VALUE;
-      timing_tck[timing_slot(ADDR_T_RFC)] <= RESET_T_RFC_VALUE;
-      timing_tck[timing_slot(ADDR_T_RFCSB)] <= RESET_T_RFCSB_VALUE;
-      timing_tck[timing_slot(ADDR_T_RFM)] <= RESET_T_RFM_VALUE;
-      timing_tck[timing_slot(ADDR_T_RFMSB)] <= RESET_T_RFMSB_VALUE;
-      timing_tck[timing_slot(ADDR_T_REFI)] <= RESET_T_REFI_VALUE;
-      timing_tck[timing_slot(ADDR_T_MRD)] <= RESET_T_MRD_VALUE;
-      timing_tck[timing_slot(ADDR_T_XP)] <= RESET_T_XP_VALUE;
-      timing_tck[timing_slot(ADDR_T_XS)] <= RESET_T_XS_VALUE;
-      timing_tck[timing_slot(ADDR_T_PD)] <= RESET_T_PD_VALUE;
-      timing_tck[timing_slot(ADDR_T_CKSRE)] <= RESET_T_CKSRE_VALUE;
-      timing_tck[timing_slot(ADDR_T_REFSBRD)] <= RESET_T_REFSBRD_VALUE;
-      timing_tck[timing_slot(ADDR_T_CPDED)] <= RESET_T_CPDED_VALUE;
-      timing_tck[timing_slot(ADDR_T_CKSRX)] <= RESET_T_CKSRX_VALUE;
-      timing_tck[timing_slot(ADDR_T_MRW)] <= RESET_T_MRW_VALUE;
-    end else begin
-      for (int i = 0; i < TIMING_COUNT; i++) begin
-        if (write_commit && selected.timing[i]) begin
-          timing_tck[i] <= write_timing.value;
-        end
-      end
-    end
-  end
+  assign timing_write = write_commit && selected.timing;
 
-  // Region and fold registers
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int r = 0; r < NUM_REGIONS; r++) begin
-        region_base_low[r] <= RESET_REGION0_BASE_LO_ADDR;
-        region_base_high[r] <= RESET_REGION0_BASE_HI_ADDR;
-        region_size[r] <= RESET_REGION0_SIZE_LINES;
-        region_enable[r] <= RESET_REGION0_CFG_ENABLE;
-        region_tiled[r] <= RESET_REGION0_CFG_TILED;
-        region_tile_w[r] <= RESET_REGION0_CFG_TILE_W_LOG2;
-        region_tile_h[r] <= RESET_REGION0_CFG_TILE_H_LOG2;
-        region_pitch[r] <= RESET_REGION0_CFG_PITCH;
-      end
-      fold_mask[0] <= RESET_FOLD_SUBCH_MASK;
-      fold_mask[1] <= RESET_FOLD_BG0_MASK;
-      fold_mask[2] <= RESET_FOLD_BG1_MASK;
-      fold_mask[3] <= RESET_FOLD_BG2_MASK;
-      fold_mask[4] <= RESET_FOLD_BANK0_MASK;
-      fold_mask[5] <= RESET_FOLD_BANK1_MASK;
-    end else begin
-      for (int r = 0; r < NUM_REGIONS; r++) begin
-        if (write_commit && selected.base_low[r]) begin
-          region_base_low[r] <= write_base_low.addr;
-        end
-        if (write_commit && selected.base_high[r]) begin
-          region_base_high[r] <= write_base_high.addr;
-        end
-        if (write_commit && selected.size[r]) begin
-          region_size[r] <= write_size.lines;
-        end
-        if (write_commit && selected.region_cfg[r]) begin
-          region_enable[r] <= write_region_cfg.enable;
-          region_tiled[r]  <= write_region_cfg.tiled;
-          region_tile_w[r] <= write_region_cfg.tile_w_log2;
-          region_tile_h[r] <= write_region_cfg.tile_h_log2;
-          region_pitch[r]  <= write_region_cfg.pitch;
-        end
-      end
-      for (int k = 0; k < NUM_FOLD; k++) begin
-        if (write_commit && selected.fold[k]) begin
-          fold_mask[k] <= write_fold.mask;
-        end
-      end
-    end
-  end
-
-  // Check a region when its mode is written
-  always_comb begin
-    for (int r = 0; r < NUM_REGIONS; r++) begin
-      check_request[r] = write_commit && selected.region_cfg[r];
-      region_base[r]   = {region_base_high[r], region_base_low[r]};
-    end
-  end
-
-  // Register each region end for the mapper compare
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      region_end <= '0;
-    end else begin
-      for (int r = 0; r < NUM_REGIONS; r++) begin
-        region_end[r] <= (LINE_ADDR_W + 1)'(region_base[r]) + (LINE_ADDR_W + 1)'(region_size[r]);
-      end
-    end
-  end
-
-  mdc_regs_region_check u_region_check (
-      .clk(clk),
+  mdc_regs_timing_file u_timing (
+      .clk  (clk),
       .rst_n(rst_n),
-      .check_request(check_request),
-      .enable(region_enable),
-      .tiled(region_tiled),
-      .base(region_base),
-      .size(region_size),
-      .tile_w_log2(region_tile_w),
-      .tile_h_log2(region_tile_h),
-      .pitch(region_pitch),
-      .ready(region_ready),
-      .accepted(region_accepted),
-      .cfg_err(region_cfg_err),
-      .recip(region_recip),
-      .busy(div_busy),
-      .refused(region_refused)
+      .addr (paddr),
+      .hit  (sel_timing),
+      .rdata(timing_rdata),
+      .write(timing_write),
+      .wdata(write_word),
+      .tcyc (tcyc)
   );
 
-  mdc_regs_timing u_timing (
-      .clk(clk),
-      .rst_n(rst_n),
-      .t_cl(timing_tck[timing_slot(ADDR_T_CL)]),
-      .t_cwl(timing_tck[timing_slot(ADDR_T_CWL)]),
-      .t_rcd(timing_tck[timing_slot(ADDR_T_RCD)]),
-      .t_rp(timing_tck[timing_slot(ADDR_T_RP)]),
-      .t_ras(timing_tck[timing_slot(ADDR_T_RAS)]),
-      .t_rc(timing_tck[timing_slot(ADDR_T_RC)]),
-      .t_rrd_s(timing_tck[timing_slot(ADDR_T_RRD_S)]),
-      .t_rrd_l(timing_tck[timing_slot(ADDR_T_RRD_L)]),
-      .t_faw(timing_tck[timing_slot(ADDR_T_FAW)]),
-      .t_ccd_s(timing_tck[timing_slot(ADDR_T_CCD_S)]),
-      .t_ccd_l(timing_tck[timing_slot(ADDR_T_CCD_L)]),
-      .t_ccd_l_wr(timing_tck[timing_slot(ADDR_T_CCD_L_WR)]),
-      .t_rdwr(timing_tck[timing_slot(ADDR_T_RDWR)]),
-      .t_wtr_s(timing_tck[timing_slot(ADDR_T_WTR_S)]),
-      .t_wtr_l(timing_tck[timing_slot(ADDR_T_WTR_L)]),
-      .t_rtp(timing_tck[timing_slot(ADDR_T_RTP)]),
-      .t_wr(timing_tck[timing_slot(ADDR_T_WR)]),
-      .t_rtrs(timing_tck[timing_slot(ADDR_T_RTRS)]),
-      .t_rfc(timing_tck[timing_slot(ADDR_T_RFC)]),
-      .t_rfcsb(timing_tck[timing_slot(ADDR_T_RFCSB)]),
-      .t_rfm(timing_tck[timing_slot(ADDR_T_RFM)]),
-      .t_rfmsb(timing_tck[timing_slot(ADDR_T_RFMSB)]),
-      .t_refi(timing_tck[timing_slot(ADDR_T_REFI)]),
-      .t_mrd(timing_tck[timing_slot(ADDR_T_MRD)]),
-      .t_xp(timing_tck[timing_slot(ADDR_T_XP)]),
-      .t_xs(timing_tck[timing_slot(ADDR_T_XS)]),
-      .t_pd(timing_tck[timing_slot(ADDR_T_PD)]),
-      .t_cksre(timing_tck[timing_slot(ADDR_T_CKSRE)]),
-      .t_refsbrd(timing_tck[timing_slot(ADDR_T_REFSBRD)]),
-      .t_cpded(timing_tck[timing_slot(ADDR_T_CPDED)]),
-      .t_cksrx(timing_tck[timing_slot(ADDR_T_CKSRX)]),
-      .t_mrw(timing_tck[timing_slot(ADDR_T_MRW)]),
-      .tcyc(tcyc)
+  // Region and fold registers
+  assign map_write = write_commit && selected.map;
+
+  mdc_regs_map_file u_map (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .addr      (paddr),
+      .hit       (sel_map),
+      .hit_static(sel_map_static),
+      .rdata     (map_rdata),
+      .write     (map_write),
+      .wdata     (write_word),
+      .two_ranks (two_ranks),
+      .row_bits  (row_bits),
+      .map_cfg   (map_cfg),
+      .busy      (div_busy),
+      .refused   (region_refused)
   );
 
   // Refuse static writes until every rank has reached self-refresh after a disable
@@ -895,23 +617,6 @@ module mdc_regs
     end else begin
       running <= ctrl_enable && dfi_init_complete;
     end
-  end
-
-  always_comb begin
-    for (int r = 0; r < NUM_REGIONS; r++) begin
-      map_cfg.region[r].enable = region_enable[r] && region_accepted[r] && region_ready[r];
-      map_cfg.region[r].tiled = region_tiled[r];
-      map_cfg.region[r].base = region_base[r];
-      map_cfg.region[r].size = region_size[r];
-      map_cfg.region[r].tile_w_log2 = region_tile_w[r];
-      map_cfg.region[r].tile_h_log2 = region_tile_h[r];
-      map_cfg.region[r].pitch = region_pitch[r];
-      map_cfg.region[r].recip = region_recip[r];
-    end
-    map_cfg.region_end = region_end;
-    map_cfg.fold_mask  = fold_mask;
-    map_cfg.two_ranks  = two_ranks;
-    map_cfg.row_bits   = row_bits;
   end
 
   always_comb begin

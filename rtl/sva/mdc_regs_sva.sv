@@ -20,8 +20,6 @@ module mdc_regs_sva
     input logic [NUM_INTERRUPTS-1:0] int_enable,
     input logic irq,
     input logic cfg_refused,
-    input logic [NUM_REGIONS-1:0] region_ready,
-    input logic [NUM_REGIONS-1:0] region_accepted,
     input map_cfg_t map_cfg,
     input logic sched_enable
 );
@@ -124,11 +122,6 @@ module mdc_regs_sva
     assign end_sum = (LINE_ADDR_W + 1)'(map_cfg.region[r].base)
         + (LINE_ADDR_W + 1)'(map_cfg.region[r].size);
 
-    a_enable_checked :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        enable |-> region_ready[r] && region_accepted[r])
-    else $error("region %0d enabled without an accepted check", r);
-
     // The reciprocal is the smallest value whose product with the pitch reaches 2^37.
     a_reciprocal :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -163,8 +156,6 @@ bind mdc_regs mdc_regs_sva u_regs_sva (
     .int_enable(int_enable),
     .irq(irq),
     .cfg_refused(cfg_refused),
-    .region_ready(region_ready),
-    .region_accepted(region_accepted),
     .map_cfg(map_cfg),
     .sched_enable(sched_cfg.enable)
 );
