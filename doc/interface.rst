@@ -1813,9 +1813,11 @@ The register reference (chapter Registers of this user guide) lists every
 register, field, reset value and access. It is generated from the register
 description.
 
-* Registers marked static (timing, geometry, refresh, region and fold) can be
-  written only while ``CTRL.ENABLE`` and ``STATUS.STOPPING`` are 0. A write to
-  them while either is 1 is refused with ``PSLVERR`` and has no effect.
+* Registers marked static (timing, geometry, refresh, region, fold,
+  ``REPLAY_CFG`` and ``REPLAY_CLEAR``) can be written only while
+  ``CTRL.ENABLE`` and ``STATUS.STOPPING`` are 0. A write to them while either
+  is 1 is refused with ``PSLVERR`` and has no effect. An accepted write to a
+  static register changes only the fields in its strobed byte lanes.
 * An access to an unmapped address is refused with ``PSLVERR``. A read returns
   0.
 * A write that sets ``CTRL.ENABLE`` while ``STATUS.DIV_BUSY`` is 1 is refused.

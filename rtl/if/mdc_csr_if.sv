@@ -4,6 +4,7 @@ interface mdc_csr_if;
   // Setup phase: the unit decodes the APB address and returns its word
   logic [15:0] addr;
   logic hit;
+  logic hit_static;
   logic [31:0] rdata;
 
   // Access phase, with the address held from the setup phase
@@ -23,6 +24,7 @@ interface mdc_csr_if;
   modport host(
       output addr,
       input hit,
+      input hit_static,
       input rdata,
       output access,
       output write,
@@ -38,6 +40,7 @@ interface mdc_csr_if;
   modport unit(
       input addr,
       output hit,
+      output hit_static,
       output rdata,
       input access,
       input write,

@@ -150,6 +150,7 @@ module mdc_init_seq
   end
 
   // Check access-phase writes
+  assign csr.hit_static = 1'b0;
   assign access_seq = (csr.access_addr >> SEQ_WINDOW_SHIFT) == (SEQ_WINDOW >> SEQ_WINDOW_SHIFT);
   assign access_index = csr.access_addr[SEQ_WINDOW_SHIFT-1:2];
   assign write_access = csr.access && csr.write;

@@ -69,6 +69,7 @@ module mdc_perf
   assign snapshot = csr.commit && csr.write && csr.access_addr == ADDR_PERF_CTRL
       && ctrl_ones.snapshot;
   assign csr.refuse = 1'b0;
+  assign csr.hit_static = 1'b0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

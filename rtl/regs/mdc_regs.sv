@@ -193,6 +193,7 @@ module mdc_regs
   logic [NUM_WINDOWS-1:0] window_hit;
   logic [NUM_WINDOWS-1:0][DATA_W-1:0] window_rdata;
   logic [NUM_WINDOWS-1:0] window_refuse;
+  logic [NUM_WINDOWS-1:0] window_static;
 
   // Hold the selects for the access phase
   typedef struct packed {
@@ -287,10 +288,11 @@ module mdc_regs
     assign window_hit[w] = sel_window[w] && csr[w].hit;
     assign window_rdata[w] = csr[w].rdata;
     assign window_refuse[w] = csr[w].refuse;
+    assign window_static[w] = sel_window[w] && csr[w].hit_static;
   end
 
   assign addr_static = sel_geometry || sel_refresh || sel_timing || sel_map_static || sel_raa
-      || sel_raa_decrement || sel_hammer_window || sel_hammer_limit;
+      || sel_raa_decrement || sel_hammer_window || sel_hammer_limit || window_static != '0;
   assign addr_mapped = addr_static || sel_ctrl || sel_status || sel_int_status || sel_int_enable
       || sel_sched || sel_batch || sel_batch_limit || sel_admit || sel_port_weight || sel_map
       || window_hit != '0;

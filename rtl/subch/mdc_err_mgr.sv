@@ -427,6 +427,7 @@ module mdc_err_mgr
   end
 
   assign csr.hit   = read_hit;
+  assign csr.hit_static = 1'b0;
   assign csr.rdata = read_word;
 
 endmodule

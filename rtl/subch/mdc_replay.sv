@@ -227,6 +227,8 @@ module mdc_replay
   end
 
   // Refuse static writes while the controller runs
+  // The register block also refuses them while it stops, from hit_static.
+  assign csr.hit_static = csr.addr == ADDR_REPLAY_CFG || csr.addr == ADDR_REPLAY_CLEAR;
   assign csr.refuse = csr.access && csr.write && csr.enabled
       && (csr.access_addr == ADDR_REPLAY_CFG || csr.access_addr == ADDR_REPLAY_CLEAR);
 
