@@ -179,7 +179,7 @@ module mdc_init_seq
   end
 
   assign start_commit = write_commit && csr.access_addr == ADDR_INIT_CTRL && ctrl_ones.start;
-  assign mrw_commit = write_commit && csr.access_addr == ADDR_MRW_CMD && csr.strobe != '0;
+  assign mrw_commit   = write_commit && csr.access_addr == ADDR_MRW_CMD && csr.strobe != '0;
 
   // Apply register writes
   always_ff @(posedge clk) begin

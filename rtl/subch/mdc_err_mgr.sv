@@ -305,7 +305,8 @@ module mdc_err_mgr
   assign csr.refuse = csr.access && csr.write && csr.access_addr == ADDR_RETIRE && retire_strobed
       && retire_refused;
   assign retire_write = write_commit && csr.access_addr == ADDR_RETIRE && retire_strobed;
-  assign log_pop = write_commit && csr.access_addr == ADDR_LOG_STATUS && csr.written_ones[LOG_POP_BIT];
+  assign log_pop = write_commit && csr.access_addr == ADDR_LOG_STATUS
+      && csr.written_ones[LOG_POP_BIT];
   assign overflow_clear = write_commit && csr.access_addr == ADDR_LOG_STATUS
       && csr.written_ones[LOG_OVERFLOW_BIT];
 
@@ -426,7 +427,7 @@ module mdc_err_mgr
     endcase
   end
 
-  assign csr.hit   = read_hit;
+  assign csr.hit = read_hit;
   assign csr.hit_static = 1'b0;
   assign csr.rdata = read_word;
 
