@@ -525,13 +525,13 @@ write that sets ``CTRL.ENABLE`` is refused. When the check ends, ``READY``
 returns to 1 and ``CFG_ERR`` gives the result. A line in no region reports
 region 0 as linear.
 
-A refused region setting is the only configuration error. ``INT_STATUS.CFG_ERR``
-is set one cycle after the check ends, that is in the cycle after the one in
-which ``REGIONn_STATUS.READY`` returns to 1 with ``CFG_ERR`` set. A setting that
-passes its check leaves ``INT_STATUS.CFG_ERR`` unchanged. A write to
-``REGIONn_CFG`` before the check of region n ends, up to and including the cycle
-in which it would end, discards that check's verdict and starts a new check, so
-only the last setting can set ``INT_STATUS.CFG_ERR``. A write refused with
+A refused region setting is the only configuration error. If
+``REGIONn_STATUS.READY`` and ``CFG_ERR`` first hold 1 in cycle ``E``,
+``INT_STATUS.CFG_ERR`` holds 1 from cycle ``E + 1``. A setting that passes its
+check leaves ``INT_STATUS.CFG_ERR`` unchanged. A ``REGIONn_CFG`` write whose
+access phase is before cycle ``E`` of the running check of region n discards
+that check's verdict and starts a new check, so only the last setting can set
+``INT_STATUS.CFG_ERR``. A write refused with
 ``PSLVERR``, such as a static register written while the controller is enabled
 or stopping, is not a configuration error and does not set it.
 
