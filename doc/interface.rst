@@ -529,7 +529,7 @@ A refused region setting is the only configuration error. If
 ``REGIONn_STATUS.READY`` and ``CFG_ERR`` first hold 1 in cycle ``E``,
 ``INT_STATUS.CFG_ERR`` holds 1 from cycle ``E + 1``. A setting that passes its
 check leaves ``INT_STATUS.CFG_ERR`` unchanged. A ``REGIONn_CFG`` write whose
-access phase is before cycle ``E`` of the running check of region n discards
+access phase is before cycle ``E`` of a queued or running check of region n discards
 that check's verdict and starts a new check, so only the last setting can set
 ``INT_STATUS.CFG_ERR``. A write refused with
 ``PSLVERR``, such as a static register written while the controller is enabled
