@@ -43,7 +43,6 @@ module mdc_txq
   logic [QDEPTH-1:0][ROB_IDX_W-1:0] slot_q;
   logic [QDEPTH-1:0] urgent_q;
   dram_loc_t [QDEPTH-1:0] loc_q;
-  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot_q;
   logic [QDEPTH-1:0][NUM_GROUPS-1:0] group_hot_q;
   logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_hot_q;
   logic [QDEPTH-1:0] ack_seen_q;
@@ -53,7 +52,6 @@ module mdc_txq
   // Next entry state
   logic [QDEPTH-1:0] valid_d;
   entry_state_e [QDEPTH-1:0] state_d;
-  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot_d;
   logic [NUM_RANKS-1:0][QDEPTH-1:0] rank_members_d;
   logic [QDEPTH-1:0] col_pending;
   logic [QDEPTH-1:0] col_read_d;
@@ -103,6 +101,7 @@ module mdc_txq
   logic [QDEPTH-1:0] row_hit;
   logic [QDEPTH-1:0] entry_bank_open;
   logic [QDEPTH-1:0][BANK_ID_W-1:0] entry_bank_id;
+  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] entry_bank_hot;
   logic [QDEPTH-1:0][ROW_W-1:0] entry_row;
   logic [QDEPTH-1:0][LINE_KEY_W-1:0] entry_key;
 
@@ -186,7 +185,6 @@ module mdc_txq
   always_comb begin
     valid_d = valid_q & ~free_now;
     state_d = state_q;
-    bank_hot_d = bank_hot_q;
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int entry = 0; entry < QDEPTH; entry++) begin
         rank_members_d[rank][entry] = rank_hot_q[entry][rank];
@@ -207,7 +205,6 @@ module mdc_txq
       if (admit_valid && admit_idx == QIDX_W'(entry)) begin
         valid_d[entry] = 1'b1;
         state_d[entry] = admit.line.kind == LINE_WRITE ? ENTRY_WRITE_WAIT : ENTRY_READ_WAIT;
-        bank_hot_d[entry] = NUM_BANKS_TOTAL'(1) << admit_bank_id;
         for (int rank = 0; rank < NUM_RANKS; rank++) begin
           rank_members_d[rank][entry] = admit_loc.rank == RANK_W'(rank);
         end
@@ -267,11 +264,9 @@ module mdc_txq
       slot_q <= '0;
       urgent_q <= '0;
       loc_q <= '0;
-      bank_hot_q <= '0;
       group_hot_q <= '0;
       rank_hot_q <= '0;
     end else begin
-      bank_hot_q <= bank_hot_d;
       for (int entry = 0; entry < QDEPTH; entry++) begin
         if (admit_valid && admit_idx == QIDX_W'(entry)) begin
           kind_q[entry] <= admit.line.kind;
@@ -419,6 +414,7 @@ module mdc_txq
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
       entry_bank_id[entry] = {loc_q[entry].rank, loc_q[entry].bg, loc_q[entry].bank};
+      entry_bank_hot[entry] = NUM_BANKS_TOTAL'(1) << entry_bank_id[entry];
       entry_row[entry] = loc_q[entry].row;
       entry_key[entry] = {
         loc_q[entry].rank, loc_q[entry].bg, loc_q[entry].bank, loc_q[entry].row, loc_q[entry].col
@@ -434,9 +430,10 @@ module mdc_txq
       .admit_idx(admit_idx),
       .admit_bank_id(admit_bank_id),
       .admit_row(admit_loc.row),
+      .verdict_valid(dpath.dec_valid),
+      .verdict_idx(dpath.dec_tag.qidx),
+      .verdict_bank_id({verdict_loc.rank, verdict_loc.bg, verdict_loc.bank}),
       .entry_bank_id(entry_bank_id),
-      .entry_bank_hot(bank_hot_q),
-      .entry_bank_hot_next(bank_hot_d),
       .entry_row(entry_row),
       .col_read(sched.col_read),
       .col_write(sched.col_write),
@@ -531,7 +528,7 @@ module mdc_txq
   assign sched.bank_open = entry_bank_open;
   assign sched.starved = starved;
   assign sched.urgent = urgent_q;
-  assign sched.bank_hot = bank_hot_q;
+  assign sched.bank_hot = entry_bank_hot;
   assign sched.group_hot = group_hot_q;
   assign sched.rank_hot = rank_hot_q;
   assign sched.older = older;

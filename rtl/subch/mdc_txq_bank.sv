@@ -15,10 +15,13 @@ module mdc_txq_bank
     input logic [BANK_ID_W-1:0] admit_bank_id,
     input logic [ROW_W-1:0] admit_row,
 
+    // Entry whose read result arrives this cycle
+    input logic verdict_valid,
+    input logic [QIDX_W-1:0] verdict_idx,
+    input logic [BANK_ID_W-1:0] verdict_bank_id,
+
     // Queued entries, now and next cycle
     input logic [QDEPTH-1:0][BANK_ID_W-1:0] entry_bank_id,
-    input logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] entry_bank_hot,
-    input logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] entry_bank_hot_next,
     input logic [QDEPTH-1:0][ROW_W-1:0] entry_row,
     input logic [QDEPTH-1:0] col_read,
     input logic [QDEPTH-1:0] col_write,
@@ -36,12 +39,15 @@ module mdc_txq_bank
     output logic [NUM_BANKS_TOTAL-1:0] bank_force_write
 );
 
-  localparam int TREE_LEVELS = $clog2(QDEPTH);
+  localparam int COUNT_W = QIDX_W + 1;
+  localparam int NUM_EVENTS = 3;
 
   logic [NUM_BANKS_TOTAL-1:0] open_q;
   logic [NUM_BANKS_TOTAL-1:0][ROW_W-1:0] open_row_q;
   logic [QDEPTH-1:0] row_hit_q;
   logic [QDEPTH-1:0] entry_open_q;
+  logic [NUM_BANKS_TOTAL-1:0][COUNT_W-1:0] read_count_q;
+  logic [NUM_BANKS_TOTAL-1:0][COUNT_W-1:0] write_count_q;
   logic [NUM_BANKS_TOTAL-1:0] read_hits_q;
   logic [NUM_BANKS_TOTAL-1:0] write_hits_q;
   logic [NUM_BANKS_TOTAL-1:0] hit_shared_q;
@@ -55,25 +61,35 @@ module mdc_txq_bank
   logic [NUM_BANKS_TOTAL-1:0][ROW_W-1:0] open_row_d;
   logic [QDEPTH-1:0] row_hit_d;
   logic [QDEPTH-1:0] entry_open_d;
+  logic [COUNT_W-1:0] activate_reads;
+  logic [COUNT_W-1:0] activate_writes;
+  logic [NUM_EVENTS-1:0] event_valid;
+  logic [NUM_EVENTS-1:0][QIDX_W-1:0] event_idx;
+  logic [NUM_EVENTS-1:0][BANK_ID_W-1:0] event_bank;
+  logic [NUM_EVENTS-1:0] event_read_before;
+  logic [NUM_EVENTS-1:0] event_write_before;
+  logic [NUM_EVENTS-1:0] event_read_after;
+  logic [NUM_EVENTS-1:0] event_write_after;
+  logic [NUM_BANKS_TOTAL-1:0][COUNT_W-1:0] read_count_d;
+  logic [NUM_BANKS_TOTAL-1:0][COUNT_W-1:0] write_count_d;
   logic [NUM_BANKS_TOTAL-1:0] read_hits_d;
   logic [NUM_BANKS_TOTAL-1:0] write_hits_d;
   logic [NUM_BANKS_TOTAL-1:0] hit_shared_d;
   logic [NUM_BANKS_TOTAL-1:0] force_read_d;
   logic [NUM_BANKS_TOTAL-1:0] force_write_d;
 
-  // Flag whether at least one and at least two bits are set
-  function automatic logic [1:0] count_two(input logic [QDEPTH-1:0] bits);
-    logic [QDEPTH-1:0] any_set;
-    logic [QDEPTH-1:0] two_set;
-    any_set = bits;
-    two_set = '0;
-    for (int level = 0; level < TREE_LEVELS; level++) begin
+  // Count set bits with an adder tree
+  function automatic logic [COUNT_W-1:0] count_set(input logic [QDEPTH-1:0] bits);
+    logic [QDEPTH-1:0][COUNT_W-1:0] sums;
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      sums[entry] = COUNT_W'(bits[entry]);
+    end
+    for (int level = 0; level < QIDX_W; level++) begin
       for (int node = 0; node < (QDEPTH >> (level + 1)); node++) begin
-        two_set[node] = two_set[2*node] | two_set[2*node+1] | (any_set[2*node] & any_set[2*node+1]);
-        any_set[node] = any_set[2*node] | any_set[2*node+1];
+        sums[node] = sums[2*node] + sums[2*node+1];
       end
     end
-    count_two = {two_set[0], any_set[0]};
+    count_set = sums[0];
   endfunction
 
   // Decode opened and closed banks
@@ -130,7 +146,7 @@ module mdc_txq_bank
       end else if (activate && entry_bank_id[entry] == activate_bank) begin
         entry_open_d[entry] = 1'b1;
         row_hit_d[entry] = entry_row[entry] == issue.row_cmd.row;
-      end else if ((entry_bank_hot[entry] & close_vec) != '0) begin
+      end else if (close_vec[entry_bank_id[entry]]) begin
         entry_open_d[entry] = 1'b0;
         row_hit_d[entry] = 1'b0;
       end
@@ -147,20 +163,84 @@ module mdc_txq_bank
     end
   end
 
-  // Summarize waiting hits per bank for next cycle
+  // Count the waiting hits of a bank that opens
   always_comb begin
     logic [QDEPTH-1:0] members;
-    logic [1:0] read_count;
-    logic [1:0] write_count;
-    for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
-      for (int entry = 0; entry < QDEPTH; entry++) begin
-        members[entry] = entry_bank_hot_next[entry][bank] && row_hit_d[entry];
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      if (admit_valid && admit_idx == QIDX_W'(entry)) begin
+        members[entry] = admit_bank_id == activate_bank && row_hit_d[entry];
+      end else begin
+        members[entry] = entry_bank_id[entry] == activate_bank && row_hit_d[entry];
       end
-      read_count = count_two(col_read_next & members);
-      write_count = count_two(col_write_next & members);
-      read_hits_d[bank] = read_count[0];
-      write_hits_d[bank] = write_count[0];
-      hit_shared_d[bank] = read_count[1] || write_count[1] || (read_count[0] && write_count[0]);
+    end
+    activate_reads  = count_set(members & col_read_next);
+    activate_writes = count_set(members & col_write_next);
+  end
+
+  // List the single entries that change state
+  // Admission, a column command and a read result never meet on one entry, so each
+  // moves its own bank's counts by one at most.
+  always_comb begin
+    event_valid[0] = admit_valid;
+    event_idx[0]   = admit_idx;
+    event_bank[0]  = admit_bank_id;
+    event_valid[1] = issue.col_valid;
+    event_idx[1]   = issue.col_tag.qidx;
+    event_bank[1]  = {issue.col_cmd.rank, issue.col_cmd.bg, issue.col_cmd.bank};
+    event_valid[2] = verdict_valid;
+    event_idx[2]   = verdict_idx;
+    event_bank[2]  = verdict_bank_id;
+    for (int source = 0; source < NUM_EVENTS; source++) begin
+      event_read_before[source] = row_hit_q[event_idx[source]] && col_read[event_idx[source]];
+      event_write_before[source] = row_hit_q[event_idx[source]] && col_write[event_idx[source]];
+      event_read_after[source] = row_hit_d[event_idx[source]] && col_read_next[event_idx[source]];
+      event_write_after[source] = row_hit_d[event_idx[source]] && col_write_next[event_idx[source]];
+    end
+  end
+
+  // Keep the waiting hits of every bank
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
+      logic [1:0] read_up;
+      logic [1:0] read_down;
+      logic [1:0] write_up;
+      logic [1:0] write_down;
+      read_up = '0;
+      read_down = '0;
+      write_up = '0;
+      write_down = '0;
+      for (int source = 0; source < NUM_EVENTS; source++) begin
+        if (event_valid[source] && event_bank[source] == BANK_ID_W'(bank)) begin
+          read_up = read_up + 2'(event_read_after[source]);
+          read_down = read_down + 2'(event_read_before[source]);
+          write_up = write_up + 2'(event_write_after[source]);
+          write_down = write_down + 2'(event_write_before[source]);
+        end
+      end
+      read_count_d[bank]  = read_count_q[bank] + COUNT_W'(read_up) - COUNT_W'(read_down);
+      write_count_d[bank] = write_count_q[bank] + COUNT_W'(write_up) - COUNT_W'(write_down);
+      if (close_vec[bank]) begin
+        read_count_d[bank]  = '0;
+        write_count_d[bank] = '0;
+      end
+      if (activate && activate_bank == BANK_ID_W'(bank)) begin
+        read_count_d[bank]  = activate_reads;
+        write_count_d[bank] = activate_writes;
+      end
+      read_hits_d[bank] = read_count_d[bank] != '0;
+      write_hits_d[bank] = write_count_d[bank] != '0;
+      hit_shared_d[bank] = read_count_d[bank] > COUNT_W'(1) || write_count_d[bank] > COUNT_W'(1)
+          || (read_hits_d[bank] && write_hits_d[bank]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_count_q  <= '0;
+      write_count_q <= '0;
+    end else begin
+      read_count_q  <= read_count_d;
+      write_count_q <= write_count_d;
     end
   end
 
@@ -175,7 +255,7 @@ module mdc_txq_bank
     starved_hit = (col_read | col_write) & starved & row_hit_q;
     for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
       for (int entry = 0; entry < QDEPTH; entry++) begin
-        members[entry] = entry_bank_hot[entry][bank];
+        members[entry] = entry_bank_id[entry] == BANK_ID_W'(bank);
       end
       force_read_d[bank] = open_q[bank] && (read_miss & members) != '0
           && (starved_hit & members) == '0;

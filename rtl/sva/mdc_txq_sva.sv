@@ -25,8 +25,20 @@ module mdc_txq_sva
     input logic [NUM_RANKS*NUM_BG-1:0][QIDX_W:0] group_count,
     input logic [QDEPTH-1:0][NUM_RANKS*NUM_BG-1:0] group_hot,
     input logic [QDEPTH-1:0] link_valid,
-    input logic [QDEPTH-1:0][QIDX_W-1:0] link_idx
+    input logic [QDEPTH-1:0][QIDX_W-1:0] link_idx,
+    input logic [QDEPTH-1:0] col_read,
+    input logic [QDEPTH-1:0] col_write,
+    input logic [QDEPTH-1:0] row_hit,
+    input logic [QDEPTH-1:0][BANK_ID_W-1:0] bank_id,
+    input logic [NUM_BANKS_TOTAL-1:0][QIDX_W:0] read_hit_count,
+    input logic [NUM_BANKS_TOTAL-1:0][QIDX_W:0] write_hit_count,
+    input logic [NUM_BANKS_TOTAL-1:0] bank_read_hits,
+    input logic [NUM_BANKS_TOTAL-1:0] bank_write_hits,
+    input logic [NUM_BANKS_TOTAL-1:0] bank_hit_shared
 );
+
+  logic [NUM_BANKS_TOTAL-1:0][QIDX_W:0] read_hit_reference;
+  logic [NUM_BANKS_TOTAL-1:0][QIDX_W:0] write_hit_reference;
 
   // Check the free list
   assert property (@(posedge clk) disable iff (!rst_n) admit_grant |-> alloc_valid)
@@ -75,6 +87,42 @@ module mdc_txq_sva
     end
   end
 
+  // Recount the waiting row hits of every bank
+  always_comb begin
+    read_hit_reference  = '0;
+    write_hit_reference = '0;
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      if (row_hit[entry] && col_read[entry]) begin
+        read_hit_reference[bank_id[entry]] += 1'b1;
+      end
+      if (row_hit[entry] && col_write[entry]) begin
+        write_hit_reference[bank_id[entry]] += 1'b1;
+      end
+    end
+  end
+
+  // Check the kept hit counts and the summaries drawn from them
+  for (genvar bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin : g_hits
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_hit_count[bank] == read_hit_reference[bank]
+        && write_hit_count[bank] == write_hit_reference[bank])
+    else
+      $error(
+          "bank %0d keeps %0d read and %0d write hits, entries hold %0d and %0d",
+          bank,
+          read_hit_count[bank],
+          write_hit_count[bank],
+          read_hit_reference[bank],
+          write_hit_reference[bank]
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_read_hits[bank] == (read_hit_reference[bank] != '0)
+        && bank_write_hits[bank] == (write_hit_reference[bank] != '0)
+        && bank_hit_shared[bank] == (read_hit_reference[bank] + write_hit_reference[bank] > 1))
+    else $error("bank %0d hit summary differs from its entries", bank);
+  end
+
   // Check hazard links
   for (genvar entry = 0; entry < QDEPTH; entry++) begin : g_link
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -108,5 +156,14 @@ bind mdc_txq mdc_txq_sva u_txq_sva (
     .group_count(group_count_q),
     .group_hot(group_hot_q),
     .link_valid(u_link.link_valid_q),
-    .link_idx(u_link.link_idx_q)
+    .link_idx(u_link.link_idx_q),
+    .col_read(sched.col_read),
+    .col_write(sched.col_write),
+    .row_hit(row_hit),
+    .bank_id(entry_bank_id),
+    .read_hit_count(u_bank.read_count_q),
+    .write_hit_count(u_bank.write_count_q),
+    .bank_read_hits(sched.bank_read_hits),
+    .bank_write_hits(sched.bank_write_hits),
+    .bank_hit_shared(sched.bank_hit_shared)
 );
