@@ -51,8 +51,8 @@ interface mdc_qsched_if;
   logic write_pressing;
   logic merge_pressing;
 
-  // Merge buffer line for the next read-modify-write read
-  logic merge_free;
+  // Merge buffer line for the next read-modify-write read, and whether one is free next cycle
+  logic merge_free_next;
   logic [MERGE_IDX_W-1:0] merge_free_idx;
 
   // Line in its first admission stage
@@ -101,7 +101,7 @@ interface mdc_qsched_if;
       output read_pressing,
       output write_pressing,
       output merge_pressing,
-      output merge_free,
+      output merge_free_next,
       output merge_free_idx,
       output new_valid,
       output new_bank_hot,
@@ -147,7 +147,7 @@ interface mdc_qsched_if;
       input read_pressing,
       input write_pressing,
       input merge_pressing,
-      input merge_free,
+      input merge_free_next,
       input merge_free_idx,
       input new_valid,
       input new_bank_hot,

@@ -36,9 +36,24 @@ module mdc_sched_col
   logic [NUM_CLASSES-1:0][QDEPTH-1:0] class_q;
   logic [QDEPTH-1:0] auto_pre_d;
   logic [QDEPTH-1:0] auto_pre_q;
+  logic merge_free_q;
+  logic merge_free_now;
   logic [QDEPTH-1:0] drop;
   logic [NUM_CLASSES-1:0][QDEPTH-1:0] oldest;
   logic [NUM_CLASSES-1:0] class_any;
+
+  // Take a read-modify-write read only while a merge line is free now and next cycle
+  // Stage one sees the next cycle's merge state, so stage two needs no merge drop and the
+  // merge state stays off the age matrices.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_free_q <= 1'b0;
+    end else begin
+      merge_free_q <= queue.merge_free_next;
+    end
+  end
+
+  assign merge_free_now = merge_free_q && queue.merge_free_next;
 
   // Stage one: register eligibility and class of each entry
   always_comb begin
@@ -48,7 +63,7 @@ module mdc_sched_col
       pending = write_mode ? queue.col_write[entry] : queue.col_read[entry];
       eligible = pending && queue.hazard_clear[entry] && queue.row_hit[entry]
           && (queue.bank_hot[entry] & bank_col_ok) != '0
-          && (!queue.rmw_read[entry] || queue.merge_free);
+          && (!queue.rmw_read[entry] || merge_free_now);
       class_d[CLASS_STARVED][entry] = eligible && queue.starved[entry];
       class_d[CLASS_URGENT][entry] = eligible && queue.urgent[entry];
       class_d[CLASS_OTHER_GROUP][entry] = eligible && (queue.group_hot[entry] & last_group) == '0;
@@ -70,8 +85,7 @@ module mdc_sched_col
   // Stage two: drop banks closed by the command now issuing
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
-      drop[entry] = (queue.bank_hot[entry] & issued_row_banks) != '0
-          || (queue.rmw_read[entry] && !queue.merge_free);
+      drop[entry] = (queue.bank_hot[entry] & issued_row_banks) != '0;
     end
   end
 

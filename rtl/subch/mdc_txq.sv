@@ -542,7 +542,7 @@ module mdc_txq
   assign sched.read_pressing = read_pressing_q;
   assign sched.write_pressing = write_pressing_q;
   assign sched.merge_pressing = merge_pressing_q;
-  assign sched.merge_free = merge_free_q;
+  assign sched.merge_free_next = merge_busy_d != '1;
   assign sched.merge_free_idx = merge_free_idx_q;
   assign sched.rank_idle = rank_idle_q;
 
