@@ -430,6 +430,7 @@ module mdc_txq
       .admit_idx(admit_idx),
       .admit_bank_id(admit_bank_id),
       .admit_row(admit_loc.row),
+      .admit_write(admit.line.kind == LINE_WRITE),
       .verdict_valid(dpath.dec_valid),
       .verdict_idx(dpath.dec_tag.qidx),
       .verdict_bank_id({verdict_loc.rank, verdict_loc.bg, verdict_loc.bank}),

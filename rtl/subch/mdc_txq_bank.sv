@@ -14,6 +14,7 @@ module mdc_txq_bank
     input logic [QIDX_W-1:0] admit_idx,
     input logic [BANK_ID_W-1:0] admit_bank_id,
     input logic [ROW_W-1:0] admit_row,
+    input logic admit_write,
 
     // Entry whose read result arrives this cycle
     input logic verdict_valid,
@@ -40,7 +41,6 @@ module mdc_txq_bank
 );
 
   localparam int COUNT_W = QIDX_W + 1;
-  localparam int NUM_EVENTS = 3;
 
   logic [NUM_BANKS_TOTAL-1:0] open_q;
   logic [NUM_BANKS_TOTAL-1:0][ROW_W-1:0] open_row_q;
@@ -48,6 +48,12 @@ module mdc_txq_bank
   logic [QDEPTH-1:0] entry_open_q;
   logic [NUM_BANKS_TOTAL-1:0][COUNT_W-1:0] read_count_q;
   logic [NUM_BANKS_TOTAL-1:0][COUNT_W-1:0] write_count_q;
+  logic recount_q;
+  logic [BANK_ID_W-1:0] recount_bank_q;
+  logic [QDEPTH-1:0] recount_reads_q;
+  logic [QDEPTH-1:0] recount_writes_q;
+  logic [COUNT_W-1:0] recount_reads;
+  logic [COUNT_W-1:0] recount_writes;
   logic [NUM_BANKS_TOTAL-1:0] read_hits_q;
   logic [NUM_BANKS_TOTAL-1:0] write_hits_q;
   logic [NUM_BANKS_TOTAL-1:0] hit_shared_q;
@@ -61,15 +67,15 @@ module mdc_txq_bank
   logic [NUM_BANKS_TOTAL-1:0][ROW_W-1:0] open_row_d;
   logic [QDEPTH-1:0] row_hit_d;
   logic [QDEPTH-1:0] entry_open_d;
-  logic [COUNT_W-1:0] activate_reads;
-  logic [COUNT_W-1:0] activate_writes;
-  logic [NUM_EVENTS-1:0] event_valid;
-  logic [NUM_EVENTS-1:0][QIDX_W-1:0] event_idx;
-  logic [NUM_EVENTS-1:0][BANK_ID_W-1:0] event_bank;
-  logic [NUM_EVENTS-1:0] event_read_before;
-  logic [NUM_EVENTS-1:0] event_write_before;
-  logic [NUM_EVENTS-1:0] event_read_after;
-  logic [NUM_EVENTS-1:0] event_write_after;
+  logic [QDEPTH-1:0] activate_reads;
+  logic [QDEPTH-1:0] activate_writes;
+  logic [1:0] activate_read_flags;
+  logic [1:0] activate_write_flags;
+  logic admit_hit;
+  logic verdict_read_hit;
+  logic verdict_write_hit;
+  logic [NUM_BANKS_TOTAL-1:0][COUNT_W-1:0] read_count;
+  logic [NUM_BANKS_TOTAL-1:0][COUNT_W-1:0] write_count;
   logic [NUM_BANKS_TOTAL-1:0][COUNT_W-1:0] read_count_d;
   logic [NUM_BANKS_TOTAL-1:0][COUNT_W-1:0] write_count_d;
   logic [NUM_BANKS_TOTAL-1:0] read_hits_d;
@@ -90,6 +96,51 @@ module mdc_txq_bank
       end
     end
     count_set = sums[0];
+  endfunction
+
+  // Flag whether at least one and at least two bits are set
+  function automatic logic [1:0] count_two(input logic [QDEPTH-1:0] bits);
+    logic [QDEPTH-1:0] any_set;
+    logic [QDEPTH-1:0] two_set;
+    any_set = bits;
+    two_set = '0;
+    for (int level = 0; level < QIDX_W; level++) begin
+      for (int node = 0; node < (QDEPTH >> (level + 1)); node++) begin
+        two_set[node] = two_set[2*node] | two_set[2*node+1] | (any_set[2*node] & any_set[2*node+1]);
+        any_set[node] = any_set[2*node] | any_set[2*node+1];
+      end
+    end
+    count_two = {two_set[0], any_set[0]};
+  endfunction
+
+  // Step a count by the cycle's hits in and out, and flag one and two hits
+  function automatic logic [COUNT_W+1:0] step_count(input logic [COUNT_W-1:0] count,
+                                                    input logic [1:0] added, input logic removed);
+    logic [COUNT_W-1:0] next;
+    logic any_hit;
+    logic two_hits;
+    next = count + COUNT_W'(added) - COUNT_W'(removed);
+    case ({
+      added, removed
+    })
+      3'b001: begin
+        any_hit  = count > COUNT_W'(1);
+        two_hits = count > COUNT_W'(2);
+      end
+      3'b000, 3'b011: begin
+        any_hit  = count != '0;
+        two_hits = count > COUNT_W'(1);
+      end
+      3'b010, 3'b101: begin
+        any_hit  = 1'b1;
+        two_hits = count != '0;
+      end
+      default: begin
+        any_hit  = 1'b1;
+        two_hits = 1'b1;
+      end
+    endcase
+    step_count = {two_hits, any_hit, next};
   endfunction
 
   // Decode opened and closed banks
@@ -163,7 +214,9 @@ module mdc_txq_bank
     end
   end
 
-  // Count the waiting hits of a bank that opens
+  // Collect the waiting hits of a bank that opens
+  // The flags of the bank are set at once from these, and its count is taken from them in
+  // the next cycle, which keeps the adder tree off the activate path.
   always_comb begin
     logic [QDEPTH-1:0] members;
     for (int entry = 0; entry < QDEPTH; entry++) begin
@@ -173,64 +226,82 @@ module mdc_txq_bank
         members[entry] = entry_bank_id[entry] == activate_bank && row_hit_d[entry];
       end
     end
-    activate_reads  = count_set(members & col_read_next);
-    activate_writes = count_set(members & col_write_next);
+    activate_reads = members & col_read_next;
+    activate_writes = members & col_write_next;
+    activate_read_flags = count_two(activate_reads);
+    activate_write_flags = count_two(activate_writes);
   end
 
-  // List the single entries that change state
-  // Admission, a column command and a read result never meet on one entry, so each
-  // moves its own bank's counts by one at most.
-  always_comb begin
-    event_valid[0] = admit_valid;
-    event_idx[0]   = admit_idx;
-    event_bank[0]  = admit_bank_id;
-    event_valid[1] = issue.col_valid;
-    event_idx[1]   = issue.col_tag.qidx;
-    event_bank[1]  = {issue.col_cmd.rank, issue.col_cmd.bg, issue.col_cmd.bank};
-    event_valid[2] = verdict_valid;
-    event_idx[2]   = verdict_idx;
-    event_bank[2]  = verdict_bank_id;
-    for (int source = 0; source < NUM_EVENTS; source++) begin
-      event_read_before[source] = row_hit_q[event_idx[source]] && col_read[event_idx[source]];
-      event_write_before[source] = row_hit_q[event_idx[source]] && col_write[event_idx[source]];
-      event_read_after[source] = row_hit_d[event_idx[source]] && col_read_next[event_idx[source]];
-      event_write_after[source] = row_hit_d[event_idx[source]] && col_write_next[event_idx[source]];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recount_q <= 1'b0;
+      recount_bank_q <= '0;
+      recount_reads_q <= '0;
+      recount_writes_q <= '0;
+    end else begin
+      recount_q <= activate;
+      recount_bank_q <= activate_bank;
+      recount_reads_q <= activate_reads;
+      recount_writes_q <= activate_writes;
     end
+  end
+
+  // Find the single hits that arrive and leave
+  // Only an admitted line and a read result can add a hit, and only a column command can
+  // remove one, because a column command always goes to a waiting hit. Banks that open or
+  // close in the same cycle are set apart below.
+  always_comb begin
+    admit_hit = admit_valid && open_q[admit_bank_id] && open_row_q[admit_bank_id] == admit_row;
+    verdict_read_hit = verdict_valid && row_hit_q[verdict_idx] && col_read_next[verdict_idx];
+    verdict_write_hit = verdict_valid && row_hit_q[verdict_idx] && col_write_next[verdict_idx];
   end
 
   // Keep the waiting hits of every bank
   always_comb begin
+    recount_reads  = count_set(recount_reads_q);
+    recount_writes = count_set(recount_writes_q);
     for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
-      logic [1:0] read_up;
-      logic [1:0] read_down;
-      logic [1:0] write_up;
-      logic [1:0] write_down;
-      read_up = '0;
-      read_down = '0;
-      write_up = '0;
-      write_down = '0;
-      for (int source = 0; source < NUM_EVENTS; source++) begin
-        if (event_valid[source] && event_bank[source] == BANK_ID_W'(bank)) begin
-          read_up = read_up + 2'(event_read_after[source]);
-          read_down = read_down + 2'(event_read_before[source]);
-          write_up = write_up + 2'(event_write_after[source]);
-          write_down = write_down + 2'(event_write_before[source]);
-        end
+      logic [1:0] read_added;
+      logic [1:0] write_added;
+      logic read_removed;
+      logic write_removed;
+      logic [COUNT_W+1:0] read_step;
+      logic [COUNT_W+1:0] write_step;
+      read_count[bank]  = read_count_q[bank];
+      write_count[bank] = write_count_q[bank];
+      if (recount_q && recount_bank_q == BANK_ID_W'(bank)) begin
+        read_count[bank]  = recount_reads;
+        write_count[bank] = recount_writes;
       end
-      read_count_d[bank]  = read_count_q[bank] + COUNT_W'(read_up) - COUNT_W'(read_down);
-      write_count_d[bank] = write_count_q[bank] + COUNT_W'(write_up) - COUNT_W'(write_down);
-      if (close_vec[bank]) begin
+      read_added = 2'(admit_hit && !admit_write && admit_bank_id == BANK_ID_W'(bank))
+          + 2'(verdict_read_hit && verdict_bank_id == BANK_ID_W'(bank));
+      write_added = 2'(admit_hit && admit_write && admit_bank_id == BANK_ID_W'(bank))
+          + 2'(verdict_write_hit && verdict_bank_id == BANK_ID_W'(bank));
+      read_removed = issue.col_valid && issue.col_cmd.kind == CMD_RD
+          && {issue.col_cmd.rank, issue.col_cmd.bg, issue.col_cmd.bank} == BANK_ID_W'(bank);
+      write_removed = issue.col_valid && issue.col_cmd.kind == CMD_WR
+          && {issue.col_cmd.rank, issue.col_cmd.bg, issue.col_cmd.bank} == BANK_ID_W'(bank);
+      read_step = step_count(read_count[bank], read_added, read_removed);
+      write_step = step_count(write_count[bank], write_added, write_removed);
+      read_count_d[bank] = read_step[COUNT_W-1:0];
+      write_count_d[bank] = write_step[COUNT_W-1:0];
+      read_hits_d[bank] = read_step[COUNT_W];
+      write_hits_d[bank] = write_step[COUNT_W];
+      hit_shared_d[bank] = read_step[COUNT_W+1] || write_step[COUNT_W+1]
+          || (read_step[COUNT_W] && write_step[COUNT_W]);
+      if (close_vec[bank] || (activate && activate_bank == BANK_ID_W'(bank))) begin
         read_count_d[bank]  = '0;
         write_count_d[bank] = '0;
+        read_hits_d[bank]   = 1'b0;
+        write_hits_d[bank]  = 1'b0;
+        hit_shared_d[bank]  = 1'b0;
       end
       if (activate && activate_bank == BANK_ID_W'(bank)) begin
-        read_count_d[bank]  = activate_reads;
-        write_count_d[bank] = activate_writes;
+        read_hits_d[bank] = activate_read_flags[0];
+        write_hits_d[bank] = activate_write_flags[0];
+        hit_shared_d[bank] = activate_read_flags[1] || activate_write_flags[1]
+            || (activate_read_flags[0] && activate_write_flags[0]);
       end
-      read_hits_d[bank] = read_count_d[bank] != '0;
-      write_hits_d[bank] = write_count_d[bank] != '0;
-      hit_shared_d[bank] = read_count_d[bank] > COUNT_W'(1) || write_count_d[bank] > COUNT_W'(1)
-          || (read_hits_d[bank] && write_hits_d[bank]);
     end
   end
 

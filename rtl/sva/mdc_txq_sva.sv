@@ -60,6 +60,9 @@ module mdc_txq_sva
   assert property (@(posedge clk) disable iff (!rst_n) issue_col |-> col_pending[issue_idx])
   else $error("column command for an entry with nothing to issue");
 
+  assert property (@(posedge clk) disable iff (!rst_n) issue_col |-> row_hit[issue_idx])
+  else $error("column command for an entry that misses its row");
+
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict |-> valid[verdict_idx] && !col_pending[verdict_idx])
   else $error("verdict for an entry without a read in flight");
@@ -161,8 +164,8 @@ bind mdc_txq mdc_txq_sva u_txq_sva (
     .col_write(sched.col_write),
     .row_hit(row_hit),
     .bank_id(entry_bank_id),
-    .read_hit_count(u_bank.read_count_q),
-    .write_hit_count(u_bank.write_count_q),
+    .read_hit_count(u_bank.read_count),
+    .write_hit_count(u_bank.write_count),
     .bank_read_hits(sched.bank_read_hits),
     .bank_write_hits(sched.bank_write_hits),
     .bank_hit_shared(sched.bank_hit_shared)
