@@ -90,7 +90,9 @@ module mdc_txq
   logic [MERGE_DEPTH-1:0] merge_busy_q;
   logic [MERGE_DEPTH-1:0] merge_busy_d;
   logic merge_free_q;
+  logic merge_spare_q;
   logic [MERGE_IDX_W-1:0] merge_free_idx_q;
+  logic merge_return;
 
   // Submodule results
   logic [QDEPTH-1:0][QDEPTH-1:0] older;
@@ -363,11 +365,13 @@ module mdc_txq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       merge_busy_q <= '0;
-      merge_free_q <= 1'b0;
+      merge_free_q <= 1'b1;
+      merge_spare_q <= 1'b1;
       merge_free_idx_q <= '0;
     end else begin
       merge_busy_q <= merge_busy_d;
       merge_free_q <= merge_busy_d != '1;
+      merge_spare_q <= $countones(~merge_busy_d) > 1;
       merge_free_idx_q <= '0;
       for (int line = MERGE_DEPTH - 1; line >= 0; line--) begin
         if (!merge_busy_d[line]) begin
@@ -375,6 +379,22 @@ module mdc_txq
         end
       end
     end
+  end
+
+  // Find a merge line returned by this cycle's frees
+  // Each free channel looks up its own entry, which keeps the next-cycle merge state that the
+  // scheduler reads short of the per-entry free decode.
+  always_comb begin
+    logic read_return;
+    logic ack_return;
+    logic out_return;
+    read_return = dpath.dec_valid && valid_q[dpath.dec_tag.qidx] && merge_q[dpath.dec_tag.qidx]
+        && (dpath.dec_action == ACTION_FREE || dpath.dec_action == ACTION_RETRY);
+    ack_return = wr_ack_valid && valid_q[wr_ack_qidx] && merge_q[wr_ack_qidx]
+        && (out_seen_q[wr_ack_qidx] || (dpath.wr_out_valid && dpath.wr_out_qidx == wr_ack_qidx));
+    out_return = dpath.wr_out_valid && valid_q[dpath.wr_out_qidx] && merge_q[dpath.wr_out_qidx]
+        && (ack_seen_q[dpath.wr_out_qidx] || (wr_ack_valid && wr_ack_qidx == dpath.wr_out_qidx));
+    merge_return = read_return || ack_return || out_return;
   end
 
   // Age and hazard links
@@ -543,7 +563,9 @@ module mdc_txq
   assign sched.read_pressing = read_pressing_q;
   assign sched.write_pressing = write_pressing_q;
   assign sched.merge_pressing = merge_pressing_q;
-  assign sched.merge_free_next = merge_busy_d != '1;
+  // Tell the scheduler whether a merge line is free next cycle
+  assign sched.merge_free_next = merge_return || merge_spare_q
+      || (merge_free_q && !(issue.col_valid && issue.col_tag.kind == TAG_RMW_READ));
   assign sched.merge_free_idx = merge_free_idx_q;
   assign sched.rank_idle = rank_idle_q;
 

@@ -22,6 +22,8 @@ module mdc_txq_sva
     input logic verdict,
     input logic [QIDX_W-1:0] verdict_idx,
     input logic [MERGE_DEPTH-1:0] merge_busy,
+    input logic [MERGE_DEPTH-1:0] merge_busy_next,
+    input logic merge_free_next,
     input logic [NUM_RANKS*NUM_BG-1:0][QIDX_W:0] group_count,
     input logic [QDEPTH-1:0][NUM_RANKS*NUM_BG-1:0] group_hot,
     input logic [QDEPTH-1:0] link_valid,
@@ -71,6 +73,9 @@ module mdc_txq_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_col && issue_rmw_read |-> !merge_busy[issue_merge_idx])
   else $error("merge line handed out twice");
+
+  assert property (@(posedge clk) disable iff (!rst_n) merge_free_next == (merge_busy_next != '1))
+  else $error("next-cycle merge line state differs from the merge lines");
 
   // Check occupancy counters
   always_ff @(posedge clk) begin
@@ -156,6 +161,8 @@ bind mdc_txq mdc_txq_sva u_txq_sva (
     .verdict(dpath.dec_valid),
     .verdict_idx(dpath.dec_tag.qidx),
     .merge_busy(merge_busy_q),
+    .merge_busy_next(merge_busy_d),
+    .merge_free_next(sched.merge_free_next),
     .group_count(group_count_q),
     .group_hot(group_hot_q),
     .link_valid(u_link.link_valid_q),
