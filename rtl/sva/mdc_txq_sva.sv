@@ -22,11 +22,25 @@ module mdc_txq_sva
     input logic verdict,
     input logic [QIDX_W-1:0] verdict_idx,
     input logic [MERGE_DEPTH-1:0] merge_busy,
+    input logic [MERGE_DEPTH-1:0] merge_busy_next,
+    input logic merge_free_next,
     input logic [NUM_RANKS*NUM_BG-1:0][QIDX_W:0] group_count,
     input logic [QDEPTH-1:0][NUM_RANKS*NUM_BG-1:0] group_hot,
     input logic [QDEPTH-1:0] link_valid,
-    input logic [QDEPTH-1:0][QIDX_W-1:0] link_idx
+    input logic [QDEPTH-1:0][QIDX_W-1:0] link_idx,
+    input logic [QDEPTH-1:0] col_read,
+    input logic [QDEPTH-1:0] col_write,
+    input logic [QDEPTH-1:0] row_hit,
+    input logic [QDEPTH-1:0][BANK_ID_W-1:0] bank_id,
+    input logic [NUM_BANKS_TOTAL-1:0][QIDX_W:0] read_hit_count,
+    input logic [NUM_BANKS_TOTAL-1:0][QIDX_W:0] write_hit_count,
+    input logic [NUM_BANKS_TOTAL-1:0] bank_read_hits,
+    input logic [NUM_BANKS_TOTAL-1:0] bank_write_hits,
+    input logic [NUM_BANKS_TOTAL-1:0] bank_hit_shared
 );
+
+  logic [NUM_BANKS_TOTAL-1:0][QIDX_W:0] read_hit_reference;
+  logic [NUM_BANKS_TOTAL-1:0][QIDX_W:0] write_hit_reference;
 
   // Check the free list
   assert property (@(posedge clk) disable iff (!rst_n) admit_grant |-> alloc_valid)
@@ -48,6 +62,9 @@ module mdc_txq_sva
   assert property (@(posedge clk) disable iff (!rst_n) issue_col |-> col_pending[issue_idx])
   else $error("column command for an entry with nothing to issue");
 
+  assert property (@(posedge clk) disable iff (!rst_n) issue_col |-> row_hit[issue_idx])
+  else $error("column command for an entry that misses its row");
+
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict |-> valid[verdict_idx] && !col_pending[verdict_idx])
   else $error("verdict for an entry without a read in flight");
@@ -56,6 +73,9 @@ module mdc_txq_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_col && issue_rmw_read |-> !merge_busy[issue_merge_idx])
   else $error("merge line handed out twice");
+
+  assert property (@(posedge clk) disable iff (!rst_n) merge_free_next == (merge_busy_next != '1))
+  else $error("next-cycle merge line state differs from the merge lines");
 
   // Check occupancy counters
   always_ff @(posedge clk) begin
@@ -73,6 +93,42 @@ module mdc_txq_sva
           );
       end
     end
+  end
+
+  // Recount the waiting row hits of every bank
+  always_comb begin
+    read_hit_reference  = '0;
+    write_hit_reference = '0;
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      if (row_hit[entry] && col_read[entry]) begin
+        read_hit_reference[bank_id[entry]] += 1'b1;
+      end
+      if (row_hit[entry] && col_write[entry]) begin
+        write_hit_reference[bank_id[entry]] += 1'b1;
+      end
+    end
+  end
+
+  // Check the kept hit counts and the summaries drawn from them
+  for (genvar bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin : g_hits
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_hit_count[bank] == read_hit_reference[bank]
+        && write_hit_count[bank] == write_hit_reference[bank])
+    else
+      $error(
+          "bank %0d keeps %0d read and %0d write hits, entries hold %0d and %0d",
+          bank,
+          read_hit_count[bank],
+          write_hit_count[bank],
+          read_hit_reference[bank],
+          write_hit_reference[bank]
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_read_hits[bank] == (read_hit_reference[bank] != '0)
+        && bank_write_hits[bank] == (write_hit_reference[bank] != '0)
+        && bank_hit_shared[bank] == (read_hit_reference[bank] + write_hit_reference[bank] > 1))
+    else $error("bank %0d hit summary differs from its entries", bank);
   end
 
   // Check hazard links
@@ -105,8 +161,19 @@ bind mdc_txq mdc_txq_sva u_txq_sva (
     .verdict(dpath.dec_valid),
     .verdict_idx(dpath.dec_tag.qidx),
     .merge_busy(merge_busy_q),
+    .merge_busy_next(merge_busy_d),
+    .merge_free_next(sched.merge_free_next),
     .group_count(group_count_q),
     .group_hot(group_hot_q),
     .link_valid(u_link.link_valid_q),
-    .link_idx(u_link.link_idx_q)
+    .link_idx(u_link.link_idx_q),
+    .col_read(sched.col_read),
+    .col_write(sched.col_write),
+    .row_hit(row_hit),
+    .bank_id(entry_bank_id),
+    .read_hit_count(u_bank.read_count),
+    .write_hit_count(u_bank.write_count),
+    .bank_read_hits(sched.bank_read_hits),
+    .bank_write_hits(sched.bank_write_hits),
+    .bank_hit_shared(sched.bank_hit_shared)
 );
