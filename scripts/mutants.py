@@ -23,13 +23,15 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.csv"
 SEED_FILE = ROOT / "dv" / "mutants.seed"
 WORK = Path(os.environ.get("MUTANT_WORK", ROOT / "build" / "mutants")).resolve()
-COLUMNS = ["id", "file", "line", "operator", "control", "test", "cases", "old", "new", "waiver"]
+COLUMNS = ["id", "file", "line", "occurrence", "operator", "control", "test", "cases", "old", "new", "waiver"]
 NOTE = [
     "# Deliberate test bugs. Each row is a one-line fault that scripts/mutants.py applies to a copy",
     "# of the RTL under build/mutants/ to show that the named test cases catch it. The RTL never holds them.",
     "# The test column names the unit whose share the row is. The cases column names, as module.case,",
     "# the test cases that must catch the fault. It is empty only for a unit with a testbench of its own,",
     "# whose whole testbench then runs. A row is removed only when it does not build or its line is gone.",
+    "# A row finds its line by the old text, and by the occurrence column, counted from the top of the file,",
+    "# when the text is on more than one line. The line column is where the text was when last written.",
     "# A survivor needs a new test or a proof of equivalence, and at most two rows may carry a waiver.",
 ]
 MAX_WAIVERS = 2
@@ -358,7 +360,9 @@ def draw(args):
         number = int(number)
         if per_file.get(name, 0) >= PER_FILE_CAP:
             continue
-        text = (ROOT / name).read_text().splitlines()[number - 1]
+        lines = (ROOT / name).read_text().splitlines()
+        text = lines[number - 1]
+        repeats = [index + 1 for index, line in enumerate(lines) if line.strip() == text.strip()]
         choices = mutations(text)
         operator = pick_operator(choices, random.Random(f"{seed_text()}:{name}:{number}"))
         control = is_control(text, operator)
@@ -370,6 +374,7 @@ def draw(args):
                 "id": next_id,
                 "file": name,
                 "line": number,
+                "occurrence": repeats.index(number) + 1 if len(repeats) > 1 else "",
                 "operator": operator,
                 "control": "yes" if control else "no",
                 "test": UNIT_OF_FILE.get(name, "top"),
@@ -398,21 +403,25 @@ def copy_tree(target):
     shutil.copytree(ROOT, target, ignore=shutil.ignore_patterns(".git", "build", "__pycache__", ".pytest_cache"))
 
 
+def locate(row, lines):
+    """Index of the row's line in lines, or None when it is gone."""
+    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    occurrence = int(row.get("occurrence") or 0)
+    if occurrence:
+        return matches[occurrence - 1] if occurrence <= len(matches) else None
+    return matches[0] if len(matches) == 1 else None
+
+
 def apply(row, tree):
     """Apply one row to a copy; return None or the reason it cannot be applied."""
     path = tree / row["file"]
-    if not path.exists():
+    lines = path.read_text().splitlines(keepends=True) if path.exists() else []
+    index = locate(row, lines)
+    if index is None:
         return "line gone"
-    lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        matches = [i + 1 for i, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line gone"
-        number = matches[0]
-    line = lines[number - 1]
+    line = lines[index]
     indent = line[: len(line) - len(line.lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
+    lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     return None
 
