@@ -136,6 +136,7 @@ class Rank:
     selfrefresh_tck: int = 0
     selfrefresh_entries: int = 0
     bg_window: list = field(default_factory=lambda: [deque() for _ in range(NUM_BG)])
+    bg_history: list = field(default_factory=lambda: [deque() for _ in range(NUM_BG)])
     # Elapsed-time refresh check: last refresh per bank index and time asleep since reset
     refreshed_at: list = field(default_factory=lambda: [None] * NUM_BANK)
     asleep_tck: int = 0
@@ -182,6 +183,7 @@ class SubchannelModel:
         self.selfrefresh_cycles = [0] * ranks
         self.replay_shift = None
         self.limiter_virtual_acts = []
+        self.limiter_phases = None
 
     # Error reporting
     def error(self, t, message):
@@ -271,18 +273,49 @@ class SubchannelModel:
             self.error(t, f"row {cmd.row} of {self.bank_where(cmd)} got {count} activates since the last "
                           f"refresh management of its bank, limit {self.row_activate_limit}")
         if self.bg_window_tck:
-            # The limiter's sub-window timer stops for the replay freeze, so measure in
-            # DFI time minus the replay shift, where a copy lands on its original
-            virtual = t - (self.replay_shift() if self.replay_shift is not None else 0)
-            window = rank.bg_window[cmd.bg]
-            window.append(virtual)
-            while window and window[0] <= virtual - self.bg_window_tck:
-                window.popleft()
-            self.max_bg_window = max(self.max_bg_window, len(window))
-            if self.bg_window_limit and len(window) > self.bg_window_limit:
-                shifted = "" if virtual == t else f" (tCK {virtual} without the replay shift)"
-                self.error(t, f"{len(window)} activates to rank {cmd.rank} bg {cmd.bg} within "
-                              f"{self.bg_window_tck} tCK{shifted}, limit {self.bg_window_limit}")
+            self.check_limiter(t, cmd, rank)
+
+    def check_limiter(self, t, cmd, rank):
+        """At most HAMMER_LIMIT.ACTS activates to a bank group in its current and last eight sub-windows.
+
+        The sub-windows start in the cycle scheduling begins or resumes, which the testbench knows only
+        as the cycle of its own APB write. So every alignment of the sub-windows is kept while the
+        activates so far obey the rule under it, and an error is reported once none is left.
+        """
+        sub_cycles = self.bg_window_tck // (8 * PHASES)
+        # The sub-window timer stops for the replay freeze, so count in DFI time minus the replay
+        # shift, where a copy lands on its original
+        shift = self.replay_shift() if self.replay_shift is not None else 0
+        virtual = (t - shift) // PHASES
+        window = rank.bg_window[cmd.bg]
+        window.append(virtual)
+        while window and window[0] <= virtual - 8 * sub_cycles:
+            window.popleft()
+        self.max_bg_window = max(self.max_bg_window, len(window))
+
+        # Drop the alignments under which the activate limit-plus-one back shares the window
+        history = rank.bg_history[cmd.bg]
+        if self.limiter_phases is None:
+            self.limiter_phases = set(range(sub_cycles))
+        if self.bg_window_limit and len(history) >= self.bg_window_limit and self.limiter_phases:
+            gap = virtual - history[-self.bg_window_limit]
+            for offset in range(max(gap - 8 * sub_cycles, 0), sub_cycles):
+                self.limiter_phases.discard((virtual - offset) % sub_cycles)
+            if not self.limiter_phases:
+                shifted = "" if shift == 0 else f" (cycle {virtual} without the replay shift)"
+                self.error(t, f"{self.bg_window_limit + 1} activates to rank {cmd.rank} bg {cmd.bg} within "
+                              f"{gap + 1} cycles{shifted}, more than {self.bg_window_limit} in nine sub-windows "
+                              f"of {sub_cycles} cycles under every alignment of the sub-windows")
+        history.append(virtual)
+        while len(history) > self.bg_window_limit:
+            history.popleft()
+
+    def restart_limiter(self):
+        """Scheduling begins or resumes, and with it the first sub-window."""
+        self.limiter_phases = None
+        for rank in self.ranks:
+            for bg in range(NUM_BG):
+                rank.bg_history[bg].clear()
 
     def close_bank(self, t, rank_index, bg, bank_index, closing_time, where, explicit):
         bank = self.banks[(rank_index, bg, bank_index)]
@@ -701,6 +734,7 @@ class DimmModel:
         if not self.refreshed_since_reset:
             self.refresh_clock = cycle
         for sub in self.subch:
+            sub.restart_limiter()
             for rank in sub.ranks:
                 rank.refreshes = 0
                 rank.bank_refreshes = [0] * NUM_BANK
@@ -721,6 +755,8 @@ class DimmModel:
         if self.stopped_at is not None:
             self.stops += 1
             self.stopped_at = None
+            for sub in self.subch:
+                sub.restart_limiter()
 
     def command(self, subch, t, cmd):
         if self.enable_cycle is None:

@@ -8,6 +8,7 @@ from mdc_tb.ddr5 import (
     Command,
     DimmModel,
     InitChecker,
+    PHASES,
     SubchannelModel,
     Timing,
     apply_device_fault,
@@ -697,3 +698,46 @@ def test_init_list_reset_waits_for_acknowledgement():
         checker.reset_level(change, 0)
         errors = checker.finish()
         assert (message is None and not errors) or any(message in e for e in errors), (change, errors)
+
+
+def nine_window_model(limit=2):
+    model = fresh()
+    model.bg_window_tck = 8 * 4 * PHASES
+    model.bg_window_limit = limit
+    return model
+
+
+@pytest.mark.parametrize("cycles, caught", [
+    ((0, 28, 32), True),
+    ((0, 28, 33), False),
+    ((0, 28, 36), False),
+])
+def test_limiter_counts_nine_sub_windows(cycles, caught):
+    # The last activate is 32 cycles after the first, so a sliding window of eight sub-windows has
+    # dropped the first, yet under every alignment both share the current and last eight sub-windows
+    model = nine_window_model()
+    for bank, cycle in enumerate(cycles):
+        act(model, PHASES * cycle + 2, bank=bank, row=1)
+    found = [e for e in model.errors if "nine sub-windows" in e]
+    assert bool(found) == caught, model.errors
+    assert model.max_bg_window <= 2
+
+
+def test_limiter_keeps_one_alignment_for_the_run():
+    # Each pair alone fits some alignment, but no alignment fits both
+    model = nine_window_model()
+    for bank, cycle in enumerate((0, 28, 33)):
+        act(model, PHASES * cycle + 2, bank=bank, row=1)
+    assert model.errors == []
+    for bank, cycle in enumerate((101, 129, 134)):
+        act(model, PHASES * cycle + 2, bg=1, bank=bank, row=1)
+    assert any("under every alignment" in e for e in model.errors), model.errors
+
+
+def test_limiter_restarts_with_scheduling():
+    model = nine_window_model()
+    for bank, cycle in enumerate((0, 28)):
+        act(model, PHASES * cycle + 2, bank=bank, row=1)
+    model.restart_limiter()
+    act(model, PHASES * 40 + 2, bank=2, row=1)
+    assert model.errors == []
