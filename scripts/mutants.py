@@ -93,14 +93,10 @@ SKIP_LINE = re.compile(
 )
 
 
-def relative(path):
-    return str(Path(path).resolve().relative_to(ROOT))
-
-
 def eligible_files():
     files = []
     for path in sorted((ROOT / "rtl").rglob("*.sv")):
-        name = relative(path)
+        name = str(path.relative_to(ROOT))
         if name.endswith("_pkg.sv") or name.startswith(("rtl/if/", "rtl/models/", "rtl/sva/")):
             continue
         files.append(name)
@@ -153,15 +149,11 @@ def expression_spans(code):
     return spans
 
 
-def outside_brackets(code, index):
-    return code[:index].count("[") == code[:index].count("]")
-
-
 def replace_in_spans(code, spans, pattern, make):
     for start, end in spans:
         for match in re.finditer(pattern, code[start:end]):
             position = start + match.start()
-            if not outside_brackets(code, position):
+            if code[:position].count("[") != code[:position].count("]"):
                 continue
             replacement = make(match)
             if replacement is None:
@@ -419,8 +411,7 @@ def apply(row, tree):
     index = locate(row, lines)
     if index is None:
         return "line gone"
-    line = lines[index]
-    indent = line[: len(line) - len(line.lstrip())]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     return None
