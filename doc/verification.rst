@@ -124,9 +124,14 @@ model checks these rules of the specification on every command it sees:
        command of the rank, MRW included
    * - ACT, limiter
      - With ``HAMMER_WINDOW`` and ``HAMMER_LIMIT`` set, at most
-       ``HAMMER_LIMIT.ACTS`` activates to one bank group of a rank in any
-       ``8 * SUB_CYCLES`` cycles, measured in DFI time less the shift of every
-       replay before the activate, so that a copy counts at its original
+       ``HAMMER_LIMIT.ACTS`` activates to one bank group of a rank in the
+       current and last eight sub-windows of ``SUB_CYCLES`` cycles, measured in
+       DFI time less the shift of every replay before the activate, so that a
+       copy counts at its original. The testbench sees the start of the
+       sub-windows only through its own APB write, so the model keeps every
+       alignment that the activates so far allow, one for the whole
+       sub-channel, and fails when none is left. It starts again when
+       scheduling begins or resumes
    * - Command list
      - List MRWs in entry and rank order with the entry's fields, the WAIT
        distances from the last appearance of the command before, the reset
@@ -199,6 +204,30 @@ Tests
      - Register writes with partial byte strobes to ``LOG_STATUS``,
        ``INT_STATUS``, ``RETIRE``, ``MRW_CMD``, ``PERF_CTRL`` and
        ``INIT_CTRL``, each acting only in its strobed lanes
+   * - ``dv/tests/test_top_reg_events.py``
+     - A ``RETIRE`` write that strobes only lanes 2 and 3, every kind of
+       refused region setting raising ``INT_STATUS.CFG_ERR`` and ``irq``, and
+       partial strobes on one register of the main block and of the replay,
+       error, initialization and counter windows
+   * - ``dv/tests/test_top_same_cycle.py``
+     - A ``CORR`` event in the cycle of the write that clears it, a log pop
+       in the cycle of a new entry on an empty and on a full log, and a
+       ``RETIRE`` write in the cycle a count reaches ``MARK_COUNT`` on the same
+       slot, each with writes placed cycle by cycle around the meeting. The
+       cycle of a log entry is not visible at the ports, so the pops must go
+       first up to one cycle and after the entry from the next, at the same
+       cycle on both logs, and no entry may be lost or repeated
+   * - ``dv/tests/test_top_admission.py``
+     - Full-line writes of ports 3, 1 and 0 to one line, held for its bank
+       group past the age cap, must leave the data of port 0, the youngest,
+       because the first class is admitted oldest first
+   * - ``dv/tests/test_top_replay_power_entry.py``
+     - ALERTs placed so that the replay freeze falls between the cycle in which
+       a sleeping rank's PDE is allowed after its refresh and the PDE, with
+       the 8-cycle entry bound counted outside the freeze
+   * - ``dv/tests/test_top_scrub_walk.py``
+     - The walk bound on a walk of 8,192 lines per sub-channel (row 0 of both
+       ranks) at ``INTERVAL`` 1
    * - ``dv/tests/test_top_init_alert.py``
      - ALERTs on command-list MRWs right before a RESET entry and before a
        WAIT, with a 600-cycle reset pulse
