@@ -3,6 +3,7 @@
 import random
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from mdc_tb.env import Env
 from mdc_tb.faults import LINE, fault_mask, line_at, start
@@ -142,4 +143,138 @@ async def partial_strobes_on_each_window(dut):
                 env.scoreboard.error(f"{name} reads {seen:#010x} after {first:#010x} and then {second:#010x} "
                                      f"with PSTRB {strobe:04b}, expected {expected:#010x}")
         env.log.info("%s: seven strobe patterns checked", name)
+    env.finish()
+
+
+@cocotb.test()
+async def refused_static_write_is_no_cfg_err(dut):
+    """A static write refused with PSLVERR while enabled or stopping leaves INT_STATUS.CFG_ERR and irq low."""
+    env = Env(dut, "static_refused")
+    regmap = env.regmap
+    await env.bring_up()
+    await env.write_reg("INT_ENABLE", regmap.pack("INT_ENABLE", CFG_ERR=1))
+    for name in ("T_CL", "GEOMETRY", "REFRESH", "REGION0_SIZE", "FOLD_SUBCH", "REPLAY_CFG", "REPLAY_CLEAR"):
+        await env.write_reg(name, regmap[name].reset, expect_error=True)
+        await expect_irq(env, 0, f"after {name} was refused while enabled")
+
+    # Clear ENABLE and write a static register at once, while STOPPING holds
+    await env.write_reg("CTRL", regmap.pack("CTRL", DRAM_RESET_N=1, INIT_START=1))
+    env.phy.dimm.stop_scheduling(env.now())
+    env.enabled = False
+    status = regmap.unpack("STATUS", await env.read_reg("STATUS"))
+    _, error = await env.apb_access(regmap.offset("REPLAY_CFG"), True, regmap["REPLAY_CFG"].reset)
+    env.log.info("REPLAY_CFG written with STATUS %s: PSLVERR %d", status, error)
+    if status["STOPPING"] and not error:
+        env.scoreboard.error("REPLAY_CFG written while STOPPING was accepted")
+    await expect_irq(env, 0, "after a static write while stopping")
+    if regmap.get_field("INT_STATUS", "CFG_ERR", await env.read_reg("INT_STATUS")):
+        env.scoreboard.error("INT_STATUS.CFG_ERR set by refused static writes")
+    await env.poll_field("STATUS", "STOPPING", 0)
+    await env.resume_scheduling()
+    env.finish()
+
+
+async def status_reads(env, name, first, last):
+    """Read a register back to back with access phases from edge first; the edges and values read."""
+    while env.now() < first - 2:
+        await RisingEdge(env.dut.clk)
+    seen = []
+    while env.now() < last:
+        value = await env.read_reg(name)
+        seen.append((env.now(), value))
+    return seen
+
+
+async def first_irq(env, limit):
+    """The first edge, within limit cycles, at which irq is sampled high."""
+    for _ in range(limit):
+        await RisingEdge(env.dut.clk)
+        if env.dut.irq.value == 1:
+            return env.now()
+    return None
+
+
+@cocotb.test()
+async def cfg_err_follows_refused_check_by_one_cycle(dut):
+    """INT_STATUS.CFG_ERR holds 1 from the cycle after REGIONn_STATUS first shows READY and CFG_ERR."""
+    env = Env(dut, "cfg_err_cycle")
+    regmap = env.regmap
+    await env.apply_reset()
+    await env.write_reg("INT_ENABLE", regmap.pack("INT_ENABLE", CFG_ERR=1))
+    refused = REFUSED_REGIONS[3]
+
+    # Two checks with reads on even and then odd edges find the cycle the verdict first shows
+    verdicts = []
+    irqs = []
+    for parity in (0, 1):
+        _, base, size, fields = refused
+        await env.write_reg("REGION5_BASE_LO", base << 6)
+        await env.write_reg("REGION5_SIZE", size)
+        await env.write_reg("REGION5_CFG", regmap.pack("REGION5_CFG", ENABLE=1, **fields))
+        written = env.now()
+        watcher = cocotb.start_soon(first_irq(env, 200))
+        reads = await status_reads(env, "REGION5_STATUS", written + 2 + parity, written + 120)
+        shown = [edge for edge, value in reads
+                 if regmap.get_field("REGION5_STATUS", "READY", value)
+                 and regmap.get_field("REGION5_STATUS", "CFG_ERR", value)]
+        if shown:
+            verdicts.append(shown[0] - written)
+        rise = await watcher
+        if rise is not None:
+            irqs.append(rise - written)
+
+        # Leave the region with a legal setting, so that the next check starts from a clear CFG_ERR
+        await env.write_reg("REGION5_CFG", regmap.pack("REGION5_CFG", ENABLE=0))
+        await env.poll_field("REGION5_STATUS", "READY", 1)
+        await env.write_reg("INT_STATUS", regmap.pack("INT_STATUS", CFG_ERR=1))
+        await expect_irq(env, 0, "after CFG_ERR was cleared")
+    env.log.info("verdict first read %s cycles and irq first high %s cycles after the CFG write", verdicts, irqs)
+    if len(verdicts) != 2 or len(irqs) != 2 or len(set(irqs)) != 1:
+        env.scoreboard.error(f"verdict reads {verdicts} and irq rises {irqs} of two equal checks")
+    elif irqs[0] != min(verdicts) + 1:
+        env.scoreboard.error(f"irq first high {irqs[0]} cycles after the CFG write, expected one cycle after the "
+                             f"verdict first showed, at {min(verdicts)}")
+    env.finish()
+
+
+@cocotb.test()
+async def later_cfg_write_discards_verdict(dut):
+    """A REGIONn_CFG write during a check discards its verdict, so only the last setting can raise CFG_ERR."""
+    env = Env(dut, "cfg_err_discard")
+    regmap = env.regmap
+    await env.apply_reset()
+    await env.write_reg("INT_ENABLE", regmap.pack("INT_ENABLE", CFG_ERR=1))
+    _, base, size, bad = REFUSED_REGIONS[3]
+    good = {"TILED": 1, "TILE_W_LOG2": 3, "TILE_H_LOG2": 2, "PITCH": 32}
+
+    # Refused setting, then a legal one while its check runs
+    await env.write_reg("REGION4_BASE_LO", base << 6)
+    await env.write_reg("REGION4_SIZE", size)
+    await env.write_reg("REGION4_CFG", regmap.pack("REGION4_CFG", ENABLE=1, **bad))
+    await env.write_reg("REGION4_CFG", regmap.pack("REGION4_CFG", ENABLE=1, **good))
+    await env.poll_field("REGION4_STATUS", "READY", 1)
+    await env.cycles(4)
+    status = regmap.unpack("REGION4_STATUS", await env.read_reg("REGION4_STATUS"))
+    interrupts = regmap.get_field("INT_STATUS", "CFG_ERR", await env.read_reg("INT_STATUS"))
+    env.log.info("refused then legal: REGION4_STATUS %s, INT_STATUS.CFG_ERR %d", status, interrupts)
+    if status["CFG_ERR"] or interrupts:
+        env.scoreboard.error(f"a refused setting replaced by a legal one during its check left REGION4_STATUS "
+                             f"{status} and INT_STATUS.CFG_ERR {interrupts}")
+    await expect_irq(env, 0, "after the legal setting replaced the refused one")
+
+    # Legal setting, then a refused one while its check runs, on another region queued behind it
+    await env.write_reg("REGION3_SIZE", 1024)
+    await env.write_reg("REGION3_CFG", regmap.pack("REGION3_CFG", ENABLE=1, **good))
+    await env.write_reg("REGION4_CFG", regmap.pack("REGION4_CFG", ENABLE=1, **good))
+    await env.write_reg("REGION4_CFG", regmap.pack("REGION4_CFG", ENABLE=1, **bad))
+    await env.poll_field("REGION4_STATUS", "READY", 1)
+    await env.poll_field("STATUS", "DIV_BUSY", 0)
+    await env.cycles(4)
+    status = regmap.unpack("REGION4_STATUS", await env.read_reg("REGION4_STATUS"))
+    interrupts = regmap.get_field("INT_STATUS", "CFG_ERR", await env.read_reg("INT_STATUS"))
+    env.log.info("legal then refused: REGION4_STATUS %s, INT_STATUS.CFG_ERR %d", status, interrupts)
+    if not status["CFG_ERR"] or not interrupts:
+        env.scoreboard.error(f"a legal setting replaced by a refused one left REGION4_STATUS {status} and "
+                             f"INT_STATUS.CFG_ERR {interrupts}")
+    await expect_irq(env, 1, "after the refused setting replaced the legal one")
     env.finish()
