@@ -5,6 +5,8 @@ import random
 import cocotb
 from cocotb.triggers import RisingEdge
 
+from mdc_tb.commands import line_address
+from mdc_tb.ddr5 import PHASES, Cmd
 from mdc_tb.env import Env
 from mdc_tb.faults import LINE, fault_mask, line_at, start
 from mdc_tb.traffic import random_bytes
@@ -194,12 +196,54 @@ async def first_irq(env, limit):
     return None
 
 
+async def read_latency(env):
+    """Cycles by which a register read lags the register, found from POWER_STATUS around PDEs.
+
+    POWER_STATUS changes in the cycle after the entry command, so each PDE seen at the DFI places the
+    first read that shows it, and reads every two cycles on both parities leave one latency.
+    """
+    regmap = env.regmap
+    fields = {(0, 0): "A_RANK0", (0, 1): "A_RANK1", (1, 0): "B_RANK0", (1, 1): "B_RANK1"}
+    entries = {}
+
+    def on_command(subch, t, command):
+        if command.kind == Cmd.PDE:
+            entries[(subch, command.rank)] = t // PHASES
+
+    env.phy.command_listeners.append(on_command)
+    latencies = {0, 1, 2}
+    for parity in (0, 1):
+        entries.clear()
+        for port, (subch, rank) in enumerate(fields):
+            await env.read(port, line_address(subch=subch, rank=rank, row=parity + 1), LINE, arid=port)
+        await env.drain()
+        await env.cycles(parity)
+        reads = await status_reads(env, "POWER_STATUS", env.now() + 2, env.now() + 400)
+        for key, name in fields.items():
+            if key not in entries:
+                continue
+            shown = [edge for edge, value in reads if regmap.get_field("POWER_STATUS", name, value) == 1
+                     and edge > entries[key]]
+            before = [edge for edge, value in reads if edge < shown[0]] if shown else []
+            if shown and before:
+                latencies &= {lag for lag in (0, 1, 2) if before[-1] < entries[key] + 1 + lag <= shown[0]}
+    env.phy.command_listeners.remove(on_command)
+    env.log.info("register reads lag the register by %s cycles", sorted(latencies))
+    if len(latencies) != 1:
+        env.scoreboard.error(f"the PDEs left read latencies {sorted(latencies)}, expected one")
+        return 0
+    return latencies.pop()
+
+
 @cocotb.test()
 async def cfg_err_follows_refused_check_by_one_cycle(dut):
     """INT_STATUS.CFG_ERR holds 1 from the cycle after REGIONn_STATUS first shows READY and CFG_ERR."""
     env = Env(dut, "cfg_err_cycle")
     regmap = env.regmap
-    await env.apply_reset()
+    await env.bring_up(registers={"PD_IDLE": 16})
+    lag = await read_latency(env)
+    await env.write_reg("PD_IDLE", 0)
+    await env.stop_scheduling()
     await env.write_reg("INT_ENABLE", regmap.pack("INT_ENABLE", CFG_ERR=1))
     refused = REFUSED_REGIONS[3]
 
@@ -218,7 +262,7 @@ async def cfg_err_follows_refused_check_by_one_cycle(dut):
                  if regmap.get_field("REGION5_STATUS", "READY", value)
                  and regmap.get_field("REGION5_STATUS", "CFG_ERR", value)]
         if shown:
-            verdicts.append(shown[0] - written)
+            verdicts.append(shown[0] - written - lag)
         rise = await watcher
         if rise is not None:
             irqs.append(rise - written)
@@ -228,12 +272,12 @@ async def cfg_err_follows_refused_check_by_one_cycle(dut):
         await env.poll_field("REGION5_STATUS", "READY", 1)
         await env.write_reg("INT_STATUS", regmap.pack("INT_STATUS", CFG_ERR=1))
         await expect_irq(env, 0, "after CFG_ERR was cleared")
-    env.log.info("verdict first read %s cycles and irq first high %s cycles after the CFG write", verdicts, irqs)
+    env.log.info("verdict first held %s cycles and irq first high %s cycles after the CFG write", verdicts, irqs)
     if len(verdicts) != 2 or len(irqs) != 2 or len(set(irqs)) != 1:
         env.scoreboard.error(f"verdict reads {verdicts} and irq rises {irqs} of two equal checks")
     elif irqs[0] != min(verdicts) + 1:
         env.scoreboard.error(f"irq first high {irqs[0]} cycles after the CFG write, expected one cycle after the "
-                             f"verdict first showed, at {min(verdicts)}")
+                             f"verdict first held, at {min(verdicts)}")
     env.finish()
 
 
