@@ -206,9 +206,14 @@ Tests
        ``INIT_CTRL``, each acting only in its strobed lanes
    * - ``dv/tests/test_top_reg_events.py``
      - A ``RETIRE`` write that strobes only lanes 2 and 3, every kind of
-       refused region setting raising ``INT_STATUS.CFG_ERR`` and ``irq``, and
-       partial strobes on one register of the main block and of the replay,
-       error, initialization and counter windows
+       refused region setting raising ``INT_STATUS.CFG_ERR`` and ``irq``, the
+       bit set one cycle after ``REGIONn_STATUS`` first shows the verdict, a
+       later ``CFG`` write discarding a verdict, static writes refused while
+       enabled or stopping without ``CFG_ERR``, and partial strobes on one
+       register of the main block and of the replay, error, initialization and
+       counter windows. A register read returns the value of the cycle before
+       its access phase, as ``POWER_STATUS`` around PDEs shows, and the test
+       places the verdict by that latency
    * - ``dv/tests/test_top_same_cycle.py``
      - A ``CORR`` event in the cycle of the write that clears it, a log pop
        in the cycle of a new entry on an empty and on a full log, and a
