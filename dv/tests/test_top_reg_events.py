@@ -116,7 +116,9 @@ async def refused_region_raises_cfg_err_irq(dut):
 
 # One static or configuration register per window, with two values of every writable bit
 STROBED_REGISTERS = (
+    ("T_RCD", 0x00001234, 0x0000EDCB),
     ("REGION3_BASE_LO", 0x12345640, 0xEDCBA980),
+    ("FOLD_BG0", 0x00012345, 0x0006DCBA),
     ("REFRESH", 0x00000441, 0x00000FF2),
     ("REPLAY_CFG", 0x00000310, 0x00000C2F),
     ("REPLAY_CLEAR", 0x00005A3C, 0x0000A5C3),
