@@ -19,8 +19,7 @@ module mdc_regs_sva
     input logic [NUM_INTERRUPTS-1:0] int_status,
     input logic [NUM_INTERRUPTS-1:0] int_enable,
     input logic irq,
-    input logic [NUM_REGIONS-1:0] region_ready,
-    input logic [NUM_REGIONS-1:0] region_accepted,
+    input logic cfg_refused,
     input map_cfg_t map_cfg,
     input logic sched_enable
 );
@@ -85,6 +84,10 @@ module mdc_regs_sva
   assert property (@(posedge clk) disable iff (!rst_n) irq == ((int_status & int_enable) != '0))
   else $error("irq does not match the enabled status bits");
 
+  a_cfg_err_set :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_refused |=> int_status[INT_CFG_ERR])
+  else $error("refused region setting did not set INT_STATUS.CFG_ERR");
+
   a_running :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_enable == $past(ctrl_enable && dfi_init_complete))
@@ -119,11 +122,6 @@ module mdc_regs_sva
     assign end_sum = (LINE_ADDR_W + 1)'(map_cfg.region[r].base)
         + (LINE_ADDR_W + 1)'(map_cfg.region[r].size);
 
-    a_enable_checked :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        enable |-> region_ready[r] && region_accepted[r])
-    else $error("region %0d enabled without an accepted check", r);
-
     // The reciprocal is the smallest value whose product with the pitch reaches 2^37.
     a_reciprocal :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -157,8 +155,7 @@ bind mdc_regs mdc_regs_sva u_regs_sva (
     .int_status(int_status),
     .int_enable(int_enable),
     .irq(irq),
-    .region_ready(region_ready),
-    .region_accepted(region_accepted),
+    .cfg_refused(cfg_refused),
     .map_cfg(map_cfg),
     .sched_enable(sched_cfg.enable)
 );
