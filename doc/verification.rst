@@ -463,7 +463,7 @@ took 1,416 s in all with a load of about 30 on the machine, so they add at most
      - ``test_top_regs.every_register_after_reset``
      - 25
    * - 16
-     - ``mdc_regs.sv``
+     - ``mdc_regs_map_file.sv``
      - ``test_top_regs.every_register_after_reset``
      - 28
    * - 17
