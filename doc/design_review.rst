@@ -218,7 +218,7 @@ marked open is listed with the known issues in the README.
      - The walk bound cannot hold below an interval of 2, and a promoted scrubber has no order against port lines past the age cap.
      - Verification blocked
      - The bound is ``n * max(INTERVAL, 2) + 64`` cycles without port traffic and with refresh off. The first admission class is served oldest first, a scrub line aged from the cycle its credit offered it, and the arbiter keeps the age order in a register so that the compare stays off the grant path.
-     - ``test_top_scrub_rows.walk_bound_and_last_row_lowered`` (an interval of 1); ``test_top_scrub_rate.scrub_rate_at_interval_zero_to_two``; ``test_top_scrub_rate.promoted_scrubber_beside_aged_port_lines``, which checks progress on both sides but not the order; ``test_top_admission.first_class_admitted_oldest_first``; ``test_top_scrub_walk.two_rank_walk_within_bound`` (8,192 lines at an interval of 1); oldest-first assertions in the admission checker
+     - ``test_top_scrub_rows.walk_bound_and_last_row_lowered`` (an interval of 1); ``test_top_scrub_rate.scrub_rate_at_interval_zero_to_two``; ``test_top_scrub_rate.promoted_scrubber_beside_aged_port_lines``, which checks progress on both sides but not the order; ``test_top_admission.first_class_admitted_oldest_first``, which fails (see the known issues); ``test_top_scrub_walk.two_rank_walk_within_bound`` (8,192 lines at an interval of 1); oldest-first assertions in the admission checker
    * - NR-13
      - The width of a reset pulse made with RESET, WAIT, RESET has no lower bound.
      - Verification blocked
@@ -243,7 +243,7 @@ marked open is listed with the known issues in the README.
      - The 4-cycle exit and 8-cycle entry bounds do not allow for the replay freeze.
      - Verification blocked
      - The bounds and "as soon as" count only cycles outside cycles ``A + 1`` to ``A + 3 + S``, in which the power unit issues nothing. The unit now also waits in cycle ``A + 1``, because a command it passed on then waited in the frozen scheduler while the unit counted it as issued. Working this through also showed that an entry waiting up to ``T_RFC`` held back an exit of the other rank. Such an entry or a waiting MRW now steps aside for the exit, and each bound grows by at most 10 cycles per command issued to the other rank first.
-     - ``test_top_replay_power`` and ``test_top_replay_power_down`` (ALERTs on power and MRW commands); ``test_top_replay_power_entry.power_down_entry_bound_in_replay_freeze`` (a freeze between the cycle a PDE is allowed and the PDE); ``test_top_power`` (both ranks woken for refresh at once); ``test_top_power_order``
+     - ``test_top_replay_power`` and ``test_top_replay_power_down`` (ALERTs on power and MRW commands); ``test_top_replay_power_entry.power_down_entry_bound_in_replay_freeze`` (a freeze between the cycle a PDE is allowed and the PDE), which fails (see the known issues); ``test_top_power`` (both ranks woken for refresh at once); ``test_top_power_order``
    * - NR-18
      - Lowering ``SCRUB_ROWS.LAST`` below the row in progress has no defined outcome.
      - Verification blocked
