@@ -37,7 +37,7 @@ async def first_class_admitted_oldest_first(dut):
     else:
         env.scoreboard.error("rank 1 of sub-channel A did not enter self-refresh")
 
-    # A read takes the bank group's one queue entry and waits out tXS, so the writes wait for admission
+    # Hold the bank group's one entry with a read that waits out tXS, so the writes wait for admission
     address = line_address(subch=0, rank=1, bg=5, bank=2, row=100, col=7)
     first = cocotb.start_soon(env.read(2, address, LINE, arid=2))
     await env.cycles(SPACING)
@@ -50,7 +50,7 @@ async def first_class_admitted_oldest_first(dut):
     await Combine(first, *tasks)
     await env.drain()
 
-    # Every later access sees the write admitted last
+    # Read back the write admitted last
     data = bytes((await env.read(2, address, LINE, arid=2)).data)
     kept = [port for port, value in zip(PORTS, values) if value == data]
     env.log.info("the line holds the data of port %s, writes sent by ports %s", kept, list(PORTS))

@@ -31,7 +31,7 @@ async def retire_with_unused_lanes_does_nothing(dut):
     rng = random.Random(5401)
     await env.write_reg("INT_ENABLE", regmap.pack("INT_ENABLE", DEV_RETIRED=1))
 
-    # RETIRE holds its reset value, which names device 0 of sub-channel A rank 0, a free slot
+    # Write lanes 2 and 3 while RETIRE still names device 0 of the free slot A rank 0
     for strobe in (0b1100, 0b0100, 0b1000):
         value = 0xFFFF0000 | regmap.pack("RETIRE", SUBCH=1, RANK=1, DEVICE=9)
         env.log.info("write RETIRE = %#010x with PSTRB %s", value, format(strobe, "04b"))
@@ -45,7 +45,7 @@ async def retire_with_unused_lanes_does_nothing(dut):
         await bench.observer.check_devices()
         await bench.observer.check_interrupts()
 
-    # Device 0 of that slot is still decoded normally, so its fault is corrected and logged
+    # Read faults on device 0, which must still be corrected normally
     lines = [line_at(env, subch=0, rank=0, bg=k, bank=1, row=410, col=k) for k in range(4)]
     for line in lines:
         bench.preload(line, random_bytes(rng, LINE))
@@ -100,7 +100,7 @@ async def refused_region_raises_cfg_err_irq(dut):
         await env.write_reg("INT_STATUS", regmap.pack("INT_STATUS", CFG_ERR=1))
         await expect_irq(env, 0, "after CFG_ERR was cleared")
 
-    # A legal setting leaves the bit clear, and a masked refusal sets it without irq
+    # Check a legal setting, then a refusal with the interrupt disabled
     legal = await program_region(env, 7, 0, 1024, {"TILED": 1, "TILE_W_LOG2": 3, "TILE_H_LOG2": 2, "PITCH": 32})
     if legal:
         env.scoreboard.error("a legal tiled region was refused")
@@ -249,7 +249,7 @@ async def cfg_err_follows_refused_check_by_one_cycle(dut):
     await env.write_reg("INT_ENABLE", regmap.pack("INT_ENABLE", CFG_ERR=1))
     refused = REFUSED_REGIONS[3]
 
-    # Two checks with reads on even and then odd edges find the cycle the verdict first shows
+    # Read the status on even and then odd edges to find the verdict's cycle
     verdicts = []
     irqs = []
     for parity in (0, 1):
@@ -293,7 +293,7 @@ async def later_cfg_write_discards_verdict(dut):
     _, base, size, bad = REFUSED_REGIONS[3]
     good = {"TILED": 1, "TILE_W_LOG2": 3, "TILE_H_LOG2": 2, "PITCH": 32}
 
-    # Refused setting, then a legal one while its check runs
+    # Replace a refused setting by a legal one during its check
     await env.write_reg("REGION4_BASE_LO", base << 6)
     await env.write_reg("REGION4_SIZE", size)
     await env.write_reg("REGION4_CFG", regmap.pack("REGION4_CFG", ENABLE=1, **bad))
@@ -308,7 +308,7 @@ async def later_cfg_write_discards_verdict(dut):
                              f"{status} and INT_STATUS.CFG_ERR {interrupts}")
     await expect_irq(env, 0, "after the legal setting replaced the refused one")
 
-    # Legal setting, then a refused one while its check runs, on another region queued behind it
+    # Replace a legal setting by a refused one, queued behind another region
     await env.write_reg("REGION3_SIZE", 1024)
     await env.write_reg("REGION3_CFG", regmap.pack("REGION3_CFG", ENABLE=1, **good))
     await env.write_reg("REGION4_CFG", regmap.pack("REGION4_CFG", ENABLE=1, **good))

@@ -84,13 +84,13 @@ async def power_down_entry_bound_in_replay_freeze(dut):
         event = rcd.events[before]
         freeze = range(event.alert_cycle + 1, event.alert_cycle + 4 + event.cycle_shift)
 
-        # Cycle A + 1 + S shows only the copies of commands issued unseen in cycle A + 1
+        # Date a PDE shown in cycle A + 1 + S, which carries copies of commands issued unseen in cycle A + 1
         first = shown(rcd, Cmd.PDE, 0, 1, refresh)[0]
         entry = first // PHASES
         if entry == event.alert_cycle + 1 + event.cycle_shift:
             entry = event.alert_cycle + 1
 
-        # The tRFC count stops for the freeze when it is still running, and the bound skips the freeze
+        # Move the allowed cycle by the freeze that stops the tRFC count, and skip the freeze in the bound
         ready = allowed + event.cycle_shift if allowed > event.alert_cycle + 1 else allowed
         counted = [cycle for cycle in range(ready + 1, entry + 1) if cycle not in freeze]
         others = [t for t, where, command, _ in rcd.history if where == 0 and command.rank == 1

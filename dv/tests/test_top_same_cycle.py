@@ -161,14 +161,14 @@ async def log_pop_in_cycle_of_new_entry(dut):
     await bench.observer.check_log()
     column = iter(range(1, 128))
 
-    # Empty log: a pop up to the entry's cycle finds nothing, a later one takes the entry
+    # Pop an empty log around the entry
     empty = {}
     for offset in LOG_OFFSETS:
         line = corrected_line(bench, rng, col=next(column), row=310)
         empty[offset] = await pop_around_entry(bench, latency, offset, line, full=False)
     check_sweep(env, empty, "empty log")
 
-    # Full log: a pop up to the entry's cycle makes room for it, a later one follows an overflow
+    # Pop a full log around the entry, so that a late pop follows an overflow
     full = {}
     for offset in LOG_OFFSETS:
         while len(bench.model.log) < 16:
@@ -181,7 +181,7 @@ async def log_pop_in_cycle_of_new_entry(dut):
         bench.model.overflow = False
     check_sweep(env, full, "full log")
 
-    # Both logs meet the entry in the same cycle
+    # Compare the meeting cycle of both logs
     if empty != full:
         env.scoreboard.error(f"pops went first at {empty} on an empty log but at {full} on a full one")
     await bench.check_all()
@@ -211,7 +211,7 @@ async def software_and_count_retirement_in_one_cycle(dut):
         await env.drain()
         await env.wait_idle()
 
-        # Up to the count's cycle the software retirement goes first and the count makes a candidate
+        # Apply the software retirement first up to the count's cycle
         if offset <= 0:
             applied = bench.model.software_retire(subch, rank, software, edge)
             bench.observer.settle()
