@@ -322,10 +322,13 @@ def draw(args):
     # List every line that some operator can change
     candidates = []
     pattern = re.compile(args.files) if args.files else None
+    text_pattern = re.compile(args.match) if args.match else None
     for name in eligible_files():
         if pattern and not pattern.search(name):
             continue
         for number, text in enumerate((ROOT / name).read_text().splitlines(), start=1):
+            if text_pattern and not text_pattern.search(text):
+                continue
             if (name, number) not in used and mutations(text):
                 candidates.append(f"{name}:{number}")
     print(f"draw: {len(candidates)} candidate lines in {len(eligible_files())} files")
@@ -719,6 +722,7 @@ def main():
     draw_parser = commands.add_parser("draw", help="draw new rows until the table has TOTAL")
     draw_parser.add_argument("--total", type=int, default=30)
     draw_parser.add_argument("--files", help="draw only from files whose path matches this regular expression")
+    draw_parser.add_argument("--match", help="draw only lines whose text matches this regular expression")
     for name in ("run", "check"):
         sub = commands.add_parser(name, help=f"{name} the mutants")
         sub.add_argument("--jobs", type=int, default=2)
