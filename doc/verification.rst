@@ -322,6 +322,54 @@ life cycle. Their sizes, what they leave out and what they found are in
 ``dv/model/README.rst``. The replay unit has its own testbench and a bounded
 proof, listed above and in ``dv/formal/README.rst``.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` and then
+``test_top_basic`` with every property module bound into the design. Each
+proof takes one unit at a small size, drives its inputs freely within the
+rules of its neighbours and follows one symbolic entry, line, ID or bank
+through it. A proof that fails, ends undecided or leaves a cover point
+unreached fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - What it proves
+     - Result
+   * - ``mdc_port_fifo``
+     - Port FIFO order, flags and depth
+     - Unbounded
+   * - ``mdc_wdb``
+     - Write data buffer contents at egress
+     - Bounded, 14 cycles
+   * - ``mdc_replay``
+     - ALERT replay order and the replay buffer
+     - Bounded, 20 cycles
+   * - ``mdc_txq``
+     - Same-line order in the transaction queue, entry and merge-line
+       ownership and the free list
+     - Unbounded with 2 entries, bounded at 15 cycles with 4
+   * - ``mdc_port_rob``
+     - Per-ID order of R bursts, whole bursts
+     - Bounded, 16 cycles
+   * - ``mdc_port_write``
+     - Per-ID order of B, B after the burst's lines are admitted, staging-line
+       ownership
+     - Bounded, 12 cycles
+   * - ``mdc_refresh``
+     - At most ``RAA.BLOCK`` activates to a bank between refresh-management
+       commands, and the limiter's activate rate
+     - Unbounded for the count, bounded at 19 cycles for the rate
+
+Sizes, assumptions, run times and what the proofs leave out are in
+``dv/formal/README.rst``. The properties are written twice in each property
+module, as immediate assertions for the proof and as concurrent assertions for
+the simulator, where the proof's assumptions become assertions on the
+neighbouring units. The progress of the oldest queue entry under the age cap
+has no proof yet.
+
 Planted faults
 --------------
 
