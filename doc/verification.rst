@@ -362,13 +362,15 @@ unreached fails the target.
      - At most ``RAA.BLOCK`` activates to a bank between refresh-management
        commands, and the limiter's activate rate
      - Unbounded for the count, bounded at 19 cycles for the rate
+   * - ``mdc_progress``
+     - The oldest queue entry issues within a bound once it passes the age cap
+     - Bounded, 30 cycles
 
 Sizes, assumptions, run times and what the proofs leave out are in
 ``dv/formal/README.rst``. The properties are written twice in each property
 module, as immediate assertions for the proof and as concurrent assertions for
 the simulator, where the proof's assumptions become assertions on the
-neighbouring units. The progress of the oldest queue entry under the age cap
-has no proof yet.
+neighbouring units.
 
 Planted faults
 --------------

@@ -42,6 +42,7 @@ module mdc_port_rob_props
   logic burst_room_q;
   logic [NUM_SUBCH-1:0][ROB_DEPTH-1:0] outstanding_q;
   logic [OPEN_W-1:0] watch_open_q;
+  logic [OPEN_W-1:0] open_q;
   logic in_burst_q;
   logic [AXI_ID_W-1:0] burst_rid_q;
   logic [8:0] beats_q;
@@ -69,7 +70,7 @@ module mdc_port_rob_props
       && (tag_resp_q == RESP_OKAY ? (rresp == RESP_OKAY || rresp == RESP_SLVERR)
       : rresp == tag_resp_q);
 
-  assign watch_free = watch_open_q == '0 && !tag_valid_q;
+  assign watch_free = open_q == '0 && !tag_valid_q;
 
   // Follow the slots waiting for their lines
   always_comb begin
@@ -99,12 +100,14 @@ module mdc_port_rob_props
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       watch_open_q <= '0;
+      open_q <= '0;
       in_burst_q <= 1'b0;
       burst_rid_q <= '0;
       beats_q <= '0;
     end else begin
       watch_open_q <= watch_open_q + OPEN_W'(burst_push && burst_id == watch_id)
           - OPEN_W'(watch_end);
+      open_q <= open_q + OPEN_W'(burst_push) - OPEN_W'(r_fire && rlast);
       if (r_fire) begin
         in_burst_q <= !rlast;
         burst_rid_q <= rid;

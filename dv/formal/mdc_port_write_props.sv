@@ -71,6 +71,7 @@ module mdc_port_write_props
   logic [LINE_COUNT_W-1:0] unpopped_q;
   logic [7:0] reads_open_q;
   logic [MODEL_COUNT_W-1:0] watch_open_q;
+  logic [MODEL_COUNT_W-1:0] open_q;
 
   logic tag_valid_q;
   logic [1:0] tag_resp_q;
@@ -147,6 +148,7 @@ module mdc_port_write_props
       unpopped_q <= '0;
       reads_open_q <= '0;
       watch_open_q <= '0;
+      open_q <= '0;
     end else begin
       if (aw_fire) begin
         model_q[model_tail_q] <= '{
@@ -170,10 +172,11 @@ module mdc_port_write_props
       reads_open_q <= reads_open_q + 8'(read_accepted) - 8'(read_split_done);
       watch_open_q <= watch_open_q + MODEL_COUNT_W'(aw_fire && awid == watch_id)
           - MODEL_COUNT_W'(b_fire && bid == watch_id);
+      open_q <= open_q + MODEL_COUNT_W'(aw_fire) - MODEL_COUNT_W'(b_fire);
     end
   end
 
-  assign watch_free = watch_open_q == '0 && !tag_valid_q;
+  assign watch_free = open_q == '0 && !tag_valid_q;
 
   // Follow one burst of the watched ID
   assign tag_now = aw_fire && awid == watch_id && choose && !tag_valid_q;

@@ -213,7 +213,7 @@ module mdc_txq_props
     end
   end
 
-  assign watch_free = (watched_q & held) == '0;
+  assign watch_free = held == '0;
 
   // Check a column command of the watched line against older entries
   assign watched_issue = col_valid && watched_q[col_idx];

@@ -11,3 +11,5 @@ dv/formal/mdc_port_write_props.sv
 dv/formal/mdc_port_write_bind.sv
 dv/formal/mdc_refresh_props.sv
 dv/formal/mdc_refresh_bind.sv
+dv/formal/mdc_progress_props.sv
+dv/formal/mdc_progress_bind.sv

@@ -1,0 +1,127 @@
+// Queue progress checks in the simulator
+
+module mdc_progress_check
+  import mdc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input sched_cfg_t cfg,
+    input timing_cyc_t tcyc,
+    input logic freeze,
+    input logic [PD_IDLE_W-1:0] pd_idle,
+    input logic [IDLE_COUNT_W-1:0] sr_idle,
+    input logic adm_valid,
+    input logic [QIDX_W-1:0] adm_idx,
+    input logic col_valid,
+    input logic [QIDX_W-1:0] col_idx,
+    input logic dec_valid,
+    input logic [QIDX_W-1:0] dec_idx,
+    input line_action_e dec_action,
+    input logic ack_valid,
+    input logic [QIDX_W-1:0] ack_idx,
+    input logic out_valid,
+    input logic [QIDX_W-1:0] out_idx
+);
+
+  localparam int WAIT_W = 16;
+  localparam int PIPELINE = 8;
+
+  logic [QDEPTH-1:0] acked_q;
+  logic [QDEPTH-1:0] read_out_q;
+  logic [QDEPTH-1:0] free_now;
+  logic [TCYC_W-1:0] column;
+  logic [TCYC_W-1:0] turn;
+  logic [TCYC_W-1:0] close;
+  logic [WAIT_W-1:0] bound;
+  logic hold;
+
+  // Free reads at their verdict and writes at the later of ack and read-out
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      logic ack_now;
+      logic out_now;
+      ack_now = ack_valid && ack_idx == QIDX_W'(entry);
+      out_now = out_valid && out_idx == QIDX_W'(entry);
+      free_now[entry] = (dec_valid && dec_idx == QIDX_W'(entry) && dec_action == ACTION_FREE)
+          || ((ack_now || out_now) && (acked_q[entry] || ack_now) && (read_out_q[entry] || out_now));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acked_q <= '0;
+      read_out_q <= '0;
+    end else begin
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        if (ack_valid && ack_idx == QIDX_W'(entry)) begin
+          acked_q[entry] <= 1'b1;
+        end
+        if (out_valid && out_idx == QIDX_W'(entry)) begin
+          read_out_q[entry] <= 1'b1;
+        end
+        if (adm_valid && adm_idx == QIDX_W'(entry)) begin
+          acked_q[entry] <= 1'b0;
+          read_out_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Compute the bound from the programmed timing
+  always_comb begin
+    column = tcyc.rd_to_rd_l > tcyc.wr_to_wr_l ? tcyc.rd_to_rd_l : tcyc.wr_to_wr_l;
+    turn   = tcyc.rd_to_wr > tcyc.wr_to_rd_l ? tcyc.rd_to_wr : tcyc.wr_to_rd_l;
+    close  = tcyc.act_to_pre;
+    if (tcyc.rd_to_pre > close) begin
+      close = tcyc.rd_to_pre;
+    end
+    if (tcyc.wr_to_pre > close) begin
+      close = tcyc.wr_to_pre;
+    end
+    bound = WAIT_W'(cfg.batch_min) * WAIT_W'(column) + WAIT_W'(turn) + WAIT_W'(close)
+        + WAIT_W'(tcyc.pre_to_act) + WAIT_W'(tcyc.act_to_col) + WAIT_W'(PIPELINE);
+  end
+
+  // Check only without refresh, row-hammer limits, power management and replay
+  assign hold = !cfg.enable || cfg.refresh_enable || cfg.raa_manage != '0 || cfg.raa_block != '0
+      || (cfg.hammer_sub_cycles != '0 && cfg.hammer_limit != '0) || pd_idle != '0
+      || sr_idle != '0 || freeze;
+
+  mdc_progress_props #(
+      .WAIT_W(WAIT_W),
+      .SCALE_BY_HELD(1'b1)
+  ) u_props (
+      .clk(clk),
+      .rst_n(rst_n),
+      .age_cap(cfg.age_cap),
+      .bound(bound),
+      .hold(hold),
+      .adm_valid(adm_valid),
+      .adm_idx(adm_idx),
+      .col_valid(col_valid),
+      .col_idx(col_idx),
+      .free_now(free_now)
+  );
+
+endmodule
+
+bind mdc_subch mdc_progress_check u_progress_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(sched_cfg),
+    .tcyc(tcyc),
+    .freeze(replay.freeze),
+    .pd_idle(pd_idle),
+    .sr_idle(sr_idle),
+    .adm_valid(qadmit_if.valid),
+    .adm_idx(qadmit_if.qidx),
+    .col_valid(issue_if.col_valid),
+    .col_idx(issue_if.col_tag.qidx),
+    .dec_valid(dpath_if.dec_valid),
+    .dec_idx(dpath_if.dec_tag.qidx),
+    .dec_action(dpath_if.dec_action),
+    .ack_valid(replay.wr_ack_valid),
+    .ack_idx(replay.wr_ack_qidx),
+    .out_valid(dpath_if.wr_out_valid),
+    .out_idx(dpath_if.wr_out_qidx)
+);
