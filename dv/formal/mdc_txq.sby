@@ -27,7 +27,7 @@ cover_q4: ! sed -e 's/QDEPTH = 64;/QDEPTH = 4;/' -e 's/QIDX_W = 6;/QIDX_W = 2;/'
 prove_q2: read_slang -D FORMAL -G EXPECT_QDEPTH=2 --top mdc_txq_formal mdc_pkg_small.sv mdc_wdb_if.sv mdc_issue_if.sv mdc_dpath_if.sv mdc_qadmit_if.sv mdc_qsched_if.sv mdc_txq_age.sv mdc_txq_link.sv mdc_txq_bank.sv mdc_txq.sv mdc_txq_props.sv mdc_txq_formal.sv
 cover_q2: read_slang -D FORMAL -G EXPECT_QDEPTH=2 --top mdc_txq_formal mdc_pkg_small.sv mdc_wdb_if.sv mdc_issue_if.sv mdc_dpath_if.sv mdc_qadmit_if.sv mdc_qsched_if.sv mdc_txq_age.sv mdc_txq_link.sv mdc_txq_bank.sv mdc_txq.sv mdc_txq_props.sv mdc_txq_formal.sv
 bmc_q4: read_slang -D FORMAL -G EXPECT_QDEPTH=4 -G NARROW_KEYS=1 --top mdc_txq_formal mdc_pkg_small.sv mdc_wdb_if.sv mdc_issue_if.sv mdc_dpath_if.sv mdc_qadmit_if.sv mdc_qsched_if.sv mdc_txq_age.sv mdc_txq_link.sv mdc_txq_bank.sv mdc_txq.sv mdc_txq_props.sv mdc_txq_formal.sv
-cover_q4: read_slang -D FORMAL -G EXPECT_QDEPTH=4 --top mdc_txq_formal mdc_pkg_small.sv mdc_wdb_if.sv mdc_issue_if.sv mdc_dpath_if.sv mdc_qadmit_if.sv mdc_qsched_if.sv mdc_txq_age.sv mdc_txq_link.sv mdc_txq_bank.sv mdc_txq.sv mdc_txq_props.sv mdc_txq_formal.sv
+cover_q4: read_slang -D FORMAL -G EXPECT_QDEPTH=4 -G NARROW_KEYS=1 --top mdc_txq_formal mdc_pkg_small.sv mdc_wdb_if.sv mdc_issue_if.sv mdc_dpath_if.sv mdc_qadmit_if.sv mdc_qsched_if.sv mdc_txq_age.sv mdc_txq_link.sv mdc_txq_bank.sv mdc_txq.sv mdc_txq_props.sv mdc_txq_formal.sv
 prep -top mdc_txq_formal
 
 [files]
