@@ -158,7 +158,6 @@ module mdc_progress_formal
   always_comb begin
     dpath.dec_valid = 1'b0;
     dec_tag = '0;
-    dpath.dec_status = DEC_CLEAN;
     dpath.dec_action = ACTION_FREE;
     ack_valid = 1'b0;
     ack_idx = '0;

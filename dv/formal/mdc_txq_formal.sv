@@ -82,7 +82,6 @@ module mdc_txq_formal
   end
 
   assign dpath.dec_tag = dec_tag;
-  assign dpath.dec_status = DEC_CLEAN;
   assign dpath.dec_action = dec_action;
   assign dpath.wr_out_valid = out_valid;
   assign dpath.wr_out_qidx = out_idx;
@@ -124,7 +123,7 @@ module mdc_txq_formal
       .col_write(sched.col_write),
       .hazard_clear(sched.hazard_clear),
       .tag_kind(sched.tag_kind),
-      .merge_free(sched.merge_free),
+      .merge_free_next(sched.merge_free_next),
       .merge_free_idx(sched.merge_free_idx),
       .dec_valid(dec_valid),
       .dec_idx(dec_idx),

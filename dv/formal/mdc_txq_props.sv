@@ -27,7 +27,7 @@ module mdc_txq_props
     input logic [QDEPTH-1:0] col_write,
     input logic [QDEPTH-1:0] hazard_clear,
     input tag_kind_e [QDEPTH-1:0] tag_kind,
-    input logic merge_free,
+    input logic merge_free_next,
     input logic [MERGE_IDX_W-1:0] merge_free_idx,
 
     // Verdicts and write completion
@@ -65,7 +65,7 @@ module mdc_txq_props
   logic [MERGE_DEPTH-1:0] merge_owned_d;
   logic [QDEPTH-1:0] merge_held_q;
   logic [QDEPTH-1:0][MERGE_IDX_W-1:0] merge_line_q;
-  logic merge_free_expect_q;
+  logic merge_free_now_q;
   logic grant_q;
   logic [QIDX_W-1:0] grant_idx_q;
 
@@ -197,10 +197,10 @@ module mdc_txq_props
       merge_owned_q <= '0;
       merge_held_q <= '0;
       merge_line_q <= '0;
-      merge_free_expect_q <= 1'b0;
+      merge_free_now_q <= 1'b1;
     end else begin
       merge_owned_q <= merge_owned_d;
-      merge_free_expect_q <= merge_owned_d != '1;
+      merge_free_now_q <= merge_free_next;
       for (int entry = 0; entry < QDEPTH; entry++) begin
         if (free_now[entry] || retry_now[entry]) begin
           merge_held_q[entry] <= 1'b0;
@@ -222,7 +222,7 @@ module mdc_txq_props
   // Rules for the scheduler, the data path and the admission stage
   assign issue_ok = hazard_clear[col_idx] && col_kind == tag_kind[col_idx]
       && (state_q[col_idx] == SHADOW_READ_WAIT || state_q[col_idx] == SHADOW_WRITE_WAIT)
-      && (col_kind != TAG_RMW_READ || (merge_free && col_merge_idx == merge_free_idx));
+      && (col_kind != TAG_RMW_READ || (merge_free_now_q && col_merge_idx == merge_free_idx));
   assign verdict_ok = state_q[dec_idx] == SHADOW_READ_ISSUED;
   assign ack_ok = state_q[ack_idx] == SHADOW_WRITE_ISSUED && !acked_q[ack_idx];
   assign out_ok = state_q[out_idx] == SHADOW_WRITE_ISSUED && !read_out_q[out_idx];
@@ -269,8 +269,8 @@ module mdc_txq_props
       end
       assert (free_valid == free_valid_expect_q);
       assert (!free_valid || avail_q[free_idx]);
-      assert (merge_free == merge_free_expect_q);
-      assert (!merge_free || !merge_owned_q[merge_free_idx]);
+      assert (merge_free_next == (merge_owned_d != '1));
+      assert (!merge_free_now_q || !merge_owned_q[merge_free_idx]);
       for (int entry = 0; entry < QDEPTH; entry++) begin
         assert (col_read[entry] == (state_q[entry] == SHADOW_READ_WAIT));
         assert (col_write[entry] == (state_q[entry] == SHADOW_WRITE_WAIT));
@@ -353,12 +353,12 @@ module mdc_txq_props
 
   // Check merge line ownership
   a_merge_free :
-  assert property (@(posedge clk) disable iff (!rst_n) merge_free == merge_free_expect_q)
+  assert property (@(posedge clk) disable iff (!rst_n) merge_free_next == (merge_owned_d != '1))
   else $fatal(1, "%m failed");
 
   a_merge_idx :
   assert property (@(posedge clk) disable iff (!rst_n)
-      merge_free |-> !merge_owned_q[merge_free_idx])
+      merge_free_now_q |-> !merge_owned_q[merge_free_idx])
   else $fatal(1, "%m failed");
 
   // Check the entry state shown to the scheduler
