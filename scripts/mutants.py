@@ -23,13 +23,15 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.csv"
 SEED_FILE = ROOT / "dv" / "mutants.seed"
 WORK = Path(os.environ.get("MUTANT_WORK", ROOT / "build" / "mutants")).resolve()
-COLUMNS = ["id", "file", "line", "operator", "control", "test", "cases", "old", "new", "waiver"]
+COLUMNS = ["id", "file", "line", "occurrence", "operator", "control", "test", "cases", "old", "new", "waiver"]
 NOTE = [
     "# Deliberate test bugs. Each row is a one-line fault that scripts/mutants.py applies to a copy",
     "# of the RTL under build/mutants/ to show that the named test cases catch it. The RTL never holds them.",
     "# The test column names the unit whose share the row is. The cases column names, as module.case,",
     "# the test cases that must catch the fault. It is empty only for a unit with a testbench of its own,",
     "# whose whole testbench then runs. A row is removed only when it does not build or its line is gone.",
+    "# A row finds its line by the old text, and by the occurrence column, counted from the top of the file,",
+    "# when the text is on more than one line. The line column is where the text was when last written.",
     "# A survivor needs a new test or a proof of equivalence, and at most two rows may carry a waiver.",
 ]
 MAX_WAIVERS = 2
@@ -91,14 +93,10 @@ SKIP_LINE = re.compile(
 )
 
 
-def relative(path):
-    return str(Path(path).resolve().relative_to(ROOT))
-
-
 def eligible_files():
     files = []
     for path in sorted((ROOT / "rtl").rglob("*.sv")):
-        name = relative(path)
+        name = str(path.relative_to(ROOT))
         if name.endswith("_pkg.sv") or name.startswith(("rtl/if/", "rtl/models/", "rtl/sva/")):
             continue
         files.append(name)
@@ -151,15 +149,11 @@ def expression_spans(code):
     return spans
 
 
-def outside_brackets(code, index):
-    return code[:index].count("[") == code[:index].count("]")
-
-
 def replace_in_spans(code, spans, pattern, make):
     for start, end in spans:
         for match in re.finditer(pattern, code[start:end]):
             position = start + match.start()
-            if not outside_brackets(code, position):
+            if code[:position].count("[") != code[:position].count("]"):
                 continue
             replacement = make(match)
             if replacement is None:
@@ -328,10 +322,13 @@ def draw(args):
     # List every line that some operator can change
     candidates = []
     pattern = re.compile(args.files) if args.files else None
+    text_pattern = re.compile(args.match) if args.match else None
     for name in eligible_files():
         if pattern and not pattern.search(name):
             continue
         for number, text in enumerate((ROOT / name).read_text().splitlines(), start=1):
+            if text_pattern and not text_pattern.search(text):
+                continue
             if (name, number) not in used and mutations(text):
                 candidates.append(f"{name}:{number}")
     print(f"draw: {len(candidates)} candidate lines in {len(eligible_files())} files")
@@ -358,7 +355,9 @@ def draw(args):
         number = int(number)
         if per_file.get(name, 0) >= PER_FILE_CAP:
             continue
-        text = (ROOT / name).read_text().splitlines()[number - 1]
+        lines = (ROOT / name).read_text().splitlines()
+        text = lines[number - 1]
+        repeats = [index + 1 for index, line in enumerate(lines) if line.strip() == text.strip()]
         choices = mutations(text)
         operator = pick_operator(choices, random.Random(f"{seed_text()}:{name}:{number}"))
         control = is_control(text, operator)
@@ -370,6 +369,7 @@ def draw(args):
                 "id": next_id,
                 "file": name,
                 "line": number,
+                "occurrence": repeats.index(number) + 1 if len(repeats) > 1 else "",
                 "operator": operator,
                 "control": "yes" if control else "no",
                 "test": UNIT_OF_FILE.get(name, "top"),
@@ -398,21 +398,24 @@ def copy_tree(target):
     shutil.copytree(ROOT, target, ignore=shutil.ignore_patterns(".git", "build", "__pycache__", ".pytest_cache"))
 
 
+def locate(row, lines):
+    """Index of the row's line in lines, or None when it is gone."""
+    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    occurrence = int(row.get("occurrence") or 0)
+    if occurrence:
+        return matches[occurrence - 1] if occurrence <= len(matches) else None
+    return matches[0] if len(matches) == 1 else None
+
+
 def apply(row, tree):
     """Apply one row to a copy; return None or the reason it cannot be applied."""
     path = tree / row["file"]
-    if not path.exists():
+    lines = path.read_text().splitlines(keepends=True) if path.exists() else []
+    index = locate(row, lines)
+    if index is None:
         return "line gone"
-    lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        matches = [i + 1 for i, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line gone"
-        number = matches[0]
-    line = lines[number - 1]
-    indent = line[: len(line) - len(line.lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     return None
 
@@ -719,6 +722,7 @@ def main():
     draw_parser = commands.add_parser("draw", help="draw new rows until the table has TOTAL")
     draw_parser.add_argument("--total", type=int, default=30)
     draw_parser.add_argument("--files", help="draw only from files whose path matches this regular expression")
+    draw_parser.add_argument("--match", help="draw only lines whose text matches this regular expression")
     for name in ("run", "check"):
         sub = commands.add_parser(name, help=f"{name} the mutants")
         sub.add_argument("--jobs", type=int, default=2)
