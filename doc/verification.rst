@@ -1083,20 +1083,23 @@ Some points are narrower or wider than their name suggests:
 Hits seen
 ~~~~~~~~~
 
-The simulator's log holds no cover counts, so the table was found with
+The simulator's log holds no cover counts, so the table was first found with
 copies of the checkers, made outside the tree, in which each cover property
 prints its name at its first hit. The modules and cases of the table were run
 on the simulator with those copies, and every point was hit. The new modules
 ``test_top_cover_replay``, ``test_top_cover_admit`` and
 ``test_top_cover_init`` pass on the simulator.
 
-The cases of the table were then run on a Verilator build made with the
-options of ``scripts/coverage.py``, 16 runs of one to five cases each, and the
-hits were read from its coverage data. Every point had a count above zero
-except ``c_collision``. The build held the earlier form of that property,
-which asked for egress reads in two consecutive cycles and could not be
-reached. The present form was checked on the simulator only, where
-``test_top_ordering.ids_and_same_id_order`` hits it on both sub-channels.
+The hits were then counted on a Verilator build of the present RTL made with
+the options of ``scripts/coverage.py``. It ran 13 runs of one to five cases
+of the table (the three new modules, ``test_top_hammer``, and chosen cases of
+``test_top_errors``, ``test_top_replay``, ``test_top_replay_power``,
+``test_top_init``, ``test_top_review``, ``test_top_refresh_sb``,
+``test_top_scrub_rate``, ``test_top_scrub`` and ``test_top_ordering``). Every
+case passed and every one of the 59 properties had a count above zero. The
+fewest hits were one each for ``c_retire_during_scrub``,
+``c_admit_starved_wins``, ``c_poison_written`` and a few replayed kinds. The
+full ``make coverage`` run was not made.
 
 Not yet run
 -----------
