@@ -48,8 +48,9 @@ the simulator. Its parts sit in ``dv/mdc_tb``:
      - Linear and tiled regions, field cut and XOR fold
    * - ECC
      - ``ecc.py``
-     - RS(10,8) encode and decode with the galois library, with a retired
-       device passed to the library as an erasure
+     - RS(10,8) encode and decode from its own field tables and the two
+       syndromes, with a retired device decoded as an erasure. The self-tests
+       check it against the galois library
    * - Error model
      - ``refmodel.py``, ``scoreboard.py``, ``faults.py``
      - Action table, device counts, mark slots, the decoding mode of each line

@@ -21,11 +21,6 @@ def _import_unrewritten(name):
         sys.meta_path[0:0] = hooks
 
 
-galois = _import_unrewritten("galois")
-
-GF = galois.GF(2**8)
-RS = galois.ReedSolomon(255, 253, field=GF)
-
 CODEWORDS = 8
 DEVICES = 10
 DATA_DEVICES = 8
@@ -39,9 +34,16 @@ CORRECTED = "corrected"
 UNCORRECTABLE = "uncorrectable"
 STATUS_CODE = {CLEAN: 0, CORRECTED: 1, UNCORRECTABLE: 2}
 
-# Build log tables for the syndromes; the generator roots are alpha and alpha^2
-_EXP = [int(GF.primitive_element**i) for i in range(255)]
+# Field tables over x^8 + x^4 + x^3 + x^2 + 1 with alpha = 2, as in the library's GF(2^8)
+PRIMITIVE_POLYNOMIAL = 0x11D
+_EXP = [1]
+for _ in range(254):
+    _EXP.append((_EXP[-1] << 1) ^ (PRIMITIVE_POLYNOMIAL if _EXP[-1] & 0x80 else 0))
 _LOG = {value: i for i, value in enumerate(_EXP)}
+_LOG_TABLE = np.array([0] + [_LOG[value] for value in range(1, 256)])
+_MUL = np.array(_EXP * 2, dtype=np.uint8)[np.add.outer(_LOG_TABLE, _LOG_TABLE)]
+_MUL[0, :] = 0
+_MUL[:, 0] = 0
 
 # Poison XORs alpha^k into both check symbols of codeword k
 POISON_PATTERN = [_EXP[k] for k in range(CODEWORDS)]
@@ -62,6 +64,29 @@ def _div(a, b):
 def _position(device):
     """Locator of a symbol: index j is the coefficient of x^(9-j)."""
     return _EXP[DEVICES - 1 - device]
+
+
+_DEVICE_AT = {_position(device): device for device in range(DEVICES)}
+
+
+def _library():
+    """Build the library's field and code, only when a self-test asks for them.
+
+    Building them compiles the library's kernels, which takes about 13 s, so the
+    testbench decodes from the syndromes and never loads the library.
+    """
+    if "RS" not in globals():
+        galois = _import_unrewritten("galois")
+        globals()["GF"] = galois.GF(2**8)
+        globals()["RS"] = galois.ReedSolomon(255, 253, field=globals()["GF"])
+    return globals()["RS"]
+
+
+def __getattr__(name):
+    if name in ("GF", "RS"):
+        _library()
+        return globals()[name]
+    raise AttributeError(name)
 
 
 def nibble(burst, beat, device):
@@ -100,8 +125,33 @@ def codewords_to_burst(codewords):
 
 
 def encode_codeword(message):
-    """Return the ten symbols [m0..m7, p0, p1] of one codeword."""
-    return [int(v) for v in RS.encode(GF(list(message)))]
+    """Return the ten symbols [m0..m7, p0, p1] of one codeword.
+
+    The check symbols are the remainder of m(x) x^2 by (x - alpha)(x - alpha^2).
+    """
+    message = [int(v) for v in message]
+    linear = _EXP[1] ^ _EXP[2]
+    constant = _EXP[3]
+    r0 = r1 = 0
+    for symbol in message:
+        feedback = symbol ^ r0
+        r0 = r1 ^ _mul(feedback, linear)
+        r1 = _mul(feedback, constant)
+    return message + [r0, r1]
+
+
+# Check symbols of the eight unit messages, since the code is linear
+_UNIT_CHECKS = np.array([encode_codeword([int(i == j) for j in range(8)])[8:] for i in range(8)], dtype=np.uint8)
+
+
+def encode_lines(lines):
+    """Encode many 64-byte lines into 640-bit bursts with one table product."""
+    if not lines:
+        return []
+    messages = np.frombuffer(b"".join(bytes(data) for data in lines), dtype=np.uint8).reshape(-1, 8)
+    checks = np.bitwise_xor.reduce(_MUL[messages[:, :, None], _UNIT_CHECKS[None, :, :]], axis=1)
+    words = np.hstack([messages, checks]).tolist()
+    return [codewords_to_burst(words[CODEWORDS * i:CODEWORDS * (i + 1)]) for i in range(len(lines))]
 
 
 def encode_line(data, poison=False):
@@ -109,34 +159,10 @@ def encode_line(data, poison=False):
     data = bytes(data)
     if len(data) != LINE_BYTES:
         raise ValueError("a line is 64 bytes")
-    messages = GF([list(data[8 * k:8 * k + 8]) for k in range(CODEWORDS)])
-    codewords = []
-    for k, row in enumerate(RS.encode(messages)):
-        symbols = [int(v) for v in row]
-        if poison:
-            symbols[8] ^= POISON_PATTERN[k]
-            symbols[9] ^= POISON_PATTERN[k]
-        codewords.append(symbols)
-    return codewords_to_burst(codewords)
-
-
-def encode_lines(lines):
-    """Encode many 64-byte lines at once.
-
-    The check symbols are linear in the message, so they come from one field matrix product
-    with the library's check symbols of the eight unit messages.
-    """
-    if not lines:
-        return []
-    global _UNIT_CHECKS
-    if _UNIT_CHECKS is None:
-        _UNIT_CHECKS = GF([encode_codeword([int(i == j) for j in range(8)])[8:] for i in range(8)])
-    messages = GF(np.frombuffer(b"".join(bytes(data) for data in lines), dtype=np.uint8).reshape(-1, 8))
-    words = np.hstack([np.asarray(messages), np.asarray(messages @ _UNIT_CHECKS)]).tolist()
-    return [codewords_to_burst(words[CODEWORDS * i:CODEWORDS * (i + 1)]) for i in range(len(lines))]
-
-
-_UNIT_CHECKS = None
+    burst = encode_lines([data])[0]
+    if poison:
+        burst = corrupt_device(corrupt_device(burst, 8, POISON_PATTERN), 9, POISON_PATTERN)
+    return burst
 
 
 def syndromes(symbols):
@@ -149,6 +175,25 @@ def syndromes(symbols):
     return s1, s2
 
 
+def syndrome_correction(s1, s2, erase_device=None):
+    """Error count and symbol changes of a bounded-distance decoder, from the syndromes alone.
+
+    One error e at locator x gives s1 = e x and s2 = e x^2. With a retired device
+    the two check symbols are spent on its erasure, so any other error is uncorrectable.
+    """
+    if erase_device is not None:
+        x = _position(erase_device)
+        if s1 == 0 or s2 != _mul(s1, x):
+            return -1, ()
+        return 1, ((erase_device, _div(s1, x)),)
+    if s1 == 0 or s2 == 0:
+        return -1, ()
+    device = _DEVICE_AT.get(_div(s2, s1))
+    if device is None:
+        return -1, ()
+    return 1, ((device, _div(_mul(s1, s1), s2)),)
+
+
 def decode_codeword(symbols, erase_device=None, correction=None):
     """Decode one codeword.
 
@@ -158,10 +203,8 @@ def decode_codeword(symbols, erase_device=None, correction=None):
     s1, s2 = syndromes(symbols)
     if s1 == 0 and s2 == 0:
         return symbols, CLEAN, None, (s1, s2)
-
-    # Let the library decide, on one error or on one erasure at the retired device
     if correction is None:
-        correction = library_corrections([symbols], erase_device)[0]
+        correction = syndrome_correction(s1, s2, erase_device)
     count, changes = correction
     if count < 0 or (erase_device is None and count != 1) or len(changes) != 1:
         return symbols, UNCORRECTABLE, None, (s1, s2)
@@ -173,37 +216,25 @@ def decode_codeword(symbols, erase_device=None, correction=None):
 
 def library_decode(words, erase_device=None):
     """Decode codewords with the galois library; a retired device is passed as an erasure."""
-    received = GF([list(word) for word in words])
+    code = _library()
+    received = code.field([list(word) for word in words])
     if erase_device is None:
-        decoded, counts = RS.decode(received, output="codeword", errors=True)
+        decoded, counts = code.decode(received, output="codeword", errors=True)
     else:
         erasures = np.zeros((len(words), DEVICES), dtype=bool)
         erasures[:, erase_device] = True
-        decoded, counts = RS.decode(received, erasures=erasures, output="codeword", errors=True)
+        decoded, counts = code.decode(received, erasures=erasures, output="codeword", errors=True)
     return [(word, int(count)) for word, count in zip(decoded, counts)]
 
 
-_CORRECTIONS = {}
-
-
 def library_corrections(words, erase_device=None):
-    """The library's error count and symbol changes for each codeword.
-
-    The library takes about 8 ms a codeword, so its answer is kept per syndrome pair and
-    erased device. A bounded-distance decoder finds the error from the syndromes alone,
-    so every codeword with the same syndromes gets the same changes.
-    """
-    keys = [(syndromes(word), erase_device) for word in words]
-    unknown = {}
-    for key, word in zip(keys, words):
-        if key not in _CORRECTIONS:
-            unknown.setdefault(key, [int(v) for v in word])
-    if unknown:
-        for (key, word), (decoded, count) in zip(unknown.items(), library_decode(list(unknown.values()),
-                                                                                erase_device)):
-            changes = tuple((d, int(decoded[d]) ^ word[d]) for d in range(DEVICES) if int(decoded[d]) != word[d])
-            _CORRECTIONS[key] = (count, changes)
-    return [_CORRECTIONS[key] for key in keys]
+    """The library's error count and symbol changes for each codeword."""
+    corrections = []
+    for word, (decoded, count) in zip(words, library_decode(words, erase_device)):
+        word = [int(v) for v in word]
+        changes = tuple((d, int(decoded[d]) ^ word[d]) for d in range(DEVICES) if int(decoded[d]) != word[d])
+        corrections.append((count, changes))
+    return corrections
 
 
 def erasure_by_syndromes(symbols, erase_device):
@@ -239,15 +270,8 @@ def decode_burst(burst, erase_device=None):
     data = bytearray()
     results = []
     codewords = burst_to_codewords(burst)
-    corrections = [None] * CODEWORDS
-
-    # Ask the library only about the codewords with a nonzero syndrome
-    dirty = [k for k, symbols in enumerate(codewords) if syndromes(symbols) != (0, 0)]
-    if dirty:
-        for k, correction in zip(dirty, library_corrections([codewords[k] for k in dirty], erase_device)):
-            corrections[k] = correction
     for k, symbols in enumerate(codewords):
-        fixed, status, device, syndrome = decode_codeword(symbols, erase_device, corrections[k])
+        fixed, status, device, syndrome = decode_codeword(symbols, erase_device)
         data += bytes(fixed[:DATA_DEVICES])
         results.append(CodewordResult(status, device, syndrome))
 

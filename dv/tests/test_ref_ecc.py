@@ -291,3 +291,34 @@ def test_poison_uncorrectable_under_erasure(rng):
 def test_batch_encoding_matches(rng):
     lines = [ecc.random_line(rng) for _ in range(20)]
     assert ecc.encode_lines(lines) == [ecc.encode_line(data) for data in lines]
+
+
+def test_syndrome_decoder_matches_library(rng):
+    # Every single-symbol error, then random double errors, on one codeword
+    base = ecc.encode_codeword([rng.getrandbits(8) for _ in range(8)])
+    words = []
+    for device in range(10):
+        for value in range(1, 256):
+            word = list(base)
+            word[device] ^= value
+            words.append(word)
+    for _ in range(300):
+        word = list(base)
+        for device in rng.sample(range(10), 2):
+            word[device] ^= rng.randrange(1, 256)
+        words.append(word)
+    for word, correction in zip(words, ecc.library_corrections(words)):
+        assert ecc.decode_codeword(word) == ecc.decode_codeword(word, correction=correction), word
+
+    # One retired device, alone or with a second faulty device
+    for retired in range(10):
+        words = []
+        for _ in range(40):
+            word = list(base)
+            word[retired] ^= rng.randrange(256)
+            if rng.random() < 0.5:
+                word[rng.choice([d for d in range(10) if d != retired])] ^= rng.randrange(1, 256)
+            words.append(word)
+        for word, correction in zip(words, ecc.library_corrections(words, retired)):
+            expected = ecc.decode_codeword(word, retired, correction)
+            assert ecc.decode_codeword(word, retired) == expected, (retired, word)
