@@ -51,6 +51,14 @@ unit-%:
 LONG_FIRST := perf-tile perf-random top-test_top_scrub_rows top-test_top_refresh_sb perf-alert top-test_top_scrub \
 	top-test_top_replay top-test_top_review unit-subch top-test_top_random top-test_top_power top-test_top_counters \
 	top-test_top_scrub_rate top-test_top_policy
+
+# With coverage in the same call, build its top level first and give its
+# longest runs the next free jobs, ahead of the shorter tests
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+LONG_FIRST := cov-build-top cov-perf-perf_tile cov-perf-perf_tile_same_bank cov-top-test_top_scrub_rows \
+	cov-perf-perf_random cov-perf-perf_random_same_bank \
+	cov-part-test_top_refresh_sb.same_bank_under_tiled_and_random_traffic cov-perf-perf_alert $(LONG_FIRST)
+endif
 test-top: $(LONG_FIRST) $(addprefix top-,$(TOP_TESTS)) top-random-init perf
 
 # Basic tests again with every flop starting from a random value
@@ -91,17 +99,56 @@ part-%:
 	COCOTB_TEST_FILTER='$(call part_filter,$(call part_module,$*),$(call part_case,$*))' \
 	  $(SIM_RUN) mdc_top $(call part_module,$*) $(BUILD)/top/$(call part_module,$*)/$(call part_case,$*) rtl/mdc_sim.f
 
-# Stated targets, each measured by its own run
+# Stated targets; the tiled and random runs measure each refresh mode in a job of its own
+PERF_CASES := perf_tile perf_tile_same_bank perf_random perf_random_same_bank perf_latency perf_alert
+
 perf: perf-latency perf-random perf-tile perf-alert
+perf-tile: perf-case-perf_tile perf-case-perf_tile_same_bank
+perf-random: perf-case-perf_random perf-case-perf_random_same_bank
+perf-latency: perf-case-perf_latency
+perf-alert: perf-case-perf_alert
 
-perf-tile perf-random perf-latency perf-alert:
-	@echo "test: $@"
-	COCOTB_TESTCASE=$(subst -,_,$@) $(SIM_RUN) mdc_top test_perf $(BUILD)/$@ rtl/mdc_sim.f
+perf-case-%:
+	@echo "test: $*"
+	COCOTB_TEST_FILTER='^test_perf\.$*$$' $(SIM_RUN) mdc_top test_perf $(BUILD)/perf/$* rtl/mdc_sim.f
 
-# Line and branch coverage of the same tests on Verilator
-coverage:
-	@echo "coverage: line and branch on Verilator, target 90 %"
-	python3 scripts/coverage.py --out $(BUILD)/coverage
+# Line and branch coverage and the checkers' cover points on Verilator. Each
+# bench is built once, and every run against it is a job of its own in the pool
+# of the tests, with its own data file.
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_PY := python3 scripts/coverage.py
+COVERAGE_PARTS := $(foreach module,$(SPLIT_MODULES),$(addprefix $(module).,$(SPLIT_$(module)) rest))
+COVERAGE_RUNS := $(addprefix cov-perf-,$(PERF_CASES)) $(addprefix cov-part-,$(COVERAGE_PARTS)) \
+	$(addprefix cov-top-,$(filter-out $(SPLIT_MODULES),$(TOP_TESTS))) cov-random-init \
+	$(addprefix cov-unit-,$(UNIT_TESTS))
+COVERAGE_RUN_TOP = $(COVERAGE_PY) run --build $(COVERAGE_DIR)/top --top mdc_top --out $(COVERAGE_DIR)/runs/$@
+
+coverage: $(COVERAGE_RUNS)
+	@echo "coverage: merging $(words $(COVERAGE_RUNS)) runs"
+	$(COVERAGE_PY) report --out $(COVERAGE_DIR) $(patsubst %,$(COVERAGE_DIR)/runs/%/coverage.dat,$(COVERAGE_RUNS))
+
+cov-build-top:
+	$(COVERAGE_PY) build --top mdc_top --files rtl/mdc_sim.f --public "--public-depth 1" --out $(COVERAGE_DIR)/top
+
+cov-build-unit-%:
+	$(COVERAGE_PY) build --top tb_$* --files dv/unit/$*/files.f --out $(COVERAGE_DIR)/unit/$*
+
+cov-top-%: cov-build-top
+	$(COVERAGE_RUN_TOP) --module $*
+
+cov-part-%: cov-build-top
+	$(COVERAGE_RUN_TOP) --module $(call part_module,$*) \
+	  --filter '$(call part_filter,$(call part_module,$*),$(call part_case,$*))'
+
+cov-perf-%: cov-build-top
+	$(COVERAGE_RUN_TOP) --module test_perf --filter '^test_perf\.$*$$'
+
+cov-random-init: cov-build-top
+	$(COVERAGE_RUN_TOP) --module test_top_basic --plusarg +verilator+rand+reset+2 --plusarg +verilator+seed+7
+
+cov-unit-%: cov-build-unit-%
+	$(COVERAGE_PY) run --build $(COVERAGE_DIR)/unit/$* --top tb_$* --module test_$* --path dv/unit/$* \
+	  --out $(COVERAGE_DIR)/runs/$@
 
 # Full-size synthesis at the slow corner, outside CI
 synth:

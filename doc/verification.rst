@@ -649,44 +649,94 @@ its own job. The longest jobs are these:
      - ``make formal-mdc_wdb``
      - 306
 
-``make perf-tile`` and ``make perf-random`` each measure two 20,000-cycle
-windows in one simulation and set the length of the run. The proof of the
+``make perf-tile`` and ``make perf-random`` each run two simulations, one
+20,000-cycle window with all-bank refresh, which the target is measured on,
+and one with same-bank refresh. The times above are of the earlier runs that
+measured both windows in one simulation. The proof of the
 write data buffer starts only after every test has started, and it ends last.
 
-Each simulation takes about 18 s before its first case starts and after its
-last one ends. About 9 s of that is the import of the testbench, most of it
-the construction of the Reed-Solomon reference in ``dv/mdc_tb/ecc.py``, and
-about 2 s is the build of the design. Over the 100 or so simulations of CI this
-comes to about 1,800 core-seconds.
+The ECC reference in ``dv/mdc_tb/ecc.py`` decodes from the syndromes with its
+own field tables. Building the galois library's Reed-Solomon code took about
+13 s at the import of the testbench and up to 14 s more at the first encode
+and decode, in every simulation, so only the self-tests build it now.
 
 Coverage
 --------
 
-``make coverage`` runs the same cocotb tests on Verilator and measures line and
-branch coverage of the RTL. It builds the top level from ``rtl/mdc_sim.f`` and
-every unit testbench in ``dv/unit`` with assertions on, runs every top-level
-module, the three performance cases, the random-start run of
-``test_top_basic`` and every unit module, and merges the results. The run fails
-on a failed test that ``dv/known_failures.txt`` does not list, a missing results
-or coverage file, a run left out by the time budget, a total under 90 % of lines
-or of branches, or a cover property that no test hits.
+``make coverage`` runs the cocotb tests again on Verilator, measures line and
+branch coverage of the shipped RTL (the files of ``rtl/mdc.f``) and reads the
+hit count of every cover property in the bound checkers of ``rtl/sva``. It
+repeats every simulation of ``make test``: each top-level module, each part of
+a split module, the six performance cases, the run of ``test_top_basic`` from a
+random initial state and every unit testbench. The reference-model self-tests
+hold no RTL and are not repeated.
 
-``scripts/coverage.py`` takes three options beside ``--out``. ``--jobs`` sets
-how many simulations and compile jobs run at once (all cores by default).
-``--tests`` keeps only the named runs (module names such as ``test_top_regs``,
-``test_ecc`` for a unit, or ``perf_tile`` and ``random_init``) and starts them
-in the order given. ``--budget`` gives the minutes after which no further run
-starts. The models are compiled at ``-O1``, because at Verilator's default
-``-Os`` some instrumented timing-engine files take more than a quarter of an
-hour each to compile, and at ``-O0`` the top level runs about twenty times
-slower than on the simulator.
+The top level is built once with coverage, and every top-level run uses that
+build with its own data file. Each unit testbench is built once in the same
+way. Every build and run is a make job in the pool of the tests, so you can
+run one alone:
 
-A line counts as covered when a procedural block over it ran, and each arm of an
-``if``, ``case`` or ``?:`` counts as one branch. Continuous assignments carry no
-points, so files that hold only assignments and instances
-(``mdc_timing_bank.sv``, the interfaces and the packages) are listed without
-figures. The checkers in ``rtl/sva`` and the RAM model in ``rtl/models`` are not
-counted. No code is excluded.
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Job
+   * - ``make cov-build-top``, ``make cov-build-unit-<unit>``
+     - Build of the top level or of a unit testbench
+   * - ``make cov-top-<module>``
+     - One top-level module
+   * - ``make cov-part-<module>.<case>``
+     - One part of a split module, as in ``make part-<module>.<case>``
+   * - ``make cov-perf-<case>``
+     - One performance case, such as ``perf_tile_same_bank``
+   * - ``make cov-random-init``
+     - ``test_top_basic`` from a random initial state
+   * - ``make cov-unit-<unit>``
+     - One unit testbench
+
+When ``coverage`` is named in the same make call as ``test``, the top-level
+build and the longest coverage runs are started ahead of the shorter tests.
+After the last run, ``verilator_coverage`` merges the data files and writes
+the annotated sources and an lcov file. The target then prints the figures of
+each file, the total and every cover property with its count, and it fails on
+any of these:
+
+- a failed test that ``dv/known_failures.txt`` does not list, or a run that
+  leaves no results or no data file,
+- fewer than 90 % of the lines or of the branches covered,
+- a cover property that no run hits, or no cover property at all,
+- an excluded line that is no longer a coverage point.
+
+Its output is placed in ``build/coverage``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Contents
+   * - ``summary.txt``
+     - Figures per file, cover counts, and the lines and arms not reached
+   * - ``annotated/``
+     - Every source with its counts
+   * - ``merged.info``
+     - The merged data in lcov format
+   * - ``runs/<job>/``
+     - Log, results and data file of each run
+
+A line counts as covered when a procedural block over it ran, and each arm of
+an ``if``, ``case`` or ``?:`` counts as one branch. Continuous assignments
+carry no points, so files that hold only assignments and instances (the
+interfaces and the packages among them) are listed without figures. The
+checkers and the RAM model are not shipped and are not counted. A line can be
+left out of the figures, with the branch arms on it, only by a line in
+``dv/coverage_exclusions.txt`` that gives its reason.
+
+The models are compiled at ``-O1``, because at Verilator's default ``-Os``
+some instrumented timing-engine files take more than a quarter of an hour each
+to compile. Only the ports of ``mdc_top`` are visible to the testbench
+(``--public-depth 1``), which the top-level tests need, because a build that
+makes every signal public ran ``test_top_basic`` about fifteen times slower.
+The unit testbenches reach into their units and keep every signal public.
 
 Last run
 ~~~~~~~~
@@ -812,6 +862,4 @@ the two lines of ``mdc_perf_latency.sv`` is not measured.
 Not yet run
 -----------
 
-Coverage is run outside CI, and its last run left out ten of the top-level
-runs, as above. Place and route is not run. The
-known issues in the README list both.
+Place and route is not part of CI.

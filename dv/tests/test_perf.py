@@ -91,9 +91,15 @@ async def tile_run(env, same_bank):
 async def perf_tile(dut):
     """Four ports fetch 2D reference blocks from tiled frames with refresh and the hammer limiter on."""
     env = Env(dut, "perf_tile")
-    lines = await tile_run(env, same_bank=False)
-    lines += await tile_run(env, same_bank=True)
-    record(env, "tile", lines)
+    record(env, "tile", await tile_run(env, same_bank=False))
+    env.finish()
+
+
+@cocotb.test()
+async def perf_tile_same_bank(dut):
+    """The tiled fetch again with same-bank refresh, reported beside the target."""
+    env = Env(dut, "perf_tile_same_bank")
+    record(env, "tile_same_bank", await tile_run(env, same_bank=True))
     env.finish()
 
 
@@ -126,9 +132,15 @@ async def random_run(env, same_bank):
 async def perf_random(dut):
     """Uniformly random 64-byte reads and writes, two reads per write, on four ports."""
     env = Env(dut, "perf_random")
-    lines = await random_run(env, same_bank=False)
-    lines += await random_run(env, same_bank=True)
-    record(env, "random", lines)
+    record(env, "random", await random_run(env, same_bank=False))
+    env.finish()
+
+
+@cocotb.test()
+async def perf_random_same_bank(dut):
+    """The random mix again with same-bank refresh, reported beside the target."""
+    env = Env(dut, "perf_random_same_bank")
+    record(env, "random_same_bank", await random_run(env, same_bank=True))
     env.finish()
 
 
