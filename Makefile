@@ -59,6 +59,11 @@ LONG_FIRST := cov-build-top cov-perf-perf_tile cov-perf-perf_tile_same_bank cov-
 	cov-perf-perf_random cov-perf-perf_random_same_bank \
 	cov-part-test_top_refresh_sb.same_bank_under_tiled_and_random_traffic cov-perf-perf_alert $(LONG_FIRST)
 endif
+
+# Likewise start the longest proof early when formal is named in the same call
+ifneq ($(filter formal,$(MAKECMDGOALS)),)
+LONG_FIRST := $(if $(wildcard dv/formal/mdc_wdb.sby),formal-mdc_wdb) $(LONG_FIRST)
+endif
 test-top: $(LONG_FIRST) $(addprefix top-,$(TOP_TESTS)) top-random-init perf
 
 # Basic tests again with every flop starting from a random value
