@@ -135,8 +135,12 @@ coverage: $(COVERAGE_RUNS)
 cov-build-top:
 	$(COVERAGE_PY) build --top mdc_top --files rtl/mdc_sim.f --public "--public-depth 1" --out $(COVERAGE_DIR)/top
 
+# Only the timing testbench reaches into its unit, to silence the checker
+COVERAGE_PUBLIC_timing := --public-flat-rw
+
 cov-build-unit-%:
-	$(COVERAGE_PY) build --top tb_$* --files dv/unit/$*/files.f --out $(COVERAGE_DIR)/unit/$*
+	$(COVERAGE_PY) build --top tb_$* --files dv/unit/$*/files.f --public "$(or $(COVERAGE_PUBLIC_$*),--public-depth 1)" \
+	  --out $(COVERAGE_DIR)/unit/$*
 
 cov-top-%: cov-build-top
 	$(COVERAGE_RUN_TOP) --module $*

@@ -736,47 +736,17 @@ some instrumented timing-engine files take more than a quarter of an hour each
 to compile. Only the ports of ``mdc_top`` are visible to the testbench
 (``--public-depth 1``), which the top-level tests need, because a build that
 makes every signal public ran ``test_top_basic`` about fifteen times slower.
-The unit testbenches reach into their units and keep every signal public.
+The unit testbenches are built the same way, except that of the timing engine,
+whose test silences the checker through one of its signals, so every signal of
+that build stays public.
 
 Last run
 ~~~~~~~~
 
-The last run took the tree with the replay, error, power and counter units and
-the counter and review tests, before the disable, power-freeze and strobe
-changes of the design branches were merged. It was started with::
-
-   nice -n 10 python3 scripts/coverage.py --out build/coverage --jobs 2 --budget 55 \
-     --tests test_replay,test_refresh,test_timing,test_ecc,test_map,test_subch,\
-   test_top_counters,test_top_regs,test_top_init,test_top_power,test_top_basic,\
-   test_top_replay,test_top_scrub,test_top_errors,test_top_hammer,test_top_review,\
-   test_top_refresh_sb,test_top_reset,test_top_ordering,test_top_policy,\
-   test_top_phase,test_top_ecc,test_top_random,random_init,perf_latency,\
-   perf_random,perf_tile
-
-on 8 cores shared with other work. Building the seven benches took 20 minutes.
-A top-level module ran three to six times longer than on the simulator, so the
-55-minute budget let 17 of the 27 runs start, and the whole run took 68
-minutes. The run therefore fails,
-and the figures below are a lower bound for the full set.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Runs
-     - Result
-   * - Unit modules ``test_replay``, ``test_refresh``, ``test_timing``,
-       ``test_ecc``, ``test_map``, ``test_subch``
-     - Passed
-   * - ``test_top_regs``, ``test_top_counters``, ``test_top_init``,
-       ``test_top_power``, ``test_top_basic``, ``test_top_replay``,
-       ``test_top_scrub``, ``test_top_errors``, ``test_top_hammer``,
-       ``test_top_review``, ``test_top_refresh_sb``
-     - Passed, apart from the three tests listed in ``dv/known_failures.txt``
-       at the time (the one-cycle limiter windows and the two NR-4 tests)
-   * - ``test_top_reset``, ``test_top_ordering``, ``test_top_policy``,
-       ``test_top_phase``, ``test_top_ecc``, ``test_top_random``,
-       ``random_init``, ``perf_latency``, ``perf_random``, ``perf_tile``
-     - Not run, the time budget was spent
+The last run took the tree before the cover checkers of the test plan were
+merged, with ``make -j3 -O coverage`` on 8 cores shared with other work (a
+load of 12 to 20). Every one of its 56 runs passed. The build of ``mdc_top``
+took 25 minutes at that load, and the whole target 54 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -785,24 +755,51 @@ and the figures below are a lower bound for the full set.
      - Covered
      - Share
    * - Lines
-     - 4,038 of 4,054
-     - 99.6 %
+     - 4,145 of 4,152
+     - 99.8 %
    * - Branches
-     - 1,085 of 1,098
-     - 98.8 %
+     - 1,109 of 1,120
+     - 99.0 %
    * - Cover properties
-     - 5 of 6
-     - 83 %
+     - 6 of 7
+     - 86 %
 
-Both totals are above the 90 % target. Five of the six cover properties are
-hit. ``c_collision`` in the write data buffer checker (an admission that meets
-an egress read followed by another egress read) was never reached, in this run
-or the one before, so ``make coverage`` fails on it as well.
+No line is excluded. The cover properties were hit this often, summed over
+the instances:
 
-The lines and arms that no run reached are listed from the report by file and
-line, because the tests are written without the RTL bodies. Items in the units
-that the left-out modules exercise (ordering, policy, reset, random traffic and
-the performance cases) may be reached by those modules.
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Cover property
+     - Hits
+   * - ``mdc_admit_sva``
+     - ``c_scrub_beside_port``
+     - 1,140
+   * - ``mdc_err_mgr_log_sva``
+     - ``c_full``
+     - 426
+   * - ``mdc_err_mgr_sva``
+     - ``c_retry``
+     - 66
+   * - ``mdc_err_mgr_sva``
+     - ``c_write_back``
+     - 598
+   * - ``mdc_err_mgr_sva``
+     - ``c_erased_line``
+     - 1,106
+   * - ``mdc_scrub_sva``
+     - ``c_promoted``
+     - 9,392
+   * - ``mdc_wdb_sva``
+     - ``c_collision``
+     - 0
+
+``c_collision`` (an admission that meets an egress read followed by another
+egress read) is still not reached, so ``make coverage`` fails on it.
+
+These lines and arms were not reached. They are listed by file and line,
+because the tests are written without the RTL bodies.
 
 .. list-table::
    :header-rows: 1
@@ -815,49 +812,31 @@ the performance cases) may be reached by those modules.
      - 193 else
    * - ``rtl/regs/mdc_init_seq.sv``
      -
-     - 227 then
-   * - ``rtl/regs/mdc_perf_latency.sv``
-     - 91, 92
-     -
+     - 253 then
    * - ``rtl/subch/mdc_sched.sv``
-     - 569, 570
-     - 561 then, 568 if
+     - 601, 602
+     - 593 then, 600 if
    * - ``rtl/subch/mdc_power.sv``
      -
-     - 106 else
-   * - ``rtl/subch/mdc_timing.sv``
-     - 168
-     -
-   * - ``rtl/subch/mdc_refresh_limiter.sv``
-     -
-     - 37 else
+     - 120 else
    * - ``rtl/subch/mdc_wdb.sv``
-     - 200 to 203
-     -
-   * - ``rtl/subch/mdc_err_mgr_action.sv``
-     - 55, 56
+     - 200, 201
      -
    * - ``rtl/subch/mdc_dfi_subch.sv``
      - 472
      -
    * - ``rtl/subch/mdc_scrub.sv``
      -
-     - 64 else, 124 else, 127 else
+     - 67 else, 108 else, 149 else
    * - ``rtl/subch/mdc_err_mgr_dev.sv``
      -
-     - 122 else, 126 else
+     - 126 else
    * - ``rtl/subch/mdc_replay_ctrl.sv``
-     - 249, 250
+     -
      - 372 else
    * - ``rtl/subch/mdc_replay.sv``
-     - 254, 255
-     - 254 if
-
-The specification states that ``LAT_MAX`` saturates at 65,535, which no test
-reached before. ``test_top_counters_latency.latency_max_saturates`` holds a read
-for more than 65,535 cycles before the enable and checks ``LAT_MAX``,
-``LAT_SUM`` and ``RD_LINES``. It was added after this run, so whether it reaches
-the two lines of ``mdc_perf_latency.sv`` is not measured.
+     - 258, 259
+     - 258 if
 
 Not yet run
 -----------
