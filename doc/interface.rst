@@ -525,6 +525,16 @@ write that sets ``CTRL.ENABLE`` is refused. When the check ends, ``READY``
 returns to 1 and ``CFG_ERR`` gives the result. A line in no region reports
 region 0 as linear.
 
+A refused region setting is the only configuration error. If
+``REGIONn_STATUS.READY`` and ``CFG_ERR`` first hold 1 in cycle ``E``,
+``INT_STATUS.CFG_ERR`` holds 1 from cycle ``E + 1``. A setting that passes its
+check leaves ``INT_STATUS.CFG_ERR`` unchanged. A ``REGIONn_CFG`` write whose
+access phase is before cycle ``E`` of a queued or running check of region n discards
+that check's verdict and starts a new check, so only the last setting can set
+``INT_STATUS.CFG_ERR``. A write refused with
+``PSLVERR``, such as a static register written while the controller is enabled
+or stopping, is not a configuration error and does not set it.
+
 Field cut
 ~~~~~~~~~
 
@@ -1190,7 +1200,7 @@ in the cycle of the clearing write leaves the bit set.
    * - Bit
      - Set when
    * - ``CFG_ERR``
-     - A region setting is refused
+     - A region setting is refused by its check (see Regions)
    * - ``CORR``
      - A line is counted in ``CORRECTED``
    * - ``UNCORR``
@@ -1803,9 +1813,11 @@ The register reference (chapter Registers of this user guide) lists every
 register, field, reset value and access. It is generated from the register
 description.
 
-* Registers marked static (timing, geometry, refresh, region and fold) can be
-  written only while ``CTRL.ENABLE`` and ``STATUS.STOPPING`` are 0. A write to
-  them while either is 1 is refused with ``PSLVERR`` and has no effect.
+* Registers marked static (timing, geometry, refresh, region, fold,
+  ``REPLAY_CFG`` and ``REPLAY_CLEAR``) can be written only while
+  ``CTRL.ENABLE`` and ``STATUS.STOPPING`` are 0. A write to them while either
+  is 1 is refused with ``PSLVERR`` and has no effect. An accepted write to a
+  static register changes only the fields in its strobed byte lanes.
 * An access to an unmapped address is refused with ``PSLVERR``. A read returns
   0.
 * A write that sets ``CTRL.ENABLE`` while ``STATUS.DIV_BUSY`` is 1 is refused.
@@ -1815,9 +1827,13 @@ description.
   write-one-to-clear bit (``INT_STATUS``, ``LOG_STATUS.OVERFLOW``) is cleared,
   and a trigger (``LOG_STATUS.POP``, ``INIT_CTRL.START``, ``PERF_CTRL.CLEAR``
   and ``SNAPSHOT``) acts, only when 1 is written in a strobed lane.
-* A write to ``RETIRE`` or ``MRW_CMD`` starts its action only when at least one
-  strobe is set. A write with every strobe clear changes nothing, and these
-  two registers do not refuse it.
+* A write to ``RETIRE`` starts its action only when byte lane 0 or 1, which
+  hold its fields, is strobed. A write to ``MRW_CMD`` starts its action only
+  when at least one strobe is set. A write without these strobes changes
+  nothing, and the two registers do not refuse it. For example, a ``RETIRE``
+  write with ``pstrb`` 1100 retires nothing, leaves ``RETIRE`` as it was and
+  completes without ``PSLVERR``, even when the slot that the held fields name
+  already has a retired device.
 * A converted timing value that does not fit its 10-bit cycle field is clamped
   to 1023 cycles. The refresh interval ``floor(T_REFI / 4)`` is the exception,
   with a 14-bit field (see Refresh).
