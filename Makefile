@@ -132,8 +132,11 @@ coverage: $(COVERAGE_RUNS)
 	@echo "coverage: merging $(words $(COVERAGE_RUNS)) runs"
 	$(COVERAGE_PY) report --out $(COVERAGE_DIR) $(patsubst %,$(COVERAGE_DIR)/runs/%/coverage.dat,$(COVERAGE_RUNS))
 
+# Compile the top level with jobs of its own, because the long tests that start
+# beside it hold every slot of the pool and would leave it one compile at a time
 cov-build-top:
-	$(COVERAGE_PY) build --top mdc_top --files rtl/mdc_sim.f --public "--public-depth 1" --out $(COVERAGE_DIR)/top
+	$(COVERAGE_PY) build --top mdc_top --files rtl/mdc_sim.f --public "--public-depth 1" --jobs $(shell nproc) \
+	  --out $(COVERAGE_DIR)/top
 
 # Only the timing testbench reaches into its unit, to silence the checker
 COVERAGE_PUBLIC_timing := --public-flat-rw

@@ -44,11 +44,11 @@ def build(args):
     with open(out / "build.log", "w") as log:
         subprocess.run(verilate, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, check=True)
 
-        # Compile at -O1 in the caller's job pool. At the default -Os some
-        # instrumented timing-engine files take over a quarter of an hour, and at
-        # -O0 the top level runs about twenty times slower than on the simulator.
-        jobs = [] if "jobserver" in os.environ.get("MAKEFLAGS", "") else [f"-j{os.cpu_count()}"]
-        subprocess.run(["make", *jobs, "-C", str(out), "-f", "Vtop.mk", "OPT_FAST=-O1"],
+        # Compile at -O1, in the caller's job pool unless given jobs of its own.
+        # At the default -Os some instrumented timing-engine files take over a
+        # quarter of an hour, and at -O0 the top level runs far slower.
+        jobs = args.jobs or (0 if "jobserver" in os.environ.get("MAKEFLAGS", "") else os.cpu_count())
+        subprocess.run(["make", *([f"-j{jobs}"] if jobs else []), "-C", str(out), "-f", "Vtop.mk", "OPT_FAST=-O1"],
                        stdout=log, stderr=subprocess.STDOUT, check=True)
     say(f"coverage: built {args.top} in {time.time() - started:.0f} s")
 
@@ -217,6 +217,7 @@ def main():
     step.add_argument("--top", required=True)
     step.add_argument("--files", required=True, help="file list")
     step.add_argument("--public", default="--public-flat-rw", help="what the tests can reach (default everything)")
+    step.add_argument("--jobs", type=int, help="compile jobs outside the caller's pool")
     step.add_argument("--out", required=True)
     step = steps.add_parser("run", help="run one test module against a build")
     step.add_argument("--build", required=True)
