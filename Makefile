@@ -133,9 +133,12 @@ coverage: $(COVERAGE_RUNS)
 	$(COVERAGE_PY) report --out $(COVERAGE_DIR) $(patsubst %,$(COVERAGE_DIR)/runs/%/coverage.dat,$(COVERAGE_RUNS))
 
 # Compile the top level with jobs of its own, because the long tests that start
-# beside it hold every slot of the pool and would leave it one compile at a time
+# beside it hold every slot of the pool and would leave it one compile at a time.
+# Set COVERAGE_BUILD_JOBS to 0 to compile in the pool.
+COVERAGE_BUILD_JOBS ?= $(shell nproc)
+
 cov-build-top:
-	$(COVERAGE_PY) build --top mdc_top --files rtl/mdc_sim.f --public "--public-depth 1" --jobs $(shell nproc) \
+	$(COVERAGE_PY) build --top mdc_top --files rtl/mdc_sim.f --public "--public-depth 1" --jobs $(COVERAGE_BUILD_JOBS) \
 	  --out $(COVERAGE_DIR)/top
 
 # Only the timing testbench reaches into its unit, to silence the checker
