@@ -696,6 +696,11 @@ run one alone:
 
 When ``coverage`` is named in the same make call as ``test``, the top-level
 build and the longest coverage runs are started ahead of the shorter tests.
+The top-level build compiles with as many jobs as the machine has cores,
+outside the pool, because the long tests that start beside it would otherwise
+hold every slot and leave it one compile at a time. ``COVERAGE_BUILD_JOBS=0``
+makes it compile in the pool instead, as in ``make -j6 coverage
+COVERAGE_BUILD_JOBS=0``.
 After the last run, ``verilator_coverage`` merges the data files and writes
 the annotated sources and an lcov file. The target then prints the figures of
 each file, the total and every cover property with its count, and it fails on
