@@ -138,14 +138,14 @@ coverage: $(COVERAGE_RUNS)
 COVERAGE_BUILD_JOBS ?= $(shell nproc)
 
 cov-build-top:
-	$(COVERAGE_PY) build --top mdc_top --files rtl/mdc_sim.f --public "--public-depth 1" --jobs $(COVERAGE_BUILD_JOBS) \
+	$(COVERAGE_PY) build --top mdc_top --files rtl/mdc_sim.f --public="--public-depth 1" --jobs $(COVERAGE_BUILD_JOBS) \
 	  --out $(COVERAGE_DIR)/top
 
 # Only the timing testbench reaches into its unit, to silence the checker
 COVERAGE_PUBLIC_timing := --public-flat-rw
 
 cov-build-unit-%:
-	$(COVERAGE_PY) build --top tb_$* --files dv/unit/$*/files.f --public "$(or $(COVERAGE_PUBLIC_$*),--public-depth 1)" \
+	$(COVERAGE_PY) build --top tb_$* --files dv/unit/$*/files.f --public="$(or $(COVERAGE_PUBLIC_$*),--public-depth 1)" \
 	  --out $(COVERAGE_DIR)/unit/$*
 
 cov-top-%: cov-build-top
