@@ -48,8 +48,9 @@ the simulator. Its parts sit in ``dv/mdc_tb``:
      - Linear and tiled regions, field cut and XOR fold
    * - ECC
      - ``ecc.py``
-     - RS(10,8) encode and decode with the galois library, with a retired
-       device passed to the library as an erasure
+     - RS(10,8) encode and decode from its own field tables and the two
+       syndromes, with a retired device decoded as an erasure. The self-tests
+       check it against the galois library
    * - Error model
      - ``refmodel.py``, ``scoreboard.py``, ``faults.py``
      - Action table, device counts, mark slots, the decoding mode of each line
@@ -742,84 +743,109 @@ its own job. The longest jobs are these:
      - ``make formal-mdc_wdb``
      - 306
 
-``make perf-tile`` and ``make perf-random`` each measure two 20,000-cycle
-windows in one simulation and set the length of the run. The proof of the
+``make perf-tile`` and ``make perf-random`` each run two simulations, one
+20,000-cycle window with all-bank refresh, which the target is measured on,
+and one with same-bank refresh. The times above are of the earlier runs that
+measured both windows in one simulation. The proof of the
 write data buffer starts only after every test has started, and it ends last.
 
-Each simulation takes about 18 s before its first case starts and after its
-last one ends. About 9 s of that is the import of the testbench, most of it
-the construction of the Reed-Solomon reference in ``dv/mdc_tb/ecc.py``, and
-about 2 s is the build of the design. Over the 100 or so simulations of CI this
-comes to about 1,800 core-seconds.
+The ECC reference in ``dv/mdc_tb/ecc.py`` decodes from the syndromes with its
+own field tables. Building the galois library's Reed-Solomon code took about
+13 s at the import of the testbench and up to 14 s more at the first encode
+and decode, in every simulation, so only the self-tests build it now.
 
 Coverage
 --------
 
-``make coverage`` runs the same cocotb tests on Verilator and measures line and
-branch coverage of the RTL. It builds the top level from ``rtl/mdc_sim.f`` and
-every unit testbench in ``dv/unit`` with assertions on, runs every top-level
-module, the three performance cases, the random-start run of
-``test_top_basic`` and every unit module, and merges the results. The run fails
-on a failed test that ``dv/known_failures.txt`` does not list, a missing results
-or coverage file, a run left out by the time budget, a total under 90 % of lines
-or of branches, or a cover property that no test hits.
+``make coverage`` runs the cocotb tests again on Verilator, measures line and
+branch coverage of the shipped RTL (the files of ``rtl/mdc.f``) and reads the
+hit count of every cover property in the bound checkers of ``rtl/sva``. It
+repeats every simulation of ``make test``: each top-level module, each part of
+a split module, the six performance cases, the run of ``test_top_basic`` from a
+random initial state and every unit testbench. The reference-model self-tests
+hold no RTL and are not repeated.
 
-``scripts/coverage.py`` takes three options beside ``--out``. ``--jobs`` sets
-how many simulations and compile jobs run at once (all cores by default).
-``--tests`` keeps only the named runs (module names such as ``test_top_regs``,
-``test_ecc`` for a unit, or ``perf_tile`` and ``random_init``) and starts them
-in the order given. ``--budget`` gives the minutes after which no further run
-starts. The models are compiled at ``-O1``, because at Verilator's default
-``-Os`` some instrumented timing-engine files take more than a quarter of an
-hour each to compile, and at ``-O0`` the top level runs about twenty times
-slower than on the simulator.
-
-A line counts as covered when a procedural block over it ran, and each arm of an
-``if``, ``case`` or ``?:`` counts as one branch. Continuous assignments carry no
-points, so files that hold only assignments and instances
-(``mdc_timing_bank.sv``, the interfaces and the packages) are listed without
-figures. The checkers in ``rtl/sva`` and the RAM model in ``rtl/models`` are not
-counted. No code is excluded.
-
-Last run
-~~~~~~~~
-
-The last run took the tree with the replay, error, power and counter units and
-the counter and review tests, before the disable, power-freeze and strobe
-changes of the design branches were merged. It was started with::
-
-   nice -n 10 python3 scripts/coverage.py --out build/coverage --jobs 2 --budget 55 \
-     --tests test_replay,test_refresh,test_timing,test_ecc,test_map,test_subch,\
-   test_top_counters,test_top_regs,test_top_init,test_top_power,test_top_basic,\
-   test_top_replay,test_top_scrub,test_top_errors,test_top_hammer,test_top_review,\
-   test_top_refresh_sb,test_top_reset,test_top_ordering,test_top_policy,\
-   test_top_phase,test_top_ecc,test_top_random,random_init,perf_latency,\
-   perf_random,perf_tile
-
-on 8 cores shared with other work. Building the seven benches took 20 minutes.
-A top-level module ran three to six times longer than on the simulator, so the
-55-minute budget let 17 of the 27 runs start, and the whole run took 68
-minutes. The run therefore fails,
-and the figures below are a lower bound for the full set.
+The top level is built once with coverage, and every top-level run uses that
+build with its own data file. Each unit testbench is built once in the same
+way. Every build and run is a make job in the pool of the tests, so you can
+run one alone:
 
 .. list-table::
    :header-rows: 1
 
-   * - Runs
-     - Result
-   * - Unit modules ``test_replay``, ``test_refresh``, ``test_timing``,
-       ``test_ecc``, ``test_map``, ``test_subch``
-     - Passed
-   * - ``test_top_regs``, ``test_top_counters``, ``test_top_init``,
-       ``test_top_power``, ``test_top_basic``, ``test_top_replay``,
-       ``test_top_scrub``, ``test_top_errors``, ``test_top_hammer``,
-       ``test_top_review``, ``test_top_refresh_sb``
-     - Passed, apart from the three tests listed in ``dv/known_failures.txt``
-       at the time (the one-cycle limiter windows and the two NR-4 tests)
-   * - ``test_top_reset``, ``test_top_ordering``, ``test_top_policy``,
-       ``test_top_phase``, ``test_top_ecc``, ``test_top_random``,
-       ``random_init``, ``perf_latency``, ``perf_random``, ``perf_tile``
-     - Not run, the time budget was spent
+   * - Make target
+     - Job
+   * - ``make cov-build-top``, ``make cov-build-unit-<unit>``
+     - Build of the top level or of a unit testbench
+   * - ``make cov-top-<module>``
+     - One top-level module
+   * - ``make cov-part-<module>.<case>``
+     - One part of a split module, as in ``make part-<module>.<case>``
+   * - ``make cov-perf-<case>``
+     - One performance case, such as ``perf_tile_same_bank``
+   * - ``make cov-random-init``
+     - ``test_top_basic`` from a random initial state
+   * - ``make cov-unit-<unit>``
+     - One unit testbench
+
+When ``coverage`` is named in the same make call as ``test``, the top-level
+build and the longest coverage runs are started ahead of the shorter tests.
+The top-level build compiles with as many jobs as the machine has cores,
+outside the pool, because the long tests that start beside it would otherwise
+hold every slot and leave it one compile at a time. ``COVERAGE_BUILD_JOBS=0``
+makes it compile in the pool instead, as in ``make -j6 coverage
+COVERAGE_BUILD_JOBS=0``.
+After the last run, ``verilator_coverage`` merges the data files and writes
+the annotated sources and an lcov file. The target then prints the figures of
+each file, the total and every cover property with its count, and it fails on
+any of these:
+
+- a failed test that ``dv/known_failures.txt`` does not list, or a run that
+  leaves no results or no data file,
+- fewer than 90 % of the lines or of the branches covered,
+- a cover property that no run hits, or no cover property at all,
+- an excluded line that is no longer a coverage point.
+
+Its output is placed in ``build/coverage``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Contents
+   * - ``summary.txt``
+     - Figures per file, cover counts, and the lines and arms not reached
+   * - ``annotated/``
+     - Every source with its counts
+   * - ``merged.info``
+     - The merged data in lcov format
+   * - ``runs/<job>/``
+     - Log, results and data file of each run
+
+A line counts as covered when a procedural block over it ran, and each arm of
+an ``if``, ``case`` or ``?:`` counts as one branch. Continuous assignments
+carry no points, so files that hold only assignments and instances (the
+interfaces and the packages among them) are listed without figures. The
+checkers and the RAM model are not shipped and are not counted. A line can be
+left out of the figures, with the branch arms on it, only by a line in
+``dv/coverage_exclusions.txt`` that gives its reason.
+
+The models are compiled at ``-O1``, because at Verilator's default ``-Os``
+some instrumented timing-engine files take more than a quarter of an hour each
+to compile. Only the ports of ``mdc_top`` are visible to the testbench
+(``--public-depth 1``), which the top-level tests need, because a build that
+makes every signal public ran ``test_top_basic`` about fifteen times slower.
+The unit testbenches are built the same way, except that of the timing engine,
+whose test silences the checker through one of its signals, so every signal of
+that build stays public.
+
+Last run
+~~~~~~~~
+
+The last run took the tree before the cover checkers of the test plan were
+merged, with ``make -j3 -O coverage`` on 8 cores shared with other work (a
+load of 12 to 20). Every one of its 56 runs passed. The build of ``mdc_top``
+took 25 minutes at that load, and the whole target 54 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -828,24 +854,51 @@ and the figures below are a lower bound for the full set.
      - Covered
      - Share
    * - Lines
-     - 4,038 of 4,054
-     - 99.6 %
+     - 4,145 of 4,152
+     - 99.8 %
    * - Branches
-     - 1,085 of 1,098
-     - 98.8 %
+     - 1,109 of 1,120
+     - 99.0 %
    * - Cover properties
-     - 5 of 6
-     - 83 %
+     - 6 of 7
+     - 86 %
 
-Both totals are above the 90 % target. Five of the six cover properties are
-hit. ``c_collision`` in the write data buffer checker (an admission that meets
-an egress read followed by another egress read) was never reached, in this run
-or the one before, so ``make coverage`` fails on it as well.
+No line is excluded. The cover properties were hit this often, summed over
+the instances:
 
-The lines and arms that no run reached are listed from the report by file and
-line, because the tests are written without the RTL bodies. Items in the units
-that the left-out modules exercise (ordering, policy, reset, random traffic and
-the performance cases) may be reached by those modules.
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Cover property
+     - Hits
+   * - ``mdc_admit_sva``
+     - ``c_scrub_beside_port``
+     - 1,140
+   * - ``mdc_err_mgr_log_sva``
+     - ``c_full``
+     - 426
+   * - ``mdc_err_mgr_sva``
+     - ``c_retry``
+     - 66
+   * - ``mdc_err_mgr_sva``
+     - ``c_write_back``
+     - 598
+   * - ``mdc_err_mgr_sva``
+     - ``c_erased_line``
+     - 1,106
+   * - ``mdc_scrub_sva``
+     - ``c_promoted``
+     - 9,392
+   * - ``mdc_wdb_sva``
+     - ``c_collision``
+     - 0
+
+``c_collision`` (an admission that meets an egress read followed by another
+egress read) is still not reached, so ``make coverage`` fails on it.
+
+These lines and arms were not reached. They are listed by file and line,
+because the tests are written without the RTL bodies.
 
 .. list-table::
    :header-rows: 1
@@ -858,49 +911,31 @@ the performance cases) may be reached by those modules.
      - 193 else
    * - ``rtl/regs/mdc_init_seq.sv``
      -
-     - 227 then
-   * - ``rtl/regs/mdc_perf_latency.sv``
-     - 91, 92
-     -
+     - 253 then
    * - ``rtl/subch/mdc_sched.sv``
-     - 569, 570
-     - 561 then, 568 if
+     - 601, 602
+     - 593 then, 600 if
    * - ``rtl/subch/mdc_power.sv``
      -
-     - 106 else
-   * - ``rtl/subch/mdc_timing.sv``
-     - 168
-     -
-   * - ``rtl/subch/mdc_refresh_limiter.sv``
-     -
-     - 37 else
+     - 120 else
    * - ``rtl/subch/mdc_wdb.sv``
-     - 200 to 203
-     -
-   * - ``rtl/subch/mdc_err_mgr_action.sv``
-     - 55, 56
+     - 200, 201
      -
    * - ``rtl/subch/mdc_dfi_subch.sv``
      - 472
      -
    * - ``rtl/subch/mdc_scrub.sv``
      -
-     - 64 else, 124 else, 127 else
+     - 67 else, 108 else, 149 else
    * - ``rtl/subch/mdc_err_mgr_dev.sv``
      -
-     - 122 else, 126 else
+     - 126 else
    * - ``rtl/subch/mdc_replay_ctrl.sv``
-     - 249, 250
+     -
      - 372 else
    * - ``rtl/subch/mdc_replay.sv``
-     - 254, 255
-     - 254 if
-
-The specification states that ``LAT_MAX`` saturates at 65,535, which no test
-reached before. ``test_top_counters_latency.latency_max_saturates`` holds a read
-for more than 65,535 cycles before the enable and checks ``LAT_MAX``,
-``LAT_SUM`` and ``RD_LINES``. It was added after this run, so whether it reaches
-the two lines of ``mdc_perf_latency.sv`` is not measured.
+     - 258, 259
+     - 258 if
 
 Cover points
 ------------
@@ -1104,6 +1139,4 @@ full ``make coverage`` run was not made.
 Not yet run
 -----------
 
-Coverage is run outside CI, and its last run left out ten of the top-level
-runs, as above. Place and route is not run. The
-known issues in the README list both.
+Place and route is not part of CI.
