@@ -48,14 +48,14 @@ unit-%:
 	PYTHONPATH=dv/unit/$* $(SIM_RUN) tb_$* test_$* $(BUILD)/unit/$* dv/unit/$*/files.f
 
 # Start the longest runs first, so that the pool ends together
-LONG_FIRST := perf-tile perf-random top-test_top_scrub_rows top-test_top_refresh_sb perf-alert top-test_top_scrub \
+LONG_FIRST := top-test_top_scrub_walk perf-tile perf-random top-test_top_scrub_rows top-test_top_refresh_sb perf-alert top-test_top_scrub \
 	top-test_top_replay top-test_top_review unit-subch top-test_top_random top-test_top_power top-test_top_counters \
 	top-test_top_scrub_rate top-test_top_policy
 
 # With coverage in the same call, build its top level first and give its
 # longest runs the next free jobs, ahead of the shorter tests
 ifneq ($(filter coverage,$(MAKECMDGOALS)),)
-LONG_FIRST := cov-build-top cov-perf-perf_tile cov-perf-perf_tile_same_bank cov-top-test_top_scrub_rows \
+LONG_FIRST := cov-build-top cov-top-test_top_scrub_walk cov-perf-perf_tile cov-perf-perf_tile_same_bank cov-top-test_top_scrub_rows \
 	cov-perf-perf_random cov-perf-perf_random_same_bank \
 	cov-part-test_top_refresh_sb.same_bank_under_tiled_and_random_traffic cov-perf-perf_alert $(LONG_FIRST)
 endif
