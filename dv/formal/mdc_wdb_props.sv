@@ -213,6 +213,28 @@ module mdc_wdb_props
     end
   end
 
+  // Mark every entry admitted or written back since reset
+  // Egress may read only such an entry. Until then the entry's stored mask
+  // is undefined and its full-mask flag holds its reset value, so no read may
+  // depend on them.
+  logic [QDEPTH-1:0] entry_written_q;
+  logic egress_entry_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_written_q <= '0;
+    end else begin
+      if (adm_valid) begin
+        entry_written_q[adm_idx] <= 1'b1;
+      end
+      if (wb_valid) begin
+        entry_written_q[wb_idx] <= 1'b1;
+      end
+    end
+  end
+
+  assign egress_entry_written = !egr_valid || entry_written_q[egr_idx];
+
   // Copy every admission and merge line
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -348,6 +370,7 @@ module mdc_wdb_props
       assume (!wb_valid || wb_announce_q);
       assume (!wb_valid || !wb_valid_q);
       assume (!(wb_valid && egr_valid && wb_idx == egr_idx));
+      assume (egress_entry_written);
     end
   end
 
@@ -392,6 +415,10 @@ module mdc_wdb_props
 
   a_egress_not_back_to_back :
   assert property (@(posedge clk) disable iff (!rst_n) !egr_valid || !egr_valid_q)
+      else $fatal(1, "%m failed");
+
+  a_egress_reads_written_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) egress_entry_written)
       else $fatal(1, "%m failed");
 
   // Check latency, data and poison
