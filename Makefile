@@ -153,6 +153,20 @@ formal-%:
 	@echo "formal: $*"
 	sby -f --prefix $(BUILD)/formal/$* dv/formal/$*.sby
 
+# Mutant 57 against the buffer under the users' rules, outside CI
+MUTANT_57_WORK := $(BUILD)/formal/mdc_wdb_mutant_57
+
+.PHONY: mutant-equiv-57
+mutant-equiv-57:
+	@mkdir -p $(BUILD)/formal
+	@echo "formal: mutant 57 against mdc_wdb"
+	sby -f --setup -d $(MUTANT_57_WORK) dv/formal/mdc_wdb_mutant_57.sby
+	python3 scripts/mutants.py show 57 > $(MUTANT_57_WORK)/mdc_wdb_row_57.sv
+	sed 's/^module mdc_wdb$$/module mdc_wdb_mutant_57/' $(MUTANT_57_WORK)/mdc_wdb_row_57.sv \
+	    > $(MUTANT_57_WORK)/src/mdc_wdb_mutant_57.sv
+	grep -q '^module mdc_wdb_mutant_57$$' $(MUTANT_57_WORK)/src/mdc_wdb_mutant_57.sv
+	sby $(MUTANT_57_WORK)
+
 # Protocol models, outside CI
 model:
 	bash dv/model/run.sh
