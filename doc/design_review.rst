@@ -218,7 +218,7 @@ marked open is listed with the known issues in the README.
      - The walk bound cannot hold below an interval of 2, and a promoted scrubber has no order against port lines past the age cap.
      - Verification blocked
      - The bound is ``n * max(INTERVAL, 2) + 64`` cycles without port traffic and with refresh off. The first admission class is served oldest first, a scrub line aged from the cycle its credit offered it, and the arbiter keeps the age order in a register so that the compare stays off the grant path.
-     - ``test_top_scrub_rows.walk_bound_and_last_row_lowered`` (an interval of 1); ``test_top_scrub_rate.scrub_rate_at_interval_zero_to_two``; ``test_top_scrub_rate.promoted_scrubber_beside_aged_port_lines``, which checks progress on both sides but not the order; ``test_top_admission.first_class_admitted_oldest_first``, which fails (see the known issues); ``test_top_scrub_walk.two_rank_walk_within_bound`` (8,192 lines at an interval of 1); oldest-first assertions in the admission checker
+     - ``test_top_scrub_rows.walk_bound_and_last_row_lowered`` (an interval of 1); ``test_top_scrub_rate.scrub_rate_at_interval_zero_to_two``; ``test_top_scrub_rate.promoted_scrubber_beside_aged_port_lines``, which checks progress on both sides but not the order; ``test_top_admission.first_class_admitted_oldest_first`` (port writes to one line, all past the age cap, admitted oldest first); ``test_top_scrub_walk.two_rank_walk_within_bound`` (8,192 lines at an interval of 1); oldest-first assertions in the admission checker
    * - NR-13
      - The width of a reset pulse made with RESET, WAIT, RESET has no lower bound.
      - Verification blocked

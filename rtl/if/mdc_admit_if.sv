@@ -7,6 +7,7 @@ interface mdc_admit_if;
   line_req_t line;
   logic [LINE_W-1:0] wdata;
   logic [LINE_MASK_W-1:0] wmask;
+  // Age in this cycle of the line offered in the next one
   logic [ADMIT_AGE_W-1:0] age;
   logic grant;
   logic [NUM_RANKS-1:0][NUM_BG-1:0] bg_block;

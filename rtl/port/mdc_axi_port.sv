@@ -178,7 +178,7 @@ module mdc_axi_port
   dram_loc_t [NUM_SUBCH-1:0] offer_loc;
   logic [NUM_SUBCH-1:0][ROB_IDX_W-1:0] offer_slot;
   logic [NUM_SUBCH-1:0] offer_starved;
-  logic [NUM_SUBCH-1:0][ADMIT_AGE_W-1:0] offer_age;
+  logic [NUM_SUBCH-1:0][ADMIT_AGE_W-1:0] next_age;
   logic [NUM_SUBCH-1:0][LINE_ADDR_W-1:0] offer_line_addr;
   logic [NUM_SUBCH-1:0][WBUF_IDX_W-1:0] offer_wbuf_index;
   logic [NUM_SUBCH-1:0] grant;
@@ -410,7 +410,7 @@ module mdc_axi_port
       .offer_loc(offer_loc),
       .offer_slot(offer_slot),
       .offer_starved(offer_starved),
-      .offer_age(offer_age),
+      .next_age(next_age),
       .offer_line_addr(offer_line_addr),
       .offer_wbuf_index(offer_wbuf_index),
       .grant(grant),
@@ -444,12 +444,12 @@ module mdc_axi_port
   assign admit0.line = offer_line[0];
   assign admit0.wdata = offer_wdata[0];
   assign admit0.wmask = offer_wmask[0];
-  assign admit0.age = offer_age[0];
+  assign admit0.age = next_age[0];
   assign admit1.valid = rst_n && offer_valid[1];
   assign admit1.line = offer_line[1];
   assign admit1.wdata = offer_wdata[1];
   assign admit1.wmask = offer_wmask[1];
-  assign admit1.age = offer_age[1];
+  assign admit1.age = next_age[1];
   assign grant = {admit1.grant && admit1.valid, admit0.grant && admit0.valid};
 
   // Release write lines a cycle after admission

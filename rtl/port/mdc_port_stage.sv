@@ -30,7 +30,7 @@ module mdc_port_stage
     output dram_loc_t [NUM_SUBCH-1:0] offer_loc,
     output logic [NUM_SUBCH-1:0][ROB_IDX_W-1:0] offer_slot,
     output logic [NUM_SUBCH-1:0] offer_starved,
-    output logic [NUM_SUBCH-1:0][AGE_W-1:0] offer_age,
+    output logic [NUM_SUBCH-1:0][AGE_W-1:0] next_age,
     output logic [NUM_SUBCH-1:0][LINE_ADDR_W-1:0] offer_line_addr,
     output logic [NUM_SUBCH-1:0][WBUF_IDX_W-1:0] offer_wbuf_index,
     input logic [NUM_SUBCH-1:0] grant,
@@ -150,6 +150,19 @@ module mdc_port_stage
     end
   end
 
+  // Report the age of the line kept for the next cycle
+  // The arbiter ranks next cycle's offers by this cycle's ages, so a line that is blocked now but
+  // offered next must show its own age here, not zero. A new line is the youngest and shows zero.
+  // After a grant the arbiter ranks the source youngest itself, so the grant stays off this path.
+  always_comb begin
+    for (int subch = 0; subch < NUM_SUBCH; subch++) begin
+      next_age[subch] = '0;
+      for (int index = 0; index < STAGE_DEPTH; index++) begin
+        next_age[subch] |= age_q[index] & {AGE_W{pick_kept[subch][index] && !insert_hot[index]}};
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_q <= '0;
@@ -170,7 +183,6 @@ module mdc_port_stage
       offer_loc[subch] = '0;
       offer_slot[subch] = '0;
       offer_starved[subch] = 1'b0;
-      offer_age[subch] = '0;
       offer_line_addr[subch] = '0;
       offer_wbuf_index[subch] = '0;
       for (int index = 0; index < STAGE_DEPTH; index++) begin
@@ -178,7 +190,6 @@ module mdc_port_stage
         offer_loc[subch] |= loc_q[index] & {$bits(dram_loc_t){pick_q[subch][index]}};
         offer_slot[subch] |= slot_q[index] & {ROB_IDX_W{pick_q[subch][index]}};
         offer_starved[subch] |= starved[index] && pick_q[subch][index];
-        offer_age[subch] |= age_q[index] & {AGE_W{pick_q[subch][index]}};
         offer_line_addr[subch] |= line_addr_q[index] & {LINE_ADDR_W{pick_q[subch][index]}};
         offer_wbuf_index[subch] |= wbuf_index_q[index] & {WBUF_IDX_W{pick_q[subch][index]}};
       end

@@ -88,10 +88,10 @@ module mdc_admit
   end
 
   // Rank the offers by age for the next cycle
-  // Every waiting offer ages by one per cycle, so the order of this cycle holds in
-  // the next one and the compare stays off the grant path. A granted source offers
-  // a new line next, which counts as the youngest for that cycle. Equal ages go
-  // to the lower source, so the scrubber loses ties.
+  // Each source shows this cycle's age of the line it will offer next, so the
+  // compare stays off the grant path. A granted source offers a new line next,
+  // which counts as the youngest for that cycle. Equal ages go to the lower
+  // source, so the scrubber loses ties.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int row = 0; row < NUM_SOURCES; row++) begin

@@ -144,10 +144,8 @@ not run, with its reason.
   were not part of it.
 - A `RETIRE` write with only unused byte lanes strobed (`PSTRB` 1100) acts with
   the field values the register already holds, so it can retire a device.
-- The oldest-first order of the first admission class is checked only by the
-  admission checker's assertions; no top-level test tells it from the earlier
-  order. The scrub walk bound of `n * max(INTERVAL, 2) + 64` cycles was measured
-  on short walks only.
+- The scrub walk bound of `n * max(INTERVAL, 2) + 64` cycles was measured on
+  short walks only.
 - No test places a power-entry bound (design review NR-17) inside a replay
   freeze. The device model's activation-limiter check is a sliding window of
   eight sub-windows, looser than the nine-sub-window rule.
