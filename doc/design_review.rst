@@ -242,8 +242,8 @@ marked open is listed with the known issues in the README.
    * - NR-17
      - The 4-cycle exit and 8-cycle entry bounds do not allow for the replay freeze.
      - Verification blocked
-     - The bounds and "as soon as" count only cycles outside cycles ``A + 1`` to ``A + 3 + S``, in which the power unit issues nothing. The unit now also waits in cycle ``A + 1``, because a command it passed on then waited in the frozen scheduler while the unit counted it as issued. Working this through also showed that an entry waiting up to ``T_RFC`` held back an exit of the other rank. Such an entry or a waiting MRW now steps aside for the exit, and each bound grows by at most 10 cycles per command issued to the other rank first.
-     - ``test_top_replay_power`` and ``test_top_replay_power_down`` (ALERTs on power and MRW commands); ``test_top_replay_power_entry.power_down_entry_bound_in_replay_freeze`` (a freeze between the cycle a PDE is allowed and the PDE), which fails (see the known issues); ``test_top_power`` (both ranks woken for refresh at once); ``test_top_power_order``
+     - The bounds and "as soon as" count only cycles outside cycles ``A + 1`` to ``A + 3 + S``, in which the power unit issues nothing. The unit now also waits in cycle ``A + 1``, because a command it passed on then waited in the frozen scheduler while the unit counted it as issued. A power command that reached the scheduler in cycle ``A`` or ``A + 1`` is kept there instead of issuing in cycle ``A + 1`` or waiting in the frozen command register, and it issues in cycle ``A + 4 + S``. Working this through also showed that an entry waiting up to ``T_RFC`` held back an exit of the other rank. Such an entry or a waiting MRW now steps aside for the exit, and each bound grows by at most 10 cycles per command issued to the other rank first.
+     - ``test_top_replay_power`` and ``test_top_replay_power_down`` (ALERTs on power and MRW commands); ``test_top_replay_power_entry.power_down_entry_bound_in_replay_freeze`` (a freeze between the cycle a PDE is allowed and the PDE); ``test_top_power`` (both ranks woken for refresh at once); ``test_top_power_order``
    * - NR-18
      - Lowering ``SCRUB_ROWS.LAST`` below the row in progress has no defined outcome.
      - Verification blocked

@@ -13,7 +13,22 @@ interface mdc_power_if;
   // Ranks are being put into self-refresh after the block was disabled
   logic parking;
 
-  modport unit(output rank_hold, output inject_valid, output inject_cmd, output parking);
+  // Power command kept by the scheduler through a replay, from the cycle it is withdrawn
+  logic inject_held;
 
-  modport sched(input rank_hold, input inject_valid, input inject_cmd, input parking);
+  modport unit(
+      output rank_hold,
+      output inject_valid,
+      output inject_cmd,
+      output parking,
+      input inject_held
+  );
+
+  modport sched(
+      input rank_hold,
+      input inject_valid,
+      input inject_cmd,
+      input parking,
+      output inject_held
+  );
 endinterface

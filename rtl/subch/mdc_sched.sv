@@ -16,7 +16,9 @@ module mdc_sched
     mdc_power_if.sched power,
 
     // Held by the replay unit while it replays
-    input logic freeze
+    input logic freeze,
+    // Raised in the cycle after an ALERT
+    input logic alert
 );
 
   localparam int NUM_GROUPS = NUM_RANKS * NUM_BG;
@@ -34,6 +36,8 @@ module mdc_sched
   logic thaw_q;
   logic inject_held_q;
   dfi_cmd_t inject_held_cmd_q;
+  logic inject_wait;
+  logic withdraw;
   logic inject_now;
   dfi_cmd_t inject_cmd_now;
   logic row_take;
@@ -41,6 +45,7 @@ module mdc_sched
   dfi_cmd_t col_cmd_q;
   col_tag_t col_tag_q;
   logic row_valid_q;
+  logic row_inject_q;
   dfi_cmd_t row_cmd_q;
 
   // Decoded copies of the command register
@@ -586,17 +591,26 @@ module mdc_sched
     end
   end
 
-  // Hold a power command that arrives while frozen
-  // The power engine does not wait for its command, so one taken during a
-  // freeze is kept and loaded as soon as the command register moves again.
-  assign inject_now = power.inject_valid || inject_held_q;
+  // Hold power commands through a replay
+  // The power engine does not wait for its command, so one that arrives in the
+  // cycle after an ALERT, in the freeze or in the thaw cycle is kept and loaded
+  // in the cycle after the thaw. A power command issued in the cycle after the
+  // ALERT is withdrawn the same way rather than discarded and replayed, because
+  // its copy would issue inside the freeze window.
+  assign inject_wait = freeze || thaw_q || alert;
+  assign withdraw = alert && row_valid_q && row_inject_q;
+  assign inject_now = (power.inject_valid || inject_held_q) && !inject_wait;
   assign inject_cmd_now = inject_held_q ? inject_held_cmd_q : power.inject_cmd;
+  assign power.inject_held = inject_held_q || withdraw;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       inject_held_q <= 1'b0;
       inject_held_cmd_q <= '0;
-    end else if (freeze) begin
+    end else if (withdraw) begin
+      inject_held_q <= 1'b1;
+      inject_held_cmd_q <= row_cmd_q;
+    end else if (inject_wait) begin
       if (power.inject_valid) begin
         inject_held_q <= 1'b1;
         inject_held_cmd_q <= power.inject_cmd;
@@ -618,8 +632,7 @@ module mdc_sched
     end
   end
 
-  // A held power command was checked before the freeze, so it may load in the thaw cycle
-  assign row_take = row_valid_d && (!thaw_q || inject_now);
+  assign row_take = row_valid_d && !thaw_q;
 
   // Load the command register
   always_ff @(posedge clk) begin
@@ -628,12 +641,14 @@ module mdc_sched
       col_cmd_q <= '0;
       col_tag_q <= '0;
       row_valid_q <= 1'b0;
+      row_inject_q <= 1'b0;
       row_cmd_q <= '0;
       last_group_q <= '0;
       col_rank_hot_q <= '0;
     end else if (!freeze) begin
       col_valid_q <= col_valid_d && !thaw_q;
       row_valid_q <= row_take;
+      row_inject_q <= row_take && inject_now;
       if (col_valid_d && !thaw_q) begin
         col_cmd_q <= col_cmd_d;
         col_tag_q <= col_tag_d;
@@ -686,7 +701,7 @@ module mdc_sched
   assign issue.col_valid = col_valid_q && !freeze;
   assign issue.col_cmd   = col_cmd_q;
   assign issue.col_tag   = col_tag_q;
-  assign issue.row_valid = row_valid_q && !freeze;
+  assign issue.row_valid = row_valid_q && !freeze && !withdraw;
   assign issue.row_cmd   = row_cmd_q;
 
   // Switch between read and write batches

@@ -68,6 +68,8 @@ module mdc_subch
   mdc_power_if power_if ();
   mdc_timing_if power_timing_if ();
   logic [1:0] freeze_after_q;
+  logic held_after_q;
+  logic replay_alert;
   logic power_gate;
   logic started_q;
   logic started;
@@ -101,14 +103,19 @@ module mdc_subch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       freeze_after_q <= '0;
+      held_after_q   <= 1'b0;
     end else begin
       freeze_after_q <= {freeze_after_q[0], replay.freeze};
+      held_after_q   <= power_if.inject_held;
     end
   end
 
   // Stop the power unit in the ALERT cycle before the freeze too, so that no power command
-  // reaches the scheduler in a frozen cycle and waits there while the unit moves on.
-  assign power_gate = replay.freeze || (replay.cmd_gate && !replay.failed) || freeze_after_q != '0;
+  // reaches the scheduler in a frozen cycle and waits there while the unit moves on. A command
+  // that the scheduler held issues in the second cycle after the thaw, so the unit also waits
+  // for that cycle.
+  assign replay_alert = replay.cmd_gate && !replay.failed;
+  assign power_gate   = replay.freeze || replay_alert || freeze_after_q != '0 || held_after_q;
 
   // Note that scheduling has begun since reset, from its first cycle
   always_ff @(posedge clk) begin
@@ -187,7 +194,8 @@ module mdc_subch
       .issue  (issue_if),
       .queue  (qsched_if),
       .power  (power_if),
-      .freeze (replay.freeze)
+      .freeze (replay.freeze),
+      .alert  (replay_alert)
   );
 
   // Rank power states and mode-register writes

@@ -8,6 +8,7 @@ module mdc_power_sva
     input logic [NUM_RANKS-1:0] hold,
     input logic inject_valid,
     input dfi_cmd_t inject_cmd,
+    input logic inject_held,
     input logic issue_row_valid,
     input dfi_cmd_t issue_row_cmd,
     input logic issue_col_valid,
@@ -44,11 +45,12 @@ module mdc_power_sva
   end
 
   // Injected command reaches the command register in the next cycle
+  // Around a replay freeze the scheduler keeps it instead and issues it after the thaw.
   a_inject_taken :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      inject_valid |=> issue_row_valid && issue_row_cmd == $past(
+      inject_valid |=> inject_held || (issue_row_valid && issue_row_cmd == $past(
       inject_cmd
-  ))
+  )))
   else $error("injected %s was not issued in the next cycle", $past(inject_cmd.kind));
 
   // Only held ranks receive injected commands
@@ -116,7 +118,7 @@ module mdc_power_sva
     a_hold_row :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         held_long[r] && issue_row_valid && int'(issue_row_cmd.rank) == r |-> $past(
-        inject_valid
+        inject_valid || inject_held
     ))
     else $error("scheduler %s to held rank %0d", issue_row_cmd.kind, r);
 
@@ -146,6 +148,7 @@ bind mdc_power mdc_power_sva u_power_sva (
     .hold(hold_q),
     .inject_valid(inject_valid_q),
     .inject_cmd(inject_cmd_q),
+    .inject_held(power.inject_held),
     .issue_row_valid(issue.row_valid),
     .issue_row_cmd(issue.row_cmd),
     .issue_col_valid(issue.col_valid),

@@ -15,7 +15,9 @@ module mdc_sched_sva
     input logic row_valid,
     input dfi_cmd_t row_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic injected
+    input logic injected,
+    input logic inject_offered,
+    input logic withdraw
 );
 
   logic [BANK_ID_W-1:0] col_bank;
@@ -51,6 +53,10 @@ module mdc_sched_sva
       row_valid && row_cmd.kind inside {CMD_MRW, CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX}
       |-> $past(injected))
   else $error("power or mode-register command not injected");
+
+  // Withdraw a power command only when no other one arrives, because one is kept at a time
+  assert property (@(posedge clk) disable iff (!rst_n) withdraw |-> !inject_offered)
+  else $error("power command withdrawn while another arrived");
 
   // Check the run bit, which the command list does not need
   // A stopping block still issues the refresh and refresh-management commands that are forced.
@@ -169,5 +175,7 @@ bind mdc_sched mdc_sched_sva u_sched_sva (
     .col_tag(col_tag_q),
     .row_valid(issue.row_valid),
     .row_cmd(row_cmd_q),
-    .injected(inject_now)
+    .injected(inject_now),
+    .inject_offered(power.inject_valid),
+    .withdraw(withdraw)
 );

@@ -146,9 +146,8 @@ not run, with its reason.
   the field values the register already holds, so it can retire a device.
 - The scrub walk bound of `n * max(INTERVAL, 2) + 64` cycles was measured on
   short walks only.
-- No test places a power-entry bound (design review NR-17) inside a replay
-  freeze. The device model's activation-limiter check is a sliding window of
-  eight sub-windows, looser than the nine-sub-window rule.
+- The device model's activation-limiter check is a sliding window of eight
+  sub-windows, looser than the nine-sub-window rule.
 - Untested: an interrupt event in the cycle of the write that clears it, a log
   pop in the cycle of new entries, error counters wrapping, and a software and
   a count retirement in the same cycle.
