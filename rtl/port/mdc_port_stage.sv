@@ -61,6 +61,7 @@ module mdc_port_stage
   logic [STAGE_DEPTH-1:0] starved;
   logic [STAGE_DEPTH-1:0] insert_hot;
   logic [STAGE_DEPTH-1:0] older_next[STAGE_DEPTH];
+  logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] staged;
   logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] candidate;
   logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] pick_kept;
   logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] pick_granted;
@@ -124,14 +125,15 @@ module mdc_port_stage
     end
     for (int subch = 0; subch < NUM_SUBCH; subch++) begin
       for (int index = 0; index < STAGE_DEPTH; index++) begin
+        staged[subch][index] = valid_q[index] && !leave_q[index] && enable_q &&
+            (loc_q[index].subch == SUBCH_SEL_W'(subch)) &&
+            ((group_q[index] & bg_block[subch]) == '0) &&
+            ((wait_on_q[index] & ~leave_q) == '0);
         if (insert_hot[index]) begin
           candidate[subch][index] = enable_q && (insert_loc.subch == SUBCH_SEL_W'(subch)) &&
               ((insert_group & bg_block[subch]) == '0) && (same_addr == '0);
         end else begin
-          candidate[subch][index] = valid_q[index] && !leave_q[index] && enable_q &&
-              (loc_q[index].subch == SUBCH_SEL_W'(subch)) &&
-              ((group_q[index] & bg_block[subch]) == '0) &&
-              ((wait_on_q[index] & ~leave_q) == '0);
+          candidate[subch][index] = staged[subch][index];
         end
       end
     end
@@ -150,25 +152,26 @@ module mdc_port_stage
     end
   end
 
-  // Report the age of the line kept for the next cycle
-  // The arbiter ranks next cycle's offers by this cycle's ages, so a line that is blocked now but
-  // offered next must show its own age here, not zero. A new line is the youngest and shows zero.
-  // After a grant the arbiter ranks the source youngest itself, so the grant stays off this path.
-  always_comb begin
-    for (int subch = 0; subch < NUM_SUBCH; subch++) begin
-      next_age[subch] = '0;
-      for (int index = 0; index < STAGE_DEPTH; index++) begin
-        next_age[subch] |= age_q[index] & {AGE_W{pick_kept[subch][index] && !insert_hot[index]}};
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_q <= '0;
     end else begin
       for (int subch = 0; subch < NUM_SUBCH; subch++) begin
         pick_q[subch] <= grant[subch] ? pick_granted[subch] : pick_kept[subch];
+      end
+    end
+  end
+
+  // Report the age of the line kept for the next cycle
+  // The arbiter ranks next cycle's offers by this cycle's ages, so a line blocked now but offered
+  // next shows its own age rather than zero. A new line is kept only when no staged line is a
+  // candidate, and then shows zero, which keeps the address compare off this path.
+  always_comb begin
+    for (int subch = 0; subch < NUM_SUBCH; subch++) begin
+      next_age[subch] = '0;
+      for (int index = 0; index < STAGE_DEPTH; index++) begin
+        next_age[subch] |= age_q[index] &
+            {AGE_W{staged[subch][index] && ((staged[subch] & older_q[index]) == '0)}};
       end
     end
   end
