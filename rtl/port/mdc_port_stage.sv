@@ -30,7 +30,7 @@ module mdc_port_stage
     output dram_loc_t [NUM_SUBCH-1:0] offer_loc,
     output logic [NUM_SUBCH-1:0][ROB_IDX_W-1:0] offer_slot,
     output logic [NUM_SUBCH-1:0] offer_starved,
-    output logic [NUM_SUBCH-1:0][AGE_W-1:0] offer_age,
+    output logic [NUM_SUBCH-1:0][AGE_W-1:0] next_age,
     output logic [NUM_SUBCH-1:0][LINE_ADDR_W-1:0] offer_line_addr,
     output logic [NUM_SUBCH-1:0][WBUF_IDX_W-1:0] offer_wbuf_index,
     input logic [NUM_SUBCH-1:0] grant,
@@ -61,6 +61,7 @@ module mdc_port_stage
   logic [STAGE_DEPTH-1:0] starved;
   logic [STAGE_DEPTH-1:0] insert_hot;
   logic [STAGE_DEPTH-1:0] older_next[STAGE_DEPTH];
+  logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] staged;
   logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] candidate;
   logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] pick_kept;
   logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] pick_granted;
@@ -124,14 +125,15 @@ module mdc_port_stage
     end
     for (int subch = 0; subch < NUM_SUBCH; subch++) begin
       for (int index = 0; index < STAGE_DEPTH; index++) begin
+        staged[subch][index] = valid_q[index] && !leave_q[index] && enable_q &&
+            (loc_q[index].subch == SUBCH_SEL_W'(subch)) &&
+            ((group_q[index] & bg_block[subch]) == '0) &&
+            ((wait_on_q[index] & ~leave_q) == '0);
         if (insert_hot[index]) begin
           candidate[subch][index] = enable_q && (insert_loc.subch == SUBCH_SEL_W'(subch)) &&
               ((insert_group & bg_block[subch]) == '0) && (same_addr == '0);
         end else begin
-          candidate[subch][index] = valid_q[index] && !leave_q[index] && enable_q &&
-              (loc_q[index].subch == SUBCH_SEL_W'(subch)) &&
-              ((group_q[index] & bg_block[subch]) == '0) &&
-              ((wait_on_q[index] & ~leave_q) == '0);
+          candidate[subch][index] = staged[subch][index];
         end
       end
     end
@@ -160,6 +162,20 @@ module mdc_port_stage
     end
   end
 
+  // Report the age of the line kept for the next cycle
+  // The arbiter ranks next cycle's offers by this cycle's ages, so a line blocked now but offered
+  // next shows its own age rather than zero. A new line is kept only when no staged line is a
+  // candidate, and then shows zero, which keeps the address compare off this path.
+  always_comb begin
+    for (int subch = 0; subch < NUM_SUBCH; subch++) begin
+      next_age[subch] = '0;
+      for (int index = 0; index < STAGE_DEPTH; index++) begin
+        next_age[subch] |= age_q[index] &
+            {AGE_W{staged[subch][index] && ((staged[subch] & older_q[index]) == '0)}};
+      end
+    end
+  end
+
   // Drive the offers
   // The pick is one-hot, so the fields are an AND-OR select rather than a priority chain.
   always_comb begin
@@ -170,7 +186,6 @@ module mdc_port_stage
       offer_loc[subch] = '0;
       offer_slot[subch] = '0;
       offer_starved[subch] = 1'b0;
-      offer_age[subch] = '0;
       offer_line_addr[subch] = '0;
       offer_wbuf_index[subch] = '0;
       for (int index = 0; index < STAGE_DEPTH; index++) begin
@@ -178,7 +193,6 @@ module mdc_port_stage
         offer_loc[subch] |= loc_q[index] & {$bits(dram_loc_t){pick_q[subch][index]}};
         offer_slot[subch] |= slot_q[index] & {ROB_IDX_W{pick_q[subch][index]}};
         offer_starved[subch] |= starved[index] && pick_q[subch][index];
-        offer_age[subch] |= age_q[index] & {AGE_W{pick_q[subch][index]}};
         offer_line_addr[subch] |= line_addr_q[index] & {LINE_ADDR_W{pick_q[subch][index]}};
         offer_wbuf_index[subch] |= wbuf_index_q[index] & {WBUF_IDX_W{pick_q[subch][index]}};
       end
