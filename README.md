@@ -69,7 +69,7 @@ and area in `doc/synthesis.rst`, and verification in `doc/verification.rst`.
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make -j"$(nproc)" -O lint elab test formal mutants-check
+make -j"$(nproc)" -O lint elab test coverage formal mutants-check
 ```
 
 `make lint` runs Verilator with `-Wall` and slang on the shipped file list,
