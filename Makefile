@@ -111,8 +111,9 @@ synth:
 synth-units:
 	$(SYNTH_UNITS_CMD) mdc_top rtl/mdc.f syn/mdc_top.sdc $(BUILD)/synth_units
 
-# Place and route unit by unit at the slow and fast corners, outside CI, two units at a time
-PNR_UNITS := $(shell awk '!/^#/ && NF {print $$1}' pnr/units.txt)
+# Place and route every unit and the sub-channel at the slow and fast corners, outside CI, two at a time.
+# The whole block is laid out alone by make pnr-top.
+PNR_UNITS := $(shell awk '!/^\#/ && NF && $$1 != "top" {print $$1}' pnr/units.txt)
 
 pnr:
 	-$(MAKE) -k -j2 $(addprefix pnr-,$(PNR_UNITS))
@@ -205,7 +206,7 @@ equiv-%:
 
 # Equivalence of each routed unit with its RTL at the sizes of its layout, outside CI
 PNR_DIR ?= $(BUILD)/pnr
-ROUTED_UNITS ?= $(shell awk '!/^\#/ && NF {print $$1}' pnr/units.txt 2>/dev/null)
+ROUTED_UNITS ?= $(PNR_UNITS)
 
 .PHONY: equiv-routed equiv-routed-summary
 equiv-routed:

@@ -5,7 +5,7 @@ import sys
 from pathlib import Path
 
 COLUMNS = ["cells", "macros", "area_um2", "utilization", "setup_WC_ps", "hold_WC_ps",
-           "setup_BC_ps", "hold_BC_ps", "drc", "unrouted", "runtime_s"]
+           "setup_BC_ps", "hold_BC_ps", "drc", "unrouted", "runtime_s", "peak_memory_mb"]
 
 
 def read_summary(path):
