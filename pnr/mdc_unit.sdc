@@ -13,6 +13,18 @@ set_input_delay -clock clk -min 30 $data_inputs
 set_output_delay -clock clk -max 550 [all_outputs]
 set_output_delay -clock clk -min 30 [all_outputs]
 
+# Clock of the neighbouring units
+# A neighbour's registers hang on the same clock tree as this unit's, so the budgeted port delays
+# count from the clock at one of this unit's register clock pins. With ideal port clocks a
+# reg-to-port path would pay the whole tree once it is built, and a port-to-reg path would gain it.
+set reference_pin {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match */CLK [get_full_name $pin]]} {
+    set reference_pin $pin
+    break
+  }
+}
+
 # Budget one class of unit ports
 # An input's maximum delay is the latest arrival from the neighbour at the slow corner plus 40 ps
 # of wire, rounded up, and its minimum is the neighbour's earliest arrival at the fast corner. An
@@ -20,17 +32,22 @@ set_output_delay -clock clk -min 30 [all_outputs]
 # of wire, and its minimum is the neighbour's shortest path to a register less its hold time.
 # Both were taken from the units synthesized with their ports kept and timed with ideal clocks.
 proc budget {direction max min patterns} {
+  global reference_pin
+  set reference {}
+  if {[llength $reference_pin] > 0} {
+    set reference [list -reference_pin $reference_pin]
+  }
   foreach pattern $patterns {
     set ports [get_ports -quiet -filter "direction == $direction" $pattern]
     if {[llength $ports] == 0} {
       continue
     }
     if {$direction eq "input"} {
-      set_input_delay -clock clk -max $max $ports
-      set_input_delay -clock clk -min $min $ports
+      set_input_delay -clock clk -max $max {*}$reference $ports
+      set_input_delay -clock clk -min $min {*}$reference $ports
     } else {
-      set_output_delay -clock clk -max $max $ports
-      set_output_delay -clock clk -min $min $ports
+      set_output_delay -clock clk -max $max {*}$reference $ports
+      set_output_delay -clock clk -min $min {*}$reference $ports
     }
   }
 }
