@@ -43,7 +43,6 @@ module mdc_txq
   logic [QDEPTH-1:0][ROB_IDX_W-1:0] slot_q;
   logic [QDEPTH-1:0] urgent_q;
   dram_loc_t [QDEPTH-1:0] loc_q;
-  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot_q;
   logic [QDEPTH-1:0][NUM_GROUPS-1:0] group_hot_q;
   logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_hot_q;
   logic [QDEPTH-1:0] ack_seen_q;
@@ -53,7 +52,6 @@ module mdc_txq
   // Next entry state
   logic [QDEPTH-1:0] valid_d;
   entry_state_e [QDEPTH-1:0] state_d;
-  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot_d;
   logic [NUM_RANKS-1:0][QDEPTH-1:0] rank_members_d;
   logic [QDEPTH-1:0] col_pending;
   logic [QDEPTH-1:0] col_read_d;
@@ -92,7 +90,9 @@ module mdc_txq
   logic [MERGE_DEPTH-1:0] merge_busy_q;
   logic [MERGE_DEPTH-1:0] merge_busy_d;
   logic merge_free_q;
+  logic merge_spare_q;
   logic [MERGE_IDX_W-1:0] merge_free_idx_q;
+  logic merge_return;
 
   // Submodule results
   logic [QDEPTH-1:0][QDEPTH-1:0] older;
@@ -103,6 +103,7 @@ module mdc_txq
   logic [QDEPTH-1:0] row_hit;
   logic [QDEPTH-1:0] entry_bank_open;
   logic [QDEPTH-1:0][BANK_ID_W-1:0] entry_bank_id;
+  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] entry_bank_hot;
   logic [QDEPTH-1:0][ROW_W-1:0] entry_row;
   logic [QDEPTH-1:0][LINE_KEY_W-1:0] entry_key;
 
@@ -186,7 +187,6 @@ module mdc_txq
   always_comb begin
     valid_d = valid_q & ~free_now;
     state_d = state_q;
-    bank_hot_d = bank_hot_q;
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int entry = 0; entry < QDEPTH; entry++) begin
         rank_members_d[rank][entry] = rank_hot_q[entry][rank];
@@ -207,7 +207,6 @@ module mdc_txq
       if (admit_valid && admit_idx == QIDX_W'(entry)) begin
         valid_d[entry] = 1'b1;
         state_d[entry] = admit.line.kind == LINE_WRITE ? ENTRY_WRITE_WAIT : ENTRY_READ_WAIT;
-        bank_hot_d[entry] = NUM_BANKS_TOTAL'(1) << admit_bank_id;
         for (int rank = 0; rank < NUM_RANKS; rank++) begin
           rank_members_d[rank][entry] = admit_loc.rank == RANK_W'(rank);
         end
@@ -267,11 +266,9 @@ module mdc_txq
       slot_q <= '0;
       urgent_q <= '0;
       loc_q <= '0;
-      bank_hot_q <= '0;
       group_hot_q <= '0;
       rank_hot_q <= '0;
     end else begin
-      bank_hot_q <= bank_hot_d;
       for (int entry = 0; entry < QDEPTH; entry++) begin
         if (admit_valid && admit_idx == QIDX_W'(entry)) begin
           kind_q[entry] <= admit.line.kind;
@@ -368,11 +365,13 @@ module mdc_txq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       merge_busy_q <= '0;
-      merge_free_q <= 1'b0;
+      merge_free_q <= 1'b1;
+      merge_spare_q <= 1'b1;
       merge_free_idx_q <= '0;
     end else begin
       merge_busy_q <= merge_busy_d;
       merge_free_q <= merge_busy_d != '1;
+      merge_spare_q <= $countones(~merge_busy_d) > 1;
       merge_free_idx_q <= '0;
       for (int line = MERGE_DEPTH - 1; line >= 0; line--) begin
         if (!merge_busy_d[line]) begin
@@ -380,6 +379,22 @@ module mdc_txq
         end
       end
     end
+  end
+
+  // Find a merge line returned by this cycle's frees
+  // Each free channel looks up its own entry, which keeps the next-cycle merge state that the
+  // scheduler reads short of the per-entry free decode.
+  always_comb begin
+    logic read_return;
+    logic ack_return;
+    logic out_return;
+    read_return = dpath.dec_valid && valid_q[dpath.dec_tag.qidx] && merge_q[dpath.dec_tag.qidx]
+        && (dpath.dec_action == ACTION_FREE || dpath.dec_action == ACTION_RETRY);
+    ack_return = wr_ack_valid && valid_q[wr_ack_qidx] && merge_q[wr_ack_qidx]
+        && (out_seen_q[wr_ack_qidx] || (dpath.wr_out_valid && dpath.wr_out_qidx == wr_ack_qidx));
+    out_return = dpath.wr_out_valid && valid_q[dpath.wr_out_qidx] && merge_q[dpath.wr_out_qidx]
+        && (ack_seen_q[dpath.wr_out_qidx] || (wr_ack_valid && wr_ack_qidx == dpath.wr_out_qidx));
+    merge_return = read_return || ack_return || out_return;
   end
 
   // Age and hazard links
@@ -419,6 +434,7 @@ module mdc_txq
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
       entry_bank_id[entry] = {loc_q[entry].rank, loc_q[entry].bg, loc_q[entry].bank};
+      entry_bank_hot[entry] = NUM_BANKS_TOTAL'(1) << entry_bank_id[entry];
       entry_row[entry] = loc_q[entry].row;
       entry_key[entry] = {
         loc_q[entry].rank, loc_q[entry].bg, loc_q[entry].bank, loc_q[entry].row, loc_q[entry].col
@@ -434,9 +450,11 @@ module mdc_txq
       .admit_idx(admit_idx),
       .admit_bank_id(admit_bank_id),
       .admit_row(admit_loc.row),
+      .admit_write(admit.line.kind == LINE_WRITE),
+      .verdict_valid(dpath.dec_valid),
+      .verdict_idx(dpath.dec_tag.qidx),
+      .verdict_bank_id({verdict_loc.rank, verdict_loc.bg, verdict_loc.bank}),
       .entry_bank_id(entry_bank_id),
-      .entry_bank_hot(bank_hot_q),
-      .entry_bank_hot_next(bank_hot_d),
       .entry_row(entry_row),
       .col_read(sched.col_read),
       .col_write(sched.col_write),
@@ -531,7 +549,7 @@ module mdc_txq
   assign sched.bank_open = entry_bank_open;
   assign sched.starved = starved;
   assign sched.urgent = urgent_q;
-  assign sched.bank_hot = bank_hot_q;
+  assign sched.bank_hot = entry_bank_hot;
   assign sched.group_hot = group_hot_q;
   assign sched.rank_hot = rank_hot_q;
   assign sched.older = older;
@@ -545,7 +563,9 @@ module mdc_txq
   assign sched.read_pressing = read_pressing_q;
   assign sched.write_pressing = write_pressing_q;
   assign sched.merge_pressing = merge_pressing_q;
-  assign sched.merge_free = merge_free_q;
+  // Tell the scheduler whether a merge line is free next cycle
+  assign sched.merge_free_next = merge_return || merge_spare_q
+      || (merge_free_q && !(issue.col_valid && issue.col_tag.kind == TAG_RMW_READ));
   assign sched.merge_free_idx = merge_free_idx_q;
   assign sched.rank_idle = rank_idle_q;
 
