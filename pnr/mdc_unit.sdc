@@ -52,6 +52,12 @@ proc budget {direction max min patterns} {
   }
 }
 
+# Reset from the synchronizer's register, through the block's reset tree down to the unit
+# The block's own reset input has no APB select beside it in a unit, and keeps the block budget.
+if {[llength [get_ports -quiet psel]] == 0} {
+  budget input 400 30 {rst_n}
+}
+
 # Configuration from register block flops
 budget input 200 30 {cfg* tcyc* sched_cfg* map_cfg* row_bits* two_ranks run}
 
