@@ -204,7 +204,7 @@ equiv-%:
 	@echo "equiv: $*"
 	$(EQUIV_CMD) --top $(EQUIV_TOP_$*) $(EQUIV_ARGS_$*) --out $(BUILD)/equiv/$*
 
-# Equivalence of each routed unit with its RTL at the sizes of its layout, outside CI
+# Equivalence of each routed layout with its RTL, outside CI
 PNR_DIR ?= $(BUILD)/pnr
 ROUTED_UNITS ?= $(PNR_UNITS)
 
