@@ -9,7 +9,7 @@ SECTION = re.compile(r"^=== (\S+) ===$")
 CELLS = re.compile(r"^\s+(\d+)\s+([\d.]+) cells$")
 CELL = re.compile(r"^\s+(\d+)\s+([\d.]+)\s+(\S+)$")
 SUBMODULE = re.compile(r"^\s+(\d+)\s+-\s+(\S+)$")
-MACRO = re.compile(r"^fakeram")
+MACRO = re.compile(r"^fake(ram|regfile)")
 
 # Units below the top and inside a sub-channel, by module name
 UNIT_NAMES = {
@@ -30,6 +30,7 @@ UNIT_NAMES = {
     "mdc_init_seq": "Initialization sequencer",
     "mdc_err_mgr": "Error manager",
     "mdc_scrub": "Patrol scrubber",
+    "mdc_replay": "Command replay",
 }
 
 
