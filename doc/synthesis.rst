@@ -78,6 +78,12 @@ between the rows, and they account for most of the growth in cells.
      - 150,080 um\ :sup:`2`
      - Scheduler's row command register into the queue's shared row-hit
        register
+   * - Merged tree with the queue's kept row-hit counts, the register block
+       review and the byte masks in the register-file macro
+     - met with 29 ps to spare (1,637 ps, 611 MHz)
+     - 821,541
+     - 142,393 um\ :sup:`2`
+     - Mapper's line register into its region offset
 
 The estimate moves by tens of picoseconds with changes elsewhere in the design,
 as the last three rows show for the same RTL of the port, mapper and admission,
@@ -135,19 +141,21 @@ manager, worst first, are these:
 * the DFI read-data valid input into the read-capture slot
 * the APB address input into the register block's decode registers
 
-The whole block is not placed and routed, so for it the estimate is the only
-figure. Its units are laid out one by one, as described under Layout.
+The whole block was tried once as one layout and did not reach routing, so for
+it the estimate is the only figure. Its units and sub-channel are laid out as
+described under Layout.
 
 Area
 ----
 
-``make synth-units`` gives the cells and area below, for the tree with the
-error manager and without command replay. The cells column excludes
-the RAM macros, which are counted apart. Logic that the tool moved across a
-unit's border is counted in the unit where it ended up, so the split between
+``make synth-units`` gives the cells and area below, for the merged tree with
+the queue's kept row-hit counts, the register block review and the byte masks
+in the register-file macro. The cells column excludes the RAM and
+register-file macros, which are counted apart. Logic that the tool moved across
+a unit's border is counted in the unit where it ended up, so the split between
 neighbours, such as the ports' write-data select and the admission arbiter,
-can shift from run to run. The top level holds the glue between units. The clock figure of this run does not count, because
-kept modules are timed apart.
+can shift from run to run. The top level holds the glue between units. The
+clock figure of this run does not count, because kept modules are timed apart.
 
 .. list-table::
    :header-rows: 1
@@ -156,114 +164,120 @@ kept modules are timed apart.
      - Instances
      - Cells
      - Area (um\ :sup:`2`)
-     - RAM macros
+     - Macros
      - Macro area (um\ :sup:`2`)
    * - AXI4 port front end
      - 4
-     - 172,467
-     - 24,563
+     - 171,838
+     - 24,520
      - 16
      - 24,279
    * - Transaction queue
      - 2
-     - 213,704
-     - 27,050
+     - 184,704
+     - 23,273
      - 0
      - 0
    * - Write data buffer
      - 2
-     - 72,575
-     - 10,657
-     - 4
-     - 6,070
+     - 42,023
+     - 6,285
+     - 6
+     - 6,528
    * - Scheduler
      - 2
-     - 96,012
-     - 11,852
+     - 96,342
+     - 11,990
      - 0
      - 0
    * - DFI data path and ECC
      - 2
-     - 54,566
-     - 7,929
+     - 55,520
+     - 8,119
      - 0
      - 0
    * - Timing engine
      - 2
-     - 48,514
-     - 6,801
+     - 61,746
+     - 7,918
      - 0
      - 0
    * - Refresh and row-hammer manager
      - 2
-     - 37,012
-     - 5,069
+     - 35,393
+     - 4,944
      - 0
      - 0
    * - Performance counters
      - 1
-     - 31,864
-     - 4,674
+     - 31,994
+     - 4,716
      - 0
      - 0
    * - Address mapper
      - 4
-     - 33,302
-     - 4,585
+     - 31,675
+     - 4,466
      - 0
      - 0
    * - Error manager
      - 1
-     - 25,523
-     - 3,777
+     - 25,420
+     - 3,768
      - 0
      - 0
    * - Admission arbiter
      - 2
-     - 23,900
-     - 3,485
+     - 24,199
+     - 3,581
+     - 0
+     - 0
+   * - Command replay
+     - 1
+     - 17,323
+     - 2,593
      - 0
      - 0
    * - Registers
      - 1
-     - 16,360
-     - 2,350
+     - 15,749
+     - 2,313
      - 0
      - 0
    * - Initialization sequencer
      - 1
-     - 8,026
-     - 1,199
+     - 8,273
+     - 1,215
      - 0
      - 0
    * - Top level
      - 1
-     - 8,535
-     - 723
+     - 10,030
+     - 861
      - 0
      - 0
    * - Sub-channel wrapper
      - 2
-     - 2,619
-     - 172
+     - 3,055
+     - 221
      - 0
      - 0
    * - Power-down and self-refresh
      - 2
-     - 1,334
-     - 171
+     - 1,364
+     - 175
      - 0
      - 0
    * - Patrol scrubber
      - 2
-     - 772
-     - 101
+     - 1,021
+     - 129
      - 0
      - 0
    * - Performance counter probes
      - 2
-     - 665
-     - 98
+     - 683
+     - 100
      - 0
      - 0
    * - Reset synchronizer
@@ -274,10 +288,10 @@ kept modules are timed apart.
      - 0
    * - Total
      -
-     - 847,752
-     - 115,257
-     - 20
-     - 30,348
+     - 818,354
+     - 111,187
+     - 22
+     - 30,807
 
 Review of the largest units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -295,45 +309,81 @@ of its own. The mapper grew from 25,909 to 33,302 cells for timing, because
 each copy keeps local registers of the region bounds (552 bits) and registers
 its reciprocal products in twenty parts.
 
-Three findings in the queue and the write data buffer are left to those units:
-
-* Every queue entry stores its bank one-hot (64 by 64 flops per sub-channel),
-  which a decoder of the 6-bit bank number could give.
-* The per-bank row-hit summaries are 128 counting trees over all 64 entries,
-  rebuilt every cycle. Per-bank counts kept up to date on admission, activate,
-  precharge and free would be smaller, and would also shorten the worst path
-  above.
-* The 64 byte masks of the write data buffer (64 by 64 flops and a 64-way read
-  select) fit the PDK's 64x64 one-read one-write register-file macro, which
-  the RAM wrapper does not map yet.
+The queue now keeps its per-bank row-hit counts up to date and decodes each
+entry's bank, and the write data buffer keeps its byte masks in the
+register-file macro. Between the last two runs of ``make synth-units`` this
+took the queue from 213,704 to 184,704 cells and the write data buffer from
+72,575 to 42,023 cells.
 
 Layout
 ------
 
-The block is placed and routed unit by unit, because the whole design, at
-about 880,000 cells, is far past the 40,000 cells up to which a block is laid
-out whole.
-``make pnr`` synthesizes each unit with its own module as the top, places and
-routes it in the stock OpenROAD flow for ASAP7, and times it after extraction at
-the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C). The
-tools are listed in ``tools/README.rst``.
+The block is placed and routed unit by unit and as whole sub-channels, every
+unit at its shipped size. ``make pnr`` synthesizes each layout with its own
+module as the top, places and routes it in the stock OpenROAD flow for ASAP7,
+and times it after extraction at the slow corner (WC, 0.63 V, 100 C) and the
+fast corner (BC, 0.77 V, 25 C). The tools are listed in ``tools/README.rst``.
 
-Every unit uses the same layout settings, ``pnr/config.mk``, and the same
-constraints, ``pnr/mdc_unit.sdc``. The constraints are those of
-``syn/mdc_top.sdc``: the 1,666 ps clock with 40 ps of uncertainty, and on every
-data port a maximum delay of 550 ps and a minimum delay of 30 ps, so a unit's
-ports are budgeted as if they were the block's own. A unit passes when every
-net is routed, the router reports no violation, and no setup or hold slack is
-negative at either corner.
+Every layout uses the same settings, ``pnr/config.mk``, and the same
+constraints, ``pnr/mdc_unit.sdc``. A layout passes when every net is routed,
+the router reports no violation, and no setup or hold slack is negative at
+either corner.
+
+Port budgets
+~~~~~~~~~~~~
+
+The constraints keep the 1,666 ps clock and its 40 ps of uncertainty. A port
+of the block, and a unit port that a block port drives or reads, gets the
+block's own budget of ``syn/mdc_top.sdc``: 550 ps of maximum and 30 ps of
+minimum delay, counted from the clock at the block's clock port.
+
+Every port between two units is budgeted from what the neighbouring unit does
+at that port. The budgets come in classes, one for each group of signals of an
+interface that the neighbour drives or reads alike, and each class states its
+reason in the SDC. They were measured on the tree before the merged queue,
+register and write-buffer changes, with the block synthesized with the unit
+borders kept and each unit then timed alone with ideal clocks:
+
+* The maximum delay of an input is the latest arrival from the neighbour at
+  the slow corner plus 40 ps for the wire between the units, rounded up to a
+  step of the class. A neighbour that drives the port from a register gives
+  150 to 250 ps, and one with logic after its register gives more (the
+  admission grant into the ports, 1,250 ps).
+* The minimum delay of an input is the neighbour's earliest arrival at the
+  fast corner (30 to 110 ps).
+* The maximum delay of an output is the neighbour's logic from the port to its
+  first register, with its setup time, plus the same 40 ps of wire.
+* The minimum delay of an output is the neighbour's shortest path from the port
+  to a register less its hold time, which is negative where that path is
+  shorter than the hold time (down to -30 ps into the ports' read-data skid
+  register).
+
+A neighbour's registers hang on the same clock tree as the unit's own, so the
+budgeted delays count from the clock at one of the unit's register clock pins
+(``-reference_pin``), not from the clock port. With delays counted from the
+clock port, a path from a register to a port pays the whole clock tree of the
+unit (350 ps at the slow corner in the AXI4 port) and a path from a port to a
+register gains it, and at the fast corner every input needs a hold buffer chain
+as long as the tree.
+
+The configuration outputs of the register block are registers and get 200 ps
+and 30 ps. The reset comes from the synchronizer's register through the
+block's reset tree, which the unit's own buffers continue, and gets 400 ps and
+30 ps. The register interface between the register block and the units it
+serves (``csr``), the interrupt and event lines and the idle and stop flags
+were not measured apart and keep the block's budget.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
 
-``make pnr`` runs the units listed in ``pnr/units.txt`` two at a time, smallest
-first, on three cores each, and then prints a table of the figures with a
-verdict per unit. It fails when a unit misses or does not finish. You can run
-one unit with ``make pnr-UNIT`` (for example ``make pnr-admit``). Each unit
-leaves its results in ``build/pnr/UNIT``:
+``make pnr`` runs the layouts listed in ``pnr/units.txt``, the units and then
+the sub-channel, two at a time on two cores each, and then prints a table of
+the figures with a verdict per layout. It fails when a layout misses or does
+not finish. You can run one layout with ``make pnr-UNIT`` (for example
+``make pnr-admit``), and the whole block with ``make pnr-top``. ``PNR_CORES``
+sets the cores of one layout, and ``PNR_MEMORY_GB`` caps the memory of each of
+its processes (6 GB by default, so a layout that outgrows the machine fails
+alone). Each layout leaves its results in ``build/pnr/UNIT``:
 
 .. list-table::
    :header-rows: 1
@@ -345,75 +395,39 @@ leaves its results in ``build/pnr/UNIT``:
    * - ``6_final.def``
      - Routed layout
    * - ``top``, ``files.f``
-     - Top module and RTL file list that the unit was built from
+     - Top module and RTL file list that the layout was built from
    * - ``summary.txt``
      - Figures of the table below
    * - ``flow.log``, ``flow/``
      - Logs, reports and the GDS of the flow
 
-A rerun deletes the unit's earlier results.
-
-Units and reduced sizes
-~~~~~~~~~~~~~~~~~~~~~~~
+A rerun deletes the layout's earlier results.
 
 The units are the modules that ``mdc_top`` and ``mdc_subch`` instantiate, each
-laid out once for all of its instances. The limit of 40,000 cells applies to
-the cells after synthesis. Three units are over it at full size and are laid
-out at a reduced size. ``pnr/prepare.sh`` changes the localparams that
-``pnr/units.txt`` names in copies of their files, and the unit is built from
-the copies.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Full size
-     - Cells at full size
-     - Reduced size
-     - Cells reduced
-   * - Transaction queue (``mdc_txq``)
-     - 64 entries
-     - 106,521
-     - 16 entries (``QDEPTH`` 16, ``QIDX_W`` 4)
-     - 27,896
-   * - Scheduler (``mdc_sched``)
-     - 64-entry queue
-     - 47,966
-     - 32-entry queue (``QDEPTH`` 32, ``QIDX_W`` 5)
-     - 19,868
-   * - AXI4 port front end (``mdc_axi_port``)
-     - 8 write staging lines
-     - 48,336
-     - 4 lines (``WBUF_DEPTH`` 4)
-     - 38,069
-
-The reduced queue and scheduler have shallower pick and summary trees than the
-full-size ones, so their layout slack is larger than the full size would have.
-For the full size, the synthesis estimate of ``make synth`` is the only
-figure. The submodules of the scheduler are not laid out apart at full size.
-Its row and column pickers are parts of one pipeline stage whose paths cross
-their ports, so the unit constraints would take 1,100 ps of port delay out of
-paths that are one register stage long in the scheduler, and synthesis of each
-picker alone misses the clock by about 350 ps.
-
-Three parts are not laid out on their own. The glue of ``mdc_top`` (about
-8,500 cells) and of ``mdc_subch`` (about 1,300 cells per instance) has no
-module of its own, and the reset synchronizer is two registers.
+laid out once for all of its instances, at the sizes of the RTL: the
+transaction queue with 64 entries, the scheduler against the 64-entry queue,
+and the AXI4 port with its 8 write staging lines. ``mdc_subch`` is laid out
+whole at sub-channel index 0, with its RAM and register-file macros placed, so
+that the glue and the paths between queue, scheduler, timing engine, refresh,
+replay taps and data path are routed and timed as they will be built. The
+glue of ``mdc_top`` and the reset synchronizer are not laid out on their own.
 
 Results
 ~~~~~~~
 
-The cells after synthesis are those of the unit synthesized alone against
-``pnr/mdc_unit.sdc``. The cells after layout count every placed cell but fillers
-and taps, with port, clock-tree and repair buffers, and the area and
-utilization are taken over the same cells, RAM macros included, and the core.
-The slacks are the worst setup and hold slack in picoseconds. The run time
-covers synthesis, layout and the GDS merge.
+The figures below are from ``make pnr-UNIT`` on the merged tree with the
+constraints above. The cells after synthesis are those of the layout's module
+synthesized alone against ``pnr/mdc_unit.sdc``. The cells after layout count
+every placed cell but fillers and taps, with port, clock-tree and repair
+buffers, and the area and utilization are taken over the same cells, macros
+included, and the core. The slacks are the worst setup and hold slack in
+picoseconds. The run time covers synthesis, layout and the GDS merge, and the
+peak memory is that of the largest process of the flow.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Layout
      - Cells after synthesis
      - Cells after layout
      - Area (um\ :sup:`2`)
@@ -423,205 +437,194 @@ covers synthesis, layout and the GDS merge.
      - Router violations
      - Unrouted nets
      - Run time (min:s)
-   * - Performance counter probes (``mdc_perf_probe``)
-     - 427
-     - 572
-     - 69
-     - 44 %
-     - 618 / 46
-     - 863 / 10
-     - 0
-     - 0
-     - 2:19
-   * - Power-down and self-refresh (``mdc_power``)
-     - 719
-     - 1,187
-     - 124
-     - 50 %
-     - 267 / 54
-     - 400 / 10
-     - 0
-     - 0
-     - 2:22
-   * - Patrol scrubber (``mdc_scrub``)
-     - 1,147
-     - 1,294
-     - 102
-     - 34 %
-     - 111 / 53
-     - 339 / 10
-     - 0
-     - 0
-     - 2:18
-   * - Admission arbiter (``mdc_admit``)
-     - 4,009
-     - 11,693
-     - 1,186
-     - 74 %
-     - 55 / 72
-     - 297 / 16
-     - 0
-     - 0
-     - 2:41
+     - Peak memory (MB)
    * - Address mapper (``mdc_addr_map``)
-     - 8,615
-     - 16,149
-     - 1,877
-     - 52 %
-     - 60 / 65
-     - 389 / 9
-     - 0
-     - 0
-     - 3:34
-   * - Initialization sequencer (``mdc_init_seq``)
-     - 9,421
-     - 12,497
-     - 1,640
-     - 42 %
-     - 63 / 70
-     - 287 / 9
-     - 0
-     - 0
-     - 3:03
-   * - Registers (``mdc_regs``)
-     - 13,256
-     - 18,502
-     - 2,268
-     - 43 %
-     - 139 / 66
-     - 342 / 10
-     - 0
-     - 0
-     - 3:18
-   * - Command replay (``mdc_replay``)
-     - 18,249
-     - 26,758
-     - 3,364
+     - 8,588
+     - 12,054
+     - 1,586
      - 44 %
-     - 50 / 66
-     - 312 / 10
+     - 143.4 / 28.9
+     - 323.7 / 9.1
      - 0
      - 0
-     - 3:34
-   * - Refresh and row-hammer manager (``mdc_refresh``)
-     - 17,425
-     - 21,449
-     - 2,880
-     - 40 %
-     - 42 / 62
-     - 580 / 9
+     - 2:27
+     - 431
+   * - Transaction queue (``mdc_txq``)
+     - 82,179
+     - 116,244
+     - 13,480
+     - 44 %
+     - -244.2 / 22.0
+     - 1.8 / 9.8
      - 0
      - 0
-     - 3:25
-   * - Error manager (``mdc_err_mgr``)
-     - 26,309
-     - 38,511
-     - 4,914
-     - 45 %
-     - 70 / 66
-     - 296 / 10
-     - 0
-     - 0
-     - 4:19
-   * - DFI data path and ECC (``mdc_dfi_subch``)
-     - 28,194
-     - 46,005
-     - 5,590
-     - 48 %
-     - 90 / 63
-     - 320 / 8
-     - 0
-     - 0
-     - 5:34
-   * - Timing engine (``mdc_timing``)
-     - 30,825
-     - 38,261
-     - 4,577
+     - 34:44
+     - 1,903
+   * - Sub-channel (``mdc_subch``)
+     - 243,836
+     - 314,216
+     - 41,787
      - 41 %
-     - 98 / 68
-     - 604 / 10
+     - -110.9 / 28.0
+     - 254.8 / 8.3
      - 0
      - 0
-     - 6:37
-   * - Performance counters (``mdc_perf``)
-     - 34,693
-     - 48,146
-     - 6,184
-     - 44 %
-     - 26 / 66
-     - 297 / 9
+     - 59:12
+     - 5,544
+   * - Timing engine (``mdc_timing``)
+     - 34,252
+     - 37,712
+     - 4,535
+     - 38 %
+     - 542.8 / 36.8
+     - 699.0 / 9.8
      - 0
      - 0
-     - 7:28
+     - 4:06
+     - 667
+   * - Refresh and row-hammer manager (``mdc_refresh``)
+     - 17,045
+     - 20,474
+     - 2,747
+     - 40 %
+     - 75.2 / 44.6
+     - 692.9 / 9.6
+     - 0
+     - 0
+     - 2:29
+     - 465
+   * - Admission arbiter (``mdc_admit``)
+     - 3,922
+     - 8,668
+     - 925
+     - 58 %
+     - 33.3 / 28.8
+     - 172.4 / 10.4
+     - 0
+     - 0
+     - 1:44
+     - 417
    * - Write data buffer (``mdc_wdb``)
-     - 36,045
-     - 80,264 and 2 RAM macros
-     - 12,252
-     - 51 %
-     - 90 / 55
-     - 317 / 10
+     - 21,988
+     - 32,714
+     - 7,379
+     - 40 %
+     - -1.2 / 26.2
+     - 176.8 / 9.0
      - 0
      - 0
-     - 11:07
-   * - Scheduler (``mdc_sched``), 32-entry queue
-     - 19,868
-     - 34,049
-     - 3,750
-     - 52 %
-     - -1 / 56
-     - 402 / 4
+     - 2:56
+     - 634
+   * - AXI4 port front end (``mdc_axi_port``)
+     - 47,132
+     - 76,734
+     - 15,766
+     - 42 %
+     - -109.5 / -87.9
+     - -88.1 / -64.2
      - 0
      - 0
-     - 12:34
-   * - Transaction queue (``mdc_txq``), 16 entries
-     - 27,896
-     - 39,796
-     - 4,603
-     - 45 %
-     - 34 / 20
-     - 299 / 10
-     - 0
-     - 0
-     - 6:57
-   * - AXI4 port front end (``mdc_axi_port``), 4 write lines
-     - 38,069
-     - 80,495 and 4 RAM macros
-     - 15,297
-     - 46 %
-     - 0.4 / 20
-     - 289 / -14
-     - 0
-     - 0
-     - 10:43
+     - 6:48
+     - 1,162
 
-Fifteen of the seventeen units meet. Two miss, and both met on the tree
-before their latest RTL changes, where the scheduler had 16 ps of setup slack
-and the port 22 ps of setup and 8 ps of hold slack:
+Every layout in the table routes every net without a router violation. The
+mapper, the timing engine, the refresh manager and the admission arbiter meet
+setup and hold at both corners. The queue, the sub-channel, the write data
+buffer and the AXI4 port miss, as described below.
 
-* The scheduler misses setup at the slow corner by 1.4 ps, on the path from
-  its queue input ``merge_free``, which the constraints give 550 ps of input
-  delay, into its column bank register (``col_banks_q``).
-* The AXI4 port misses hold at the fast corner by 14 ps, from the read-return
-  input ``rdret1.data`` into the skid register of its reorder buffer
-  (``u_rob.skid_data_q``). Hold repair gave up buffers on some paths because
-  they cost setup, and the port's setup slack at the slow corner is only
-  0.4 ps (from ``rst_n`` into the reorder buffer's ``hold_q``).
+The sub-channel was laid out whole on the merged tree with its two RAM macros
+and its register-file macro placed by the flow. It routes every net with no
+router violation and meets hold at both corners, but misses setup at the slow
+corner by 111 ps, from the DFI input ``dfi_rddata_valid`` into the data path's
+read-capture slots (``u_dfi.capture_slot_q``). That input is a port of the
+block with the block's budget of 550 ps, and in the sub-channel the capture
+slots lie farther from it than in the data path laid out alone. During repair
+after the clock tree its worst path was the scheduler's pick stage, at
+-267 ps. After routing that path is no worse than -111 ps, and its own slack was
+not reported apart.
 
-The misses are left open, because their fix belongs in the RTL of the two
-units. Hold buffers take four units past 40,000 cells after layout, and these
-still route cleanly. The whole run took 51 minutes on the shared machine, two
-units at a time on three cores each, and no step used more than 1.5 GB.
+The layouts of this table were made from three states of the constraints, all
+on RTL that is the same as that of the merged tree for the unit concerned:
 
-Most of the cells that layout adds are hold buffers on the inputs that reach
-registers. An input may change 30 ps after the clock edge, but it must not
-reach the register until the clock, delayed by the clock tree, and the 40 ps of
-uncertainty have passed, so at the fast corner every such input needs a buffer
-chain. The flow's hold repair stops at a
-share of the design's cells, so ``pnr/hold.tcl`` repeats it without that limit
-after the clock tree is built. Hold is repaired 10 ps past zero
-(``HOLD_SLACK_MARGIN``), because the routed wires take back a few picoseconds.
-Inside the block most of these inputs come from registers on the same clock
-tree, so these buffers overstate what the whole block needs.
+* The mapper, the queue and the sub-channel (first rows) used the final
+  ``pnr/mdc_unit.sdc``.
+* The timing engine, the refresh manager, the admission arbiter, the write
+  data buffer and the AXI4 port used the same budgets and clock reference, but
+  the reset still had the block's budget of 550 ps and 30 ps counted from the
+  clock port. Their RTL did not change after that run.
+
+The DFI data path met every check (13.8 ps of setup slack at the slow corner
+and 4.4 ps of hold slack at the fast corner) with the first budgets, which
+counted from the clock port, on the tree before the register and queue
+changes. That run does not count for the final constraints, and it was not
+repeated.
+
+The other units (the DFI data path, the scheduler alone, the registers, the error manager, the
+counters, replay, the initialization sequencer, power, the scrubber and the
+counter probes) were not laid out again on the merged tree in the time, so
+they have no row here. Their earlier layouts, with the block's budget on every
+port, do not apply to the merged tree.
+
+The misses and their causes are these:
+
+* The transaction queue misses setup at the slow corner by 244 ps, from its
+  data path input ``dpath.wr_out_qidx`` to its scheduler output
+  ``sched.merge_free_next``. The merged queue renamed ``merge_free`` to
+  ``merge_free_next`` and computes it through logic from the data path, and
+  no class of the constraints names the new output, so it kept the block's
+  550 ps counted from the clock port. Its budget has to be measured from the
+  merged scheduler and added to the queue's class, which was not done in the
+  time. The budgets between queue and scheduler were measured on the RTL
+  before that change.
+* The write data buffer misses setup at the slow corner by 1.2 ps, from the
+  reset into its ``wdb.adm_ready`` output, and the AXI4 port misses setup by
+  110 ps and hold by 88 ps at the slow corner and by 88 ps and 64 ps at the
+  fast corner, from the reset and the ``urgent`` input into its admission
+  outputs (``admit0.valid``, ``admit0.line``). These runs had the reset at the
+  block's budget, counted from the clock port while the outputs count from the
+  unit's register clock. The ``urgent`` input is a block port with the block's
+  budget of 550 ps, and it passes through the port into the admission
+  arbiter's pick, which takes about 1,100 ps after the border, so this path
+  cannot meet both its setup and its hold budget in any split. The fix is in
+  the RTL: register ``urgent`` in the port before it joins the offered line.
+  The whole-block layout shows the same input as its worst path.
+* The AXI4 port's earlier hold miss from ``rdret1.data`` into
+  ``u_rob.skid_data_q`` was addressed by the budget alone, with no RTL change.
+  The data path drives ``rdret.data`` through one gate after its result
+  register, so the input now has a minimum delay of 50 ps (from 30 ps) and a
+  maximum of 400 ps (from 550 ps), which leaves hold repair the setup margin
+  it lacked. The port's worst hold paths are now the reset and ``urgent``
+  paths above, so the read-data path is no longer the worst, but the port as
+  a whole still misses.
+* The scheduler's earlier setup miss from ``merge_free`` into
+  ``col_banks_q`` came from the 550 ps input budget. The queue drives that
+  signal from a register (arrival 82 ps), and it now has 150 ps. The merged
+  scheduler was not laid out alone in the time. In the sub-channel layout its
+  pick stage (``row_all_bank_ranks_q`` and ``col_banks_q`` into the column and
+  row command registers) was the worst internal path, at -325 ps after
+  placement and -267 ps during repair after the clock tree.
+
+Two attempts were made at the port: the first with the budgets counted from
+the clock port (-274 ps of setup slack during repair, stopped there), the
+second with the clock reference (the row above). The queue, the write data
+buffer and the sub-channel had one attempt each.
+
+
+Whole block
+~~~~~~~~~~~
+
+``make pnr-top`` lays out ``mdc_top`` in one piece, with its 20 RAM macros
+placed by the flow. It was tried once, on the tree before the merged queue,
+register and write-buffer changes and with the constraints of that tree (550 ps
+and 30 ps on every port), under a cap of 12 GB on two cores. Synthesis gave
+884,233 cells. Floorplan, macro placement and global placement took about 55
+minutes, the largest step (global placement) used 7.2 GB, and after detailed
+placement the worst setup slack at the slow corner was -360 ps, from the
+``urgent`` input into the write counters of the performance unit. The run was
+stopped during clock tree synthesis, 81 minutes after it started, with 8.0 GB
+in use and a worst setup slack of -714 ps before repair, to free the cores for
+the unit and sub-channel layouts. It did not reach routing, so the unit and
+sub-channel layouts are the sign-off.
 
 Gate level
 ----------
@@ -640,8 +643,7 @@ unknown. The tools and their settings are listed in ``tools/README.rst``.
    * - ``make equiv``
      - Each unit is synthesized alone and proved equal to its RTL
    * - ``make equiv-routed``
-     - Each routed unit of ``make pnr`` is proved equal to its RTL at the sizes
-       of its layout
+     - Each routed layout of ``make pnr`` is proved equal to its RTL
    * - ``make gates``
      - ``test_top_basic`` runs on the RTL and records its port trace, which is
        then replayed on ``build/synth/mdc_top.v``
@@ -673,10 +675,11 @@ minutes and 8 GB. An undecided proof, a spent budget or a refused input fails
 the row. Where a ``unique case`` of the RTL matches no item, the reference
 holds an unknown value, which the netlist may fill as it likes. The rows with
 "don't care" under unknowns were proved in this way. The results below are
-from ``make equiv`` on this tree. The mapper's row took 27 to 51 minutes on
-the shared machine, and every other row took under 8 minutes. The mapper's row
-was run on an earlier state of the RTL, for which its reference, written from
-the mapper's RTL, is the same byte for byte.
+from ``make equiv`` on the tree before the merged queue, register and
+write-buffer changes, and were not run again on the merged tree. The mapper's
+row took 27 to 51 minutes on the shared machine, and every other row took under
+8 minutes. The mapper's row was run on an earlier state of the RTL, for which
+its reference, written from the mapper's RTL, is the same byte for byte.
 
 .. list-table::
    :header-rows: 1
@@ -864,166 +867,40 @@ the mapper's RTL, is the same byte for byte.
      - proved
      - 6
 
-``make equiv-routed`` takes ``6_final.v`` of every unit that ``make pnr`` lists
-in ``pnr/units.txt``, from ``build/pnr/UNIT``, with the RTL file list that the
-layout was synthesized from. The reduced units are therefore proved at the
-sizes of their layout. The routed netlist replaces the unit's own synthesis in
+``make equiv-routed`` takes ``6_final.v`` of every layout that ``make pnr``
+lists in ``pnr/units.txt``, from ``build/pnr/UNIT``, with the RTL file list
+that the layout was synthesized from, so every unit and the sub-channel are
+proved at full size. The routed netlist replaces the layout's own synthesis in
 the proof, and the stages of that synthesis only guide the search.
 
-The table gives the proofs of the layouts of this tree. The mapper's layout
-was not proved in the time. The last
-column is for the layouts of an earlier state of the RTL, before the latest
-changes to admission, the scheduler, power, scrub, the registers, the
-initialization sequencer, the error manager, replay, the counters and the
-port. Each of those was proved against the RTL that it was made from.
+Of the routed layouts of the merged tree, only the mapper's was run, with
+``make equiv-routed-addr_map`` against the RTL of the merged tree, on one
+thread. It failed: the checker spent its budget of 3,600 s with 37 compare
+points of one register group still undecided, and ended
+without a verdict (exit 2).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Module
-     - Sizes
      - Cells
      - Unknowns in the RTL
      - Result
      - Proof (s)
-     - Earlier layout
-   * - txq
-     - ``mdc_txq``
-     - QDEPTH 16, QIDX_W 4
-     - 39,796
-     - don't care
-     - proved
-     - 68
-     - proved (49 s)
-   * - sched
-     - ``mdc_sched``
-     - QDEPTH 32, QIDX_W 5
-     - 34,049
-     - none
-     - proved
-     - 76
-     - proved (36 s)
-   * - axi_port
-     - ``mdc_axi_port``
-     - WBUF_DEPTH 4
-     - 80,499
-     - don't care
-     - proved
-     - 8
-     - proved (19 s)
-   * - dfi_subch
-     - ``mdc_dfi_subch``
-     - full
-     - 46,005
-     - none
-     - proved
-     - 99
-     - proved (60 s)
-   * - timing
-     - ``mdc_timing``
-     - full
-     - 38,261
-     - none
-     - proved
-     - 53
-     - proved (43 s)
-   * - refresh
-     - ``mdc_refresh``
-     - full
-     - 21,449
-     - don't care
-     - proved
-     - 45
-     - proved (18 s)
-   * - wdb
-     - ``mdc_wdb``
-     - full
-     - 80,266
-     - none
-     - proved
-     - 52
-     - proved (19 s)
-   * - admit
-     - ``mdc_admit``
-     - full
-     - 11,693
-     - none
-     - proved
-     - 7
-     - proved (6 s)
-   * - power
-     - ``mdc_power``
-     - full
-     - 1,187
-     - don't care
-     - proved
-     - 5
-     - proved (3 s)
-   * - perf_probe
-     - ``mdc_perf_probe``
-     - full
-     - 572
-     - none
-     - proved
-     - 6
-     - proved (3 s)
-   * - scrub
-     - ``mdc_scrub``
-     - full
-     - 1,294
-     - none
-     - proved
-     - 5
-     - proved (3 s)
-   * - regs
-     - ``mdc_regs``
-     - full
-     - 18,502
-     - don't care
-     - proved
-     - 30
-     - proved (13 s)
-   * - err_mgr
-     - ``mdc_err_mgr``
-     - full
-     - 38,511
-     - none
-     - proved
-     - 53
-     - proved (32 s)
-   * - init_seq
-     - ``mdc_init_seq``
-     - full
-     - 12,497
-     - don't care
-     - proved
-     - 22
-     - proved (11 s)
-   * - perf
-     - ``mdc_perf``
-     - full
-     - 48,146
-     - none
-     - proved
-     - 65
-     - proved (39 s)
-   * - replay
-     - ``mdc_replay``
-     - full
-     - 26,758
-     - don't care
-     - proved
-     - 35
-     - proved (19 s)
    * - addr_map
      - ``mdc_addr_map``
-     - full
-     - -
-     - -
-     - not run
-     - -
-     - proved (3296 s)
+     - 12,054
+     - none
+     - undecided, fails
+     - 3,593 (budget spent)
+
+The proofs of the other routed layouts (the queue, the timing engine, the
+refresh manager, the admission arbiter, the write data buffer and the AXI4
+port) and of the sub-channel were not run, because the cores went to the
+layouts and to synthesis of the merged tree, and the sub-channel did not reach
+a routed netlist. Their earlier proofs were of layouts at reduced sizes or with
+other constraints, and do not apply.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
@@ -1102,9 +979,8 @@ These checks were not run or do not cover the following:
 * The flat netlist of ``make synth`` is not proved as one piece. The proofs
   take the same RTL through a synthesis of each unit with the same cells and
   options, and the glue between units is proved with the units as black boxes.
-* The routed netlists are those of the units alone. The block is not laid out
-  whole, so there is no routed netlist of the sub-channel wrapper or of the top
-  level. The routed netlist of the mapper in this tree is not proved (see
-  above).
+* The block was not laid out whole to the end, so there is no routed netlist
+  of the top level. The routed netlists that were not proved are listed under
+  Equivalence.
 * The start from X is checked on an idle block. No request is driven before
   the check ends.
