@@ -907,10 +907,10 @@ Gate-level test
 
 The full netlist is too large for cocotb on this machine. Through the
 simulator's VPI it passed 8 GB within two minutes, with its log still at time
-0, and ``make gates-cocotb`` was stopped there, so it has not run. The queue
-depth of the reduced layouts cannot shrink the whole top, because the write
-data buffer holds one line per queue entry and the RAM wrapper has no macro
-for a depth under 64. A top with only the port staging reduced was not tried.
+0, and ``make gates-cocotb`` was stopped there, so it has not run. A smaller
+queue depth cannot shrink the whole top, because the write data buffer holds
+one line per queue entry and the RAM wrapper has no macro for a depth under
+64. A top with only the port staging reduced was not tried.
 
 ``make gates`` therefore takes the test to the netlist by its port trace. It
 first runs ``test_top_basic`` on the RTL with a recorder bound into ``mdc_top``,
