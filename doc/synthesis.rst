@@ -84,6 +84,13 @@ between the rows, and they account for most of the growth in cells.
      - 821,541
      - 142,393 um\ :sup:`2`
      - Mapper's line register into its region offset
+   * - Final tree, with the oldest-first admission ages and the held power
+       command
+     - met with 29 ps to spare (1,637 ps, 611 MHz)
+     - 824,621
+     - 142,345 um\ :sup:`2`
+     - Queue's stored bank and row (``loc_q``) into the scheduler's column tag
+       register
 
 The estimate moves by tens of picoseconds with changes elsewhere in the design,
 as the last three rows show for the same RTL of the port, mapper and admission,

@@ -700,13 +700,11 @@ CI time
 ~~~~~~~
 
 ``.ci/run`` was run from a clean clone with an empty home folder on the
-8-core machine with no other load. Its test command, with every test, proof and
-planted-fault row above, took 1,066 s (17 min 46 s), and the whole script,
-with the package installation, 17 min 48 s. The 46 planted-fault rows took
-909 s of simulation in that run. Before that run, the jobs had been timed one
-by one on the loaded machine, and laid out on 8 cores in the order in which
-make starts them they came to about 10,600 core-seconds and 23 minutes. On a
-two-core machine the run would take about 90 minutes.
+8-core machine, with little other load. Its test command, with coverage and
+every test, proof and planted-fault row of this guide, took 2,112 s
+(35 min 12 s) and ended with status 0. The 52 planted-fault rows took 742 s of
+simulation in that run, and the build of ``mdc_top`` for coverage 368 s. The
+per-job times in the table below are of earlier runs on a loaded machine.
 
 To keep the pool busy to the end, ``make test`` starts the longest jobs first
 (``LONG_FIRST`` in the Makefile), and the longest modules run as parts. Each
@@ -842,10 +840,8 @@ that build stays public.
 Last run
 ~~~~~~~~
 
-The last run took the tree before the cover checkers of the test plan were
-merged, with ``make -j3 -O coverage`` on 8 cores shared with other work (a
-load of 12 to 20). Every one of its 56 runs passed. The build of ``mdc_top``
-took 25 minutes at that load, and the whole target 54 minutes.
+The last run was part of the CI run above, on the final tree. Every one of its
+64 runs passed.
 
 .. list-table::
    :header-rows: 1
@@ -854,79 +850,43 @@ took 25 minutes at that load, and the whole target 54 minutes.
      - Covered
      - Share
    * - Lines
-     - 4,145 of 4,152
+     - 4,266 of 4,273
      - 99.8 %
    * - Branches
-     - 1,109 of 1,120
-     - 99.0 %
+     - 1,135 of 1,142
+     - 99.4 %
    * - Cover properties
-     - 6 of 7
-     - 86 %
+     - 59 of 59
+     - 100 %
 
-No line is excluded. The cover properties were hit this often, summed over
-the instances:
+No line is excluded. The report lists the hit count of every cover property.
+The fewest hits were one each for ``c_replay_rfmsb`` and two for
+``c_replay_presb`` and ``c_retire_during_scrub``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Checker
-     - Cover property
-     - Hits
-   * - ``mdc_admit_sva``
-     - ``c_scrub_beside_port``
-     - 1,140
-   * - ``mdc_err_mgr_log_sva``
-     - ``c_full``
-     - 426
-   * - ``mdc_err_mgr_sva``
-     - ``c_retry``
-     - 66
-   * - ``mdc_err_mgr_sva``
-     - ``c_write_back``
-     - 598
-   * - ``mdc_err_mgr_sva``
-     - ``c_erased_line``
-     - 1,106
-   * - ``mdc_scrub_sva``
-     - ``c_promoted``
-     - 9,392
-   * - ``mdc_wdb_sva``
-     - ``c_collision``
-     - 0
-
-``c_collision`` (an admission that meets an egress read followed by another
-egress read) is still not reached, so ``make coverage`` fails on it.
-
-These lines and arms were not reached. They are listed by file and line,
-because the tests are written without the RTL bodies.
+These lines and arms were not reached in that run. They are listed by file and
+line, because the tests are written without the RTL bodies.
 
 .. list-table::
    :header-rows: 1
 
    * - File
-     - Lines not reached
-     - Arms not reached
-   * - ``rtl/regs/mdc_regs_region_check.sv``
-     -
-     - 193 else
-   * - ``rtl/regs/mdc_init_seq.sv``
-     -
-     - 253 then
+     - Lines
+     - Branch arms
    * - ``rtl/subch/mdc_sched.sv``
-     - 601, 602
-     - 593 then, 600 if
+     - 615, 616
+     - 614 if
    * - ``rtl/subch/mdc_power.sv``
      -
-     - 120 else
+     - 119 else
    * - ``rtl/subch/mdc_wdb.sv``
-     - 200, 201
+     - 217, 218
      -
    * - ``rtl/subch/mdc_dfi_subch.sv``
-     - 472
+     - 471
      -
    * - ``rtl/subch/mdc_scrub.sv``
      -
-     - 67 else, 108 else, 149 else
+     - 67 else, 108 else
    * - ``rtl/subch/mdc_err_mgr_dev.sv``
      -
      - 126 else
@@ -934,8 +894,8 @@ because the tests are written without the RTL bodies.
      -
      - 372 else
    * - ``rtl/subch/mdc_replay.sv``
-     - 258, 259
-     - 258 if
+     - 265, 266
+     - 265 if
 
 Cover points
 ------------
@@ -1134,7 +1094,7 @@ of the table (the three new modules, ``test_top_hammer``, and chosen cases of
 case passed and every one of the 59 properties had a count above zero. The
 fewest hits were one each for ``c_retire_during_scrub``,
 ``c_admit_starved_wins``, ``c_poison_written`` and a few replayed kinds. The
-full ``make coverage`` run was not made.
+full ``make coverage`` run of the CI run above then hit all 59 properties.
 
 Not yet run
 -----------

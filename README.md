@@ -79,20 +79,29 @@ runs the reference-model self-tests, the unit testbenches, the top-level cocotb
 tests with every checker bound in, a run from a random initial state, and the
 four performance targets (`make perf-tile`, `make perf-random`,
 `make perf-latency`, `make perf-alert`). A test listed in
-`dv/known_failures.txt` is reported and does not fail the run. `make formal`
-runs the SymbiYosys proofs and `make mutants-check` every planted-fault row,
-each against the test cases named in its row. Outside CI, `make model` runs the
-protocol models, `make synth` the full-size synthesis and `make synth-units` the area per
-unit. `make pnr` places and routes the block unit by unit, at both ASAP7
-corners, with the transaction queue, the scheduler and the AXI port at reduced
-sizes (see the layout section of `doc/synthesis.rst`). `make equiv` and
-`make equiv-routed` prove the synthesized and routed unit netlists equal to the
-RTL, `make gates` replays the port trace of the basic test on the full
-synthesized netlist, and `make gates-xreset` starts that netlist from unknown
-values (see the gate-level section). `make coverage` measures line and branch
-coverage. The tools behind these targets, and their
-versions, are listed in `tools/README.rst`. Verification is described in
-`doc/verification.rst`.
+`dv/known_failures.txt` is reported and does not fail the run.
+
+`make coverage` runs every simulation of `make test` again on Verilator, each
+against one coverage build of its bench, as jobs in the same pool. It fails on
+a failed run, below 90 % of the lines or branches of `rtl/mdc.f`, or on a cover
+property of the bound checkers that no run hits. Its report is
+`build/coverage/summary.txt`, and its exclusions, each with a reason, are in
+`dv/coverage_exclusions.txt`. `make formal` runs the SymbiYosys proofs and then
+one top-level test with the same properties bound in, and `make mutants-check`
+runs every planted-fault row against the test cases named in its row.
+
+Outside CI, `make model` runs the protocol models, `make synth` the full-size
+synthesis and `make synth-units` the area per unit. `make pnr` places and
+routes every unit at its shipped size at both ASAP7 corners, and the
+sub-channel whole, from one config and one SDC (see the layout section of
+`doc/synthesis.rst`). `make equiv` and `make equiv-routed` prove the
+synthesized and routed netlists equal to the RTL, `make gates` replays the
+port trace of the basic test on the full synthesized netlist, and
+`make gates-xreset` starts that netlist from unknown values (see the
+gate-level section). `make mutant-equiv-57` proves the one planted fault that
+no test can see equivalent under the write data buffer's usage rule. The
+tools behind these targets, and their versions, are listed in
+`tools/README.rst`. Verification is described in `doc/verification.rst`.
 
 ## Measured results
 
@@ -107,52 +116,72 @@ with the testbench.
 | Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 76.6 %, 18.8 turnarounds per 1,000 cycles (same-bank refresh: 79.5 %) | `make perf-random` |
 | Idle read latency added, AR to first R beat, closed bank / open-row hit | at most 20 cycles | 18 / 19 cycles (linear and tiled alike); waking a rank adds 8 cycles from power-down and 186 from self-refresh | `make perf-latency` |
 | Traffic resumes after ALERT, ALERT to the first replayed command | within 64 cycles | 3 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 29 cycles with CL 123 and CWL 16 | `make perf-alert` |
-| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 44 ps to spare (1,622 ps, 617 MHz), 884,233 cells | `make synth` |
-| Place and route, unit by unit, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | 15 of 17 units pass; the scheduler misses setup at the slow corner by 1.4 ps and the AXI port misses hold at the fast corner by 14.3 ps | `make pnr` |
-| Equivalence of unit netlists to the RTL | proved | 25 of 25 synthesized units and glue; 16 of 17 routed units (the mapper's routed netlist not run) | `make equiv`, `make equiv-routed` |
-| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed with 0 mismatches in 11,043 edges; every control output known after reset from X | `make gates`, `make gates-xreset` |
+| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 29 ps to spare (1,637 ps, 611 MHz), 824,621 cells | `make synth` |
+| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | every layout run is routed with no router violation and no unrouted net; timing met by 4 of 8 layouts (the mapper, and with the reset still at the block's budget the timing engine, refresh and admission), missed by the queue, the sub-channel, the write data buffer and the AXI port; 9 units not laid out on the final constraints; the whole block stopped at clock tree synthesis | `make pnr`, `make pnr-top` |
+| Equivalence of netlists to the RTL | proved | synthesized units and glue: 25 of 25 on the tree before the queue, register and buffer changes, not rerun; routed: the mapper's proof ran out of its 3,600 s budget with 37 points undecided, the others not run | `make equiv`, `make equiv-routed` |
+| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | on the tree before this release's RTL changes: port trace of `test_top_basic` replayed with 0 mismatches in 11,043 edges, and every control output known after reset from X; not rerun | `make gates`, `make gates-xreset` |
+| Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (4,266 of 4,273) and 99.4 % of branches (1,135 of 1,142), no exclusions, 59 of 59 cover points hit, in 64 runs | `make coverage` |
+| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 2,112 s (35 min 12 s), status 0; 49 of 52 planted-fault rows caught, rows 18 and 25 waived and row 57 proved equivalent | `.ci/run` |
 
 ## Known issues
 
-Each line is a missed target, a failing test, an open review finding or a check
-not run, with its reason.
+Each line is a missed target, a failing test, an open finding or a check not
+run, with its reason.
 
-- Place and route (`make pnr`, first run on this tree): the scheduler misses
-  setup at the slow corner by 1.4 ps (from the queue input `merge_free`, given
-  550 ps of input delay, into `col_banks_q`) and the AXI port misses hold at the
-  fast corner by 14.3 ps (from `rdret1.data` into the reorder buffer's skid
-  register, where hold repair stopped because the port has 0.4 ps of setup
-  slack). Both met on the tree before the review fixes (16 ps of setup and 8 ps
-  of hold). Every unit port is budgeted like a port of the block (550 ps
-  maximum, 30 ps minimum delay), which adds most of the hold buffers.
-- The transaction queue (16 of 64 entries), the scheduler (a 32-entry queue)
-  and the AXI port (4 of 8 write lines) are laid out at reduced sizes only, so
-  their full-size timing is the synthesis estimate. The glue of `mdc_top` and
-  `mdc_subch` and the reset synchronizer are not laid out on their own, so no
-  routed netlist of the whole block exists.
-- Gate level: `test_top_basic` itself was not run on the full netlist, because
-  the simulator with cocotb passed 8 GB at time 0; `make gates` replays its port
-  trace instead. The flat netlist of `make synth` is proved only per unit and
-  glue, and the routed netlist of the mapper on this tree was not proved (about
-  55 minutes). The start from X covers an idle block only.
-- Line and branch coverage (`make coverage`) ran 17 of its 27 runs within its
-  time budget, on the tree before the disable, power-freeze and strobe changes:
-  at least 99.6 % of lines and 98.8 % of branches, and the cover property
-  `c_collision` of the write data buffer was not reached. `test_top_reset`,
-  `test_top_ordering`, `test_top_policy`, `test_top_phase`, `test_top_ecc`,
-  `test_top_random`, the random-initial-state run and the performance targets
-  were not part of it.
-- A `RETIRE` write with only unused byte lanes strobed (`PSTRB` 1100) acts with
-  the field values the register already holds, so it can retire a device.
+- CI takes 35 minutes on 8 cores (`.ci/run`, 2,112 s), above its aim of about
+  half an hour. The coverage runs repeat every simulation of `make test`, and
+  the scrub walk, the tiled and random targets and the top-level coverage
+  build are the long poles.
+- Layout (`make pnr`, on the final constraints unless noted). The queue misses
+  setup at the slow corner by 244 ps, because its new output `merge_free_next`
+  matches no port class of `pnr/mdc_unit.sdc` and keeps the 550 ps default.
+  The sub-channel (314,216 cells, three macros) misses setup by 111 ps, from
+  the block input `dfi_rddata_valid` into the read capture. The write data
+  buffer (by 1.2 ps) and the AXI port (setup and hold at both corners) were
+  run with the reset still at the block's budget, and the port's worst path
+  carries the block input `urgent` straight through the port into the
+  admission pick, which no budget split can meet. Registering `urgent` in the
+  port is the fix. The AXI port has had two attempts, every other layout one.
+  The layouts of the port and the admission arbiter precede the change to the
+  admission ages, and those of the queue and sub-channel the held power command.
+- Not laid out on the final constraints: the scheduler alone, the registers,
+  the error manager, the counters, the replay unit, the initialization
+  sequencer, the power unit, the scrubber and the counter probes. The DFI data
+  path met every check only with the first budgets, on an earlier tree.
+- The whole block as one layout (`make pnr-top`) was attempted once, on the
+  tree before this release's RTL changes, under a 12 GB cap. It was stopped
+  during clock tree synthesis after 81 minutes at 8.0 GB, with -714 ps of
+  setup slack before repair (from `urgent` into the performance counters).
+- Equivalence: no routed netlist of the final tree is proved. The mapper's
+  routed proof ran out of its budget with 37 points undecided, and the
+  sub-channel and the other routed units were not run. `make equiv`,
+  `make gates` and `make gates-xreset` were not rerun on the final tree, and
+  `test_top_basic` itself was never run on the netlist, because the simulator
+  with cocotb passed 8 GB at time 0.
+- Progress: the specification gives no bound for the oldest queue entry past
+  the age cap. The proof of `make formal` bounds it at one round (N = 1) for a
+  two-entry queue only. With four entries a counterexample opens the oldest
+  starved write's row, precharges it for a newer write batch, and leaves the
+  write waiting 19 cycles past the proposed bound. No hang was seen.
+- The proofs of the reorder buffer (16 cycles), the port write path
+  (12 cycles), the four-entry queue (15 cycles), the limiter rate (19 cycles)
+  and progress (30 cycles) are bounded. The queue proofs assume that the
+  scheduler obeys the queue's hazard flags, which only the simulator checks.
+- An open-row hit costs one cycle more than a closed bank (19 against 18
+  cycles), because a new entry's hazard link clears in the second admission
+  stage. Clearing it at admission would remove the cycle but adds a 64-input
+  OR after the admission compare.
+- The write data buffer can hold a parked admission for as long as egress reads
+  and write-backs alternate every other cycle. Nothing is lost, and the shared
+  data bus prevents that pattern in the block, but no test or proof bounds it.
+  The register-file macro leaves a read and a write of one address in one cycle
+  undefined, and no assertion checks that its users never do it.
+- Untested: error counters wrapping at 2^32. The log-pop test cannot tell the
+  order within one cycle of a pop and a new entry, because the specification
+  gives no latency from a line's data to its log entry.
 - The scrub walk bound of `n * max(INTERVAL, 2) + 64` cycles was measured on
-  short walks only.
-- The device model's activation-limiter check is a sliding window of eight
-  sub-windows, looser than the nine-sub-window rule.
-- Untested: an interrupt event in the cycle of the write that clears it, a log
-  pop in the cycle of new entries, error counters wrapping, and a software and
-  a count retirement in the same cycle.
-- Planted-fault rows 44 and 49 name a line by text (`if (!rst_n) begin`) that
-  occurs several times, so a shift of their line number makes the row fail as
-  gone rather than be applied elsewhere.
+  8,192 lines per sub-channel (row 0 of both ranks), not on a full rank.
+- The queue has no write-to-read forwarding, so the cover point for it is a read
+  held behind an older write to its line (`c_read_behind_write`).
 - Read bursts of different IDs on one port return in AR order; the
   specification allows them to pass each other, so this costs only latency.
