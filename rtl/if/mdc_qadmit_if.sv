@@ -8,10 +8,7 @@ interface mdc_qadmit_if;
 
   // Granted line, one cycle after its grant
   logic valid;
-  // The queue keeps neither the line address nor the sub-channel bit of the line.
-  /* verilator lint_off UNUSEDSIGNAL */
   line_req_t line;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [LINE_W-1:0] wdata;
   logic [LINE_MASK_W-1:0] wmask;
   logic [QIDX_W-1:0] qidx;
