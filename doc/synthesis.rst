@@ -157,7 +157,8 @@ Area
 
 ``make synth-units`` gives the cells and area below, for the merged tree with
 the queue's kept row-hit counts, the register block review and the byte masks
-in the register-file macro. The cells column excludes the RAM and
+in the register-file macro. The later changes to the admission ages and the
+held power command were not measured here. The cells column excludes the RAM and
 register-file macros, which are counted apart. Logic that the tool moved across
 a unit's border is counted in the unit where it ended up, so the split between
 neighbours, such as the ports' write-data select and the admission arbiter,
@@ -423,7 +424,8 @@ Results
 ~~~~~~~
 
 The figures below are from ``make pnr-UNIT`` on the merged tree with the
-constraints above. The cells after synthesis are those of the layout's module
+constraints above, before the changes to the admission ages and the held power
+command. The cells after synthesis are those of the layout's module
 synthesized alone against ``pnr/mdc_unit.sdc``. The cells after layout count
 every placed cell but fillers and taps, with port, clock-tree and repair
 buffers, and the area and utilization are taken over the same cells, macros
