@@ -4,6 +4,7 @@
 import argparse
 import re
 import sys
+import textwrap
 from pathlib import Path
 
 import yaml
@@ -50,11 +51,57 @@ def load(path):
             if used & mask:
                 raise DescriptionError(f"{label}: overlaps another field")
             used |= mask
+        if "acts" in reg and not used:
+            raise DescriptionError(f"{name}: acts on a write but has no field")
+    for form in data.get("formats", []):
+        check_format(data, form)
     return data
+
+
+def check_format(data, form):
+    """Check that the entry formats of a command register fit its word and name each opcode once."""
+    name = form["name"]
+    width = data["data_width"]
+    if not any(reg["name"] == form["register"] for reg in data["registers"]):
+        raise DescriptionError(f"{name}: register {form['register']} is not described")
+    opcode = form["opcode"]
+    if opcode["lsb"] + opcode["width"] > width:
+        raise DescriptionError(f"{name}: opcode does not fit in {width} bits")
+    seen = {}
+    for layout in form["layouts"]:
+        label = f"{name}.{layout['name']}"
+        if layout["opcode"] >= 1 << opcode["width"]:
+            raise DescriptionError(f"{label}: opcode does not fit the opcode field")
+        if layout["opcode"] in seen:
+            raise DescriptionError(f"{label}: opcode {layout['opcode']} is also used by {seen[layout['opcode']]}")
+        seen[layout["opcode"]] = label
+        if not layout["fields"] and "desc" not in layout:
+            raise DescriptionError(f"{label}: has neither fields nor a description")
+        used = field_mask(opcode)
+        for field in layout["fields"]:
+            if field["lsb"] + field["width"] > width:
+                raise DescriptionError(f"{label}.{field['name']}: does not fit in {width} bits")
+            if used & field_mask(field):
+                raise DescriptionError(f"{label}.{field['name']}: overlaps another field or the opcode")
+            used |= field_mask(field)
 
 
 def field_mask(field):
     return ((1 << field["width"]) - 1) << field["lsb"]
+
+
+def field_lanes(data, fields):
+    """Return the byte lanes that hold any of the given fields, bit n for lane n."""
+    lanes = 0
+    for lane in range(data["data_width"] // 8):
+        if any(field_mask(field) >> (8 * lane) & 0xFF for field in fields):
+            lanes |= 1 << lane
+    return lanes
+
+
+def lane_list(lanes):
+    numbers = [str(lane) for lane in range(8) if (lanes >> lane) & 1]
+    return numbers[0] if len(numbers) == 1 else ", ".join(numbers[:-1]) + " or " + numbers[-1]
 
 
 def reset_value(reg):
@@ -91,8 +138,12 @@ def find_groups(registers):
 
 
 def generic_desc(desc, prefix):
-    """Turn "Region 0 base" into "Region n base" for a numbered series."""
-    return re.sub(rf"(?i)\b({prefix})\s+0\b", lambda match: f"{match.group(1)} n", desc)
+    """Turn "Region 0 base" or "Sub-channel 0 activates" into "... n ..." for a numbered series."""
+    return re.sub(
+        rf"(?i)\b({prefix}|entry|port|sub-channel|slot)\s+0\b",
+        lambda match: f"{match.group(1)} n",
+        desc,
+    )
 
 
 def group_of(name, groups):
@@ -106,6 +157,29 @@ def packed(width):
     return "logic" if width == 1 else f"logic [{width - 1}:0]"
 
 
+def sv_struct(name, fields, data_width):
+    """Return a packed struct that places the fields in a word, with reserved gaps between them."""
+    members = []
+    position = data_width
+    gap = 0
+    for field in sorted(fields, key=lambda item: item["lsb"], reverse=True):
+        top = field["lsb"] + field["width"]
+        if top < position:
+            members.append(f"    {packed(position - top)} reserved{gap};")
+            gap += 1
+        members.append(f"    {packed(field['width'])} {field['name'].lower()};")
+        position = field["lsb"]
+    if position > 0:
+        members.append(f"    {packed(position)} reserved{gap};")
+    return ["  typedef struct packed {", *members, f"  }} {name.lower()}_layout_t;", ""]
+
+
+def format_fields(form, layout):
+    """Return the fields of one entry format, the opcode included."""
+    opcode = {"name": "OPCODE", **form["opcode"]}
+    return [opcode, *layout["fields"]]
+
+
 def sv_layouts(data):
     """Return one packed struct per register, giving the bit layout of its word."""
     data_width = data["data_width"]
@@ -115,21 +189,25 @@ def sv_layouts(data):
         if match and int(match.group(2)) > 0:
             continue
         name = f"{match.group(1)}_{match.group(3)}" if match else reg["name"]
-        members = []
-        position = data_width
-        gap = 0
-        for field in sorted(reg["fields"], key=lambda item: item["lsb"], reverse=True):
-            top = field["lsb"] + field["width"]
-            if top < position:
-                members.append(f"    {packed(position - top)} reserved{gap};")
-                gap += 1
-            members.append(f"    {packed(field['width'])} {field['name'].lower()};")
-            position = field["lsb"]
-        if position > 0:
-            members.append(f"    {packed(position)} reserved{gap};")
-        lines.append("  typedef struct packed {")
-        lines.extend(members)
-        lines.append(f"  }} {name.lower()}_layout_t;")
+        lines += sv_struct(name, reg["fields"], data_width)
+    for form in data.get("formats", []):
+        lines += [f"  // {form['desc']} formats, one for each opcode", ""]
+        for layout in form["layouts"]:
+            lines += sv_struct(f"{form['name']}_{layout['name']}", format_fields(form, layout), data_width)
+    return lines
+
+
+def sv_opcodes(data):
+    """Return the opcode of every entry format as a named constant."""
+    lines = []
+    for form in data.get("formats", []):
+        width = form["opcode"]["width"]
+        lines.append(f"  // {form['desc']} opcodes")
+        for layout in form["layouts"]:
+            lines.append(
+                f"  localparam logic [{width - 1}:0] OPCODE_{form['name']}_{layout['name']} = "
+                f"{width}'d{layout['opcode']};"
+            )
         lines.append("")
     return lines
 
@@ -137,8 +215,9 @@ def sv_layouts(data):
 def sv_package(data):
     addr_width = data["addr_width"]
     data_width = data["data_width"]
+    lane_count = data_width // 8
     lines = [
-        "// Register addresses and reset values",
+        "// Register addresses, reset values and field lanes",
         f"// {NOTICE}",
         "",
         "package mdc_reg_pkg;",
@@ -156,6 +235,8 @@ def sv_package(data):
         lines.append(
             f"  localparam logic [{data_width - 1}:0] RESET_{name} = {data_width}'h{reset_value(reg):08x};"
         )
+        lanes = field_lanes(data, reg["fields"])
+        lines.append(f"  localparam logic [{lane_count - 1}:0] LANES_{name} = {lane_count}'b{lanes:0{lane_count}b};")
         for field in reg["fields"]:
             width = field["width"]
             lines.append(
@@ -163,6 +244,7 @@ def sv_package(data):
                 f"{width}'d{field['reset']};"
             )
         lines.append("")
+    lines.extend(sv_opcodes(data))
     lines.append("  /* verilator lint_on UNUSEDPARAM */")
     lines.append("")
     lines.extend(sv_layouts(data))
@@ -201,6 +283,17 @@ def c_header(data, groups):
             lines.append(f"#define {name}_{field['name']}_SHIFT {field['lsb']}u")
             lines.append(f"#define {name}_{field['name']}_MASK 0x{field_mask(field):08x}u")
         lines.append("")
+    for form in data.get("formats", []):
+        name = f"{block}_{form['name']}"
+        lines.append(f"/* {form['desc']} formats, one for each opcode */")
+        lines.append(f"#define {name}_OPCODE_SHIFT {form['opcode']['lsb']}u")
+        lines.append(f"#define {name}_OPCODE_MASK 0x{field_mask(form['opcode']):08x}u")
+        for layout in form["layouts"]:
+            lines.append(f"#define {name}_{layout['name']}_OPCODE {layout['opcode']}u")
+            for field in layout["fields"]:
+                lines.append(f"#define {name}_{layout['name']}_{field['name']}_SHIFT {field['lsb']}u")
+                lines.append(f"#define {name}_{layout['name']}_{field['name']}_MASK 0x{field_mask(field):08x}u")
+        lines.append("")
     lines.append(f"#endif /* {guard} */")
     return "\n".join(lines) + "\n"
 
@@ -213,14 +306,78 @@ def bits(field):
 def list_table(header, rows, widths):
     lines = [".. list-table::", "   :header-rows: 1", f"   :widths: {' '.join(map(str, widths))}", ""]
     for row in [header] + rows:
-        lines.append(f"   * - {row[0]}")
-        lines.extend(f"     - {cell}" for cell in row[1:])
+        lines.append(f"   * - {row[0]}".rstrip())
+        lines.extend(f"     - {cell}".rstrip() for cell in row[1:])
     lines.append("")
     return lines
 
 
 def heading(text, mark):
     return [text, mark * len(text), ""]
+
+
+def rst_strobes(data, groups):
+    """Describe which byte lanes a write must strobe for each field or register that acts."""
+    lines = heading("Byte strobes", "-")
+    lines += [
+        "A write changes only the fields in its strobed byte lanes (``pstrb``). A field in a lane",
+        "whose strobe is clear keeps the value that the register reads, whatever the write data.",
+        "",
+        "The same lanes decide whether a write acts. A w1c or wo field acts only when 1 is written",
+        "to it in a strobed lane. A register whose write starts an action (field \"any\" in the table",
+        "below) acts only when at least one lane that holds one of its fields is strobed. It then",
+        "takes every field from the merged word, so a field in an unstrobed lane keeps its last",
+        "value. A write that strobes none of these lanes changes nothing and starts nothing.",
+        "``RETIRE`` and ``MRW_CMD`` complete such a write without ``PSLVERR``, whatever their",
+        "held fields name, and a static register still refuses it while ``CTRL.ENABLE`` or",
+        "``STATUS.STOPPING`` is 1.",
+        "For example, an ``MRW_CMD`` write with ``pstrb`` 0100 issues nothing and completes",
+        "without ``PSLVERR`` even when the held fields name no rank, while one with ``pstrb`` 0001",
+        "issues the held command with the new ``DATA``.",
+        "",
+    ]
+    rows = []
+    listed = set()
+    for reg in data["registers"]:
+        found = group_of(reg["name"], groups)
+        name = f"{found[0]}n_{found[2]}" if found else reg["name"]
+        if name in listed:
+            continue
+        listed.add(name)
+        if "acts" in reg:
+            rows.append([f"``{name}``", "any", lane_list(field_lanes(data, reg["fields"])), reg["acts"]])
+        for field in reg["fields"]:
+            if field["access"] in ("w1c", "wo"):
+                action = field["desc"] if field["desc"].startswith("Write 1") else "Writing 1 clears it"
+                rows.append([f"``{name}``", field["name"], lane_list(field_lanes(data, [field])), action])
+    lines += list_table(["Register", "Field", "Lanes", "Action"], rows, [22, 18, 12, 48])
+    return lines
+
+
+def rst_format(form):
+    """Give the fields of every entry format of a command register, opcode by opcode."""
+    opcode = form["opcode"]
+    lines = [
+        f"Bits {bits(opcode)} of an entry hold its opcode, which gives the other bits their fields.",
+        "Bits outside the fields of an opcode are ignored, and an opcode that is not listed is illegal.",
+        "",
+    ]
+    rows = []
+    for layout in form["layouts"]:
+        fields = sorted(layout["fields"], key=lambda item: item["lsb"], reverse=True)
+        if not fields:
+            rows.append([f"{layout['opcode']}", layout["name"], "", "", layout.get("desc", "")])
+        for place, field in enumerate(fields):
+            first = place == 0
+            rows.append([
+                f"{layout['opcode']}" if first else "",
+                layout["name"] if first else "",
+                bits(field),
+                field["name"],
+                field["desc"],
+            ])
+    lines += list_table(["Opcode", "Name", "Bits", "Field", "Description"], rows, [10, 12, 10, 14, 54])
+    return lines
 
 
 def rst_tables(data, groups):
@@ -231,10 +388,12 @@ def rst_tables(data, groups):
         "Fields marked rw can be read and written, ro fields ignore writes, w1c fields",
         "are cleared by writing 1 to them, and wo fields act once when 1 is written and",
         "read as 0. Bits outside the fields read as 0.",
-        "Registers marked static hold configuration that the controller uses while it runs.",
+        "Registers marked static hold configuration, which you can change only while the",
+        "controller is stopped.",
         "The Registers section of the Mordent-DMC interface specification gives the rules",
         "for writing them and for refused accesses.",
-        "The windows from 0x0600 to 0x0dff belong to the replay, error, power and counter units.",
+        "The windows from 0x0600 to 0x0dff belong to the replay, error, power, initialization",
+        "and counter units, and ``VERSION`` and ``ID`` are the last two words of the address space.",
         "",
     ]
 
@@ -259,6 +418,7 @@ def rst_tables(data, groups):
         link = reg["name"] if plain else f"`{reg['name']}`_"
         summary.append([f"0x{reg['offset']:04x}", link, static, reg["desc"]])
     lines += list_table(["Offset", "Register", "Static", "Description"], summary, [22, 26, 8, 44])
+    lines += rst_strobes(data, groups)
 
     # Field tables
     lines += heading("Fields", "-")
@@ -286,11 +446,16 @@ def rst_tables(data, groups):
             ]
         else:
             lines += [f"{desc}, at offset 0x{reg['offset']:04x}.", ""]
+        if "note" in reg:
+            lines += [*textwrap.wrap(reg["note"], 90), ""]
         rows = [
             [bits(field), field["name"], field["access"], f"{field['reset']}", field["desc"]]
             for field in fields
         ]
         lines += list_table(["Bits", "Field", "Access", "Reset", "Description"], rows, [10, 18, 10, 10, 52])
+        for form in data.get("formats", []):
+            if form["register"] == reg["name"]:
+                lines += rst_format(form)
 
     if single_value:
         lines += heading("DDR5 timing", "~")

@@ -1766,13 +1766,13 @@
 #define MDC_SUBCH0_LIMIT_HI_COUNT_SHIFT 0u
 #define MDC_SUBCH0_LIMIT_HI_COUNT_MASK 0x0000ffffu
 
-/* Sub-channel 0 aLERT replays started, bits 31 to 0 of the snapshot */
+/* Sub-channel 0 ALERT replays started, bits 31 to 0 of the snapshot */
 #define MDC_SUBCH0_REPLAY_LO_OFFSET 0x0cd8u
 #define MDC_SUBCH0_REPLAY_LO_RESET 0x00000000u
 #define MDC_SUBCH0_REPLAY_LO_COUNT_SHIFT 0u
 #define MDC_SUBCH0_REPLAY_LO_COUNT_MASK 0xffffffffu
 
-/* Sub-channel 0 aLERT replays started, bits 47 to 32 of the snapshot */
+/* Sub-channel 0 ALERT replays started, bits 47 to 32 of the snapshot */
 #define MDC_SUBCH0_REPLAY_HI_OFFSET 0x0cdcu
 #define MDC_SUBCH0_REPLAY_HI_RESET 0x00000000u
 #define MDC_SUBCH0_REPLAY_HI_COUNT_SHIFT 0u
@@ -1958,13 +1958,13 @@
 #define MDC_SUBCH1_LIMIT_HI_COUNT_SHIFT 0u
 #define MDC_SUBCH1_LIMIT_HI_COUNT_MASK 0x0000ffffu
 
-/* Sub-channel 1 aLERT replays started, bits 31 to 0 of the snapshot */
+/* Sub-channel 1 ALERT replays started, bits 31 to 0 of the snapshot */
 #define MDC_SUBCH1_REPLAY_LO_OFFSET 0x0d58u
 #define MDC_SUBCH1_REPLAY_LO_RESET 0x00000000u
 #define MDC_SUBCH1_REPLAY_LO_COUNT_SHIFT 0u
 #define MDC_SUBCH1_REPLAY_LO_COUNT_MASK 0xffffffffu
 
-/* Sub-channel 1 aLERT replays started, bits 47 to 32 of the snapshot */
+/* Sub-channel 1 ALERT replays started, bits 47 to 32 of the snapshot */
 #define MDC_SUBCH1_REPLAY_HI_OFFSET 0x0d5cu
 #define MDC_SUBCH1_REPLAY_HI_RESET 0x00000000u
 #define MDC_SUBCH1_REPLAY_HI_COUNT_SHIFT 0u
@@ -2185,5 +2185,41 @@
 #define MDC_PORT3_LAT_MAX_RESET 0x00000000u
 #define MDC_PORT3_LAT_MAX_COUNT_SHIFT 0u
 #define MDC_PORT3_LAT_MAX_COUNT_MASK 0x0000ffffu
+
+/* Block version */
+#define MDC_VERSION_OFFSET 0xfff8u
+#define MDC_VERSION_RESET 0x00000100u
+#define MDC_VERSION_MINOR_SHIFT 0u
+#define MDC_VERSION_MINOR_MASK 0x000000ffu
+#define MDC_VERSION_MAJOR_SHIFT 8u
+#define MDC_VERSION_MAJOR_MASK 0x0000ff00u
+
+/* Block identifier */
+#define MDC_ID_OFFSET 0xfffcu
+#define MDC_ID_RESET 0x4d444d43u
+#define MDC_ID_BLOCK_SHIFT 0u
+#define MDC_ID_BLOCK_MASK 0xffffffffu
+
+/* Command list entry formats, one for each opcode */
+#define MDC_SEQ_ENTRY_OPCODE_SHIFT 29u
+#define MDC_SEQ_ENTRY_OPCODE_MASK 0xe0000000u
+#define MDC_SEQ_ENTRY_DONE_OPCODE 0u
+#define MDC_SEQ_ENTRY_MRW_OPCODE 1u
+#define MDC_SEQ_ENTRY_MRW_DATA_SHIFT 0u
+#define MDC_SEQ_ENTRY_MRW_DATA_MASK 0x000000ffu
+#define MDC_SEQ_ENTRY_MRW_ADDR_SHIFT 8u
+#define MDC_SEQ_ENTRY_MRW_ADDR_MASK 0x0000ff00u
+#define MDC_SEQ_ENTRY_MRW_RANKS_SHIFT 24u
+#define MDC_SEQ_ENTRY_MRW_RANKS_MASK 0x03000000u
+#define MDC_SEQ_ENTRY_MRW_SUBCH_SHIFT 26u
+#define MDC_SEQ_ENTRY_MRW_SUBCH_MASK 0x0c000000u
+#define MDC_SEQ_ENTRY_MRW_RCD_SHIFT 28u
+#define MDC_SEQ_ENTRY_MRW_RCD_MASK 0x10000000u
+#define MDC_SEQ_ENTRY_WAIT_OPCODE 2u
+#define MDC_SEQ_ENTRY_WAIT_CYCLES_SHIFT 0u
+#define MDC_SEQ_ENTRY_WAIT_CYCLES_MASK 0x00ffffffu
+#define MDC_SEQ_ENTRY_RESET_OPCODE 3u
+#define MDC_SEQ_ENTRY_RESET_LEVEL_SHIFT 0u
+#define MDC_SEQ_ENTRY_RESET_LEVEL_MASK 0x00000001u
 
 #endif /* MDC_REGS_H */

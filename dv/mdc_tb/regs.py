@@ -58,6 +58,69 @@ class Register:
         return mask
 
 
+@dataclass(frozen=True)
+class Layout:
+    name: str
+    opcode: int
+    fields: tuple
+
+    def field(self, name):
+        for field in self.fields:
+            if field.name == name:
+                return field
+        raise KeyError(f"layout {self.name} has no field {name}")
+
+
+@dataclass(frozen=True)
+class EntryFormat:
+    """Entry formats of a register that holds a command, one layout for each opcode."""
+
+    name: str
+    register: str
+    opcode: Field
+    layouts: tuple
+
+    def layout(self, name):
+        for layout in self.layouts:
+            if layout.name == name:
+                return layout
+        raise KeyError(f"{self.name} has no layout {name}")
+
+    def by_opcode(self, opcode):
+        for layout in self.layouts:
+            if layout.opcode == opcode:
+                return layout
+        return None
+
+    def word(self, opcode):
+        """An entry holding only an opcode, which may be one that no layout uses."""
+        if opcode >> self.opcode.width:
+            raise ValueError(f"{self.name} opcode {opcode} does not fit {self.opcode.width} bits")
+        return opcode << self.opcode.lsb
+
+    def pack(self, layout_name, **fields):
+        """Build an entry from its layout and field values; unnamed fields are 0."""
+        layout = self.layout(layout_name)
+        value = self.word(layout.opcode)
+        for field_name, field_value in fields.items():
+            field = layout.field(field_name)
+            if field_value >> field.width:
+                raise ValueError(f"{self.name}.{layout_name}.{field_name} = {field_value} "
+                                 f"does not fit {field.width} bits")
+            value |= field_value << field.lsb
+        return value
+
+    def opcode_of(self, value):
+        return (value & self.opcode.mask) >> self.opcode.lsb
+
+    def unpack(self, value):
+        """Return the layout of an entry, or None for an unused opcode, and its field values."""
+        layout = self.by_opcode(self.opcode_of(value))
+        if layout is None:
+            return None, {}
+        return layout, {f.name: (value & f.mask) >> f.lsb for f in layout.fields}
+
+
 class RegisterMap:
     def __init__(self, path=REGS_YAML):
         with open(path, encoding="utf-8") as stream:
@@ -74,6 +137,15 @@ class RegisterMap:
                 entry["name"], entry["offset"], bool(entry.get("static", False)), fields
             )
         self.by_offset = {reg.offset: reg for reg in self.registers.values()}
+        self.formats = {}
+        for entry in description.get("formats", []):
+            layouts = tuple(
+                Layout(layout["name"], layout["opcode"],
+                       tuple(Field(f["name"], f["lsb"], f["width"], "rw", 0) for f in layout["fields"]))
+                for layout in entry["layouts"]
+            )
+            opcode = Field("OPCODE", entry["opcode"]["lsb"], entry["opcode"]["width"], "rw", 0)
+            self.formats[entry["name"]] = EntryFormat(entry["name"], entry["register"], opcode, layouts)
 
     def __getitem__(self, name):
         return self.registers[name]
@@ -99,6 +171,10 @@ class RegisterMap:
         reg = self.registers[name]
         return {f.name: (value & f.mask) >> f.lsb for f in reg.fields}
 
+    def entry(self, format_name, layout_name, **fields):
+        """Build a command entry of one of the described entry formats."""
+        return self.formats[format_name].pack(layout_name, **fields)
+
     def get_field(self, name, field_name, value):
         field = self.registers[name].field(field_name)
         return (value & field.mask) >> field.lsb
@@ -106,7 +182,7 @@ class RegisterMap:
     def unmapped_offsets(self, count=9):
         """Offsets inside the APB space that no register claims, two of them unaligned."""
         found = []
-        candidates = [0x0002, 0x0030, 0x00fc, 0x0107, 0x0180, 0x0214, 0x1000, 0x8000, 0xfffc]
+        candidates = [0x0002, 0x0030, 0x00fc, 0x0107, 0x0180, 0x0214, 0x1000, 0x8000, 0xfff4]
         for offset in candidates:
             if offset not in self.by_offset:
                 found.append(offset)

@@ -6,12 +6,14 @@ import cocotb
 from cocotb.triggers import Combine, RisingEdge
 
 from mdc_tb.commands import STATUS_CODE, CommandLog, line_address, rank_traffic
-from mdc_tb.ddr5 import Cmd, InitChecker, acknowledge_cycles, seq_done, seq_mrw, seq_reset, seq_wait
+from mdc_tb.ddr5 import Cmd, InitChecker, acknowledge_cycles, seq_done, seq_illegal, seq_mrw, seq_reset, seq_wait
 from mdc_tb.env import Env, resolve
+from mdc_tb.regs import RegisterMap
 from mdc_tb.traffic import random_bytes
 
 LINE = 64
 RCD = True
+REGMAP = RegisterMap()
 
 # DDR5 RDIMM bring-up, waits scaled down for simulation: reset pulse, RCD control words,
 # then the DRAM mode registers of both ranks and sub-channels
@@ -160,7 +162,7 @@ async def one_rank_list_and_bad_entry(dut):
     await env.apply_reset()
     await env.bring_up(reset=False, skip_init=False)
     log = CommandLog(env)
-    bad = [seq_mrw(0x00, 0x24, ranks=0b01), 5 << 29, seq_mrw(0x02, 0x01), seq_done()]
+    bad = [seq_mrw(0x00, 0x24, ranks=0b01), seq_illegal(5), seq_mrw(0x02, 0x01), seq_done()]
     await load_list(env, bad)
     await start_list(env)
     status = await wait_list_end(env)
@@ -193,9 +195,10 @@ async def one_rank_list_and_bad_entry(dut):
 
 def expected_mode_writes(command, two_ranks=True):
     """MRWs per sub-channel, in rank order, for one MRW_CMD value."""
-    ranks = [r for r in range(2 if two_ranks else 1) if (command >> (24 + r)) & 1]
-    fields = ((command >> 28) & 1, (command >> 8) & 0xFF, command & 0xFF)
-    return {s: [(r,) + fields for r in ranks] for s in range(2) if (command >> (26 + s)) & 1}
+    fields = REGMAP.unpack("MRW_CMD", command)
+    ranks = [r for r in range(2 if two_ranks else 1) if (fields["RANKS"] >> r) & 1]
+    mode_write = (fields["RCD"], fields["ADDR"], fields["DATA"])
+    return {s: [(r,) + mode_write for r in ranks] for s in range(2) if (fields["SUBCH"] >> s) & 1}
 
 
 @cocotb.test()

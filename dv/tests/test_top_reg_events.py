@@ -69,10 +69,18 @@ REFUSED_REGIONS = (
 )
 
 
+def base_words(regmap, index, base):
+    """REGIONn_BASE_LO and REGIONn_BASE_HI for a base given in lines."""
+    low = regmap[f"REGION{index}_BASE_LO"].field("ADDR").width
+    return (regmap.pack(f"REGION{index}_BASE_LO", ADDR=base & ((1 << low) - 1)),
+            regmap.pack(f"REGION{index}_BASE_HI", ADDR=base >> low))
+
+
 async def program_region(env, index, base, size, fields):
     regmap = env.regmap
-    await env.write_reg(f"REGION{index}_BASE_LO", (base << 6) & 0xFFFFFFFF)
-    await env.write_reg(f"REGION{index}_BASE_HI", base >> 26)
+    base_lo, base_hi = base_words(regmap, index, base)
+    await env.write_reg(f"REGION{index}_BASE_LO", base_lo)
+    await env.write_reg(f"REGION{index}_BASE_HI", base_hi)
     await env.write_reg(f"REGION{index}_SIZE", size)
     await env.write_reg(f"REGION{index}_CFG", regmap.pack(f"REGION{index}_CFG", ENABLE=1, **fields))
     await env.poll_field(f"REGION{index}_STATUS", "READY", 1)
@@ -254,7 +262,7 @@ async def cfg_err_follows_refused_check_by_one_cycle(dut):
     irqs = []
     for parity in (0, 1):
         _, base, size, fields = refused
-        await env.write_reg("REGION5_BASE_LO", base << 6)
+        await env.write_reg("REGION5_BASE_LO", base_words(env.regmap, 5, base)[0])
         await env.write_reg("REGION5_SIZE", size)
         await env.write_reg("REGION5_CFG", regmap.pack("REGION5_CFG", ENABLE=1, **fields))
         written = env.now()
@@ -294,7 +302,7 @@ async def later_cfg_write_discards_verdict(dut):
     good = {"TILED": 1, "TILE_W_LOG2": 3, "TILE_H_LOG2": 2, "PITCH": 32}
 
     # Replace a refused setting by a legal one during its check
-    await env.write_reg("REGION4_BASE_LO", base << 6)
+    await env.write_reg("REGION4_BASE_LO", base_words(env.regmap, 4, base)[0])
     await env.write_reg("REGION4_SIZE", size)
     await env.write_reg("REGION4_CFG", regmap.pack("REGION4_CFG", ENABLE=1, **bad))
     await env.write_reg("REGION4_CFG", regmap.pack("REGION4_CFG", ENABLE=1, **good))

@@ -233,6 +233,51 @@ async def expect_refused(env, shadow, name, value, what):
 
 
 @cocotb.test()
+async def identification_after_reset_and_writes(dut):
+    """ID and VERSION read their described values, and writes to them complete without PSLVERR and change nothing."""
+    env = Env(dut, "identification")
+    regmap = env.regmap
+    rng = random.Random(317)
+    await env.apply_reset()
+    names = ("ID", "VERSION")
+    expected = {name: expected_reset(regmap[name]) for name in names}
+    text = expected["ID"].to_bytes(4, "big").decode("ascii", errors="replace")
+    version = regmap.unpack("VERSION", expected["VERSION"])
+    env.log.info("expecting ID %#010x (%s) and version %d.%d", expected["ID"], text, version["MAJOR"],
+                 version["MINOR"])
+
+    # Check the values after reset
+    await check_identification(env, expected, "after reset")
+
+    # Write every strobe pattern while disabled, then while enabled
+    for phase in ("disabled", "enabled"):
+        if phase == "enabled":
+            await env.bring_up(reset=False)
+        env.log.info("writing ID and VERSION with all 16 strobe patterns while %s", phase)
+        for name in names:
+            offset = regmap.offset(name)
+            for strobe in range(16):
+                value = expected[name] ^ WORD if strobe % 2 else rng.getrandbits(32)
+                _, error = await env.apb_access(offset, True, value, strobe)
+                if error:
+                    env.scoreboard.error(f"write of {name} = {value:#010x} with PSTRB {strobe:04b} "
+                                         f"refused with PSLVERR while {phase}")
+        await check_identification(env, expected, f"after writes while {phase}")
+    env.finish()
+
+
+async def check_identification(env, expected, label):
+    """Read each identification register and compare it with the description."""
+    for name, value in expected.items():
+        data, error = await env.apb_access(env.regmap.offset(name), False)
+        if error:
+            env.scoreboard.error(f"{label}: read of {name} refused with PSLVERR")
+        elif data != value:
+            env.scoreboard.error(f"{label}: {name} reads {data:#010x}, expected {value:#010x}")
+    env.log.info("%s: ID and VERSION checked", label)
+
+
+@cocotb.test()
 async def unmapped_and_unaligned_refused(dut):
     """Addresses outside the description and unaligned addresses are refused, read 0 and change nothing."""
     env = Env(dut, "unmapped")
@@ -275,4 +320,36 @@ async def unmapped_and_unaligned_refused(dut):
     if regmap.get_field("CTRL", "ENABLE", ctrl):
         env.scoreboard.error("CTRL.ENABLE was set by a refused write while a region check ran")
     await env.poll_field("STATUS", "DIV_BUSY", 0)
+    env.finish()
+
+
+@cocotb.test()
+async def replay_window_static_while_running(dut):
+    """The register block refuses REPLAY_CFG and REPLAY_CLEAR while enabled, with any strobes, and takes them after."""
+    env = Env(dut, "replay_static")
+    regmap = env.regmap
+    await env.bring_up()
+    shadow = Shadow(regmap)
+    for name in ("REPLAY_CFG", "REPLAY_CLEAR"):
+        shadow.values[name] = await env.read_reg(name)
+
+    # Every strobe pattern is refused and changes nothing while the controller runs
+    for name in ("REPLAY_CFG", "REPLAY_CLEAR"):
+        value = shadow.values[name] ^ regmap[name].writable_mask
+        for strobe in range(16):
+            _, error = await env.apb_access(regmap.offset(name), True, value, strobe)
+            if not error:
+                env.scoreboard.error(f"{name} = {value:#010x} with PSTRB {strobe:04b} accepted while enabled")
+        await check_all(env, shadow, [name], f"after refused writes of {name}")
+        env.log.info("%s refused with all 16 strobe patterns while enabled", name)
+
+    # Stop the controller, then the same writes are taken
+    await env.stop_scheduling()
+    for name in ("REPLAY_CFG", "REPLAY_CLEAR"):
+        value = shadow.values[name] ^ regmap[name].writable_mask
+        _, error = await env.apb_access(regmap.offset(name), True, value)
+        if error:
+            env.scoreboard.error(f"{name} = {value:#010x} refused after the controller stopped")
+        shadow.write(name, value)
+    await check_all(env, shadow, ["REPLAY_CFG", "REPLAY_CLEAR"], "after the controller stopped")
     env.finish()

@@ -236,3 +236,108 @@ async def init_start_acts_on_its_lane(dut):
     await env.read(1, 0x4000, LINE, arid=1)
     await env.drain()
     env.finish()
+
+
+def field_lanes(reg):
+    """Byte lanes that hold a field of the register, bit n for lane n."""
+    return sum(1 << lane for lane in range(4) if any((field.mask >> (8 * lane)) & 0xFF for field in reg.fields))
+
+
+def lane_bits(strobe):
+    return sum(0xFF << (8 * lane) for lane in range(4) if (strobe >> lane) & 1)
+
+
+@cocotb.test()
+async def mrw_cmd_acts_on_its_field_lanes(dut):
+    """MRW_CMD with only its unused lane strobed issues nothing, and acts with any lane that holds a field."""
+    env = Env(dut, "strobe_mrw")
+    regmap = env.regmap
+    reg = regmap["MRW_CMD"]
+    lanes = field_lanes(reg)
+    unused = 0xF & ~lanes
+    env.log.info("MRW_CMD fields sit in lanes %s, unused lanes %s", format(lanes, "04b"), format(unused, "04b"))
+    if not unused:
+        env.scoreboard.error("MRW_CMD has no unused lane to strobe")
+    await env.bring_up()
+    dimm = env.phy.dimm
+
+    async def write_and_check(value, strobe, held):
+        """Write with the given strobes; the fields of unstrobed lanes come from the held value."""
+        seen = [len(sub.mode_writes) for sub in dimm.subch]
+        env.log.info("write MRW_CMD = %#010x with PSTRB %s", value, format(strobe, "04b"))
+        _, error = await env.apb_access(regmap.offset("MRW_CMD"), True, value, strobe)
+        acts = bool(strobe & lanes)
+        merged = ((value & lane_bits(strobe)) | (held & ~lane_bits(strobe))) & reg.writable_mask
+        if error:
+            env.scoreboard.error(f"MRW_CMD = {value:#010x} with PSTRB {strobe:04b} was refused")
+        if acts:
+            await env.poll_field("MRW_STATUS", "BUSY", 0)
+        else:
+            await env.cycles(200)
+            await expect_register(env, "MRW_STATUS", {"BUSY": 0}, f"after PSTRB {strobe:04b}")
+        for subch in range(2):
+            got = [entry[1:] for entry in dimm.subch[subch].mode_writes[seen[subch]:]]
+            got = [(rank, int(rcd), address, data) for rank, rcd, address, data in got]
+            wanted = []
+            if acts and regmap.get_field("MRW_CMD", "SUBCH", merged) >> subch & 1:
+                fields = regmap.unpack("MRW_CMD", merged)
+                wanted = [(rank, fields["RCD"], fields["ADDR"], fields["DATA"]) for rank in range(2)
+                          if fields["RANKS"] >> rank & 1]
+            if got != wanted:
+                env.scoreboard.error(f"PSTRB {strobe:04b}: sub-channel {subch} issued {got}, expected {wanted}")
+        readback = await env.read_reg("MRW_CMD")
+        if readback != merged:
+            env.scoreboard.error(f"MRW_CMD reads {readback:#010x} after PSTRB {strobe:04b}, expected {merged:#010x}")
+        return merged
+
+    # Only the unused lane: the held word names no rank, which would be refused if it acted
+    first = regmap.pack("MRW_CMD", DATA=0x3C, ADDR=0x0D, RANKS=3, SUBCH=3)
+    held = await write_and_check(first | 0x00FF0000, unused, 0)
+
+    # Every field lane, then one field lane at a time over the held word
+    held = await write_and_check(first, lanes, held)
+    second = regmap.pack("MRW_CMD", DATA=0xA5, ADDR=0x2B, RANKS=1, SUBCH=2)
+    for lane in range(4):
+        if lanes >> lane & 1:
+            held = await write_and_check(second, 1 << lane | unused, held)
+    env.log.info("MRW_CMD acted on each field lane and never on its unused lane")
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def region_check_needs_a_field_lane(dut):
+    """A REGION_CFG write with no lane strobed starts no region check; any strobed lane starts one."""
+    env = Env(dut, "strobe_region")
+    regmap = env.regmap
+    await env.apply_reset()
+
+    # Program a region that the check refuses, then clear its interrupt
+    await env.write_reg("REGION2_BASE_LO", 0)
+    await env.write_reg("REGION2_SIZE", 1024)
+    refused = regmap.pack("REGION2_CFG", ENABLE=1, TILED=1, TILE_W_LOG2=3, TILE_H_LOG2=2, PITCH=36)
+    await env.write_reg("REGION2_CFG", refused)
+    await env.poll_field("REGION2_STATUS", "READY", 1)
+    await expect_register(env, "REGION2_STATUS", {"CFG_ERR": 1}, "after a refused setting")
+    await env.write_reg("INT_STATUS", regmap.pack("INT_STATUS", CFG_ERR=1))
+    await expect_register(env, "INT_STATUS", {"CFG_ERR": 0}, "after clearing it")
+
+    # No lane: no check, so neither DIV_BUSY nor CFG_ERR
+    env.log.info("write REGION2_CFG with PSTRB 0000")
+    _, error = await env.apb_access(regmap.offset("REGION2_CFG"), True, refused, 0b0000)
+    if error:
+        env.scoreboard.error("REGION2_CFG with PSTRB 0000 was refused while the controller is disabled")
+    await expect_register(env, "STATUS", {"DIV_BUSY": 0}, "right after PSTRB 0000")
+    await env.cycles(100)
+    await expect_register(env, "INT_STATUS", {"CFG_ERR": 0}, "after PSTRB 0000")
+    await expect_register(env, "REGION2_STATUS", {"READY": 1, "CFG_ERR": 1}, "after PSTRB 0000")
+
+    # Each lane alone checks the region again and refuses it again
+    for lane in range(4):
+        strobe = 1 << lane
+        await write_strobed(env, "REGION2_CFG", refused, strobe)
+        await env.poll_field("INT_STATUS", "CFG_ERR", 1)
+        await env.poll_field("STATUS", "DIV_BUSY", 0)
+        await env.write_reg("INT_STATUS", regmap.pack("INT_STATUS", CFG_ERR=1))
+    env.log.info("REGION2_CFG checked on every single lane and not without one")
+    env.finish()

@@ -28,16 +28,8 @@ module mdc_init_seq
     output logic [IDLE_COUNT_W-1:0] sr_idle
 );
 
-  localparam int OPCODE_LSB = 29;
   localparam logic [15:0] SEQ_WINDOW = ADDR_SEQ0_ENTRY;
   localparam int SEQ_WINDOW_SHIFT = SEQ_IDX_W + 2;
-
-  typedef enum logic [2:0] {
-    OP_DONE  = 3'd0,
-    OP_MRW   = 3'd1,
-    OP_WAIT  = 3'd2,
-    OP_RESET = 3'd3
-  } opcode_e;
 
   typedef enum logic [2:0] {
     SEQ_IDLE,
@@ -46,23 +38,6 @@ module mdc_init_seq
     SEQ_MRW,
     SEQ_NEXT
   } seq_e;
-
-  // Mode-register write, as in a list entry and in MRW_CMD
-  typedef struct packed {
-    logic [2:0] opcode;
-    logic rcd;
-    logic [NUM_SUBCH-1:0] subch;
-    logic [NUM_RANKS-1:0] ranks;
-    logic [7:0] reserved;
-    logic [7:0] addr;
-    logic [7:0] data;
-  } mrw_word_t;
-
-  typedef struct packed {
-    logic [29:0] reserved;
-    logic skip;
-    logic start;
-  } init_ctrl_t;
 
   // Registers
   logic [SEQ_DEPTH-1:0][31:0] list_q;
@@ -73,7 +48,7 @@ module mdc_init_seq
   logic [SEQ_IDX_W-1:0] pointer_q;
   logic [PD_IDLE_W-1:0] pd_idle_q;
   logic [IDLE_COUNT_W-1:0] sr_idle_q;
-  logic [OPCODE_LSB-1:0] mrw_cmd_q;
+  mrw_cmd_layout_t mrw_cmd_q;
   logic mrw_busy_q;
   logic reset_level_q;
 
@@ -83,6 +58,15 @@ module mdc_init_seq
   logic [SEQ_WAIT_W-1:0] wait_q;
   logic [REPLAY_TAU_W-1:0] quiet_q;
   logic settled;
+
+  // Every format holds the opcode in the same bits, so the DONE view reads it for
+  // any entry. Bits that an opcode does not use are ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  seq_entry_done_layout_t done_entry;
+  seq_entry_mrw_layout_t mrw_entry;
+  seq_entry_wait_layout_t wait_entry;
+  seq_entry_reset_layout_t reset_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Mode-register write issuer
   logic issuer_busy_q;
@@ -94,9 +78,9 @@ module mdc_init_seq
   logic [7:0] data_q;
   logic [RANK_W-1:0] rank_now;
   logic issuer_start;
-  // The opcode and the reserved byte of a write are not used.
+  // Reserved bits of the chosen command are not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  mrw_word_t issuer_word;
+  mrw_cmd_layout_t issuer_word;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_SUBCH-1:0] done_in;
 
@@ -108,12 +92,15 @@ module mdc_init_seq
   logic [SEQ_IDX_W-1:0] access_index;
   logic write_access;
   logic write_commit;
-  // Only the control bits of a written word are used.
+  // Reserved bits of a written word are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  init_ctrl_t ctrl_word;
-  init_ctrl_t ctrl_ones;
+  init_ctrl_layout_t ctrl_word;
+  init_ctrl_layout_t ctrl_ones;
+  mrw_cmd_layout_t mrw_word;
+  pd_idle_layout_t pd_idle_word;
+  sr_idle_layout_t sr_idle_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  mrw_word_t mrw_word;
+  logic mrw_strobed;
   logic start_commit;
   logic mrw_commit;
   logic list_start;
@@ -126,22 +113,42 @@ module mdc_init_seq
       && csr.addr[1:0] == '0;
 
   always_comb begin
-    csr.hit   = 1'b1;
+    pd_idle_layout_t pd_idle_read;
+    sr_idle_layout_t sr_idle_read;
+    power_status_layout_t power_read;
+    init_ctrl_layout_t ctrl_read;
+    init_status_layout_t status_read;
+    mrw_status_layout_t mrw_status_read;
+
+    pd_idle_read = '0;
+    pd_idle_read.cycles = pd_idle_q;
+    sr_idle_read = '0;
+    sr_idle_read.cycles = sr_idle_q;
+    power_read = '0;
+    power_read.a_rank0 = rank_state[0][0];
+    power_read.a_rank1 = rank_state[0][1];
+    power_read.b_rank0 = rank_state[1][0];
+    power_read.b_rank1 = rank_state[1][1];
+    ctrl_read = '0;
+    ctrl_read.skip = skip_q;
+    status_read = '0;
+    status_read.busy = busy_q;
+    status_read.done = done_q;
+    status_read.err = err_q;
+    status_read.pointer = pointer_q;
+    mrw_status_read = '0;
+    mrw_status_read.busy = mrw_busy_q;
+
+    csr.hit = 1'b1;
     csr.rdata = '0;
     unique case (csr.addr)
-      ADDR_PD_IDLE: csr.rdata = 32'(pd_idle_q);
-      ADDR_SR_IDLE: csr.rdata = 32'(sr_idle_q);
-      ADDR_POWER_STATUS: begin
-        for (int s = 0; s < NUM_SUBCH; s++) begin
-          for (int r = 0; r < NUM_RANKS; r++) begin
-            csr.rdata[(s*NUM_RANKS+r)*2+:2] = rank_state[s][r];
-          end
-        end
-      end
-      ADDR_INIT_CTRL: csr.rdata = {30'd0, skip_q, 1'b0};
-      ADDR_INIT_STATUS: csr.rdata = {18'd0, pointer_q, 5'd0, err_q, done_q, busy_q};
-      ADDR_MRW_CMD: csr.rdata = 32'(mrw_cmd_q);
-      ADDR_MRW_STATUS: csr.rdata = {31'd0, mrw_busy_q};
+      ADDR_PD_IDLE: csr.rdata = pd_idle_read;
+      ADDR_SR_IDLE: csr.rdata = sr_idle_read;
+      ADDR_POWER_STATUS: csr.rdata = power_read;
+      ADDR_INIT_CTRL: csr.rdata = ctrl_read;
+      ADDR_INIT_STATUS: csr.rdata = status_read;
+      ADDR_MRW_CMD: csr.rdata = mrw_cmd_q;
+      ADDR_MRW_STATUS: csr.rdata = mrw_status_read;
       default: begin
         csr.hit   = setup_seq;
         csr.rdata = list_q[csr.addr[SEQ_WINDOW_SHIFT-1:2]];
@@ -158,6 +165,11 @@ module mdc_init_seq
   assign ctrl_word = csr.wdata;
   assign ctrl_ones = csr.written_ones;
   assign mrw_word = csr.wdata;
+  assign pd_idle_word = csr.wdata;
+  assign sr_idle_word = csr.wdata;
+
+  // Act on MRW_CMD only when a lane that holds its fields is strobed
+  assign mrw_strobed = (csr.strobe & LANES_MRW_CMD) != '0;
 
   always_comb begin
     csr.refuse = 1'b0;
@@ -170,7 +182,7 @@ module mdc_init_seq
           || (running && skip_q && !ctrl_word.skip))) begin
         csr.refuse = 1'b1;
       end
-      if (csr.access_addr == ADDR_MRW_CMD && csr.strobe != '0 && (mrw_busy_q || busy_q
+      if (csr.access_addr == ADDR_MRW_CMD && mrw_strobed && (mrw_busy_q || busy_q
           || !scheduling || mrw_word.ranks == '0 || mrw_word.subch == '0
           || (mrw_word.ranks[1] && !two_ranks))) begin
         csr.refuse = 1'b1;
@@ -179,7 +191,7 @@ module mdc_init_seq
   end
 
   assign start_commit = write_commit && csr.access_addr == ADDR_INIT_CTRL && ctrl_ones.start;
-  assign mrw_commit   = write_commit && csr.access_addr == ADDR_MRW_CMD && csr.strobe != '0;
+  assign mrw_commit   = write_commit && csr.access_addr == ADDR_MRW_CMD && mrw_strobed;
 
   // Apply register writes
   always_ff @(posedge clk) begin
@@ -188,16 +200,22 @@ module mdc_init_seq
       skip_q <= RESET_INIT_CTRL_SKIP;
       pd_idle_q <= RESET_PD_IDLE_CYCLES;
       sr_idle_q <= RESET_SR_IDLE_CYCLES;
-      mrw_cmd_q <= '0;
+      mrw_cmd_q <= RESET_MRW_CMD;
     end else if (write_commit) begin
       if (access_seq) begin
         list_q[access_index] <= csr.wdata;
       end
       unique case (csr.access_addr)
-        ADDR_PD_IDLE: pd_idle_q <= csr.wdata[PD_IDLE_W-1:0];
-        ADDR_SR_IDLE: sr_idle_q <= csr.wdata[IDLE_COUNT_W-1:0];
+        ADDR_PD_IDLE: pd_idle_q <= pd_idle_word.cycles;
+        ADDR_SR_IDLE: sr_idle_q <= sr_idle_word.cycles;
         ADDR_INIT_CTRL: skip_q <= ctrl_word.skip;
-        ADDR_MRW_CMD: mrw_cmd_q <= mrw_word[OPCODE_LSB-1:0];
+        ADDR_MRW_CMD: begin
+          mrw_cmd_q.data  <= mrw_word.data;
+          mrw_cmd_q.addr  <= mrw_word.addr;
+          mrw_cmd_q.ranks <= mrw_word.ranks;
+          mrw_cmd_q.subch <= mrw_word.subch;
+          mrw_cmd_q.rcd   <= mrw_word.rcd;
+        end
         default: ;
       endcase
     end
@@ -217,10 +235,16 @@ module mdc_init_seq
   // A failed replay never acknowledges anything, and nothing reaches the DRAM after it.
   assign settled = replay_failed || (!replay_running && quiet_q >= ack_cycles);
 
+  // Decode the current entry
+  assign done_entry = entry_q;
+  assign mrw_entry = entry_q;
+  assign wait_entry = entry_q;
+  assign reset_entry = entry_q;
+
   // Run the command list, stopping with the schedulers
   // A start that arrives during a freeze is still taken, because the write is not refused.
   assign list_start = seq_q == SEQ_EXEC && !replay_freeze
-      && opcode_e'(entry_q[31:OPCODE_LSB]) == OP_MRW;
+      && done_entry.opcode == OPCODE_SEQ_ENTRY_MRW;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -244,21 +268,21 @@ module mdc_init_seq
           end
         end
         SEQ_EXEC: begin
-          unique case (opcode_e'(entry_q[31:OPCODE_LSB]))
-            OP_DONE: begin
+          unique case (done_entry.opcode)
+            OPCODE_SEQ_ENTRY_DONE: begin
               seq_q  <= SEQ_IDLE;
               busy_q <= 1'b0;
               done_q <= 1'b1;
             end
-            OP_MRW: seq_q <= SEQ_MRW;
-            OP_WAIT: begin
-              seq_q  <= entry_q[SEQ_WAIT_W-1:0] == '0 ? SEQ_NEXT : SEQ_WAIT;
-              wait_q <= entry_q[SEQ_WAIT_W-1:0];
+            OPCODE_SEQ_ENTRY_MRW: seq_q <= SEQ_MRW;
+            OPCODE_SEQ_ENTRY_WAIT: begin
+              seq_q  <= wait_entry.cycles == '0 ? SEQ_NEXT : SEQ_WAIT;
+              wait_q <= wait_entry.cycles;
             end
-            OP_RESET: begin
+            OPCODE_SEQ_ENTRY_RESET: begin
               if (settled) begin
                 seq_q <= SEQ_NEXT;
-                reset_level_q <= entry_q[0];
+                reset_level_q <= reset_entry.level;
               end
             end
             default: begin
@@ -295,9 +319,21 @@ module mdc_init_seq
     end
   end
 
+  // Take the write from the list entry or from MRW_CMD
+  always_comb begin
+    issuer_word = mrw_word;
+    if (list_start) begin
+      issuer_word = '0;
+      issuer_word.rcd = mrw_entry.rcd;
+      issuer_word.subch = mrw_entry.subch;
+      issuer_word.ranks = mrw_entry.ranks;
+      issuer_word.addr = mrw_entry.addr;
+      issuer_word.data = mrw_entry.data;
+    end
+  end
+
   // Issue mode-register writes rank by rank, both sub-channels together
   assign issuer_start = list_start || mrw_commit;
-  assign issuer_word = list_start ? mrw_word_t'(entry_q) : mrw_word;
   assign done_in = {mrw_b.done, mrw_a.done};
 
   always_comb begin

@@ -29,13 +29,7 @@ module mdc_perf
   localparam int PORT_SPAN_SHIFT = 7;
   localparam int PORT_STRIDE_SHIFT = 5;
   localparam logic [2:0] LAT_MAX_SLOT = 3'd6;
-
-  typedef struct packed {
-    logic [28:0] reserved;
-    logic snapshot;
-    logic clear;
-    logic freeze;
-  } perf_ctrl_t;
+  localparam int COUNT_LOW_W = $bits(cycles_lo_layout_t);
 
   logic freeze_q;
   logic count;
@@ -43,8 +37,8 @@ module mdc_perf
   logic snapshot;
   // Only the control bits of a written word are used.
   /* verilator lint_off UNUSEDSIGNAL */
-  perf_ctrl_t ctrl_word;
-  perf_ctrl_t ctrl_ones;
+  perf_ctrl_layout_t ctrl_word;
+  perf_ctrl_layout_t ctrl_ones;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [PERF_W-1:0] cycles_snap;
@@ -209,18 +203,31 @@ module mdc_perf
   end
 
   always_comb begin
-    csr.hit   = 1'b0;
+    perf_ctrl_layout_t ctrl_read;
+    cycles_lo_layout_t low_read;
+    cycles_hi_layout_t high_read;
+    port_lat_max_layout_t max_read;
+
+    ctrl_read = '0;
+    ctrl_read.freeze = freeze_q;
+    low_read.count = selected[COUNT_LOW_W-1:0];
+    high_read = '0;
+    high_read.count = selected[PERF_W-1:COUNT_LOW_W];
+    max_read = '0;
+    max_read.count = max_snap[csr.addr[PORT_SPAN_SHIFT-1:PORT_STRIDE_SHIFT]];
+
+    csr.hit = 1'b0;
     csr.rdata = '0;
     if (csr.addr == ADDR_PERF_CTRL) begin
       csr.hit   = 1'b1;
-      csr.rdata = {31'd0, freeze_q};
+      csr.rdata = ctrl_read;
     end else if (csr.addr == ADDR_CYCLES_LO || csr.addr == ADDR_CYCLES_HI || in_subch
                  || (in_port && port_slot < LAT_MAX_SLOT)) begin
       csr.hit   = 1'b1;
-      csr.rdata = csr.addr[2] ? 32'(selected[PERF_W-1:32]) : selected[31:0];
+      csr.rdata = csr.addr[2] ? high_read : low_read;
     end else if (in_port && port_slot == LAT_MAX_SLOT) begin
       csr.hit   = 1'b1;
-      csr.rdata = 32'(max_snap[csr.addr[PORT_SPAN_SHIFT-1:PORT_STRIDE_SHIFT]]);
+      csr.rdata = max_read;
     end
   end
 

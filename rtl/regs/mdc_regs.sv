@@ -58,89 +58,34 @@ module mdc_regs
     16'h0c00, 16'h0a00, 16'h0800, 16'h0600
   };
 
-  // Register layouts
-  typedef struct packed {
-    logic [28:0] reserved;
-    logic dram_reset_n;
-    logic init_start;
-    logic enable;
-  } ctrl_reg_t;
+  // Interrupt bits in their register positions
+  function automatic int_status_layout_t interrupt_word(input logic [NUM_INTERRUPTS-1:0] events);
+    interrupt_word = '0;
+    interrupt_word.cfg_err = events[INT_CFG_ERR];
+    interrupt_word.corr = events[INT_CORR];
+    interrupt_word.uncorr = events[INT_UNCORR];
+    interrupt_word.poison = events[INT_POISON];
+    interrupt_word.dev_marked = events[INT_DEV_MARKED];
+    interrupt_word.dev_retired = events[INT_DEV_RETIRED];
+    interrupt_word.log_ovf = events[INT_LOG_OVF];
+    interrupt_word.replay_fail = events[INT_REPLAY_FAIL];
+    interrupt_word.dev_candidate = events[INT_DEV_CANDIDATE];
+  endfunction
 
-  typedef struct packed {
-    logic [26:0] reserved;
-    logic stopping;
-    logic idle;
-    logic div_busy;
-    logic running;
-    logic init_complete;
-  } status_reg_t;
-
-  typedef struct packed {
-    logic [31-NUM_INTERRUPTS:0] reserved;
-    logic [NUM_INTERRUPTS-1:0] events;
-  } interrupt_reg_t;
-
-  typedef struct packed {
-    logic [18:0] reserved_high;
-    logic [ROW_BITS_W-1:0] row_bits;
-    logic [6:0] reserved_low;
-    logic two_ranks;
-  } geometry_reg_t;
-
-  typedef struct packed {
-    logic [AGE_W-1:0] age_cap;
-    logic [14:0] reserved;
-    logic auto_precharge;
-  } sched_reg_t;
-
-  typedef struct packed {
-    logic [7:0] reserved_high;
-    logic [BATCH_W-1:0] batch_min;
-    logic reserved_mid;
-    logic [WATERMARK_W-1:0] wr_low;
-    logic reserved_low;
-    logic [WATERMARK_W-1:0] wr_high;
-  } batch_reg_t;
-
-  typedef struct packed {
-    logic [3:0] reserved;
-    logic [BATCH_CYCLES_W-1:0] cycles_max;
-    logic [BATCH_W-1:0] wr_max;
-    logic [BATCH_W-1:0] rd_max;
-  } batch_limit_reg_t;
-
-  typedef struct packed {
-    logic [24:0] reserved;
-    logic [WATERMARK_W-1:0] occ_cap;
-  } admit_reg_t;
-
-  typedef struct packed {logic [NUM_PORTS-1:0][WEIGHT_W-1:0] weight;} port_weight_reg_t;
-
-  typedef struct packed {
-    logic [19:0] reserved_high;
-    logic [REFRESH_COUNT_W-1:0] pullin_max;
-    logic [REFRESH_COUNT_W-1:0] postpone_max;
-    logic [1:0] reserved_low;
-    logic same_bank;
-    logic enable;
-  } refresh_reg_t;
-
-  typedef struct packed {
-    logic [5:0] reserved_high;
-    logic [RAA_W-1:0] block;
-    logic [5:0] reserved_low;
-    logic [RAA_W-1:0] manage;
-  } raa_reg_t;
-
-  typedef struct packed {
-    logic [21:0] reserved;
-    logic [RAA_W-1:0] value;
-  } raa_decrement_reg_t;
-
-  typedef struct packed {
-    logic [15:0] reserved;
-    logic [HAMMER_W-1:0] value;
-  } hammer_reg_t;
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [NUM_INTERRUPTS-1:0] interrupt_events(input int_status_layout_t word);
+    interrupt_events = '0;
+    interrupt_events[INT_CFG_ERR] = word.cfg_err;
+    interrupt_events[INT_CORR] = word.corr;
+    interrupt_events[INT_UNCORR] = word.uncorr;
+    interrupt_events[INT_POISON] = word.poison;
+    interrupt_events[INT_DEV_MARKED] = word.dev_marked;
+    interrupt_events[INT_DEV_RETIRED] = word.dev_retired;
+    interrupt_events[INT_LOG_OVF] = word.log_ovf;
+    interrupt_events[INT_REPLAY_FAIL] = word.replay_fail;
+    interrupt_events[INT_DEV_CANDIDATE] = word.dev_candidate;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Stored fields
   logic ctrl_enable;
@@ -189,6 +134,8 @@ module mdc_regs
   logic sel_raa_decrement;
   logic sel_hammer_window;
   logic sel_hammer_limit;
+  logic sel_version;
+  logic sel_id;
   logic [NUM_WINDOWS-1:0] sel_window;
   logic [NUM_WINDOWS-1:0] window_hit;
   logic [NUM_WINDOWS-1:0][DATA_W-1:0] window_rdata;
@@ -238,17 +185,18 @@ module mdc_regs
 
   // Written word seen through each layout, reserved bits are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  ctrl_reg_t write_ctrl;
-  interrupt_reg_t write_interrupt;
-  geometry_reg_t write_geometry;
-  sched_reg_t write_sched;
-  batch_reg_t write_batch;
-  batch_limit_reg_t write_batch_limit;
-  admit_reg_t write_admit;
-  refresh_reg_t write_refresh;
-  raa_reg_t write_raa;
-  raa_decrement_reg_t write_raa_decrement;
-  hammer_reg_t write_hammer;
+  ctrl_layout_t write_ctrl;
+  geometry_layout_t write_geometry;
+  sched_layout_t write_sched;
+  batch_layout_t write_batch;
+  batch_limit_layout_t write_batch_limit;
+  admit_layout_t write_admit;
+  port_weight_layout_t write_port_weight;
+  refresh_layout_t write_refresh;
+  raa_layout_t write_raa;
+  raa_decrement_layout_t write_raa_decrement;
+  hammer_window_layout_t write_hammer_window;
+  hammer_limit_layout_t write_hammer_limit;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Timing, region and fold register units
@@ -277,6 +225,8 @@ module mdc_regs
     sel_raa_decrement = paddr == ADDR_RAA_DECREMENT;
     sel_hammer_window = paddr == ADDR_HAMMER_WINDOW;
     sel_hammer_limit = paddr == ADDR_HAMMER_LIMIT;
+    sel_version = paddr == ADDR_VERSION;
+    sel_id = paddr == ADDR_ID;
     for (int w = 0; w < NUM_WINDOWS; w++) begin
       sel_window[w] = (paddr >> WINDOW_SHIFT) == (WINDOW_BASE[w] >> WINDOW_SHIFT);
     end
@@ -295,25 +245,25 @@ module mdc_regs
       || sel_raa_decrement || sel_hammer_window || sel_hammer_limit || window_static != '0;
   assign addr_mapped = addr_static || sel_ctrl || sel_status || sel_int_status || sel_int_enable
       || sel_sched || sel_batch || sel_batch_limit || sel_admit || sel_port_weight || sel_map
-      || window_hit != '0;
+      || sel_version || sel_id || window_hit != '0;
 
   // Assemble the addressed word
   always_comb begin
-    ctrl_reg_t ctrl_word;
-    status_reg_t status_word;
-    interrupt_reg_t int_status_word;
-    interrupt_reg_t int_enable_word;
-    geometry_reg_t geometry_word;
-    sched_reg_t sched_word;
-    batch_reg_t batch_word;
-    batch_limit_reg_t batch_limit_word;
-    admit_reg_t admit_word;
-    port_weight_reg_t port_weight_word;
-    refresh_reg_t refresh_word;
-    raa_reg_t raa_word;
-    raa_decrement_reg_t raa_decrement_word;
-    hammer_reg_t hammer_window_word;
-    hammer_reg_t hammer_limit_word;
+    ctrl_layout_t ctrl_word;
+    status_layout_t status_word;
+    int_status_layout_t int_status_word;
+    int_enable_layout_t int_enable_word;
+    geometry_layout_t geometry_word;
+    sched_layout_t sched_word;
+    batch_layout_t batch_word;
+    batch_limit_layout_t batch_limit_word;
+    admit_layout_t admit_word;
+    port_weight_layout_t port_weight_word;
+    refresh_layout_t refresh_word;
+    raa_layout_t raa_word;
+    raa_decrement_layout_t raa_decrement_word;
+    hammer_window_layout_t hammer_window_word;
+    hammer_limit_layout_t hammer_limit_word;
 
     ctrl_word = '0;
     ctrl_word.enable = ctrl_enable;
@@ -325,10 +275,8 @@ module mdc_regs
     status_word.div_busy = div_busy;
     status_word.idle = idle;
     status_word.stopping = stopping;
-    int_status_word = '0;
-    int_status_word.events = int_status;
-    int_enable_word = '0;
-    int_enable_word.events = int_enable;
+    int_status_word = interrupt_word(int_status);
+    int_enable_word = interrupt_word(int_enable);
     geometry_word = '0;
     geometry_word.two_ranks = two_ranks;
     geometry_word.row_bits = row_bits;
@@ -345,7 +293,10 @@ module mdc_regs
     batch_limit_word.cycles_max = batch_cycles_max;
     admit_word = '0;
     admit_word.occ_cap = occ_cap;
-    port_weight_word.weight = port_weight;
+    port_weight_word.w0 = port_weight[0];
+    port_weight_word.w1 = port_weight[1];
+    port_weight_word.w2 = port_weight[2];
+    port_weight_word.w3 = port_weight[3];
     refresh_word = '0;
     refresh_word.enable = refresh_enable;
     refresh_word.same_bank = refresh_same_bank;
@@ -357,9 +308,9 @@ module mdc_regs
     raa_decrement_word = '0;
     raa_decrement_word.value = raa_decrement;
     hammer_window_word = '0;
-    hammer_window_word.value = hammer_sub_cycles;
+    hammer_window_word.sub_cycles = hammer_sub_cycles;
     hammer_limit_word = '0;
-    hammer_limit_word.value = hammer_limit;
+    hammer_limit_word.acts = hammer_limit;
 
     read_word = '0;
     if (sel_ctrl) read_word |= ctrl_word;
@@ -379,6 +330,8 @@ module mdc_regs
     if (sel_hammer_limit) read_word |= hammer_limit_word;
     if (sel_timing) read_word |= timing_rdata;
     if (sel_map) read_word |= map_rdata;
+    if (sel_version) read_word |= RESET_VERSION;
+    if (sel_id) read_word |= RESET_ID;
     for (int w = 0; w < NUM_WINDOWS; w++) begin
       if (window_hit[w]) read_word |= window_rdata[w];
     end
@@ -452,16 +405,17 @@ module mdc_regs
   assign written_ones = pwdata & byte_mask;
   assign write_word = written_ones | (held_word & ~byte_mask);
   assign write_ctrl = write_word;
-  assign write_interrupt = write_word;
   assign write_geometry = write_word;
   assign write_sched = write_word;
   assign write_batch = write_word;
   assign write_batch_limit = write_word;
   assign write_admit = write_word;
+  assign write_port_weight = write_word;
   assign write_refresh = write_word;
   assign write_raa = write_word;
   assign write_raa_decrement = write_word;
-  assign write_hammer = write_word;
+  assign write_hammer_window = write_word;
+  assign write_hammer_limit = write_word;
   assign write_commit = access && pwrite && !pslverr;
 
   // Carry the access phase to the addressed window
@@ -512,7 +466,7 @@ module mdc_regs
         ctrl_dram_reset_n <= write_ctrl.dram_reset_n;
       end
       if (write_commit && selected.int_enable) begin
-        int_enable <= write_interrupt.events;
+        int_enable <= interrupt_events(write_word);
       end
       if (write_commit && selected.geometry) begin
         two_ranks <= write_geometry.two_ranks;
@@ -536,7 +490,10 @@ module mdc_regs
         occ_cap <= write_admit.occ_cap;
       end
       if (write_commit && selected.port_weight) begin
-        port_weight <= write_word;
+        port_weight[0] <= write_port_weight.w0;
+        port_weight[1] <= write_port_weight.w1;
+        port_weight[2] <= write_port_weight.w2;
+        port_weight[3] <= write_port_weight.w3;
       end
       if (write_commit && selected.refresh) begin
         refresh_enable <= write_refresh.enable;
@@ -552,16 +509,16 @@ module mdc_regs
         raa_decrement <= write_raa_decrement.value;
       end
       if (write_commit && selected.hammer_window) begin
-        hammer_sub_cycles <= write_hammer.value;
+        hammer_sub_cycles <= write_hammer_window.sub_cycles;
       end
       if (write_commit && selected.hammer_limit) begin
-        hammer_limit <= write_hammer.value;
+        hammer_limit <= write_hammer_limit.acts;
       end
 
       // Clear on write one, but let a new event win
       begin
         logic [NUM_INTERRUPTS-1:0] clear;
-        clear = (write_commit && selected.int_status) ? NUM_INTERRUPTS'(written_ones) : '0;
+        clear = (write_commit && selected.int_status) ? interrupt_events(written_ones) : '0;
         int_status <= (int_status & ~clear) | int_set;
       end
     end
@@ -593,6 +550,7 @@ module mdc_regs
       .rdata     (map_rdata),
       .write     (map_write),
       .wdata     (write_word),
+      .strobe    (pstrb),
       .two_ranks (two_ranks),
       .row_bits  (row_bits),
       .map_cfg   (map_cfg),

@@ -14,6 +14,7 @@ module mdc_regs_map_file
     output logic [31:0] rdata,
     input  logic        write,
     input  logic [31:0] wdata,
+    input  logic [ 3:0] strobe,
 
     // Geometry from the main block
     input logic two_ranks,
@@ -194,10 +195,10 @@ module mdc_regs_map_file
     end
   end
 
-  // Check a region when its mode is written
+  // Check a region when a lane of its mode is written
   always_comb begin
     for (int r = 0; r < NUM_REGIONS; r++) begin
-      check_request[r] = write && selected.region_cfg[r];
+      check_request[r] = write && selected.region_cfg[r] && (strobe & LANES_REGION0_CFG) != '0;
       region_base[r]   = {region_base_high[r], region_base_low[r]};
     end
   end

@@ -26,15 +26,11 @@ module mdc_err_mgr
   localparam int COUNT_UNCORR = 1;
   localparam int COUNT_RETRY_GOOD = 2;
   localparam int COUNT_SCRUB_CORRECTED = 3;
-  localparam int DEVICES_PER_WORD = 4;
-  localparam int COUNT_WORDS = 3;
-  localparam int ERRCNT_STRIDE = 16;
-  localparam int DEVSTATE_STRIDE = 4;
-  localparam int DEVCOUNT_STRIDE = 16;
-  localparam int LOG_OVERFLOW_BIT = 8;
-  localparam int LOG_POP_BIT = 16;
-  // Lanes 0 and 1 hold every RETIRE field
-  localparam logic [3:0] RETIRE_LANES = 4'b0011;
+  localparam int ERRCNT_STRIDE = int'(ADDR_ERRCNT1_CORRECTED) - int'(ADDR_ERRCNT0_CORRECTED);
+  localparam int COUNTER_STRIDE = int'(ADDR_ERRCNT0_UNCORR) - int'(ADDR_ERRCNT0_CORRECTED);
+  localparam int DEVSTATE_STRIDE = int'(ADDR_DEVSTATE1) - int'(ADDR_DEVSTATE0);
+  localparam int DEVCOUNT_STRIDE = int'(ADDR_DEVCOUNT1_D0) - int'(ADDR_DEVCOUNT0_D0);
+  localparam int ADDR_LOW_W = 26;
 
   // Lines from both sub-channels
   logic [NUM_SUBCH-1:0] in_adm_valid;
@@ -106,6 +102,15 @@ module mdc_err_mgr
   logic overflow_clear;
   logic read_hit;
   logic [31:0] read_word;
+
+  // Written words seen through their layouts, reserved bits are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  err_ctrl_layout_t write_err_ctrl;
+  scrub_ctrl_layout_t write_scrub_ctrl;
+  scrub_rows_layout_t write_scrub_rows;
+  retire_layout_t write_retire;
+  log_status_layout_t log_status_ones;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Gather both sub-channels
   assign in_adm_valid = {err_b.adm_valid, err_a.adm_valid};
@@ -297,18 +302,24 @@ module mdc_err_mgr
 
   // Decode register writes
   assign write_commit = csr.commit && csr.write;
-  assign write_retire_device = csr.wdata[3:0];
-  assign write_retire_slot = {csr.wdata[12], csr.wdata[8]};
+  assign write_err_ctrl = csr.wdata;
+  assign write_scrub_ctrl = csr.wdata;
+  assign write_scrub_rows = csr.wdata;
+  assign write_retire = csr.wdata;
+  assign log_status_ones = csr.written_ones;
+
+  // Retire only when a lane that holds a RETIRE field is strobed
+  assign write_retire_device = write_retire.device;
+  assign write_retire_slot = {write_retire.subch, write_retire.rank};
   assign retire_refused = write_retire_device >= DEVICE_IDX_W'(NUM_DEVICES)
       || slot_retired[write_retire_slot];
-  assign retire_strobed = (csr.strobe & RETIRE_LANES) != '0;
+  assign retire_strobed = (csr.strobe & LANES_RETIRE) != '0;
   assign csr.refuse = csr.access && csr.write && csr.access_addr == ADDR_RETIRE && retire_strobed
       && retire_refused;
   assign retire_write = write_commit && csr.access_addr == ADDR_RETIRE && retire_strobed;
-  assign log_pop = write_commit && csr.access_addr == ADDR_LOG_STATUS
-      && csr.written_ones[LOG_POP_BIT];
+  assign log_pop = write_commit && csr.access_addr == ADDR_LOG_STATUS && log_status_ones.pop;
   assign overflow_clear = write_commit && csr.access_addr == ADDR_LOG_STATUS
-      && csr.written_ones[LOG_OVERFLOW_BIT];
+      && log_status_ones.overflow;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -323,20 +334,20 @@ module mdc_err_mgr
       overflow_q <= 1'b0;
     end else begin
       if (write_commit && csr.access_addr == ADDR_ERR_CTRL) begin
-        mark_count_q  <= csr.wdata[7:0];
-        auto_retire_q <= csr.wdata[8];
+        mark_count_q  <= write_err_ctrl.mark_count;
+        auto_retire_q <= write_err_ctrl.auto_retire;
       end
       if (write_commit && csr.access_addr == ADDR_SCRUB_CTRL) begin
-        scrub_interval_q <= csr.wdata[15:0];
-        scrub_promote_q  <= csr.wdata[31:16];
+        scrub_interval_q <= write_scrub_ctrl.interval;
+        scrub_promote_q  <= write_scrub_ctrl.promote;
       end
       if (write_commit && csr.access_addr == ADDR_SCRUB_ROWS) begin
-        scrub_rows_q <= csr.wdata[ROW_W-1:0];
+        scrub_rows_q <= write_scrub_rows.last;
       end
       if (retire_write) begin
-        retire_device_q <= csr.wdata[3:0];
-        retire_rank_q   <= csr.wdata[8];
-        retire_subch_q  <= csr.wdata[12];
+        retire_device_q <= write_retire.device;
+        retire_rank_q   <= write_retire.rank;
+        retire_subch_q  <= write_retire.subch;
       end
 
       // Clear on write one, but let a new drop win
@@ -351,76 +362,125 @@ module mdc_err_mgr
 
   // Return the word at the setup address
   always_comb begin
-    read_hit  = 1'b1;
+    err_ctrl_layout_t err_ctrl_read;
+    scrub_ctrl_layout_t scrub_ctrl_read;
+    scrub_rows_layout_t scrub_rows_read;
+    retire_layout_t retire_read;
+    log_status_layout_t log_status_read;
+    log_info_layout_t log_info_read;
+    log_loc_layout_t log_loc_read;
+    log_syndrome_layout_t log_syndrome_read;
+    log_addr_lo_layout_t log_addr_lo_read;
+    log_addr_hi_layout_t log_addr_hi_read;
+    scrub_walks_layout_t scrub_walks_read;
+    devstate0_layout_t devstate_read;
+    devcount_d0_layout_t devcount_low_read;
+    devcount_d4_layout_t devcount_mid_read;
+    devcount_d8_layout_t devcount_high_read;
+
+    // Settings
+    err_ctrl_read = '0;
+    err_ctrl_read.mark_count = mark_count_q;
+    err_ctrl_read.auto_retire = auto_retire_q;
+    scrub_ctrl_read = '0;
+    scrub_ctrl_read.interval = scrub_interval_q;
+    scrub_ctrl_read.promote = scrub_promote_q;
+    scrub_rows_read = '0;
+    scrub_rows_read.last = scrub_rows_q;
+    retire_read = '0;
+    retire_read.device = retire_device_q;
+    retire_read.rank = retire_rank_q;
+    retire_read.subch = retire_subch_q;
+
+    // Head of the log
+    log_status_read = '0;
+    log_status_read.count = log_count;
+    log_status_read.overflow = overflow_q;
+    log_info_read = '0;
+    log_info_read.valid = log_head_valid;
+    log_info_read.source = log_head.source;
+    log_info_read.verdict = log_head.verdict;
+    log_info_read.retried = log_head.retried;
+    log_info_read.localized = log_head.localized;
+    log_info_read.addr_valid = log_head.addr_valid;
+    log_info_read.subch = log_head.loc.subch;
+    log_info_read.rank = log_head.loc.rank;
+    log_info_read.device = log_head.device;
+    log_info_read.codeword = log_head.codeword;
+    log_loc_read = '0;
+    log_loc_read.col = log_head.loc.col;
+    log_loc_read.bank = log_head.loc.bank;
+    log_loc_read.bg = log_head.loc.bg;
+    log_loc_read.row = log_head.loc.row;
+    log_syndrome_read = '0;
+    log_syndrome_read.s1 = log_head.syndrome[SYMBOL_W-1:0];
+    log_syndrome_read.s2 = log_head.syndrome[SYNDROME_W-1:SYMBOL_W];
+    log_addr_lo_read = '0;
+    log_addr_lo_read.addr = log_head.line_addr[ADDR_LOW_W-1:0];
+    log_addr_hi_read = '0;
+    log_addr_hi_read.addr = log_head.line_addr[LINE_ADDR_W-1:ADDR_LOW_W];
+    scrub_walks_read.a = walks_q[0];
+    scrub_walks_read.b = walks_q[1];
+
+    read_hit = 1'b1;
     read_word = '0;
     case (csr.addr)
-      ADDR_ERR_CTRL: begin
-        read_word[7:0] = mark_count_q;
-        read_word[8]   = auto_retire_q;
-      end
-      ADDR_SCRUB_CTRL:   read_word = {scrub_promote_q, scrub_interval_q};
-      ADDR_SCRUB_ROWS:   read_word[ROW_W-1:0] = scrub_rows_q;
-      ADDR_RETIRE: begin
-        read_word[3:0] = retire_device_q;
-        read_word[8]   = retire_rank_q;
-        read_word[12]  = retire_subch_q;
-      end
-      ADDR_LOG_STATUS: begin
-        read_word[LOG_PTR_W:0] = log_count;
-        read_word[LOG_OVERFLOW_BIT] = overflow_q;
-      end
-      ADDR_LOG_INFO: begin
-        read_word[0] = log_head_valid;
-        read_word[2:1] = log_head.source;
-        read_word[5:4] = log_head.verdict;
-        read_word[6] = log_head.retried;
-        read_word[7] = log_head.localized;
-        read_word[8] = log_head.addr_valid;
-        read_word[12] = log_head.loc.subch;
-        read_word[13] = log_head.loc.rank;
-        read_word[19:16] = log_head.device;
-        read_word[22:20] = log_head.codeword;
-      end
-      ADDR_LOG_LOC: begin
-        read_word[6:0]   = log_head.loc.col;
-        read_word[9:8]   = log_head.loc.bank;
-        read_word[12:10] = log_head.loc.bg;
-        read_word[31:14] = log_head.loc.row;
-      end
-      ADDR_LOG_SYNDROME: read_word[SYNDROME_W-1:0] = log_head.syndrome;
-      ADDR_LOG_ADDR_LO:  read_word[31:6] = log_head.line_addr[25:0];
-      ADDR_LOG_ADDR_HI:  read_word[7:0] = log_head.line_addr[LINE_ADDR_W-1:26];
-      ADDR_SCRUB_WALKS:  read_word = {walks_q[1], walks_q[0]};
+      ADDR_ERR_CTRL:     read_word = err_ctrl_read;
+      ADDR_SCRUB_CTRL:   read_word = scrub_ctrl_read;
+      ADDR_SCRUB_ROWS:   read_word = scrub_rows_read;
+      ADDR_RETIRE:       read_word = retire_read;
+      ADDR_LOG_STATUS:   read_word = log_status_read;
+      ADDR_LOG_INFO:     read_word = log_info_read;
+      ADDR_LOG_LOC:      read_word = log_loc_read;
+      ADDR_LOG_SYNDROME: read_word = log_syndrome_read;
+      ADDR_LOG_ADDR_LO:  read_word = log_addr_lo_read;
+      ADDR_LOG_ADDR_HI:  read_word = log_addr_hi_read;
+      ADDR_SCRUB_WALKS:  read_word = scrub_walks_read;
       default: begin
         read_hit = 1'b0;
         for (int subch = 0; subch < NUM_SUBCH; subch++) begin
           for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
-            if (csr.addr == ADDR_ERRCNT0_CORRECTED + 16'(ERRCNT_STRIDE * subch + 4 * counter)) begin
+            if (csr.addr == ADDR_ERRCNT0_CORRECTED + 16'(ERRCNT_STRIDE * subch + COUNTER_STRIDE * counter)) begin
               read_hit  = 1'b1;
               read_word = counter_q[subch][counter];
             end
           end
         end
+
+        // Device state and fault counts of each slot
         for (int slot = 0; slot < NUM_ERR_SLOTS; slot++) begin
+          devstate_read = '0;
+          devstate_read.marked = slot_marked[slot];
+          devstate_read.retired = slot_retired[slot];
+          devstate_read.device = slot_device[slot];
+          devstate_read.candidate = slot_candidate[slot];
+          devstate_read.candidate_device = slot_candidate_device[slot];
+          devcount_low_read.dev0 = fault_count[slot][0];
+          devcount_low_read.dev1 = fault_count[slot][1];
+          devcount_low_read.dev2 = fault_count[slot][2];
+          devcount_low_read.dev3 = fault_count[slot][3];
+          devcount_mid_read.dev4 = fault_count[slot][4];
+          devcount_mid_read.dev5 = fault_count[slot][5];
+          devcount_mid_read.dev6 = fault_count[slot][6];
+          devcount_mid_read.dev7 = fault_count[slot][7];
+          devcount_high_read = '0;
+          devcount_high_read.dev8 = fault_count[slot][8];
+          devcount_high_read.dev9 = fault_count[slot][9];
           if (csr.addr == ADDR_DEVSTATE0 + 16'(DEVSTATE_STRIDE * slot)) begin
-            read_hit = 1'b1;
-            read_word[0] = slot_marked[slot];
-            read_word[1] = slot_retired[slot];
-            read_word[7:4] = slot_device[slot];
-            read_word[8] = slot_candidate[slot];
-            read_word[15:12] = slot_candidate_device[slot];
+            read_hit  = 1'b1;
+            read_word = devstate_read;
           end
-          for (int word = 0; word < COUNT_WORDS; word++) begin
-            if (csr.addr == ADDR_DEVCOUNT0_D0 + 16'(DEVCOUNT_STRIDE * slot + 4 * word)) begin
-              read_hit = 1'b1;
-              for (int lane = 0; lane < DEVICES_PER_WORD; lane++) begin
-                int d;
-                d = DEVICES_PER_WORD * word + lane;
-                if (d < NUM_DEVICES) begin
-                  read_word[FAULT_COUNT_W*lane+:FAULT_COUNT_W] = fault_count[slot][d];
-                end
-              end
-            end
+          if (csr.addr == ADDR_DEVCOUNT0_D0 + 16'(DEVCOUNT_STRIDE * slot)) begin
+            read_hit  = 1'b1;
+            read_word = devcount_low_read;
+          end
+          if (csr.addr == ADDR_DEVCOUNT0_D4 + 16'(DEVCOUNT_STRIDE * slot)) begin
+            read_hit  = 1'b1;
+            read_word = devcount_mid_read;
+          end
+          if (csr.addr == ADDR_DEVCOUNT0_D8 + 16'(DEVCOUNT_STRIDE * slot)) begin
+            read_hit  = 1'b1;
+            read_word = devcount_high_read;
           end
         end
       end

@@ -226,11 +226,9 @@ module mdc_replay
     endcase
   end
 
-  // Refuse static writes while the controller runs
-  // The register block also refuses them while it stops, from hit_static.
+  // Mark the static registers, which the register block refuses while the controller runs
   assign csr.hit_static = csr.addr == ADDR_REPLAY_CFG || csr.addr == ADDR_REPLAY_CLEAR;
-  assign csr.refuse = csr.access && csr.write && csr.enabled
-      && (csr.access_addr == ADDR_REPLAY_CFG || csr.access_addr == ADDR_REPLAY_CLEAR);
+  assign csr.refuse = 1'b0;
 
   assign write_cfg = csr.wdata;
   assign write_clear = csr.wdata;

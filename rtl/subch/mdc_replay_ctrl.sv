@@ -90,6 +90,8 @@ module mdc_replay_ctrl
   logic [NUM_PHASES-1:0][REPLAY_HISTORY_W-1:0] depth_of_phase_q;
 
   // ALERT sampling
+  logic [NUM_PHASES-1:0] alert_n_q;
+  logic armed_q;
   logic alert_prev_q;
   logic [NUM_PHASES-1:0] alert_edge;
   logic alert_any;
@@ -150,7 +152,7 @@ module mdc_replay_ctrl
   // Derive the replay constants from the static registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      latency_q <= LATENCY_W'(1);
+      latency_q <= LATENCY_W'(1) + LATENCY_W'(NUM_PHASES);
       ack_age_q <= TAU_W'(MAX_ACK_AGE);
       gap_q <= '0;
       limit_less_one_q <= '0;
@@ -160,12 +162,14 @@ module mdc_replay_ctrl
       logic [TCK_W-1:0] gap_cycles;
       logic [TCK_W-1:0] write_cycles;
       logic [TAU_W-1:0] alert_cycles;
+      // Count the ALERT input register as four more clocks of ALERT latency,
+      // because every window below is placed from the cycle the edge is seen.
       if (latency == '0) begin
-        latency_q <= LATENCY_W'(1);
+        latency_q <= LATENCY_W'(1) + LATENCY_W'(NUM_PHASES);
       end else if (latency > LATENCY_W'(MAX_LATENCY)) begin
-        latency_q <= LATENCY_W'(MAX_LATENCY);
+        latency_q <= LATENCY_W'(MAX_LATENCY) + LATENCY_W'(NUM_PHASES);
       end else begin
-        latency_q <= latency;
+        latency_q <= latency + LATENCY_W'(NUM_PHASES);
       end
       alert_cycles = TAU_W'((latency_q + LATENCY_W'(3)) >> 2) + TAU_W'(2);
       write_cycles = wl_tck >> 2;
@@ -201,14 +205,34 @@ module mdc_replay_ctrl
     alert_phase = '0;
     for (int phase = 0; phase < NUM_PHASES; phase++) begin
       logic high_before;
-      high_before = (phase == 0) ? alert_prev_q : alert_n[phase-1];
-      alert_edge[phase] = !alert_n[phase] && high_before;
+      high_before = (phase == 0) ? alert_prev_q : alert_n_q[phase-1];
+      alert_edge[phase] = !alert_n_q[phase] && high_before;
     end
     for (int phase = NUM_PHASES - 1; phase >= 0; phase--) begin
-      if (alert_edge[phase]) begin
+      if (alert_edge[phase] && armed_q) begin
         alert_any   = 1'b1;
         alert_phase = PHASE_W'(phase);
       end
+    end
+  end
+
+  // Register ALERT at the block boundary
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alert_n_q <= '1;
+    end else begin
+      alert_n_q <= alert_n;
+    end
+  end
+
+  // Arm ALERT with the first command shown after reset
+  // No command can be at fault before then, and a clear word would break the
+  // rule that the DFI stays idle until the block runs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else if ((|out_col_valid) || (|out_row_valid)) begin
+      armed_q <= 1'b1;
     end
   end
 
@@ -219,7 +243,7 @@ module mdc_replay_ctrl
       alert_phase_q <= '0;
       lag_base_q <= '0;
     end else begin
-      alert_prev_q <= alert_n[NUM_PHASES-1];
+      alert_prev_q <= alert_n_q[NUM_PHASES-1];
       alert_q <= alert_any;
       alert_phase_q <= alert_phase;
       lag_base_q <= {stream_q, PHASE_W'(0)} - TCK_STREAM_W'(latency_q);

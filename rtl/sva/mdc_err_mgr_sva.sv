@@ -189,8 +189,8 @@ endmodule
 bind mdc_dfi_subch mdc_err_mgr_sva u_err_mgr_sva (
     .clk                (clk),
     .rst_n              (rst_n),
-    .dec_in_valid       (captured_valid_q),
-    .dec_in_burst       (captured_burst_q),
+    .dec_in_valid       (capture_done),
+    .dec_in_burst       (captured_burst),
     .dec_in_erase_valid (erase_valid[decode_rank]),
     .dec_in_erase_device(erase_device[decode_rank]),
     .dec_valid          (read_tag_pop),

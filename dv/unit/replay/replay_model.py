@@ -64,6 +64,9 @@ class Expected:
     rollback: object = None
 
 
+ALERT_INPUT_CYCLES = 1
+
+
 def latency_of(value):
     return min(max(value, 1), MAX_LATENCY)
 
@@ -83,7 +86,10 @@ class ReplayModel:
         self.latency = latency_of(latency)
         self.limit = max(limit, 1)
         self.gap = gap_of(cl, cwl)
-        self.ack_age = ack_age_of(self.latency, cwl)
+        # The block registers ALERT at its input, so it sees each edge one cycle late, and
+        # the bad phase and the acknowledgement age count four more clocks from that cycle
+        self.seen_latency = self.latency + ALERT_INPUT_CYCLES * PHASES
+        self.ack_age = ack_age_of(self.seen_latency, cwl)
         self.clear_addr = clear_addr
         self.clear_data = clear_data
         self.pending = {}
@@ -141,7 +147,7 @@ class ReplayModel:
         alert_cycle, alert_phase = edge
         # A failed replay runs its window hidden, so the freeze and the rollback stay
         failing = self.consecutive + 1 >= self.limit
-        bad = PHASES * alert_cycle + alert_phase - self.latency
+        bad = PHASES * alert_cycle + alert_phase - self.seen_latency
         bad_cycle = bad // PHASES
         first = alert_cycle + 2 + self.gap
         shift = first - bad_cycle

@@ -37,6 +37,7 @@ module tb_replay
     // Register window
     input logic [15:0] csr_addr,
     output logic csr_hit,
+    output logic csr_hit_static,
     output logic [31:0] csr_rdata,
     input logic csr_access,
     input logic csr_write,
@@ -91,6 +92,7 @@ module tb_replay
   assign csr.commit = csr_commit;
   assign csr.enabled = csr_enabled;
   assign csr_hit = csr.hit;
+  assign csr_hit_static = csr.hit_static;
   assign csr_rdata = csr.rdata;
   assign csr_refuse = csr.refuse;
 

@@ -6,6 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from mdc_tb.regs import RegisterMap
 from replay_model import (ACT, CMD_FIELDS, MRW, PHASES, PRE, RD, REFAB, TAG_FIELDS, WR, Command,
                           ReplayModel, pack, unpack)
 
@@ -15,11 +16,14 @@ CMD_W = 57
 TAG_W = 21
 QDEPTH = 64
 
-ADDR_REPLAY_CFG = 0x0600
-ADDR_REPLAY_CLEAR = 0x0604
-ADDR_REPLAY_STATUS = 0x0608
-ADDR_REPLAY_ALERTS = 0x060C
-ADDR_REPLAY_COMMANDS = 0x0610
+REGMAP = RegisterMap()
+ADDR_REPLAY_CFG = REGMAP.offset("REPLAY_CFG")
+ADDR_REPLAY_CLEAR = REGMAP.offset("REPLAY_CLEAR")
+ADDR_REPLAY_STATUS = REGMAP.offset("REPLAY_STATUS")
+ADDR_REPLAY_ALERTS = REGMAP.offset("REPLAY_ALERTS")
+ADDR_REPLAY_COMMANDS = REGMAP.offset("REPLAY_COMMANDS")
+# First word past the window's registers
+ADDR_UNMAPPED = ADDR_REPLAY_COMMANDS + 4
 
 
 class Scheduler:
@@ -31,6 +35,7 @@ class Scheduler:
         self.row_rate = row_rate
         self.write_share = write_share
         self.seq = [0, 0]
+        self.wrote = [False, False]
         self.free_qidx = [list(range(QDEPTH)) for _ in range(SUBCH)]
         self.issued = [[] for _ in range(SUBCH)]
         self.running = True
@@ -41,8 +46,11 @@ class Scheduler:
         if not self.running:
             return step
         for subch in range(SUBCH):
+            # Space writes two cycles apart, as the burst on the data bus does in the block
+            wrote, self.wrote[subch] = self.wrote[subch], False
             if self.rng.random() < self.col_rate:
-                write = self.rng.random() < self.write_share and self.free_qidx[subch]
+                write = self.rng.random() < self.write_share and self.free_qidx[subch] and not wrote
+                self.wrote[subch] = bool(write)
                 seq = self.seq[subch]
                 self.seq[subch] += 1
                 if write:
@@ -203,13 +211,14 @@ class Bench:
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
-        await self.csr_write(ADDR_REPLAY_CFG, self.latency | (self.limit << 8))
-        await self.csr_write(ADDR_REPLAY_CLEAR, self.clear_addr | (self.clear_data << 8))
+        await self.csr_write(ADDR_REPLAY_CFG, REGMAP.pack("REPLAY_CFG", ALERT_LATENCY=self.latency, ALERT_LIMIT=self.limit))
+        await self.csr_write(ADDR_REPLAY_CLEAR, REGMAP.pack("REPLAY_CLEAR", ADDR=self.clear_addr, DATA=self.clear_data))
         dut.csr_enabled.value = 1
         # Let the derived constants settle before the first command
         for _ in range(4):
             await FallingEdge(dut.clk)
         self.model.alert_prev = 1
+        self.alert_registered = 0xF
 
     def drive(self, step, frozen):
         dut = self.dut
@@ -371,7 +380,8 @@ class Bench:
             self.rcd.see(self.cycle, shown)
             alert = self.rcd.alert_n(self.cycle)
             dut.dfi_alert_n.value = alert
-            self.model.sample_alert(self.cycle, alert)
+            self.model.sample_alert(self.cycle, self.alert_registered)
+            self.alert_registered = alert
 
     def finish(self, expect_failed=False):
         for subch in range(SUBCH):
@@ -514,20 +524,42 @@ async def test_failed_replay(dut):
             bench.error("replay_failed is low")
         bench.finish(expect_failed=True)
         hit, status = await bench.csr_read(ADDR_REPLAY_STATUS)
-        assert hit and status & 1, f"REPLAY_STATUS {status:#x} does not show the failure"
+        assert hit and REGMAP.get_field("REPLAY_STATUS", "FAILED", status), f"REPLAY_STATUS {status:#x} does not show the failure"
+
+
+async def static_flag(bench, addr):
+    dut = bench.dut
+    await FallingEdge(dut.clk)
+    dut.csr_addr.value = addr
+    await Timer(1, unit="ps")
+    return int(dut.csr_hit_static.value)
 
 
 @cocotb.test()
 async def test_registers(dut):
-    """Static registers refuse writes while enabled; status and counters follow the ALERTs."""
+    """The window flags its static registers and never refuses; status and counters follow the ALERTs."""
     start_clock(dut)
     bench = Bench(dut, seed=3, latency=9, limit=7)
     await bench.start()
     hit, value = await bench.csr_read(ADDR_REPLAY_CFG)
-    assert hit and value == 9 | (7 << 8), f"REPLAY_CFG reads {value:#x}"
-    refused = await bench.csr_write(ADDR_REPLAY_CFG, 0x0320)
-    assert refused, "write to REPLAY_CFG while enabled was not refused"
-    hit, value = await bench.csr_read(0x0614)
+    assert hit and value == REGMAP.pack("REPLAY_CFG", ALERT_LATENCY=9, ALERT_LIMIT=7), f"REPLAY_CFG reads {value:#x}"
+
+    # The register block refuses static writes, so the window only flags them
+    for addr in (ADDR_REPLAY_CFG, ADDR_REPLAY_CLEAR, ADDR_REPLAY_STATUS, ADDR_REPLAY_ALERTS,
+                 ADDR_REPLAY_COMMANDS):
+        flag = await static_flag(bench, addr)
+        wanted = int(addr in (ADDR_REPLAY_CFG, ADDR_REPLAY_CLEAR))
+        assert flag == wanted, f"hit_static {flag} at {addr:#06x}, expected {wanted}"
+    dut._log.info("hit_static set for REPLAY_CFG and REPLAY_CLEAR only")
+    written = REGMAP.pack("REPLAY_CFG", ALERT_LATENCY=0x20, ALERT_LIMIT=3)
+    refused = await bench.csr_write(ADDR_REPLAY_CFG, written)
+    assert not refused, "the window refused a REPLAY_CFG write itself"
+    hit, value = await bench.csr_read(ADDR_REPLAY_CFG)
+    assert value == written, f"REPLAY_CFG reads {value:#x} after a committed write of {written:#x}"
+    await bench.csr_write(ADDR_REPLAY_CFG, REGMAP.pack("REPLAY_CFG", ALERT_LATENCY=9, ALERT_LIMIT=7))
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    hit, value = await bench.csr_read(ADDR_UNMAPPED)
     assert not hit, "unmapped address of the window answered"
     first = pick_first(bench.cycle + 40, 0)
     second = pick_first(bench.cycle + 140, 2)
