@@ -2,6 +2,7 @@
 
 module mdc_progress_check
   import mdc_pkg::*;
+  import mdc_sva_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -14,25 +15,26 @@ module mdc_progress_check
     input logic [QIDX_W-1:0] adm_idx,
     input logic col_valid,
     input logic [QIDX_W-1:0] col_idx,
+    input logic row_valid,
     input logic dec_valid,
     input logic [QIDX_W-1:0] dec_idx,
     input line_action_e dec_action,
     input logic ack_valid,
     input logic [QIDX_W-1:0] ack_idx,
     input logic out_valid,
-    input logic [QIDX_W-1:0] out_idx
+    input logic [QIDX_W-1:0] out_idx,
+    input logic [QDEPTH-1:0] rmw_read,
+    input logic merge_free
 );
 
-  localparam int WAIT_W = 16;
-  localparam int PIPELINE = 8;
+  localparam int WAIT_W = BOUND_W;
 
   logic [QDEPTH-1:0] acked_q;
   logic [QDEPTH-1:0] read_out_q;
   logic [QDEPTH-1:0] free_now;
-  logic [TCYC_W-1:0] column;
-  logic [TCYC_W-1:0] turn;
-  logic [TCYC_W-1:0] close;
   logic [WAIT_W-1:0] bound;
+  logic [WAIT_W-1:0] stall_bound;
+  logic maintenance;
   logic hold;
 
   // Free reads at their verdict and writes at the later of ack and read-out
@@ -67,39 +69,30 @@ module mdc_progress_check
     end
   end
 
-  // Compute the bound from the programmed timing
-  always_comb begin
-    column = tcyc.rd_to_rd_l > tcyc.wr_to_wr_l ? tcyc.rd_to_rd_l : tcyc.wr_to_wr_l;
-    turn   = tcyc.rd_to_wr > tcyc.wr_to_rd_l ? tcyc.rd_to_wr : tcyc.wr_to_rd_l;
-    close  = tcyc.act_to_pre;
-    if (tcyc.rd_to_pre > close) begin
-      close = tcyc.rd_to_pre;
-    end
-    if (tcyc.wr_to_pre > close) begin
-      close = tcyc.wr_to_pre;
-    end
-    bound = WAIT_W'(cfg.batch_min) * WAIT_W'(column) + WAIT_W'(turn) + WAIT_W'(close)
-        + WAIT_W'(tcyc.pre_to_act) + WAIT_W'(tcyc.act_to_col) + WAIT_W'(PIPELINE);
-  end
+  // Compute the bounds from the programmed registers
+  // The refresh and limiter terms never count here, because the check holds while either is on.
+  assign bound = starved_issue_bound(cfg, tcyc);
+  assign stall_bound = starved_stall_bound(cfg, tcyc);
 
   // Check only without refresh, row-hammer limits, power management and replay
-  assign hold = !cfg.enable || cfg.refresh_enable || cfg.raa_manage != '0 || cfg.raa_block != '0
-      || (cfg.hammer_sub_cycles != '0 && cfg.hammer_limit != '0) || pd_idle != '0
-      || sr_idle != '0 || freeze;
+  assign maintenance = refresh_on(cfg) || limiter_on(cfg);
+  assign hold = !cfg.enable || maintenance || pd_idle != '0 || sr_idle != '0 || freeze;
 
   mdc_progress_props #(
-      .WAIT_W(WAIT_W),
-      .SCALE_BY_HELD(1'b1)
+      .WAIT_W(WAIT_W)
   ) u_props (
       .clk(clk),
       .rst_n(rst_n),
       .age_cap(cfg.age_cap),
       .bound(bound),
+      .stall_bound(stall_bound),
       .hold(hold),
+      .pause(merge_free ? '0 : rmw_read),
       .adm_valid(adm_valid),
       .adm_idx(adm_idx),
       .col_valid(col_valid),
       .col_idx(col_idx),
+      .row_valid(row_valid),
       .free_now(free_now)
   );
 
@@ -117,11 +110,14 @@ bind mdc_subch mdc_progress_check u_progress_check (
     .adm_idx(qadmit_if.qidx),
     .col_valid(issue_if.col_valid),
     .col_idx(issue_if.col_tag.qidx),
+    .row_valid(issue_if.row_valid),
     .dec_valid(dpath_if.dec_valid),
     .dec_idx(dpath_if.dec_tag.qidx),
     .dec_action(dpath_if.dec_action),
     .ack_valid(replay.wr_ack_valid),
     .ack_idx(replay.wr_ack_qidx),
     .out_valid(dpath_if.wr_out_valid),
-    .out_idx(dpath_if.wr_out_qidx)
+    .out_idx(dpath_if.wr_out_qidx),
+    .rmw_read(qsched_if.rmw_read),
+    .merge_free(qsched_if.merge_free_next)
 );

@@ -2,11 +2,13 @@
 
 module mdc_progress_formal
   import mdc_pkg::*;
+  import mdc_sva_pkg::*;
 #(
-    parameter int EXPECT_QDEPTH = 2,
-    parameter int TIMING = 2,
+    parameter int EXPECT_QDEPTH = 4,
+    parameter int TIMING = 1,
     parameter int AGE_CAP = 3,
     parameter int BATCH_MIN = 1,
+    parameter int CYCLES_MAX = 2,
     parameter int DATA_LATENCY = 4,
     parameter int PIPELINE = 8
 ) (
@@ -19,10 +21,13 @@ module mdc_progress_formal
   localparam int WAIT_W = 8;
   localparam logic [TCYC_W-1:0] T = TCYC_W'(TIMING);
 
-  // Proposed bound: BATCH_MIN column commands of the other direction, a
-  // turnaround, the row's own activate-to-precharge time, precharge and
-  // activate, and the command pipeline
-  localparam int BOUND = BATCH_MIN * TIMING + 4 * TIMING + PIPELINE;
+  // Issue bound of the specification with every timing value equal: closing the
+  // row, precharge to activate, the four-activate window, activate to column,
+  // two turnarounds and column spacings, one batch and the command pipeline
+  localparam int BOUND = 8 * TIMING + CYCLES_MAX + PIPELINE;
+
+  // Longest silent bus while the oldest entry waits: the same terms without the batch
+  localparam int STALL_BOUND = 8 * TIMING + PIPELINE;
 
   if (QDEPTH != EXPECT_QDEPTH) begin : g_size
     $error("queue depth is %0d, expected %0d", QDEPTH, EXPECT_QDEPTH);
@@ -61,7 +66,7 @@ module mdc_progress_formal
     cfg.rd_batch_max = 8'd4;
     cfg.wr_batch_max = 8'd4;
     cfg.batch_min = 8'(BATCH_MIN);
-    cfg.batch_cycles_max = 12'd32;
+    cfg.batch_cycles_max = 12'(CYCLES_MAX);
     cfg.occ_cap = (QIDX_W + 1)'(QDEPTH);
     cfg.port_weight = '1;
     tcyc = '0;
@@ -204,7 +209,8 @@ module mdc_progress_formal
       .issue(issue),
       .queue(sched),
       .power(power),
-      .freeze(1'b0)
+      .freeze(1'b0),
+      .alert(1'b0)
   );
 
   mdc_timing u_timing (
@@ -223,16 +229,26 @@ module mdc_progress_formal
       .rst_n(rst_n),
       .age_cap(16'(AGE_CAP)),
       .bound(WAIT_W'(BOUND)),
+      .stall_bound(WAIT_W'(STALL_BOUND)),
       .hold(1'b0),
+      .pause('0),
       .adm_valid(admit.valid),
       .adm_idx(admit.qidx),
       .col_valid(issue.col_valid),
       .col_idx(issue.col_tag.qidx),
+      .row_valid(issue.row_valid),
       .free_now(free_now)
   );
 
 `ifdef FORMAL
   logic started_q = 1'b0;
+
+  // Tie the checkers' shared bounds to the closed forms above
+  // The shared stall bound also allows one self-refresh exit, which cannot happen here.
+  always_comb begin
+    assert (starved_issue_bound(cfg, tcyc) == BOUND_W'(BOUND));
+    assert (starved_stall_bound(cfg, tcyc) == BOUND_W'(STALL_BOUND + TIMING));
+  end
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
@@ -248,7 +264,7 @@ module mdc_progress_formal
     end else if (grant) begin
       assume (admit.free_valid);
     end
-    assume (grant_line.loc.rank == '0 && grant_line.loc.bg[BG_W-1:1] == '0);
+    assume (grant_line.loc.rank == '0 && grant_line.loc.bg < 2 && grant_line.loc.bank < 2);
     assume (grant_line.loc.row[ROW_W-1:1] == '0 && grant_line.loc.col[COL_W-1:1] == '0);
     assume (!grant_line.starved && !grant_line.urgent);
   end

@@ -3,8 +3,6 @@
 interface mdc_qsched_if;
   import mdc_pkg::*;
 
-  localparam int NUM_GROUPS = NUM_RANKS * NUM_BG;
-
   // Entry state, one bit per entry
   logic [QDEPTH-1:0] col_read;
   logic [QDEPTH-1:0] col_write;
@@ -14,11 +12,6 @@ interface mdc_qsched_if;
   logic [QDEPTH-1:0] bank_open;
   logic [QDEPTH-1:0] starved;
   logic [QDEPTH-1:0] urgent;
-
-  // One-hot location of each entry
-  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot;
-  logic [QDEPTH-1:0][NUM_GROUPS-1:0] group_hot;
-  logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_hot;
 
   // Relative age, older[i][j] when entry i arrived before entry j
   logic [QDEPTH-1:0][QDEPTH-1:0] older;
@@ -57,7 +50,6 @@ interface mdc_qsched_if;
 
   // Line in its first admission stage
   logic new_valid;
-  logic [NUM_BANKS_TOTAL-1:0] new_bank_hot;
   logic [RANK_W-1:0] new_rank;
   logic [BG_W-1:0] new_bg;
   logic [BANK_W-1:0] new_bank;
@@ -75,9 +67,6 @@ interface mdc_qsched_if;
       output bank_open,
       output starved,
       output urgent,
-      output bank_hot,
-      output group_hot,
-      output rank_hot,
       output older,
       output rank,
       output bg,
@@ -104,7 +93,6 @@ interface mdc_qsched_if;
       output merge_free_next,
       output merge_free_idx,
       output new_valid,
-      output new_bank_hot,
       output new_rank,
       output new_bg,
       output new_bank,
@@ -121,9 +109,6 @@ interface mdc_qsched_if;
       input bank_open,
       input starved,
       input urgent,
-      input bank_hot,
-      input group_hot,
-      input rank_hot,
       input older,
       input rank,
       input bg,
@@ -150,7 +135,6 @@ interface mdc_qsched_if;
       input merge_free_next,
       input merge_free_idx,
       input new_valid,
-      input new_bank_hot,
       input new_rank,
       input new_bg,
       input new_bank,

@@ -32,6 +32,12 @@ module mdc_sched
     MODE_WRITE
   } batch_mode_e;
 
+  // Decoded entry locations
+  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot;
+  logic [QDEPTH-1:0][NUM_GROUPS-1:0] group_hot;
+  logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_hot;
+  logic [NUM_BANKS_TOTAL-1:0] new_bank_hot;
+
   // Command register
   logic thaw_q;
   logic inject_held_q;
@@ -65,6 +71,9 @@ module mdc_sched
   logic [BATCH_W-1:0] batch_cmds_q;
   logic [CYCLE_W-1:0] batch_cycles_q;
   logic switch_mode;
+  logic [QDEPTH-1:0] ready_hits;
+  logic [QDEPTH-1:0] merge_hits;
+  logic hit_ready;
   logic [NUM_GROUPS-1:0] last_group_q;
 
   // Per-bank stage one eligibility
@@ -73,7 +82,35 @@ module mdc_sched
   logic [NUM_BANKS_TOTAL-1:0] bank_col_ok;
   logic [NUM_BANKS_TOTAL-1:0] bank_act_ok;
   logic [NUM_BANKS_TOTAL-1:0] bank_row_ok;
+  logic [NUM_BANKS_TOTAL-1:0] bank_row_ok_starved;
+  logic [NUM_BANKS_TOTAL-1:0] bank_row_ok_head;
   logic [NUM_BANKS_TOTAL-1:0] bank_auto_pre;
+
+  // Oldest starved entry
+  logic [QDEPTH-1:0] head;
+  logic head_write;
+  logic head_hit;
+  logic head_ready;
+  logic head_ready_early;
+  logic head_yield;
+  logic [NUM_BANKS_TOTAL-1:0] head_bank;
+  logic [NUM_BANKS_TOTAL-1:0] bank_starved_hit;
+  logic [NUM_BANKS_TOTAL-1:0] bank_starved_miss;
+  logic [NUM_BANKS_TOTAL-1:0] head_keeps;
+  logic [NUM_BANKS_TOTAL-1:0] head_wants;
+  logic head_own;
+
+  // Banks given back when the head yields late
+  logic [NUM_BANKS_TOTAL-1:0] bank_col_free;
+  logic [NUM_BANKS_TOTAL-1:0] bank_row_free;
+  logic [NUM_BANKS_TOTAL-1:0] bank_row_free_starved;
+  logic release_col;
+  logic release_row;
+  logic release_row_starved;
+  logic release_new;
+  logic [QDEPTH-1:0] col_released;
+  logic [QDEPTH-1:0] row_released;
+  logic [QDEPTH-1:0] row_released_starved;
 
   // Refresh
   logic same_bank;
@@ -145,6 +182,47 @@ module mdc_sched
   assign write_mode = mode_q == MODE_WRITE;
   assign same_bank = cfg.refresh_same_bank;
 
+  // Decode the location of every entry and of the admitted line
+  for (genvar entry = 0; entry < QDEPTH; entry++) begin : g_decode
+    mdc_sched_decode u_decode (
+        .rank(queue.rank[entry]),
+        .bg(queue.bg[entry]),
+        .bank(queue.bank[entry]),
+        .bank_hot(bank_hot[entry]),
+        .group_hot(group_hot[entry]),
+        .rank_hot(rank_hot[entry])
+    );
+  end
+
+  assign new_bank_hot = NUM_BANKS_TOTAL'(1) << {queue.new_rank, queue.new_bg, queue.new_bank};
+
+  // Find the oldest starved entry and the banks that starved entries hold or want
+  mdc_sched_head u_head (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue(queue),
+      .bank_hot(bank_hot),
+      .head(head),
+      .head_write(head_write),
+      .head_hit(head_hit),
+      .head_ready(head_ready),
+      .head_ready_early(head_ready_early),
+      .head_yield(head_yield),
+      .head_bank(head_bank),
+      .bank_starved_hit(bank_starved_hit),
+      .bank_starved_miss(bank_starved_miss)
+  );
+
+  // Give the head its bank
+  // The head's open row is kept from every other entry, and its bank is closed for it and
+  // then opened only for it. Without this a starved entry can lose its row or its activate
+  // to other starved entries for as long as any remain.
+  // The bank masks take the head ahead of its late merge check, and a head that yields in
+  // that check gives its bank back to the pickers below.
+  assign head_keeps = head_ready_early && head_hit ? head_bank : '0;
+  assign head_wants = head_ready_early && !head_hit ? head_bank : '0;
+  assign head_own = head_ready && head_write == write_mode;
+
   // Combine the decoded command register
   always_comb begin
     issued_act_ranks = row_act_ranks_q;
@@ -175,7 +253,9 @@ module mdc_sched
       logic col_blocked;
       logic act_blocked;
       logic pre_blocked;
+      logic pre_base;
       logic pre_ok;
+      logic pre_free;
       logic force_pre;
       rank = bank >> BANK_IN_RANK_W;
       in_rank = bank & (BANKS_PER_RANK - 1);
@@ -202,15 +282,29 @@ module mdc_sched
       pre_blocked = issued_banks[bank] || issued_all_bank_ranks[rank] || row_act_banks_q[bank];
 
       force_pre = write_mode ? queue.bank_force_write[bank] : queue.bank_force_read[bank];
-      bank_col_ok[bank] = run && timing_col && !col_blocked && !drain[rank]
+      bank_col_free[bank] = run && timing_col && !col_blocked && !drain[rank]
           && !index_drain[rank][index] && !force_pre && !power.rank_hold[rank];
+      bank_col_ok[bank] = bank_col_free[bank] && !(head_wants[bank] && queue.bank_is_open[bank]);
       bank_act_ok[bank] = run && timing_act && !act_blocked && !drain[rank]
           && !index_drain[rank][index] && !power.rank_hold[rank];
-      // Only hits of the current direction keep a row open, so a batch is never held by the other
-      pre_ok = run && timing.bank_pre_ok[rank][in_rank] && !pre_blocked && !power.rank_hold[rank]
+      pre_base = run && timing.bank_pre_ok[rank][in_rank] && !pre_blocked && !power.rank_hold[rank];
+      // Hits of the current direction keep a row open, so a batch is never held by the other
+      pre_free = pre_base
           && (!(write_mode ? queue.bank_write_hits[bank] : queue.bank_read_hits[bank])
           || force_pre);
-      bank_row_ok[bank] = queue.bank_is_open[bank] ? pre_ok : bank_act_ok[bank];
+      pre_ok = pre_free && !head_keeps[bank];
+
+      // Stage one: row commands by the class of the entry
+      // A row holding a starved hit is closed only for a starved entry, and a closed bank that
+      // a starved miss waits for is opened only for a starved entry.
+      bank_row_ok_head[bank] = queue.bank_is_open[bank] ? pre_base : bank_act_ok[bank];
+      bank_row_ok_starved[bank] = queue.bank_is_open[bank] ? pre_ok
+          : bank_act_ok[bank] && !head_wants[bank];
+      bank_row_ok[bank] = bank_row_ok_starved[bank]
+          && !(queue.bank_is_open[bank] ? bank_starved_hit[bank] : bank_starved_miss[bank]);
+      bank_row_free_starved[bank] = queue.bank_is_open[bank] ? pre_free : bank_act_ok[bank];
+      bank_row_free[bank] = bank_row_free_starved[bank]
+          && !(queue.bank_is_open[bank] ? bank_starved_hit[bank] : bank_starved_miss[bank]);
       // The implicit precharge must also meet tRAS and the write recovery of the bank
       bank_auto_pre[bank] = cfg.auto_precharge && !queue.bank_hit_shared[bank]
           && timing.bank_pre_ok[rank][in_rank];
@@ -444,6 +538,25 @@ module mdc_sched
     end
   end
 
+  // Give the head's bank back to the entries in it when the head yields
+  // The head yields when it is a read-modify-write read and no merge line is free next cycle,
+  // which is known late. Its bank is then ruled as if there were no head, and because the head
+  // holds one bank, the release is joined per entry after the pickers' bank reductions.
+  assign release_col = (head_bank & bank_col_free) != '0;
+  assign release_row = (head_bank & bank_row_free) != '0;
+  assign release_row_starved = (head_bank & bank_row_free_starved) != '0;
+  assign release_new = (new_bank_hot & head_bank & bank_act_ok & ~bank_starved_miss) != '0;
+
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      logic in_head_bank;
+      in_head_bank = (bank_hot[entry] & head_bank) != '0;
+      col_released[entry] = in_head_bank && release_col && head_yield;
+      row_released[entry] = in_head_bank && release_row && head_yield;
+      row_released_starved[entry] = in_head_bank && release_row_starved && head_yield;
+    end
+  end
+
   // Stage one: the line in admission may take an activate at once
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -454,9 +567,10 @@ module mdc_sched
       new_bank_q <= '0;
       new_row_q <= '0;
     end else begin
-      new_act_q <= queue.new_valid && (queue.new_bank_hot & queue.bank_is_open) == '0
-          && (queue.new_bank_hot & bank_act_ok) != '0;
-      new_bank_hot_q <= queue.new_bank_hot;
+      new_act_q <= queue.new_valid && (new_bank_hot & queue.bank_is_open) == '0
+          && ((new_bank_hot & bank_act_ok & ~bank_starved_miss & ~head_wants) != '0
+          || (release_new && head_yield));
+      new_bank_hot_q <= new_bank_hot;
       new_rank_q <= queue.new_rank;
       new_bg_q <= queue.new_bg;
       new_bank_q <= queue.new_bank;
@@ -469,10 +583,14 @@ module mdc_sched
       .clk(clk),
       .rst_n(rst_n),
       .queue(queue),
+      .bank_hot(bank_hot),
+      .group_hot(group_hot),
       .write_mode(write_mode),
       .bank_col_ok(bank_col_ok),
+      .bank_released(col_released),
       .bank_auto_pre(bank_auto_pre),
       .last_group(last_group_q),
+      .head(head),
       .issued_col(col_valid_q),
       .issued_row_banks(issued_closing_banks),
       .run(run),
@@ -485,8 +603,15 @@ module mdc_sched
       .clk(clk),
       .rst_n(rst_n),
       .queue(queue),
+      .bank_hot(bank_hot),
+      .rank_hot(rank_hot),
       .write_mode(write_mode),
       .bank_row_ok(bank_row_ok),
+      .bank_row_ok_starved(bank_row_ok_starved),
+      .bank_row_ok_head(bank_row_ok_head),
+      .bank_released(row_released),
+      .bank_released_starved(row_released_starved),
+      .head(head),
       .issued_act_ranks(issued_act_ranks),
       .issued_all_bank_ranks(issued_all_bank_ranks),
       .issued_banks(issued_banks),
@@ -508,9 +633,9 @@ module mdc_sched
     for (int entry = 0; entry < QDEPTH; entry++) begin
       if (col_pick[entry]) begin
         tag_bits = tag_bits | queue.tag_kind[entry];
-        col_bank_hot_d = col_bank_hot_d | queue.bank_hot[entry];
-        col_group_hot_d = col_group_hot_d | queue.group_hot[entry];
-        col_rank_hot_d = col_rank_hot_d | queue.rank_hot[entry];
+        col_bank_hot_d = col_bank_hot_d | bank_hot[entry];
+        col_group_hot_d = col_group_hot_d | group_hot[entry];
+        col_rank_hot_d = col_rank_hot_d | rank_hot[entry];
         col_cmd_d.rank = col_cmd_d.rank | queue.rank[entry];
         col_cmd_d.bg = col_cmd_d.bg | queue.bg[entry];
         col_cmd_d.bank = col_cmd_d.bank | queue.bank[entry];
@@ -553,8 +678,8 @@ module mdc_sched
       row_cmd_d.kind = row_pick_act ? CMD_ACT : CMD_PRE;
       for (int entry = 0; entry < QDEPTH; entry++) begin
         if (row_pick[entry]) begin
-          row_bank_hot_d = row_bank_hot_d | queue.bank_hot[entry];
-          row_rank_hot_d = row_rank_hot_d | queue.rank_hot[entry];
+          row_bank_hot_d = row_bank_hot_d | bank_hot[entry];
+          row_rank_hot_d = row_rank_hot_d | rank_hot[entry];
           row_cmd_d.rank = row_cmd_d.rank | queue.rank[entry];
           row_cmd_d.bg   = row_cmd_d.bg | queue.bg[entry];
           row_cmd_d.bank = row_cmd_d.bank | queue.bank[entry];
@@ -704,27 +829,52 @@ module mdc_sched
   assign issue.row_valid = row_valid_q && !freeze && !withdraw;
   assign issue.row_cmd   = row_cmd_q;
 
+  // Find row hits of the batch direction that can issue
+  // Read-modify-write reads are gathered apart, so that the late merge state joins after the
+  // reduction and not ahead of it.
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      logic hit;
+      hit = (write_mode ? queue.col_write[entry] : queue.col_read[entry])
+          && queue.row_hit[entry] && queue.hazard_clear[entry];
+      ready_hits[entry] = hit && !queue.rmw_read[entry];
+      merge_hits[entry] = hit && queue.rmw_read[entry];
+    end
+  end
+
+  // Cycle-exact merge state, as the registered one moves the turn when a line is taken or freed
+  assign hit_ready = ready_hits != '0 || (merge_hits != '0 && queue.merge_free_next);
+
   // Switch between read and write batches
   always_comb begin
     logic write_count_zero;
     logic batch_min_done;
     logic cycles_done;
+    logic head_blocks;
     write_count_zero = queue.write_ready_count == '0;
     batch_min_done = batch_cmds_q >= cfg.batch_min;
     cycles_done = batch_cycles_q >= cfg.batch_cycles_max;
+    // A batch of the other direction without a row hit that can issue turns at once. Its
+    // misses may need the bank that the head keeps or wants, and its hits may wait on the
+    // head through a hazard, so it could otherwise sit idle until the cycle limit.
+    head_blocks = head_ready && !head_own && !hit_ready;
+    // A batch of the head's direction runs until the head has issued, unless a refresh
+    // drains, its own requests run out or it reaches the cycle limit. A batch of the other
+    // direction turns after its minimum length, because the head presses.
     if (mode_q == MODE_READ) begin
       // A read batch that has reads waiting runs its minimum length before the high
       // watermark ends it, or a steady write stream would end every read batch at once.
       // While either rank drains for a refresh, waiting reads keep the bus from writes
       switch_mode = !write_count_zero && !(drain_any && queue.read_waiting) && (
-          (queue.write_ready_count >= cfg.wr_high && (batch_min_done || !queue.read_waiting))
-          || !queue.read_waiting || queue.merge_pressing
+          !queue.read_waiting || cycles_done || head_blocks || (!head_own && (
+          (queue.write_ready_count >= cfg.wr_high && batch_min_done) || queue.merge_pressing
           || (batch_min_done && queue.write_pressing)
-          || batch_cmds_q >= cfg.rd_batch_max || cycles_done);
+          || batch_cmds_q >= cfg.rd_batch_max)));
     end else begin
-      switch_mode = write_count_zero || (queue.read_waiting && (
-          queue.write_ready_count <= cfg.wr_low || batch_cmds_q >= cfg.wr_batch_max
-          || cycles_done || (batch_min_done && queue.read_pressing) || drain_any));
+      switch_mode = write_count_zero || (queue.read_waiting && (drain_any || cycles_done
+          || head_blocks || (!head_own && (queue.write_ready_count <= cfg.wr_low
+          || batch_cmds_q >= cfg.wr_batch_max
+          || (batch_min_done && queue.read_pressing)))));
     end
   end
 

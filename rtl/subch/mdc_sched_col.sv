@@ -6,12 +6,16 @@ module mdc_sched_col
     input logic clk,
     input logic rst_n,
     mdc_qsched_if.sched queue,
+    input logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot,
+    input logic [QDEPTH-1:0][NUM_RANKS*NUM_BG-1:0] group_hot,
 
     // Stage one inputs
     input logic write_mode,
     input logic [NUM_BANKS_TOTAL-1:0] bank_col_ok,
+    input logic [QDEPTH-1:0] bank_released,
     input logic [NUM_BANKS_TOTAL-1:0] bank_auto_pre,
     input logic [NUM_RANKS*NUM_BG-1:0] last_group,
+    input logic [QDEPTH-1:0] head,
 
     // Commands issued this cycle
     input logic issued_col,
@@ -38,6 +42,7 @@ module mdc_sched_col
   logic [QDEPTH-1:0] auto_pre_q;
   logic merge_free_q;
   logic merge_free_now;
+  logic head_rmw;
   logic [QDEPTH-1:0] drop;
   logic [NUM_CLASSES-1:0][QDEPTH-1:0] oldest;
   logic [NUM_CLASSES-1:0] class_any;
@@ -55,6 +60,10 @@ module mdc_sched_col
 
   assign merge_free_now = merge_free_q && queue.merge_free_next;
 
+  // Keep the merge lines for a head that is a read-modify-write read
+  // A younger read-modify-write read would otherwise take the line that the head waits for.
+  assign head_rmw = (head & queue.rmw_read) != '0;
+
   // Stage one: register eligibility and class of each entry
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
@@ -62,13 +71,13 @@ module mdc_sched_col
       logic eligible;
       pending = write_mode ? queue.col_write[entry] : queue.col_read[entry];
       eligible = pending && queue.hazard_clear[entry] && queue.row_hit[entry]
-          && (queue.bank_hot[entry] & bank_col_ok) != '0
-          && (!queue.rmw_read[entry] || merge_free_now);
+          && ((bank_hot[entry] & bank_col_ok) != '0 || bank_released[entry])
+          && (!queue.rmw_read[entry] || (merge_free_now && (!head_rmw || head[entry])));
       class_d[CLASS_STARVED][entry] = eligible && queue.starved[entry];
       class_d[CLASS_URGENT][entry] = eligible && queue.urgent[entry];
-      class_d[CLASS_OTHER_GROUP][entry] = eligible && (queue.group_hot[entry] & last_group) == '0;
+      class_d[CLASS_OTHER_GROUP][entry] = eligible && (group_hot[entry] & last_group) == '0;
       class_d[CLASS_ANY][entry] = eligible;
-      auto_pre_d[entry] = (queue.bank_hot[entry] & bank_auto_pre) != '0;
+      auto_pre_d[entry] = (bank_hot[entry] & bank_auto_pre) != '0;
     end
   end
 
@@ -85,7 +94,7 @@ module mdc_sched_col
   // Stage two: drop banks closed by the command now issuing
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
-      drop[entry] = (queue.bank_hot[entry] & issued_row_banks) != '0;
+      drop[entry] = (bank_hot[entry] & issued_row_banks) != '0;
     end
   end
 

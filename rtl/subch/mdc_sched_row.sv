@@ -6,10 +6,18 @@ module mdc_sched_row
     input logic clk,
     input logic rst_n,
     mdc_qsched_if.sched queue,
+    input logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot,
+    input logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_hot,
 
     // Stage one inputs
     input logic write_mode,
     input logic [NUM_BANKS_TOTAL-1:0] bank_row_ok,
+    input logic [NUM_BANKS_TOTAL-1:0] bank_row_ok_starved,
+    input logic [NUM_BANKS_TOTAL-1:0] bank_row_ok_head,
+    // Entries whose bank the head gives back this cycle
+    input logic [QDEPTH-1:0] bank_released,
+    input logic [QDEPTH-1:0] bank_released_starved,
+    input logic [QDEPTH-1:0] head,
 
     // Commands issued this cycle
     input logic [NUM_RANKS-1:0] issued_act_ranks,
@@ -42,12 +50,20 @@ module mdc_sched_row
     for (int entry = 0; entry < QDEPTH; entry++) begin
       logic eligible;
       logic same_direction;
-      // Entries of the other direction may only open closed banks, to avoid row thrashing
+      logic bank_ok;
+      // Entries of the other direction may only open closed banks, to avoid row thrashing.
+      // The head may also close its bank in either batch.
       same_direction = write_mode ? queue.col_write[entry] : queue.col_read[entry];
+      if (head[entry]) begin
+        bank_ok = (bank_hot[entry] & bank_row_ok_head) != '0;
+      end else if (queue.starved[entry]) begin
+        bank_ok = (bank_hot[entry] & bank_row_ok_starved) != '0 || bank_released_starved[entry];
+      end else begin
+        bank_ok = (bank_hot[entry] & bank_row_ok) != '0 || bank_released[entry];
+      end
       eligible = (queue.col_read[entry] || queue.col_write[entry]) && !queue.row_hit[entry]
-          && (queue.bank_hot[entry] & bank_row_ok) != '0
-          && (same_direction || !queue.bank_open[entry]);
-      class_d[CLASS_STARVED][entry] = eligible && same_direction && queue.starved[entry];
+          && bank_ok && (same_direction || !queue.bank_open[entry] || head[entry]);
+      class_d[CLASS_STARVED][entry] = eligible && queue.starved[entry];
       class_d[CLASS_URGENT][entry] = eligible && same_direction && queue.urgent[entry];
       class_d[CLASS_DIRECTION][entry] = eligible && same_direction;
       class_d[CLASS_ANY][entry] = eligible;
@@ -67,9 +83,9 @@ module mdc_sched_row
   // Stage two: drop entries that meet the command now issuing
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
-      drop[entry] = (queue.rank_hot[entry] & issued_all_bank_ranks) != '0
-          || (act_q[entry] && (queue.rank_hot[entry] & issued_act_ranks) != '0)
-          || (queue.bank_hot[entry] & issued_banks) != '0;
+      drop[entry] = (rank_hot[entry] & issued_all_bank_ranks) != '0
+          || (act_q[entry] && (rank_hot[entry] & issued_act_ranks) != '0)
+          || (bank_hot[entry] & issued_banks) != '0;
     end
   end
 

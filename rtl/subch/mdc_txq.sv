@@ -25,6 +25,8 @@ module mdc_txq
   localparam int GROUP_W = RANK_W + BG_W;
   localparam int COUNT_W = QIDX_W + 1;
   localparam int LINE_KEY_W = RANK_W + BG_W + BANK_W + ROW_W + COL_W;
+  localparam int FREE_CHANNELS = 3;
+  localparam int FREE_STEPS = FREE_CHANNELS + 1;
 
   typedef enum logic [1:0] {
     ENTRY_READ_WAIT,
@@ -66,6 +68,13 @@ module mdc_txq
   logic [NUM_GROUPS-1:0][COUNT_W-1:0] group_count_q;
   logic [NUM_GROUPS-1:0][COUNT_W-1:0] group_count_d;
   logic [NUM_GROUPS-1:0] group_full_q;
+  logic [NUM_GROUPS-1:0] group_empty_q;
+  logic [NUM_GROUPS-1:0][COUNT_W-1:0] group_base;
+  logic [NUM_GROUPS-1:0][FREE_STEPS-1:0][COUNT_W-1:0] group_step;
+  logic [NUM_GROUPS-1:0][FREE_STEPS-1:0] group_step_full;
+  logic [NUM_GROUPS-1:0][FREE_STEPS-1:0] group_step_empty;
+  logic [NUM_GROUPS-1:0] group_full_d;
+  logic [NUM_GROUPS-1:0] group_empty_d;
 
   // Admission
   logic admit_valid;
@@ -85,6 +94,16 @@ module mdc_txq
   logic [QDEPTH-1:0] read_free;
   logic [QDEPTH-1:0] free_now;
   logic [QDEPTH-1:0] retry_now;
+  logic same_write;
+  logic [FREE_CHANNELS-1:0] channel_free;
+  logic [FREE_CHANNELS-1:0][QIDX_W-1:0] channel_idx;
+  logic [QDEPTH-1:0] ack_free;
+  logic [QDEPTH-1:0] out_free;
+  logic [NUM_GROUPS-1:0] read_leaves;
+  logic [NUM_GROUPS-1:0] ack_leaves;
+  logic [NUM_GROUPS-1:0] out_leaves;
+  logic verdict_to_read;
+  logic verdict_to_write;
 
   // Merge buffer lines
   logic [MERGE_DEPTH-1:0] merge_busy_q;
@@ -92,6 +111,7 @@ module mdc_txq
   logic merge_free_q;
   logic merge_spare_q;
   logic [MERGE_IDX_W-1:0] merge_free_idx_q;
+  logic [MERGE_DEPTH-1:0][QIDX_W-1:0] merge_owner_q;
   logic merge_return;
 
   // Submodule results
@@ -103,7 +123,6 @@ module mdc_txq
   logic [QDEPTH-1:0] row_hit;
   logic [QDEPTH-1:0] entry_bank_open;
   logic [QDEPTH-1:0][BANK_ID_W-1:0] entry_bank_id;
-  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] entry_bank_hot;
   logic [QDEPTH-1:0][ROW_W-1:0] entry_row;
   logic [QDEPTH-1:0][LINE_KEY_W-1:0] entry_key;
 
@@ -213,8 +232,10 @@ module mdc_txq
       end
       col_pending[entry] = valid_q[entry]
           && (state_q[entry] == ENTRY_READ_WAIT || state_q[entry] == ENTRY_WRITE_WAIT);
-      col_read_d[entry] = valid_d[entry] && state_d[entry] == ENTRY_READ_WAIT;
-      col_write_d[entry] = valid_d[entry] && state_d[entry] == ENTRY_WRITE_WAIT;
+      // A freed entry is always in an issued state, so its column flags are clear without the
+      // free term. Leaving it out keeps the write indexes off the bank counts.
+      col_read_d[entry] = (valid_q[entry] || valid_d[entry]) && state_d[entry] == ENTRY_READ_WAIT;
+      col_write_d[entry] = (valid_q[entry] || valid_d[entry]) && state_d[entry] == ENTRY_WRITE_WAIT;
     end
   end
 
@@ -309,28 +330,69 @@ module mdc_txq
   assign admit.free_idx   = alloc_idx_q;
   assign admit.wdb_ready  = wdb.adm_ready;
 
-  // Count entries per rank and bank group
+  // Split the write frees by channel
+  // An entry whose ack and read-out come together is freed once, by the ack channel.
   always_comb begin
-    logic read_channel;
-    logic ack_channel;
-    logic out_channel;
-    read_channel = dpath.dec_valid && read_free[dpath.dec_tag.qidx];
-    ack_channel = wr_ack_valid && write_free[wr_ack_qidx];
-    out_channel = dpath.wr_out_valid && write_free[dpath.wr_out_qidx]
-        && !(ack_channel && wr_ack_qidx == dpath.wr_out_qidx);
+    same_write = wr_ack_valid && dpath.wr_out_valid && wr_ack_qidx == dpath.wr_out_qidx;
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      ack_free[entry] = ack_now[entry] && write_free[entry];
+      out_free[entry] = out_now[entry] && valid_q[entry] && ack_seen_q[entry] && !same_write;
+    end
+    channel_free = {read_free != '0, ack_free != '0, out_free != '0};
+    channel_idx  = {dpath.dec_tag.qidx, wr_ack_qidx, dpath.wr_out_qidx};
+  end
+
+  // Find the bank group of each free channel
+  always_comb begin
+    read_leaves = '0;
+    ack_leaves  = '0;
+    out_leaves  = '0;
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      read_leaves = read_leaves | (read_free[entry] ? group_hot_q[entry] : '0);
+      ack_leaves  = ack_leaves | (ack_free[entry] ? group_hot_q[entry] : '0);
+      out_leaves  = out_leaves | (out_free[entry] ? group_hot_q[entry] : '0);
+    end
+  end
+
+  // Count entries per rank and bank group
+  // Every count and flag that the frees can leave is formed ahead of them, and the frees only
+  // pick one, which keeps the adders off the late free indexes.
+  always_comb begin
     for (int group = 0; group < NUM_GROUPS; group++) begin
-      group_count_d[group] = group_count_q[group];
-      if (read_channel && group_hot_q[dpath.dec_tag.qidx][group]) begin
-        group_count_d[group] = group_count_d[group] - COUNT_W'(1);
-      end
-      if (ack_channel && group_hot_q[wr_ack_qidx][group]) begin
-        group_count_d[group] = group_count_d[group] - COUNT_W'(1);
-      end
-      if (out_channel && group_hot_q[dpath.wr_out_qidx][group]) begin
-        group_count_d[group] = group_count_d[group] - COUNT_W'(1);
-      end
+      group_base[group] = group_count_q[group];
       if (admit_valid && admit_group == GROUP_W'(group)) begin
-        group_count_d[group] = group_count_d[group] + COUNT_W'(1);
+        group_base[group] = group_base[group] + COUNT_W'(1);
+      end
+      for (int step = 0; step < FREE_STEPS; step++) begin
+        group_step[group][step] = group_base[group] - COUNT_W'(step);
+        group_step_full[group][step] = group_step[group][step] >= cfg.occ_cap;
+        group_step_empty[group][step] = group_step[group][step] == '0;
+      end
+    end
+  end
+
+  // Pick by the number of frees in the group
+  always_comb begin
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      logic [FREE_STEPS-1:0] pick;
+      logic read_leaf;
+      logic ack_leaf;
+      logic out_leaf;
+      read_leaf = read_leaves[group];
+      ack_leaf = ack_leaves[group];
+      out_leaf = out_leaves[group];
+      pick[0] = !read_leaf && !ack_leaf && !out_leaf;
+      pick[1] = (read_leaf ^ ack_leaf ^ out_leaf) && !(read_leaf && ack_leaf && out_leaf);
+      pick[2] = (read_leaf && ack_leaf && !out_leaf) || (read_leaf && !ack_leaf && out_leaf)
+          || (!read_leaf && ack_leaf && out_leaf);
+      pick[3] = read_leaf && ack_leaf && out_leaf;
+      group_count_d[group] = '0;
+      group_full_d[group] = 1'b0;
+      group_empty_d[group] = 1'b0;
+      for (int step = 0; step < FREE_STEPS; step++) begin
+        group_count_d[group] = group_count_d[group] | (pick[step] ? group_step[group][step] : '0);
+        group_full_d[group] = group_full_d[group] | (pick[step] && group_step_full[group][step]);
+        group_empty_d[group] = group_empty_d[group] | (pick[step] && group_step_empty[group][step]);
       end
     end
   end
@@ -339,11 +401,11 @@ module mdc_txq
     if (!rst_n) begin
       group_count_q <= '0;
       group_full_q  <= '0;
+      group_empty_q <= '1;
     end else begin
       group_count_q <= group_count_d;
-      for (int group = 0; group < NUM_GROUPS; group++) begin
-        group_full_q[group] <= group_count_d[group] >= cfg.occ_cap;
-      end
+      group_full_q  <= group_full_d;
+      group_empty_q <= group_empty_d;
     end
   end
 
@@ -368,8 +430,12 @@ module mdc_txq
       merge_free_q <= 1'b1;
       merge_spare_q <= 1'b1;
       merge_free_idx_q <= '0;
+      merge_owner_q <= '0;
     end else begin
       merge_busy_q <= merge_busy_d;
+      if (issue.col_valid && issue.col_tag.kind == TAG_RMW_READ) begin
+        merge_owner_q[issue.col_tag.merge_idx] <= issue.col_tag.qidx;
+      end
       merge_free_q <= merge_busy_d != '1;
       merge_spare_q <= $countones(~merge_busy_d) > 1;
       merge_free_idx_q <= '0;
@@ -382,19 +448,30 @@ module mdc_txq
   end
 
   // Find a merge line returned by this cycle's frees
-  // Each free channel looks up its own entry, which keeps the next-cycle merge state that the
-  // scheduler reads short of the per-entry free decode.
+  // The write indexes are compared with the owners of the eight merge lines instead of looking
+  // up 64 entries, which keeps the next-cycle merge state that the scheduler reads short. The
+  // owner of a line is the entry that took it last, and a line is handed out only when free.
   always_comb begin
     logic read_return;
-    logic ack_return;
-    logic out_return;
+    logic write_return;
     read_return = dpath.dec_valid && valid_q[dpath.dec_tag.qidx] && merge_q[dpath.dec_tag.qidx]
         && (dpath.dec_action == ACTION_FREE || dpath.dec_action == ACTION_RETRY);
-    ack_return = wr_ack_valid && valid_q[wr_ack_qidx] && merge_q[wr_ack_qidx]
-        && (out_seen_q[wr_ack_qidx] || (dpath.wr_out_valid && dpath.wr_out_qidx == wr_ack_qidx));
-    out_return = dpath.wr_out_valid && valid_q[dpath.wr_out_qidx] && merge_q[dpath.wr_out_qidx]
-        && (ack_seen_q[dpath.wr_out_qidx] || (wr_ack_valid && wr_ack_qidx == dpath.wr_out_qidx));
-    merge_return = read_return || ack_return || out_return;
+    write_return = 1'b0;
+    for (int line = 0; line < MERGE_DEPTH; line++) begin
+      logic [QIDX_W-1:0] owner;
+      logic owned;
+      logic ack_hit;
+      logic out_hit;
+      owner   = merge_owner_q[line];
+      owned   = valid_q[owner] && merge_q[owner] && merge_idx_q[owner] == MERGE_IDX_W'(line);
+      ack_hit = wr_ack_valid && wr_ack_qidx == owner;
+      out_hit = dpath.wr_out_valid && dpath.wr_out_qidx == owner;
+      if (owned && ((ack_hit && (out_seen_q[owner] || out_hit)) || (out_hit && ack_seen_q[owner])))
+          begin
+        write_return = 1'b1;
+      end
+    end
+    merge_return = read_return || write_return;
   end
 
   // Age and hazard links
@@ -412,17 +489,21 @@ module mdc_txq
   );
 
   mdc_txq_link #(
-      .LINE_KEY_W(LINE_KEY_W)
+      .LINE_KEY_W(LINE_KEY_W),
+      .FREE_CHANNELS(FREE_CHANNELS)
   ) u_link (
       .clk(clk),
       .rst_n(rst_n),
       .admit_valid(admit_valid),
       .admit_idx(admit_idx),
       .admit_key(admit_key),
+      .admit_alone(group_empty_q[admit_group]),
       .entry_valid(valid_q),
       .entry_key(entry_key),
       .older(older),
       .free_now(free_now),
+      .free_valid(channel_free),
+      .free_idx(channel_idx),
       .hazard_clear(hazard_clear),
       .waited_on(waited_on)
   );
@@ -430,11 +511,20 @@ module mdc_txq
   // Serve a re-read in the class of starved entries
   assign starved = age_starved | waited_on | retry_q;
 
+  // Tell the bank counts where a decoded line waits next
+  // A verdict names an issued read, which neither a free of a write nor an admission can touch,
+  // so its next column flags follow from the action alone.
+  always_comb begin
+    verdict_to_read = dpath.dec_valid && valid_q[dpath.dec_tag.qidx]
+        && dpath.dec_action == ACTION_RETRY;
+    verdict_to_write = dpath.dec_valid && valid_q[dpath.dec_tag.qidx]
+        && (dpath.dec_action == ACTION_MERGE || dpath.dec_action == ACTION_WRITE_BACK);
+  end
+
   // Bank state and row hits
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
       entry_bank_id[entry] = {loc_q[entry].rank, loc_q[entry].bg, loc_q[entry].bank};
-      entry_bank_hot[entry] = NUM_BANKS_TOTAL'(1) << entry_bank_id[entry];
       entry_row[entry] = loc_q[entry].row;
       entry_key[entry] = {
         loc_q[entry].rank, loc_q[entry].bg, loc_q[entry].bank, loc_q[entry].row, loc_q[entry].col
@@ -451,7 +541,8 @@ module mdc_txq
       .admit_bank_id(admit_bank_id),
       .admit_row(admit_loc.row),
       .admit_write(admit.line.kind == LINE_WRITE),
-      .verdict_valid(dpath.dec_valid),
+      .verdict_read(verdict_to_read),
+      .verdict_write(verdict_to_write),
       .verdict_idx(dpath.dec_tag.qidx),
       .verdict_bank_id({verdict_loc.rank, verdict_loc.bg, verdict_loc.bank}),
       .entry_bank_id(entry_bank_id),
@@ -549,9 +640,6 @@ module mdc_txq
   assign sched.bank_open = entry_bank_open;
   assign sched.starved = starved;
   assign sched.urgent = urgent_q;
-  assign sched.bank_hot = entry_bank_hot;
-  assign sched.group_hot = group_hot_q;
-  assign sched.rank_hot = rank_hot_q;
   assign sched.older = older;
   assign sched.port = port_q;
   assign sched.slot = slot_q;
@@ -571,7 +659,6 @@ module mdc_txq
 
   // Offer the admitted line as an early activate
   assign sched.new_valid = admit_valid;
-  assign sched.new_bank_hot = NUM_BANKS_TOTAL'(1) << admit_bank_id;
   assign sched.new_rank = admit_loc.rank;
   assign sched.new_bg = admit_loc.bg;
   assign sched.new_bank = admit_loc.bank;

@@ -16,8 +16,9 @@ module mdc_txq_bank
     input logic [ROW_W-1:0] admit_row,
     input logic admit_write,
 
-    // Entry whose read result arrives this cycle
-    input logic verdict_valid,
+    // Entry whose read result arrives this cycle, and whether it waits again as a read or a write
+    input logic verdict_read,
+    input logic verdict_write,
     input logic [QIDX_W-1:0] verdict_idx,
     input logic [BANK_ID_W-1:0] verdict_bank_id,
 
@@ -114,12 +115,22 @@ module mdc_txq_bank
   endfunction
 
   // Step a count by the cycle's hits in and out, and flag one and two hits
+  // The counts that a cycle can leave are formed from the count alone, and the hits only
+  // pick one, which keeps the adder off the broadcast hit lines.
   function automatic logic [COUNT_W+1:0] step_count(input logic [COUNT_W-1:0] count,
                                                     input logic [1:0] added, input logic removed);
     logic [COUNT_W-1:0] next;
     logic any_hit;
     logic two_hits;
-    next = count + COUNT_W'(added) - COUNT_W'(removed);
+    case ({
+      added, removed
+    })
+      3'b001: next = count - COUNT_W'(1);
+      3'b000, 3'b011: next = count;
+      3'b010, 3'b101: next = count + COUNT_W'(1);
+      3'b100, 3'b111: next = count + COUNT_W'(2);
+      default: next = count + COUNT_W'(3);
+    endcase
     case ({
       added, removed
     })
@@ -249,11 +260,17 @@ module mdc_txq_bank
   // Find the single hits that arrive and leave
   // Only an admitted line and a read result can add a hit, and only a column command can
   // remove one, because a column command always goes to a waiting hit. Banks that open or
-  // close in the same cycle are set apart below.
+  // close in the same cycle are set apart below. The admitted row is compared with every open
+  // row at once instead of after a lookup of its bank, which shortens the path into the counts.
   always_comb begin
-    admit_hit = admit_valid && open_q[admit_bank_id] && open_row_q[admit_bank_id] == admit_row;
-    verdict_read_hit = verdict_valid && row_hit_q[verdict_idx] && col_read_next[verdict_idx];
-    verdict_write_hit = verdict_valid && row_hit_q[verdict_idx] && col_write_next[verdict_idx];
+    admit_hit = 1'b0;
+    for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
+      if (admit_bank_id == BANK_ID_W'(bank) && open_q[bank] && open_row_q[bank] == admit_row) begin
+        admit_hit = admit_valid;
+      end
+    end
+    verdict_read_hit  = verdict_read && row_hit_q[verdict_idx];
+    verdict_write_hit = verdict_write && row_hit_q[verdict_idx];
   end
 
   // Keep the waiting hits of every bank

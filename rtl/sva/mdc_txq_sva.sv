@@ -24,10 +24,20 @@ module mdc_txq_sva
     input logic [MERGE_DEPTH-1:0] merge_busy,
     input logic [MERGE_DEPTH-1:0] merge_busy_next,
     input logic merge_free_next,
+    input logic [QDEPTH-1:0] merge_held,
+    input logic [QDEPTH-1:0][MERGE_IDX_W-1:0] merge_idx,
+    input logic [MERGE_DEPTH-1:0][QIDX_W-1:0] merge_owner,
+    input logic [QIDX_W:0] occ_cap,
     input logic [NUM_RANKS*NUM_BG-1:0][QIDX_W:0] group_count,
+    input logic [NUM_RANKS*NUM_BG-1:0] group_empty,
+    input logic [NUM_RANKS*NUM_BG-1:0] group_full,
     input logic [QDEPTH-1:0][NUM_RANKS*NUM_BG-1:0] group_hot,
+    input logic [QDEPTH-1:0] link_pending,
     input logic [QDEPTH-1:0] link_valid,
     input logic [QDEPTH-1:0][QIDX_W-1:0] link_idx,
+    input logic second_valid,
+    input logic [QIDX_W-1:0] second_idx,
+    input logic second_link,
     input logic [QDEPTH-1:0] col_read,
     input logic [QDEPTH-1:0] col_write,
     input logic [QDEPTH-1:0] row_hit,
@@ -41,6 +51,8 @@ module mdc_txq_sva
 
   logic [NUM_BANKS_TOTAL-1:0][QIDX_W:0] read_hit_reference;
   logic [NUM_BANKS_TOTAL-1:0][QIDX_W:0] write_hit_reference;
+  logic [QIDX_W:0] occ_cap_q;
+  logic counted_q;
 
   // Check the free list
   assert property (@(posedge clk) disable iff (!rst_n) admit_grant |-> alloc_valid)
@@ -77,6 +89,13 @@ module mdc_txq_sva
   assert property (@(posedge clk) disable iff (!rst_n) merge_free_next == (merge_busy_next != '1))
   else $error("next-cycle merge line state differs from the merge lines");
 
+  // Check the owner of every held merge line
+  for (genvar entry = 0; entry < QDEPTH; entry++) begin : g_owner
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid[entry] && merge_held[entry] |-> merge_owner[merge_idx[entry]] == QIDX_W'(entry))
+    else $error("merge line of entry %0d names another owner", entry);
+  end
+
   // Check occupancy counters
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -93,6 +112,30 @@ module mdc_txq_sva
           );
       end
     end
+  end
+
+  // Check the empty flags
+  for (genvar group = 0; group < NUM_RANKS * NUM_BG; group++) begin : g_empty
+    assert property (@(posedge clk) disable iff (!rst_n)
+        group_empty[group] == (group_count[group] == '0))
+    else $error("empty flag of group %0d differs from its count", group);
+  end
+
+  // Check the full flags against the cap of the cycle before
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occ_cap_q <= '0;
+      counted_q <= 1'b0;
+    end else begin
+      occ_cap_q <= occ_cap;
+      counted_q <= 1'b1;
+    end
+  end
+
+  for (genvar group = 0; group < NUM_RANKS * NUM_BG; group++) begin : g_full
+    assert property (@(posedge clk) disable iff (!rst_n)
+        counted_q |-> group_full[group] == (group_count[group] >= occ_cap_q))
+    else $error("full flag of group %0d differs from its count", group);
   end
 
   // Recount the waiting row hits of every bank
@@ -139,6 +182,11 @@ module mdc_txq_sva
     else $error("entry %0d waits on a free or its own entry", entry);
   end
 
+  // Check that an entry cleared at admission finds no older line
+  assert property (@(posedge clk) disable iff (!rst_n)
+      second_valid && !link_pending[second_idx] |-> !second_link)
+  else $error("entry %0d was cleared at admission but waits on an older line", second_idx);
+
 endmodule
 
 bind mdc_txq mdc_txq_sva u_txq_sva (
@@ -163,10 +211,20 @@ bind mdc_txq mdc_txq_sva u_txq_sva (
     .merge_busy(merge_busy_q),
     .merge_busy_next(merge_busy_d),
     .merge_free_next(sched.merge_free_next),
+    .merge_held(merge_q),
+    .merge_idx(merge_idx_q),
+    .merge_owner(merge_owner_q),
+    .occ_cap(cfg.occ_cap),
     .group_count(group_count_q),
+    .group_empty(group_empty_q),
+    .group_full(group_full_q),
     .group_hot(group_hot_q),
+    .link_pending(u_link.link_pending_q),
     .link_valid(u_link.link_valid_q),
     .link_idx(u_link.link_idx_q),
+    .second_valid(u_link.second_valid_q),
+    .second_idx(u_link.second_idx_q),
+    .second_link(u_link.new_link_valid),
     .col_read(sched.col_read),
     .col_write(sched.col_write),
     .row_hit(row_hit),

@@ -21,9 +21,11 @@ rtl/subch/mdc_txq_age.sv
 rtl/subch/mdc_txq_link.sv
 rtl/subch/mdc_txq_bank.sv
 rtl/subch/mdc_txq.sv
+rtl/subch/mdc_sched_decode.sv
 rtl/subch/mdc_sched_oldest.sv
 rtl/subch/mdc_sched_col.sv
 rtl/subch/mdc_sched_row.sv
+rtl/subch/mdc_sched_head.sv
 rtl/subch/mdc_sched.sv
 rtl/subch/mdc_timing_counter.sv
 rtl/subch/mdc_timing_bank.sv
@@ -44,13 +46,17 @@ rtl/subch/mdc_scrub.sv
 rtl/subch/mdc_subch.sv
 rtl/models/fakeram7_64x256.sv
 rtl/models/fakeregfile_64x64.sv
+rtl/sva/mdc_sva_pkg.sv
 rtl/sva/mdc_dfi_subch_sva.sv
 rtl/sva/mdc_ecc_dec_sva.sv
 rtl/sva/mdc_refresh_sva.sv
 rtl/sva/mdc_power_sva.sv
 rtl/sva/mdc_perf_probe_sva.sv
 rtl/sva/mdc_sched_sva.sv
+rtl/sva/mdc_sched_progress_sva.sv
+rtl/sva/mdc_sched_head_sva.sv
 rtl/sva/mdc_timing_sva.sv
 rtl/sva/mdc_txq_sva.sv
 rtl/sva/mdc_wdb_sva.sv
+rtl/sva/mdc_ram_1r1w_sva.sv
 dv/unit/subch/tb_subch.sv

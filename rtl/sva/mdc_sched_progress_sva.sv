@@ -1,0 +1,206 @@
+// Issue bound of the oldest starved request
+
+module mdc_sched_progress_sva
+  import mdc_pkg::*;
+  import mdc_sva_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // Only the age cap, batching, refresh and row-hammer fields are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sched_cfg_t cfg,
+    input timing_cyc_t tcyc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic freeze,
+    input logic [PD_IDLE_W-1:0] pd_idle,
+    input logic [IDLE_COUNT_W-1:0] sr_idle,
+    input logic adm_valid,
+    input logic [QIDX_W-1:0] adm_idx,
+    input logic col_valid,
+    input logic [QIDX_W-1:0] col_idx,
+    input logic row_valid,
+    input logic dec_valid,
+    input logic [QIDX_W-1:0] dec_idx,
+    input line_action_e dec_action,
+    input logic ack_valid,
+    input logic [QIDX_W-1:0] ack_idx,
+    input logic out_valid,
+    input logic [QIDX_W-1:0] out_idx,
+    input logic [QDEPTH-1:0] rmw_read,
+    input logic merge_free,
+
+    // Starved requests that wait for their column command
+    input logic [QDEPTH-1:0] col_read,
+    input logic [QDEPTH-1:0] col_write,
+    input logic [QDEPTH-1:0] starved,
+
+    // Refresh, row-hammer and power work that may hold the command bus
+    input logic [NUM_RANKS-1:0] ref_force,
+    input logic [NUM_RANKS-1:0][NUM_BANK-1:0] sb_force,
+    input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_act_block,
+    input logic [NUM_RANKS-1:0][NUM_BG-1:0] bg_act_block,
+    input logic [NUM_RANKS-1:0] rank_hold
+);
+
+  localparam int WAIT_W = BOUND_W;
+  localparam int AGE_W = 16;
+  localparam logic [WAIT_W-1:0] WAIT_MAX = '1;
+
+  logic [QDEPTH-1:0] held_q;
+  logic [QDEPTH-1:0] issued_q;
+  logic [QDEPTH-1:0] acked_q;
+  logic [QDEPTH-1:0] read_out_q;
+  logic [QDEPTH-1:0][QDEPTH-1:0] ahead_q;
+  logic [QDEPTH-1:0][AGE_W-1:0] age_q;
+  logic [QDEPTH-1:0][WAIT_W-1:0] wait_q;
+  logic [QDEPTH-1:0] free_now;
+  logic [QDEPTH-1:0] pressed;
+  logic [QDEPTH-1:0] counted;
+  logic [QDEPTH-1:0] starved_waiting;
+  logic [WAIT_W-1:0] stall_q;
+  logic [WAIT_W-1:0] stall_bound;
+  logic busy;
+  logic [WAIT_W-1:0] bound;
+  logic hold;
+
+  // Compute the bounds from the programmed registers
+  assign bound = starved_issue_bound(cfg, tcyc);
+  assign stall_bound = starved_stall_bound(cfg, tcyc);
+
+  // Stop counting while the block is off, in power management or in a replay
+  assign hold = !cfg.enable || pd_idle != '0 || sr_idle != '0 || freeze;
+
+  // Free reads at their verdict and writes at the later of ack and read-out
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      logic ack_now;
+      logic out_now;
+      ack_now = ack_valid && ack_idx == QIDX_W'(entry);
+      out_now = out_valid && out_idx == QIDX_W'(entry);
+      free_now[entry] = (dec_valid && dec_idx == QIDX_W'(entry) && dec_action == ACTION_FREE)
+          || ((ack_now || out_now) && (acked_q[entry] || ack_now) && (read_out_q[entry] || out_now));
+    end
+  end
+
+  // Find the oldest held entry once it is past the age cap and waits for its column command
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      pressed[entry] = held_q[entry] && (ahead_q[entry] & held_q) == '0 && !issued_q[entry]
+          && age_q[entry] >= cfg.age_cap;
+    end
+  end
+
+  // Exclude cycles in which a read-modify-write read finds every merge line held
+  assign counted = pressed & ~(merge_free ? '0 : rmw_read);
+
+  // Follow every entry from admission to free
+  // Cycles in which a read-modify-write read finds every merge line held are not counted,
+  // because that wait depends on the data path and not on the scheduler.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      issued_q <= '0;
+      acked_q <= '0;
+      read_out_q <= '0;
+      ahead_q <= '0;
+      age_q <= '0;
+      wait_q <= '0;
+    end else begin
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        if (age_q[entry] != '1) begin
+          age_q[entry] <= age_q[entry] + 1'b1;
+        end
+        if (hold) begin
+          wait_q[entry] <= '0;
+        end else if (counted[entry] && wait_q[entry] != WAIT_MAX) begin
+          wait_q[entry] <= wait_q[entry] + 1'b1;
+        end
+        if (col_valid && col_idx == QIDX_W'(entry)) begin
+          issued_q[entry] <= 1'b1;
+        end
+        if (ack_valid && ack_idx == QIDX_W'(entry)) begin
+          acked_q[entry] <= 1'b1;
+        end
+        if (out_valid && out_idx == QIDX_W'(entry)) begin
+          read_out_q[entry] <= 1'b1;
+        end
+        if (free_now[entry]) begin
+          held_q[entry] <= 1'b0;
+        end
+        if (adm_valid && adm_idx == QIDX_W'(entry)) begin
+          held_q[entry] <= 1'b1;
+          issued_q[entry] <= 1'b0;
+          acked_q[entry] <= 1'b0;
+          read_out_q[entry] <= 1'b0;
+          ahead_q[entry] <= held_q & ~free_now;
+          age_q[entry] <= '0;
+          wait_q[entry] <= '0;
+        end
+      end
+    end
+  end
+
+  // Find refresh, row-hammer and power work that may hold the bus
+  assign busy = ref_force != '0 || sb_force != '0 || bank_act_block != '0 || bg_act_block != '0
+      || rank_hold != '0;
+  assign starved_waiting = (col_read | col_write) & starved & ~(merge_free ? '0 : rmw_read);
+
+  // Count cycles without any command while a starved request waits
+  // A batch may keep the bus from such a request for up to CYCLES_MAX, but only while it
+  // issues commands. A silent bus longer than the timing rules, one refresh and one
+  // self-refresh exit after a stop explain is a stall of the scheduler.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall_q <= '0;
+    end else if (hold || busy || starved_waiting == '0 || col_valid || row_valid) begin
+      stall_q <= '0;
+    end else if (stall_q != WAIT_MAX) begin
+      stall_q <= stall_q + 1'b1;
+    end
+  end
+
+  // Check the bounds
+  a_starved_served :
+  assert property (@(posedge clk) disable iff (!rst_n) stall_q <= stall_bound)
+  else $error("no command for %0d cycles while a starved request waits, bound %0d", stall_q,
+              stall_bound);
+
+  for (genvar entry = 0; entry < QDEPTH; entry++) begin : g_entry
+    a_starved_issues :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_q[entry] <= bound)
+    else $error("oldest request waited %0d cycles past the age cap, bound %0d", wait_q[entry], bound);
+  end
+
+endmodule
+
+bind mdc_subch mdc_sched_progress_sva u_sched_progress_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(sched_cfg),
+    .tcyc(tcyc),
+    .freeze(replay.freeze),
+    .pd_idle(pd_idle),
+    .sr_idle(sr_idle),
+    .adm_valid(qadmit_if.valid),
+    .adm_idx(qadmit_if.qidx),
+    .col_valid(issue_if.col_valid),
+    .col_idx(issue_if.col_tag.qidx),
+    .row_valid(issue_if.row_valid),
+    .dec_valid(dpath_if.dec_valid),
+    .dec_idx(dpath_if.dec_tag.qidx),
+    .dec_action(dpath_if.dec_action),
+    .ack_valid(replay.wr_ack_valid),
+    .ack_idx(replay.wr_ack_qidx),
+    .out_valid(dpath_if.wr_out_valid),
+    .out_idx(dpath_if.wr_out_qidx),
+    .rmw_read(qsched_if.rmw_read),
+    .merge_free(qsched_if.merge_free_next),
+    .col_read(qsched_if.col_read),
+    .col_write(qsched_if.col_write),
+    .starved(qsched_if.starved),
+    .ref_force(refresh_if.ref_force),
+    .sb_force(refresh_if.sb_force),
+    .bank_act_block(refresh_if.bank_act_block),
+    .bg_act_block(refresh_if.bg_act_block),
+    .rank_hold(power_if.rank_hold)
+);
