@@ -4,6 +4,8 @@ from collections import defaultdict, deque
 from dataclasses import dataclass, field
 from enum import IntEnum
 
+from .regs import RegisterMap
+
 PHASES = 4
 BURST_PHASES = 8
 BEAT_BITS = 40
@@ -850,27 +852,31 @@ class DimmModel:
         self.refreshed_since_reset = False
 
 
-# Initialization command list
-SEQ_DONE = 0
-SEQ_MRW = 1
-SEQ_WAIT = 2
-SEQ_RESET = 3
+# Initialization command list, built from the described entry layouts
+SEQ_ENTRY = RegisterMap().formats["SEQ_ENTRY"]
 
 
 def seq_mrw(address, data, ranks=0b11, subch=0b11, rcd=False):
-    return (SEQ_MRW << 29) | (int(rcd) << 28) | (subch << 26) | (ranks << 24) | (address << 8) | data
+    return SEQ_ENTRY.pack("MRW", DATA=data, ADDR=address, RANKS=ranks, SUBCH=subch, RCD=int(rcd))
 
 
 def seq_wait(cycles):
-    return (SEQ_WAIT << 29) | cycles
+    return SEQ_ENTRY.pack("WAIT", CYCLES=cycles)
 
 
 def seq_reset(level):
-    return (SEQ_RESET << 29) | level
+    return SEQ_ENTRY.pack("RESET", LEVEL=level)
 
 
 def seq_done():
-    return SEQ_DONE << 29
+    return SEQ_ENTRY.pack("DONE")
+
+
+def seq_illegal(opcode):
+    """An entry with an opcode that no layout uses."""
+    if SEQ_ENTRY.by_opcode(opcode) is not None:
+        raise ValueError(f"opcode {opcode} is a described command")
+    return SEQ_ENTRY.word(opcode)
 
 
 def acknowledge_cycles(latency, cwl):
@@ -901,21 +907,21 @@ class InitChecker:
         self.errors = []
         self.steps = []
         for entry in entries:
-            opcode = entry >> 29
-            if opcode == SEQ_DONE:
-                break
-            if opcode == SEQ_WAIT:
-                self.steps.append(("wait", entry & 0xFFFFFF))
-            elif opcode == SEQ_RESET:
-                self.steps.append(("reset", entry & 1))
-            elif opcode == SEQ_MRW:
-                fields = ((entry >> 28) & 1, (entry >> 8) & 0xFF, entry & 0xFF)
-                subch = [s for s in range(2) if (entry >> (26 + s)) & 1]
-                for rank in range(2 if two_ranks else 1):
-                    if (entry >> (24 + rank)) & 1 and subch:
-                        self.steps.append(("mrw", rank, {s: fields for s in subch}))
-            else:
+            layout, fields = SEQ_ENTRY.unpack(entry)
+            if layout is None:
                 raise ValueError(f"entry {entry:#010x} has an illegal opcode")
+            if layout.name == "DONE":
+                break
+            if layout.name == "WAIT":
+                self.steps.append(("wait", fields["CYCLES"]))
+            elif layout.name == "RESET":
+                self.steps.append(("reset", fields["LEVEL"]))
+            elif layout.name == "MRW":
+                command = (fields["RCD"], fields["ADDR"], fields["DATA"])
+                subch = [s for s in range(2) if (fields["SUBCH"] >> s) & 1]
+                for rank in range(2 if two_ranks else 1):
+                    if (fields["RANKS"] >> rank) & 1 and subch:
+                        self.steps.append(("mrw", rank, {s: command for s in subch}))
         self.index = 0
         self.pending = None
         self.last_event = None

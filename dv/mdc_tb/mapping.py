@@ -3,9 +3,14 @@
 from collections import namedtuple
 from dataclasses import dataclass, field
 
+from .regs import RegisterMap
+
+REGMAP = RegisterMap()
+
 NUM_REGIONS = 8
 LINE_ADDR_BITS = 34
 REGION_SIZE_BITS = 26
+BASE_LO_BITS = REGMAP["REGION0_BASE_LO"].field("ADDR").width
 PITCH_BITS = 11
 TILE_LOG_MAX = 7
 TILE_LOG_SUM_MAX = 11
@@ -177,51 +182,49 @@ def capacity_bytes(cfg):
     return 1 << (6 + SUBCH_BITS + BG_BITS + COL_BITS + BANK_BITS + int(bool(cfg.two_ranks)) + cfg.row_bits)
 
 
-def _field(value, lsb, width):
-    return (value >> lsb) & _mask(width)
-
-
 def from_registers(regs):
     """Build a MapConfig from register values keyed by the register description's names.
 
     A register that is missing takes its reset value.
     """
-    geometry = regs.get("GEOMETRY", 1 | (16 << 8))
-    cfg = MapConfig(two_ranks=bool(_field(geometry, 0, 1)), row_bits=_field(geometry, 8, 5))
+    def fields(name):
+        return REGMAP.unpack(name, regs.get(name, REGMAP[name].reset))
+
+    geometry = fields("GEOMETRY")
+    cfg = MapConfig(two_ranks=bool(geometry["TWO_RANKS"]), row_bits=geometry["ROW_BITS"])
     for r in range(NUM_REGIONS):
-        base_lo = regs.get(f"REGION{r}_BASE_LO", 0)
-        base_hi = regs.get(f"REGION{r}_BASE_HI", 0)
-        size = regs.get(f"REGION{r}_SIZE", 0)
-        mode = regs.get(f"REGION{r}_CFG", 0)
-        byte_address = (_field(base_hi, 0, 8) << 32) | (_field(base_lo, 6, 26) << 6)
+        base_lo = fields(f"REGION{r}_BASE_LO")["ADDR"]
+        base_hi = fields(f"REGION{r}_BASE_HI")["ADDR"]
+        mode = fields(f"REGION{r}_CFG")
         cfg.regions[r] = Region(
-            enable=bool(_field(mode, 0, 1)),
-            tiled=bool(_field(mode, 1, 1)),
-            base_line=byte_address >> 6,
-            size_lines=_field(size, 0, 26),
-            tile_w_log2=_field(mode, 4, 3),
-            tile_h_log2=_field(mode, 8, 3),
-            pitch_lines=_field(mode, 16, 11),
+            enable=bool(mode["ENABLE"]),
+            tiled=bool(mode["TILED"]),
+            base_line=(base_hi << BASE_LO_BITS) | base_lo,
+            size_lines=fields(f"REGION{r}_SIZE")["LINES"],
+            tile_w_log2=mode["TILE_W_LOG2"],
+            tile_h_log2=mode["TILE_H_LOG2"],
+            pitch_lines=mode["PITCH"],
         )
-    cfg.fold_masks = [_field(regs.get(name, 0), 0, 19) for name in FOLD_REGISTERS]
+    cfg.fold_masks = [fields(name)["MASK"] for name in FOLD_REGISTERS]
     return cfg
 
 
 def to_registers(cfg):
     """Register values that program a MapConfig."""
-    regs = {"GEOMETRY": int(bool(cfg.two_ranks)) | (cfg.row_bits << 8)}
+    regs = {"GEOMETRY": REGMAP.pack("GEOMETRY", TWO_RANKS=int(bool(cfg.two_ranks)), ROW_BITS=cfg.row_bits)}
     for r, region in enumerate(cfg.regions):
-        byte_address = region.base_line << 6
-        regs[f"REGION{r}_BASE_LO"] = byte_address & 0xFFFFFFC0
-        regs[f"REGION{r}_BASE_HI"] = (byte_address >> 32) & 0xFF
-        regs[f"REGION{r}_SIZE"] = region.size_lines & _mask(26)
-        regs[f"REGION{r}_CFG"] = (
-            int(region.enable)
-            | (int(region.tiled) << 1)
-            | (region.tile_w_log2 << 4)
-            | (region.tile_h_log2 << 8)
-            | (region.pitch_lines << 16)
+        base = region.base_line
+        regs[f"REGION{r}_BASE_LO"] = REGMAP.pack(f"REGION{r}_BASE_LO", ADDR=base & _mask(BASE_LO_BITS))
+        regs[f"REGION{r}_BASE_HI"] = REGMAP.pack(f"REGION{r}_BASE_HI", ADDR=(base >> BASE_LO_BITS) & _mask(8))
+        regs[f"REGION{r}_SIZE"] = REGMAP.pack(f"REGION{r}_SIZE", LINES=region.size_lines & _mask(REGION_SIZE_BITS))
+        regs[f"REGION{r}_CFG"] = REGMAP.pack(
+            f"REGION{r}_CFG",
+            ENABLE=int(region.enable),
+            TILED=int(region.tiled),
+            TILE_W_LOG2=region.tile_w_log2,
+            TILE_H_LOG2=region.tile_h_log2,
+            PITCH=region.pitch_lines,
         )
     for name, mask in zip(FOLD_REGISTERS, cfg.fold_masks):
-        regs[name] = mask
+        regs[name] = REGMAP.pack(name, MASK=mask)
     return regs

@@ -8,6 +8,8 @@ from .ddr5 import BURST_PHASES, PHASES, Cmd, Command
 
 ALL_HIGH = (1 << PHASES) - 1
 CLEAR_PHASE = 2
+# The block registers dfi_alert_n, so it acts on an edge one cycle after the edge's cycle
+ALERT_INPUT_CYCLES = 1
 
 
 def cdiv(value):
@@ -59,8 +61,14 @@ class AlertEvent:
     replayed: int = 0
 
     @property
-    def alert_cycle(self):
+    def edge_cycle(self):
+        """Cycle of the falling edge at the block's input."""
         return self.alert // PHASES
+
+    @property
+    def alert_cycle(self):
+        """Cycle A, in which the block sees the edge after its input register."""
+        return self.edge_cycle + ALERT_INPUT_CYCLES
 
     @property
     def bad_cycle(self):
@@ -80,7 +88,7 @@ class AlertEvent:
     def resume_cycles(self):
         if self.first_copy is None:
             return None
-        return self.first_copy // PHASES - self.alert_cycle
+        return self.first_copy // PHASES - self.edge_cycle
 
 
 # Fault pickers: each is called with a Seen and returns True for a parity error
@@ -221,7 +229,7 @@ class RcdModel:
     def acknowledge_cycles(self):
         """K, cycles after its last appearance at which a command is acknowledged."""
         cwl = self.timing.CWL if self.timing is not None else 0
-        return max((self.latency + 3) // PHASES + 2, cwl // PHASES)
+        return max((self.latency + 3) // PHASES + 2 + ALERT_INPUT_CYCLES, cwl // PHASES)
 
     @property
     def effective_limit(self):
@@ -397,7 +405,7 @@ class RcdModel:
             self.alerts[label] = self.alerts.get(label, 0) | (1 << phase)
 
         # Count consecutive ALERTs and decide whether this one fails the replay
-        alert_cycle = alert // PHASES
+        alert_cycle = alert // PHASES + ALERT_INPUT_CYCLES
         if self.count_clear_after is not None and alert_cycle > self.count_clear_after:
             self.consecutive = 0
         before = self.consecutive

@@ -7,7 +7,7 @@ from collections import deque
 import pytest
 
 from mdc_tb.ddr5 import PHASES, Cmd, Command
-from mdc_tb.rcd import RcdModel, at_index, at_random, on_command, persistent
+from mdc_tb.rcd import ALERT_INPUT_CYCLES, RcdModel, at_index, at_random, on_command, persistent
 
 
 def command_stream(seed, cycles, density=0.6):
@@ -52,7 +52,7 @@ class ReplayController:
         self.bad_t = None
         self.consecutive = 0
         self.clear_after = None
-        self.acknowledge = max((latency + 3) // PHASES + 2, 0)
+        self.acknowledge = max((latency + 3) // PHASES + 2 + ALERT_INPUT_CYCLES, 0)
         self.failed = False
         self.interleaved = False
         self.last_low = False
@@ -66,15 +66,16 @@ class ReplayController:
             return
         phase = (edges & -edges).bit_length() - 1
         self.bad_t = PHASES * cycle + phase - self.latency
-        if self.clear_after is not None and cycle > self.clear_after:
+        seen = cycle + ALERT_INPUT_CYCLES
+        if self.clear_after is not None and seen > self.clear_after:
             self.consecutive = 0
         if self.consecutive + 1 >= self.limit:
             self.failed = True
             return
         self.consecutive += 1
-        shift = cycle + 2 + self.gap - self.bad_t // PHASES
-        self.clear_after = cycle + shift + self.acknowledge
-        self.alert_cycle = cycle
+        shift = seen + 2 + self.gap - self.bad_t // PHASES
+        self.clear_after = seen + shift + self.acknowledge
+        self.alert_cycle = seen
 
     def scheduled(self, cycle):
         """What the replay or the schedulers issue in a cycle."""
@@ -108,7 +109,7 @@ class ReplayController:
             self.start_replay(cycle)
             word = Command(Cmd.MRW, rank=0, mr_rcd=True, mr_addr=self.clear[0], mr_data=self.clear[1])
             return [(0, 2, word), (1, 2, word)]
-        if self.alert_cycle is not None and cycle < self.alert_cycle + 2 + self.gap:
+        if self.alert_cycle is not None and self.alert_cycle < cycle < self.alert_cycle + 2 + self.gap:
             return []
         out = self.scheduled(cycle)
         for subch, phase, command in out:
@@ -179,7 +180,7 @@ def test_one_alert_replays_exactly(latency):
     check_device(stream, device)
     assert len(rcd.events) == 1
     event = rcd.events[0]
-    assert event.resume_cycles == 3
+    assert event.resume_cycles == 2 + ALERT_INPUT_CYCLES + 1
     assert event.replayed == event.window + controller.hidden
 
 

@@ -55,11 +55,13 @@ async def registers_after_reset(dut):
 
     # Honour byte strobes
     env.log.info("checking pstrb")
-    await env.write_reg("PORT_WEIGHT", 0x04030201)
-    await env.write_reg("PORT_WEIGHT", 0xAABBCCDD, strobe=0b0100)
+    weights = env.regmap.pack("PORT_WEIGHT", W0=0x01, W1=0x02, W2=0x03, W3=0x04)
+    await env.write_reg("PORT_WEIGHT", weights)
+    await env.write_reg("PORT_WEIGHT", env.regmap.pack("PORT_WEIGHT", W0=0xDD, W1=0xCC, W2=0xBB, W3=0xAA), strobe=0b0100)
     seen = await env.read_reg("PORT_WEIGHT")
-    if seen != 0x04BB0201:
-        env.scoreboard.error(f"PORT_WEIGHT reads {seen:#x} after a write with pstrb 0100, expected 0x04bb0201")
+    expected = env.regmap.pack("PORT_WEIGHT", W0=0x01, W1=0x02, W2=0xBB, W3=0x04)
+    if seen != expected:
+        env.scoreboard.error(f"PORT_WEIGHT reads {seen:#x} after a write with pstrb 0100, expected {expected:#x}")
 
     # Refuse unmapped addresses
     env.log.info("checking PSLVERR on unmapped addresses")

@@ -189,10 +189,11 @@ async def alert_on_self_refresh_entry_and_exit(dut):
     await settle(env, rcd)
 
 
-def expected_mode_writes(command):
-    ranks = [r for r in range(2) if (command >> (24 + r)) & 1]
-    fields = (bool((command >> 28) & 1), (command >> 8) & 0xFF, command & 0xFF)
-    return {s: [(r,) + fields for r in ranks] for s in range(2) if (command >> (26 + s)) & 1}
+def expected_mode_writes(regmap, command):
+    fields = regmap.unpack("MRW_CMD", command)
+    ranks = [r for r in range(2) if (fields["RANKS"] >> r) & 1]
+    mode_write = (bool(fields["RCD"]), fields["ADDR"], fields["DATA"])
+    return {s: [(r,) + mode_write for r in ranks] for s in range(2) if (fields["SUBCH"] >> s) & 1}
 
 
 async def mode_write(env, value):
@@ -206,7 +207,7 @@ async def mode_write(env, value):
 def check_mode_writes(env, value, seen):
     for subch in range(2):
         got = [entry[1:] for entry in env.phy.dimm.subch[subch].mode_writes[seen[subch]:]]
-        wanted = expected_mode_writes(value).get(subch, [])
+        wanted = expected_mode_writes(env.regmap, value).get(subch, [])
         if got != wanted:
             env.scoreboard.error(f"MRW_CMD {value:#010x}: sub-channel {'AB'[subch]} delivered {got}, "
                                  f"expected {wanted} once each")

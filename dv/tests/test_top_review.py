@@ -657,9 +657,9 @@ async def nr2_skip_left_only_by_reset(dut):
         env.scoreboard.error(f"STATUS {status:#x} does not show RUNNING")
 
     # Load a list whose MRW would show at the DFI if it ever ran
-    mrw = (1 << 29) | (0b11 << 26) | (0b11 << 24) | (0x0D << 8) | 0x5A
+    mrw = regmap.entry("SEQ_ENTRY", "MRW", DATA=0x5A, ADDR=0x0D, RANKS=0b11, SUBCH=0b11)
     await env.write_reg("SEQ0_ENTRY", mrw)
-    await env.write_reg("SEQ1_ENTRY", 0)
+    await env.write_reg("SEQ1_ENTRY", regmap.entry("SEQ_ENTRY", "DONE"))
 
     rng = random.Random(1201)
     until = env.now() + 1000 + 4 * refresh_cycles

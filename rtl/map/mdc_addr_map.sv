@@ -22,6 +22,8 @@ module mdc_addr_map
   localparam int TILE_SHIFT_W = TILE_LOG_W + 1;
   localparam int INTRA_W = (1 << TILE_LOG_W) - 1;
   localparam int Y_LOW_W = IDX_COL_LSB;
+  localparam int LINE_LOW_W = LINE_ADDR_W / 2;
+  localparam int LINE_HIGH_W = LINE_ADDR_W - LINE_LOW_W;
 
   // Stage valids and the output register
   logic advance;
@@ -41,9 +43,9 @@ module mdc_addr_map
   logic [NUM_REGIONS-1:0][LINE_ADDR_W:0] bound_end_q;
 
   // Region match stage
+  logic [LINE_LOW_W-1:0] line_low;
+  logic [LINE_HIGH_W-1:0] line_high;
   logic [NUM_REGIONS-1:0][REGION_SIZE_W-1:0] region_offset;
-  logic [NUM_REGIONS-1:0][LINE_ADDR_W:0] region_below;
-  logic [NUM_REGIONS-1:0][LINE_ADDR_W+1:0] region_above;
   logic [NUM_REGIONS-1:0] region_hit;
   logic [NUM_REGIONS-1:0] match_first;
   logic match_tiled;
@@ -186,13 +188,41 @@ module mdc_addr_map
   end
 
   // Compare the line with every region
+  // Every compare and difference is split into halves, with the upper half of the offset formed
+  // for both borrows. Synthesis of the whole block built the full-width operators as ripple
+  // chains, which missed the clock here although the mapper alone met it.
+  assign line_low  = s0_line[LINE_LOW_W-1:0];
+  assign line_high = s0_line[LINE_ADDR_W-1:LINE_LOW_W];
+
   always_comb begin
     for (int r = 0; r < NUM_REGIONS; r++) begin
-      region_below[r] = {1'b0, s0_line} - {1'b0, bound_base_q[r]};
-      region_offset[r] = region_below[r][REGION_SIZE_W-1:0];
-      region_above[r] = {2'b0, s0_line} - {1'b0, bound_end_q[r]};
-      region_hit[r] = bound_enable_q[r] && !region_below[r][LINE_ADDR_W]
-          && region_above[r][LINE_ADDR_W+1];
+      logic [LINE_LOW_W-1:0] base_low;
+      logic [LINE_HIGH_W-1:0] base_high;
+      logic [LINE_LOW_W-1:0] end_low;
+      logic [LINE_HIGH_W:0] end_high;
+      logic from_base;
+      logic before_end;
+      logic [OFFSET_HALF_W:0] offset_low;
+      logic [REGION_SIZE_W-OFFSET_HALF_W-1:0] offset_high;
+      logic [REGION_SIZE_W-OFFSET_HALF_W-1:0] offset_high_borrow;
+      base_low = bound_base_q[r][LINE_LOW_W-1:0];
+      base_high = bound_base_q[r][LINE_ADDR_W-1:LINE_LOW_W];
+      end_low = bound_end_q[r][LINE_LOW_W-1:0];
+      end_high = bound_end_q[r][LINE_ADDR_W:LINE_LOW_W];
+      from_base = line_high > base_high || (line_high == base_high && line_low >= base_low);
+      before_end = {1'b0, line_high} < end_high
+          || ({1'b0, line_high} == end_high && line_low < end_low);
+      region_hit[r] = bound_enable_q[r] && from_base && before_end;
+
+      // Take the offset modulo the region size, which is exact for the region that matches
+      offset_low = {1'b0, s0_line[OFFSET_HALF_W-1:0]} - {1'b0, bound_base_q[r][OFFSET_HALF_W-1:0]};
+      offset_high = s0_line[REGION_SIZE_W-1:OFFSET_HALF_W]
+          - bound_base_q[r][REGION_SIZE_W-1:OFFSET_HALF_W];
+      offset_high_borrow = s0_line[REGION_SIZE_W-1:OFFSET_HALF_W]
+          + ~bound_base_q[r][REGION_SIZE_W-1:OFFSET_HALF_W];
+      region_offset[r][OFFSET_HALF_W-1:0] = offset_low[OFFSET_HALF_W-1:0];
+      region_offset[r][REGION_SIZE_W-1:OFFSET_HALF_W] = offset_low[OFFSET_HALF_W]
+          ? offset_high_borrow : offset_high;
     end
   end
 

@@ -64,6 +64,7 @@ module mdc_axi_port
     output logic idle
 );
 
+  logic urgent_q;
   logic bvalid_held;
   logic rvalid_held;
   logic [1:0] bresp_held;
@@ -275,7 +276,7 @@ module mdc_axi_port
   // The choice ignores an AR arriving in this cycle, to keep the AR valid off the address path. An
   // AR that loses to a write sends its first line from the splitter later.
   assign choose_write = write_line_valid && (!read_line_queued || prefer_write_q);
-  assign map.req_valid = rst_n && (read_line_valid || write_line_valid) && !side_full;
+  assign map.req_valid = (read_line_valid || write_line_valid) && !side_full;
   assign map.req_addr = choose_write ? write_line_addr : read_line_addr;
   assign map.req_tag = request_tag_q;
   assign map_fire = map.req_valid && map.req_ready;
@@ -342,7 +343,7 @@ module mdc_axi_port
   assign rsp_drop = side_head.first && verdict_head.drop;
 
   // Take a slot and stage the mapped line
-  assign map.rsp_ready = rst_n && stage_room && !side_empty &&
+  assign map.rsp_ready = stage_room && !side_empty &&
       (side_head.write || rsp_drop || bank_room[map.rsp_loc.subch]);
   assign rsp_fire = map.rsp_valid && map.rsp_ready;
   assign rsp_keep = rsp_fire && !rsp_drop;
@@ -425,6 +426,16 @@ module mdc_axi_port
   assign rdret_error = {rdret1.error, rdret0.error};
   assign bg_block = {admit1.bg_block, admit0.bg_block};
 
+  // Register urgency at the block boundary
+  // The admission pick sits behind the offered line, too deep for a block input.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      urgent_q <= 1'b0;
+    end else begin
+      urgent_q <= urgent;
+    end
+  end
+
   // Offer staged lines for admission
   always_comb begin
     for (int subch = 0; subch < NUM_SUBCH; subch++) begin
@@ -433,19 +444,23 @@ module mdc_axi_port
           loc: offer_loc[subch],
           port: PORT_W'(PORT_INDEX),
           slot: offer_slot[subch],
-          urgent: urgent,
+          urgent: urgent_q,
           starved: offer_starved[subch],
           line_addr: offer_line_addr[subch]
       };
     end
   end
 
-  assign admit0.valid = rst_n && offer_valid[0];
+  // Leave the offers and the mapper handshake unmasked by reset
+  // They come from reset registers and the AR handshake, which reset closes, and a neighbour resets
+  // at the same edge, so a transfer shown in the first cycle of reset is dropped. This keeps the
+  // reset input off these late outputs.
+  assign admit0.valid = offer_valid[0];
   assign admit0.line = offer_line[0];
   assign admit0.wdata = offer_wdata[0];
   assign admit0.wmask = offer_wmask[0];
   assign admit0.age = next_age[0];
-  assign admit1.valid = rst_n && offer_valid[1];
+  assign admit1.valid = offer_valid[1];
   assign admit1.line = offer_line[1];
   assign admit1.wdata = offer_wdata[1];
   assign admit1.wmask = offer_wmask[1];

@@ -98,6 +98,13 @@ module mdc_port_rob
   logic [LINE_OFFSET_W-1:0] beat_offset_q;
   logic [7:0] beat_count_q;
 
+  // Spare R beat behind the R register
+  logic spare_valid_q;
+  logic [AXI_ID_W-1:0] spare_id_q;
+  logic [AXI_DATA_W-1:0] spare_data_q;
+  logic [1:0] spare_resp_q;
+  logic spare_last_q;
+
   burst_entry_t burst_in;
   burst_entry_t head;
   logic burst_empty;
@@ -135,6 +142,9 @@ module mdc_port_rob
   logic beat_last;
   logic line_end;
   logic r_free;
+  logic r_open;
+  logic [AXI_DATA_W-1:0] beat_data;
+  logic [1:0] beat_resp;
   logic emit;
   logic line_done;
 
@@ -239,7 +249,11 @@ module mdc_port_rob
   assign line_end = beat_last || next_sum[LINE_OFFSET_W];
 
   // Send a beat when its data is here
-  assign r_free = !axi_rvalid || axi_rready;
+  // A beat is sent while the spare register is empty, so RREADY only steers the R register and the
+  // spare and stays off the reorder logic. The spare holds the beat sent in the cycle that RREADY
+  // falls, and the R register takes it back in the cycle that RREADY returns.
+  assign r_free = !spare_valid_q;
+  assign r_open = !axi_rvalid || axi_rready;
   assign emit = rst_n && !burst_empty && r_free && (head_error || cur_avail);
   assign line_done = emit && !head_error && line_end;
   assign burst_pop = emit && beat_last;
@@ -418,7 +432,18 @@ module mdc_port_rob
     end
   end
 
-  // Load the R register
+  // Build the beat
+  always_comb begin
+    if (head_error) begin
+      beat_data = '0;
+      beat_resp = head.resp;
+    end else begin
+      beat_data = cur_data[beat_offset[LINE_OFFSET_W-1]*AXI_DATA_W+:AXI_DATA_W];
+      beat_resp = cur_error ? RESP_SLVERR : RESP_OKAY;
+    end
+  end
+
+  // Load the R register, from the spare first
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       axi_rvalid <= 1'b0;
@@ -426,23 +451,49 @@ module mdc_port_rob
       axi_rdata <= '0;
       axi_rresp <= RESP_OKAY;
       axi_rlast <= 1'b0;
-    end else if (emit) begin
-      axi_rvalid <= 1'b1;
-      axi_rid <= head.id;
-      axi_rlast <= beat_last;
-      if (head_error) begin
-        axi_rdata <= '0;
-        axi_rresp <= head.resp;
+    end else if (r_open) begin
+      if (spare_valid_q) begin
+        axi_rvalid <= 1'b1;
+        axi_rid <= spare_id_q;
+        axi_rdata <= spare_data_q;
+        axi_rresp <= spare_resp_q;
+        axi_rlast <= spare_last_q;
+      end else if (emit) begin
+        axi_rvalid <= 1'b1;
+        axi_rid <= head.id;
+        axi_rdata <= beat_data;
+        axi_rresp <= beat_resp;
+        axi_rlast <= beat_last;
       end else begin
-        axi_rdata <= cur_data[beat_offset[LINE_OFFSET_W-1]*AXI_DATA_W+:AXI_DATA_W];
-        axi_rresp <= cur_error ? RESP_SLVERR : RESP_OKAY;
+        axi_rvalid <= 1'b0;
       end
-    end else if (axi_rready) begin
-      axi_rvalid <= 1'b0;
+    end
+  end
+
+  // Park a beat that finds the R register held
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spare_valid_q <= 1'b0;
+      spare_id_q <= '0;
+      spare_resp_q <= RESP_OKAY;
+      spare_last_q <= 1'b0;
+    end else if (r_open) begin
+      spare_valid_q <= 1'b0;
+    end else if (emit) begin
+      spare_valid_q <= 1'b1;
+      spare_id_q <= head.id;
+      spare_resp_q <= beat_resp;
+      spare_last_q <= beat_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!r_open && emit) begin
+      spare_data_q <= beat_data;
     end
   end
 
   assign busy = !burst_empty || !order_empty || cur_valid_q || (used_q != '0) || axi_rvalid ||
-      (skid_valid_q != '0);
+      spare_valid_q || (skid_valid_q != '0);
 
 endmodule

@@ -47,6 +47,7 @@ module mdc_port_stage
   logic [LINE_ADDR_W-1:0] line_addr_q[STAGE_DEPTH];
   logic [WBUF_IDX_W-1:0] wbuf_index_q[STAGE_DEPTH];
   logic [AGE_W-1:0] age_q[STAGE_DEPTH];
+  logic [STAGE_DEPTH-1:0] starved_q;
   // Rank and bank group one-hot, so the block check needs no select
   logic [NUM_RANKS-1:0][NUM_BG-1:0] group_q[STAGE_DEPTH];
   // Older staged lines to the same address
@@ -58,7 +59,7 @@ module mdc_port_stage
   logic [STAGE_IDX_W-1:0] insert_index;
   logic [NUM_RANKS-1:0][NUM_BG-1:0] insert_group;
   logic [STAGE_DEPTH-1:0] same_addr;
-  logic [STAGE_DEPTH-1:0] starved;
+  logic [AGE_W-1:0] aged[STAGE_DEPTH];
   logic [STAGE_DEPTH-1:0] insert_hot;
   logic [STAGE_DEPTH-1:0] older_next[STAGE_DEPTH];
   logic [NUM_SUBCH-1:0][STAGE_DEPTH-1:0] staged;
@@ -89,10 +90,13 @@ module mdc_port_stage
     end
   end
 
-  // Flag lines past the age cap
+  // Age the staged lines
   always_comb begin
     for (int index = 0; index < STAGE_DEPTH; index++) begin
-      starved[index] = (age_q[index] > age_cap);
+      aged[index] = age_q[index];
+      if (valid_q[index] && age_q[index] != '1) begin
+        aged[index] = age_q[index] + 1'b1;
+      end
     end
   end
 
@@ -192,7 +196,7 @@ module mdc_port_stage
         kind |= kind_q[index] & {$bits(line_kind_e){pick_q[subch][index]}};
         offer_loc[subch] |= loc_q[index] & {$bits(dram_loc_t){pick_q[subch][index]}};
         offer_slot[subch] |= slot_q[index] & {ROB_IDX_W{pick_q[subch][index]}};
-        offer_starved[subch] |= starved[index] && pick_q[subch][index];
+        offer_starved[subch] |= starved_q[index] && pick_q[subch][index];
         offer_line_addr[subch] |= line_addr_q[index] & {LINE_ADDR_W{pick_q[subch][index]}};
         offer_wbuf_index[subch] |= wbuf_index_q[index] & {WBUF_IDX_W{pick_q[subch][index]}};
       end
@@ -221,9 +225,12 @@ module mdc_port_stage
   end
 
   // Update the entries
+  // The starved flag is compared with the age cap a cycle ahead, to keep the configuration off the
+  // offered line. A new cap therefore applies to offers from the second cycle after it changes.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_q <= '0;
+      valid_q   <= '0;
+      starved_q <= '0;
       for (int index = 0; index < STAGE_DEPTH; index++) begin
         kind_q[index] <= LINE_READ;
         loc_q[index] <= '0;
@@ -248,15 +255,15 @@ module mdc_port_stage
           line_addr_q[index] <= insert_line_addr;
           wbuf_index_q[index] <= insert_wbuf_index;
           age_q[index] <= '0;
+          starved_q[index] <= 1'b0;
           group_q[index] <= insert_group;
           wait_on_q[index] <= same_addr;
           older_q[index] <= valid_q & ~leave_q;
         end else begin
           wait_on_q[index] <= wait_on_q[index] & ~leave_q;
           older_q[index]   <= older_q[index] & ~leave_q;
-          if (valid_q[index] && age_q[index] != '1) begin
-            age_q[index] <= age_q[index] + 1'b1;
-          end
+          age_q[index]     <= aged[index];
+          starved_q[index] <= (aged[index] > age_cap);
         end
       end
     end

@@ -113,6 +113,8 @@ module mdc_dfi_subch
   logic [READ_TAG_PTR_W-1:0] rollback_removed;
 
   // Reads completed without data after a failed replay
+  logic [NUM_PHASES-1:0] rddata_valid_q;
+  logic [NUM_PHASES-1:0][PHASE_DATA_W-1:0] rddata_q;
   logic [NUM_PHASES-1:0] rddata_valid_taken;
   logic [DEC_LATENCY-2:0] decode_busy_q;
   logic force_pop;
@@ -127,8 +129,6 @@ module mdc_dfi_subch
   logic [BURST_PHASES-1:0][PHASE_DATA_W-1:0] captured_burst;
   logic capture_done;
   logic [BURST_SLOT_W-1:0] capture_count_next;
-  logic captured_valid_q;
-  logic [BURST_W-1:0] captured_burst_q;
 
   // Decoder
   logic dec_valid;
@@ -396,8 +396,22 @@ module mdc_dfi_subch
   // or, while the head leaves the decoder, the entry after it.
   assign decode_rank = dec_valid ? read_rank_q[read_tag_rptr_q+1'b1] : read_rank_q[read_tag_rptr_q];
 
+  // Register the read data at the block boundary
+  // The capture position and slot selects are too deep for a block input.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rddata_valid_q <= '0;
+    end else begin
+      rddata_valid_q <= dfi_rddata_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rddata_q <= dfi_rddata;
+  end
+
   // Ignore read data after a failed replay
-  assign rddata_valid_taken = failed ? '0 : dfi_rddata_valid;
+  assign rddata_valid_taken = failed ? '0 : rddata_valid_q;
 
   // Assign each valid phase its place in the burst stream
   // A cycle can end one burst and start the next, so slots past the eighth
@@ -411,12 +425,12 @@ module mdc_dfi_subch
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (rddata_valid_taken[p]) begin
         if (position < CAPTURE_POS_W'(BURST_PHASES)) begin
-          captured_burst[position[BURST_SLOT_W-1:0]] = dfi_rddata[p];
+          captured_burst[position[BURST_SLOT_W-1:0]] = rddata_q[p];
           if (position == CAPTURE_POS_W'(BURST_PHASES - 1)) begin
             capture_done = 1'b1;
           end
         end
-        capture_slot_next[position[BURST_SLOT_W-1:0]] = dfi_rddata[p];
+        capture_slot_next[position[BURST_SLOT_W-1:0]] = rddata_q[p];
         position = position + 1'b1;
       end
     end
@@ -425,27 +439,25 @@ module mdc_dfi_subch
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      capture_count_q  <= '0;
-      captured_valid_q <= 1'b0;
+      capture_count_q <= '0;
     end else begin
-      capture_count_q  <= capture_count_next;
-      captured_valid_q <= capture_done;
+      capture_count_q <= capture_count_next;
     end
   end
 
   always_ff @(posedge clk) begin
     capture_slot_q <= capture_slot_next;
-    if (capture_done) begin
-      captured_burst_q <= captured_burst;
-    end
   end
 
   // Decode the burst
+  // The completed burst enters the decoder in the cycle of its last phases. The
+  // boundary register already keeps the capture off the block input, and the
+  // capture muxes and syndrome trees fit one cycle together.
   mdc_ecc_dec u_dec (
       .clk             (clk),
       .rst_n           (rst_n),
-      .in_valid        (captured_valid_q),
-      .in_burst        (captured_burst_q),
+      .in_valid        (capture_done),
+      .in_burst        (captured_burst),
       .erase_valid     (erase_valid[decode_rank]),
       .erase_device    (erase_device[decode_rank]),
       .out_valid       (dec_valid),
@@ -470,13 +482,13 @@ module mdc_dfi_subch
       for (int stage = DEC_LATENCY - 2; stage > 0; stage--) begin
         decode_busy_q[stage] <= decode_busy_q[stage-1];
       end
-      decode_busy_q[0] <= captured_valid_q;
+      decode_busy_q[0] <= capture_done;
     end
   end
 
   // The failing ALERT rolls the queue back in the first failed cycle, so no read is
   // taken in that cycle, or a discarded read could be both taken and dropped.
-  assign force_pop = failed && !rollback_valid && !dec_valid && !captured_valid_q
+  assign force_pop = failed && !rollback_valid && !dec_valid && !capture_done
       && decode_busy_q == '0 && read_tag_count_q != '0;
   assign line_status = force_pop ? DEC_ABORTED : dec_status;
 

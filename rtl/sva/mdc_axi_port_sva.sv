@@ -110,10 +110,14 @@ module mdc_axi_port_sva
       axi_wvalid && axi_wready |-> axi_wlast == write_fill_last);
 
   // Stay quiet in reset
+  // The mapper handshake and the offers come from reset registers, so they are quiet from the
+  // second cycle of reset on.
   reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !axi_awready && !axi_wready && !axi_arready);
+
+  reset_quiet_inside :
   assert property (@(posedge clk)
-      !rst_n |-> !axi_awready && !axi_wready && !axi_arready && !map_req_valid &&
-      !map_rsp_ready && !admit0_valid && !admit1_valid);
+      !rst_n ##1 !rst_n |-> !map_req_valid && !map_rsp_ready && !admit0_valid && !admit1_valid);
 
   // Keep the mapper in step
   map_order :
