@@ -1,6 +1,7 @@
 -f rtl/mdc.f
 rtl/models/fakeram7_64x256.sv
 rtl/models/fakeregfile_64x64.sv
+rtl/sva/mdc_sva_pkg.sv
 rtl/sva/mdc_addr_map_sva.sv
 rtl/sva/mdc_axi_port_sva.sv
 rtl/sva/mdc_port_fifo_head_sva.sv
@@ -13,10 +14,14 @@ rtl/sva/mdc_power_sva.sv
 rtl/sva/mdc_refresh_sva.sv
 rtl/sva/mdc_regs_sva.sv
 rtl/sva/mdc_regs_map_sva.sv
+rtl/sva/mdc_trigger_sva.sv
 rtl/sva/mdc_sched_sva.sv
+rtl/sva/mdc_sched_progress_sva.sv
+rtl/sva/mdc_sched_head_sva.sv
 rtl/sva/mdc_timing_sva.sv
 rtl/sva/mdc_txq_sva.sv
 rtl/sva/mdc_wdb_sva.sv
+rtl/sva/mdc_ram_1r1w_sva.sv
 rtl/sva/mdc_err_mgr_sva.sv
 rtl/sva/mdc_err_mgr_log_sva.sv
 rtl/sva/mdc_err_mgr_dev_sva.sv

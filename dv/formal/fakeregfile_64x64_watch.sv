@@ -29,6 +29,11 @@ module fakeregfile_64x64 (
     end
   end
 
+  // Refuse a read of the word being written
+  always_comb begin
+    assert (!(ren_in && wen_in && raddr_in == waddr_in));
+  end
+
   // Read into the output register
   always_ff @(posedge rclk) begin
     if (ren_in) begin

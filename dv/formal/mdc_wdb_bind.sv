@@ -26,9 +26,6 @@ bind mdc_wdb mdc_wdb_props u_wdb_props (
     .ram_ce       (ram_ce),
     .ram_we       (ram_we),
     .ram_addr     (ram_addr),
-    .skid_idx     (skid_idx_q),
-    .skid_drain   (skid_drain),
-    .skid_dead    (skid_dead),
     .wb_parked    (wb_valid_q),
     .wb_parked_idx(wb_idx_q)
 );

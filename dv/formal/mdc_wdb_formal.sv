@@ -78,9 +78,6 @@ module mdc_wdb_formal
       .ram_ce       (u_wdb.ram_ce),
       .ram_we       (u_wdb.ram_we),
       .ram_addr     (u_wdb.ram_addr),
-      .skid_idx     (u_wdb.skid_idx_q),
-      .skid_drain   (u_wdb.skid_drain),
-      .skid_dead    (u_wdb.skid_dead),
       .wb_parked    (u_wdb.wb_valid_q),
       .wb_parked_idx(u_wdb.wb_idx_q)
   );
@@ -109,13 +106,6 @@ module mdc_wdb_formal
   always_comb begin
     if (u_props.started_q && rst_n) begin
       cover (collision_after_q && egr_valid);
-    end
-  end
-
-  // Reach a read of the watched line forwarded from the skid
-  always_comb begin
-    if (u_props.started_q && rst_n) begin
-      cover (u_wdb.read_forward_q && (u_props.care_q[0] == '1));
     end
   end
 

@@ -102,9 +102,6 @@ module mdc_wdb_mutant_57_formal
       .ram_ce       (u_reference.ram_ce),
       .ram_we       (u_reference.ram_we),
       .ram_addr     (u_reference.ram_addr),
-      .skid_idx     (u_reference.skid_idx_q),
-      .skid_drain   (u_reference.skid_drain),
-      .skid_dead    (u_reference.skid_dead),
       .wb_parked    (u_reference.wb_valid_q),
       .wb_parked_idx(u_reference.wb_idx_q)
   );
@@ -178,7 +175,6 @@ module mdc_wdb_mutant_57_formal
       assert (u_mutant.merge_data_q == u_reference.merge_data_q);
       assert (u_mutant.merge_poison_q == u_reference.merge_poison_q);
       assert (u_mutant.read_valid_q == u_reference.read_valid_q);
-      assert (u_mutant.read_forward_q == u_reference.read_forward_q);
       assert (u_mutant.read_forward_wb_q == u_reference.read_forward_wb_q);
       assert (u_mutant.read_merge_q == u_reference.read_merge_q);
       assert (u_mutant.read_merge_idx_q == u_reference.read_merge_idx_q);

@@ -30,9 +30,6 @@ module mdc_wdb_props
     input logic                   ram_ce,
     input logic                   ram_we,
     input logic [     QIDX_W-1:0] ram_addr,
-    input logic [     QIDX_W-1:0] skid_idx,
-    input logic                   skid_drain,
-    input logic                   skid_dead,
     input logic                   wb_parked,
     input logic [     QIDX_W-1:0] wb_parked_idx
 );
@@ -121,11 +118,8 @@ module mdc_wdb_props
 
   // Count the lines each entry holds
   // A line is taken at admission or write-back and given up when the buffer
-  // writes it into the RAM, or drops it from the skid for a newer write-back.
-  // A held line must be given up in the first cycle in which the RAM is free
-  // of egress and of another entry's parked write-back. The wait for such a
-  // cycle is not bounded at the ports, because egress and write-backs may
-  // alternate at full rate.
+  // writes it into the RAM. A held line must be given up in the first cycle in
+  // which the RAM is free of egress and of another entry's parked write-back.
   logic [HOLD_W-1:0] held_q[LINE_SLOTS];
   logic [HOLD_W-1:0] taken[LINE_SLOTS];
   logic [HOLD_W-1:0] given[LINE_SLOTS];
@@ -140,8 +134,7 @@ module mdc_wdb_props
     for (int slot = 0; slot < LINE_SLOTS; slot++) begin
       taken[slot] = HOLD_W'(adm_valid && adm_idx == slot_idx[slot])
           + HOLD_W'(wb_valid && wb_idx == slot_idx[slot]);
-      given[slot] = HOLD_W'(ram_ce && ram_we && ram_addr == slot_idx[slot])
-          + HOLD_W'(skid_dead && !skid_drain && skid_idx == slot_idx[slot]);
+      given[slot] = HOLD_W'(ram_ce && ram_we && ram_addr == slot_idx[slot]);
       if (given[slot] > held_q[slot] + taken[slot]) begin
         line_freed_twice = 1'b1;
       end
@@ -212,6 +205,25 @@ module mdc_wdb_props
       wb_valid_q <= wb_valid;
     end
   end
+
+  // Remember an admission parked by egress
+  // It must be written into the RAM in the next cycle, whatever egress and
+  // write-backs do then.
+  logic parked_q;
+  logic [QIDX_W-1:0] parked_idx_q;
+  logic parked_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parked_q <= 1'b0;
+      parked_idx_q <= '0;
+    end else begin
+      parked_q <= adm_valid && egr_valid;
+      parked_idx_q <= adm_idx;
+    end
+  end
+
+  assign parked_written = !parked_q || (ram_ce && ram_we && ram_addr == parked_idx_q);
 
   // Mark every entry admitted or written back since reset
   // Egress may read only such an entry. Until then the entry's stored mask
@@ -371,6 +383,9 @@ module mdc_wdb_props
       assume (!wb_valid || !wb_valid_q);
       assume (!(wb_valid && egr_valid && wb_idx == egr_idx));
       assume (egress_entry_written);
+
+      // An entry is admitted only after its last egress read, never with it
+      assume (!(adm_valid && egr_valid && adm_idx == egr_idx));
     end
   end
 
@@ -380,13 +395,14 @@ module mdc_wdb_props
       assert (!line_freed_twice);
       assert (!line_taken_twice);
       assert (!line_not_freed);
+      assert (parked_written);
     end
   end
 
-  // Reach a held line dropped for a newer write-back
+  // Reach a write-back to the entry of a parked admission
   always_comb begin
     if (started_q && rst_n) begin
-      cover (held_q[0] != '0 && skid_dead && !skid_drain && skid_idx == slot_idx[0]);
+      cover (parked_q && wb_valid && wb_idx == parked_idx_q && parked_idx_q == slot_idx[0]);
     end
   end
 
@@ -411,42 +427,51 @@ module mdc_wdb_props
   // Keep to the users' rules
   a_admission_follows_ready :
   assert property (@(posedge clk) disable iff (!rst_n) !adm_valid || adm_ready_q)
-      else $fatal(1, "%m failed");
+  else $fatal(1, "%m failed");
 
   a_egress_not_back_to_back :
   assert property (@(posedge clk) disable iff (!rst_n) !egr_valid || !egr_valid_q)
-      else $fatal(1, "%m failed");
+  else $fatal(1, "%m failed");
 
   a_egress_reads_written_entry :
   assert property (@(posedge clk) disable iff (!rst_n) egress_entry_written)
-      else $fatal(1, "%m failed");
+  else $fatal(1, "%m failed");
+
+  a_admission_misses_egress_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(adm_valid && egr_valid && adm_idx == egr_idx))
+  else $fatal(1, "%m failed");
 
   // Check latency, data and poison
   a_egress_latency_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
       egr_rvalid == egr_history_q[WDB_READ_LATENCY-1])
-      else $fatal(1, "%m failed");
+  else $fatal(1, "%m failed");
 
   a_egress_newest_data :
   assert property (@(posedge clk) disable iff (!rst_n) data_match)
-      else $fatal(1, "%m failed");
+  else $fatal(1, "%m failed");
 
   a_egress_poison :
   assert property (@(posedge clk) disable iff (!rst_n) poison_match)
-      else $fatal(1, "%m failed");
+  else $fatal(1, "%m failed");
 
   // Check that every line is taken once and given up once
   a_line_never_freed_twice :
   assert property (@(posedge clk) disable iff (!rst_n) !line_freed_twice)
-      else $fatal(1, "%m failed");
+  else $fatal(1, "%m failed");
 
   a_line_never_taken_twice :
   assert property (@(posedge clk) disable iff (!rst_n) !line_taken_twice)
-      else $fatal(1, "%m failed");
+  else $fatal(1, "%m failed");
 
   a_line_freed_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) !line_not_freed)
-      else $fatal(1, "%m failed");
+  else $fatal(1, "%m failed");
+
+  a_parked_admission_written_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) parked_written)
+  else $fatal(1, "%m failed");
 `endif
 
 endmodule

@@ -31,8 +31,8 @@ module mdc_ram_1r1w #(
 
     assign write_data_padded = PADDED_W'(write_data);
 
-    // The model returns the old word when a read meets a write to its address.
-    // The macro leaves that case open, so users must not rely on it.
+    // Users must never read a word in the cycle it is written, because the
+    // macro leaves that read undefined. The model returns the old word.
     for (genvar column = 0; column < COLUMNS; column++) begin : g_column
       fakeregfile_64x64 u_macro (
           .rclk     (clk),

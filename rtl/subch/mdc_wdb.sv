@@ -16,7 +16,6 @@ module mdc_wdb
   logic [LINE_W-1:0] skid_data_q;
   logic skid_load;
   logic skid_drain;
-  logic skid_dead;
 
   // Write-back skid
   logic wb_valid_q;
@@ -39,7 +38,6 @@ module mdc_wdb
 
   // Egress pipeline
   logic read_valid_q;
-  logic read_forward_q;
   logic read_forward_wb_q;
   logic read_merge_q;
   logic [MERGE_IDX_W-1:0] read_merge_idx_q;
@@ -53,23 +51,18 @@ module mdc_wdb
   logic poison_q;
 
   // Take every admission; the queue checks adm_ready a cycle before it writes
-  // A line arrives one cycle after adm_ready was seen high, so the skid is
-  // empty or drains in that cycle, because egress never comes twice in a row.
-  // A write-back announced or in flight also holds admission off, so an
-  // admission never meets a write-back.
-  assign wdb.adm_ready = rst_n && !skid_valid_q && !wb_valid_q && !wdb.wb_valid && !wdb.wb_announce;
+  // Admission is held off for one cycle after a line parks, so the parked line
+  // is written in the next cycle. No egress comes then, because egress never
+  // comes twice in a row, and no write-back, because a write-back is announced
+  // a cycle ahead and that also holds admission off. A parked line would
+  // otherwise wait for as long as egress and write-backs alternate.
+  assign wdb.adm_ready = rst_n && !skid_load && !wb_valid_q && !wdb.wb_valid && !wdb.wb_announce;
   assign adm_fire = wdb.adm_valid;
 
   // Park an admission that meets an egress read or a parked line
   assign wb_drain = wb_valid_q && !wdb.egr_valid;
   assign skid_drain = skid_valid_q && !wdb.egr_valid && !wb_valid_q;
   assign skid_load = adm_fire && (wdb.egr_valid || skid_valid_q || wb_valid_q);
-
-  // Drop a parked line whose entry is written back
-  // A write-back goes only to a read entry, so a parked line at its index
-  // belongs to an earlier write there that was already read out. Writing it
-  // after the write-back would bring the old data back.
-  assign skid_dead = wdb.wb_valid && skid_valid_q && wdb.wb_idx == skid_idx_q;
 
   // Park every write-back line until the RAM is free
   // Decoded lines come at least two cycles apart and egress never twice in a
@@ -102,7 +95,7 @@ module mdc_wdb
       if (skid_load) begin
         skid_valid_q <= 1'b1;
         skid_idx_q   <= wdb.adm_idx;
-      end else if (skid_drain || skid_dead) begin
+      end else if (skid_drain) begin
         skid_valid_q <= 1'b0;
       end
     end
@@ -190,19 +183,17 @@ module mdc_wdb
   end
 
   // Stage one of egress
-  // A parked line read by egress is not replaced in the next cycle, because
-  // no admission arrives while the skid is busy in an egress cycle.
+  // The admission skid is never valid in an egress cycle, so only a parked
+  // write-back is forwarded.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
-      read_forward_q <= 1'b0;
       read_forward_wb_q <= 1'b0;
       read_merge_q <= 1'b0;
       read_merge_idx_q <= '0;
       read_full_mask_q <= 1'b0;
     end else begin
       read_valid_q <= wdb.egr_valid;
-      read_forward_q <= wdb.egr_valid && skid_valid_q && (skid_idx_q == wdb.egr_idx);
       read_forward_wb_q <= wdb.egr_valid && wb_valid_q && (wb_idx_q == wdb.egr_idx);
       read_merge_q <= wdb.egr_valid && wdb.egr_merge;
       read_merge_idx_q <= wdb.egr_merge_idx;
@@ -216,8 +207,6 @@ module mdc_wdb
   always_comb begin
     if (read_forward_wb_q) begin
       buffer_line = wb_data_q;
-    end else if (read_forward_q) begin
-      buffer_line = skid_data_q;
     end else begin
       buffer_line = ram_rdata;
     end

@@ -32,9 +32,9 @@ module mdc_wdb_sva
       {adm_valid, adm_ready, egr_valid, mrg_valid}
   ));
 
-  // Hold admission while the skid is full
-  a_skid_blocks_admission :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> !adm_ready);
+  // Hold admission off in the cycle a line parks
+  a_parking_blocks_admission :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_fire && egr_valid |-> !adm_ready);
 
   // Never lose an admission: it comes only after adm_ready was seen high
   a_admission_has_room :
@@ -55,10 +55,10 @@ module mdc_wdb_sva
   a_admission_written :
   assert property (@(posedge clk) disable iff (!rst_n) adm_fire && !egr_valid |-> ram_ce && ram_we);
 
-  // Drain the skid at the first cycle free of egress and write-back
-  a_skid_drains :
+  // Write a parked admission in the next cycle
+  a_parked_admission_waits_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      skid_valid && !egr_valid && !wb_parked && !adm_valid |-> ram_ce && ram_we ##1 !skid_valid);
+      skid_valid |-> !egr_valid && !wb_parked && ram_ce && ram_we ##1 !skid_valid);
 
   // Announce every write-back a cycle ahead
   a_write_back_announced :
@@ -95,17 +95,17 @@ module mdc_wdb_sva
 endmodule
 
 bind mdc_wdb mdc_wdb_sva u_wdb_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .adm_valid (wdb.adm_valid),
-    .adm_ready (wdb.adm_ready),
-    .egr_valid (wdb.egr_valid),
-    .egr_rvalid(wdb.egr_rvalid),
-    .mrg_valid (wdb.mrg_valid),
-    .skid_valid(skid_valid_q),
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .adm_valid  (wdb.adm_valid),
+    .adm_ready  (wdb.adm_ready),
+    .egr_valid  (wdb.egr_valid),
+    .egr_rvalid (wdb.egr_rvalid),
+    .mrg_valid  (wdb.mrg_valid),
+    .skid_valid (skid_valid_q),
     .wb_announce(wdb.wb_announce),
-    .wb_valid(wdb.wb_valid),
-    .wb_parked(wb_valid_q),
-    .ram_ce    (ram_ce),
-    .ram_we    (ram_we)
+    .wb_valid   (wdb.wb_valid),
+    .wb_parked  (wb_valid_q),
+    .ram_ce     (ram_ce),
+    .ram_we     (ram_we)
 );
