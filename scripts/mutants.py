@@ -311,7 +311,14 @@ def write_table(rows):
 
 def draw(args):
     rows = read_table()
-    used = {(row["file"], int(row["line"])) for row in rows}
+
+    # Skip the lines that rows already hold, found by their text since lines move
+    used = set()
+    for row in rows:
+        path = ROOT / row["file"]
+        index = locate(row, path.read_text().splitlines()) if path.exists() else None
+        if index is not None:
+            used.add((row["file"], index + 1))
     wanted = args.total - len(rows)
     if wanted <= 0:
         print(f"draw: the table already has {len(rows)} rows")
@@ -353,7 +360,7 @@ def draw(args):
             break
         name, number = entry.rsplit(":", 1)
         number = int(number)
-        if per_file.get(name, 0) >= PER_FILE_CAP:
+        if per_file.get(name, 0) >= args.per_file:
             continue
         lines = (ROOT / name).read_text().splitlines()
         text = lines[number - 1]
@@ -661,7 +668,7 @@ def ids(args):
 
 
 def check(args):
-    if not args.no_run:
+    if not args.no_run and not args.lines:
         run(args)
     rows = selected_rows(args)
 
@@ -677,6 +684,19 @@ def check(args):
     if len(waivers) > MAX_WAIVERS:
         print(f"check: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
         failures += 1
+
+    # Find each row's line in the RTL, without running anything
+    if args.lines:
+        for row in rows:
+            path = ROOT / row["file"]
+            index = locate(row, path.read_text().splitlines()) if path.exists() else None
+            if index is None:
+                print(f"check: mutant {row['id']} line gone: {row['file']}: {row['old']}")
+                failures += 1
+            elif index + 1 != int(row["line"]):
+                print(f"check: mutant {row['id']} found at {row['file']}:{index + 1}, written as line {row['line']}")
+        print(f"check: {len(rows)} rows, {len(rows) - failures} found")
+        return 1 if failures else 0
 
     # Check each row's last run
     killed = 0
@@ -723,6 +743,8 @@ def main():
     draw_parser.add_argument("--total", type=int, default=30)
     draw_parser.add_argument("--files", help="draw only from files whose path matches this regular expression")
     draw_parser.add_argument("--match", help="draw only lines whose text matches this regular expression")
+    draw_parser.add_argument("--per-file", type=int, default=PER_FILE_CAP,
+                             help=f"most rows one file may hold (default {PER_FILE_CAP})")
     for name in ("run", "check"):
         sub = commands.add_parser(name, help=f"{name} the mutants")
         sub.add_argument("--jobs", type=int, default=2)
@@ -730,6 +752,8 @@ def main():
         sub.add_argument("--ids", help="comma-separated ids to run")
         sub.add_argument("--test", help="comma-separated tests whose rows are run")
     commands.choices["check"].add_argument("--no-run", action="store_true", help="use the last results")
+    commands.choices["check"].add_argument("--lines", action="store_true",
+                                           help="only check the table and find each row's line, running nothing")
     ids_parser = commands.add_parser("ids", help="print the ids of the selected rows")
     ids_parser.add_argument("--ids", help="comma-separated ids")
     ids_parser.add_argument("--test", help="comma-separated tests whose rows are printed")
