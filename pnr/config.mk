@@ -18,6 +18,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
+# The scheduler takes the queue's age matrix at its ports (8,857 pins), and at 35 % its pins
+# leave the router a short between two neighbours, so its die is made larger.
+ifeq ($(MDC_UNIT),sched)
+export CORE_UTILIZATION ?= 30
+endif
 export CORE_UTILIZATION ?= 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

@@ -85,7 +85,11 @@ budget output 600 0 {sched_issue.*}
 # Replay control into the sub-channel
 budget input 250 35 {freeze cmd_gate failed rollback_* replay.freeze replay.cmd_gate replay.failed}
 budget input 250 35 {replay.rollback_* replay.started replay_start}
-budget input 600 65 {wr_ack_* replay.wr_ack_*}
+# The acknowledged index is read from the acknowledgement queue, and its valid bit adds the age compare.
+budget input 450 40 {wr_ack_qidx* replay.wr_ack_qidx*}
+budget input 550 65 {wr_ack_valid replay.wr_ack_valid}
+# The scheduler's ALERT is the replay gate less a failed replay, one gate after the replay registers.
+budget input 250 35 {alert}
 budget output 500 10 {ctrl_a.cmd_gate ctrl_b.cmd_gate}
 budget output 800 15 {ctrl_a.rollback_valid ctrl_b.rollback_valid}
 budget output 1000 20 {ctrl_a.wr_ack_* ctrl_b.wr_ack_* ctrl_a.failed ctrl_b.failed}
@@ -93,25 +97,29 @@ budget output 1000 20 {ctrl_a.rollback_depth* ctrl_b.rollback_depth*}
 budget output 1200 0 {ctrl_a.freeze ctrl_b.freeze}
 
 # Queue state into the scheduler, registered in the queue but for the age and new-entry bits
-budget input 150 30 {queue.row_hit* queue.bank_open* queue.urgent* queue.bank_hot* queue.col queue.port*}
+budget input 150 30 {queue.row_hit* queue.bank_open* queue.urgent* queue.col queue.port*}
 budget input 150 30 {queue.slot* queue.merge queue.retry* queue.bank_is_open* queue.bank_*_hits*}
 budget input 150 30 {queue.bank_hit_shared* queue.bank_force_* queue.write_ready_count* queue.*_waiting}
-budget input 150 30 {queue.*_pressing queue.merge_free* queue.new_valid queue.new_rank* queue.new_bg*}
+budget input 150 30 {queue.*_pressing queue.merge_free_idx* queue.new_valid queue.new_rank* queue.new_bg*}
 budget input 150 30 {queue.new_bank queue.new_row* queue.rank_idle*}
-budget input 250 35 {queue.hazard_clear* queue.group_hot* queue.rank_hot* queue.older* queue.rank}
+budget input 250 35 {queue.hazard_clear* queue.older* queue.rank}
 budget input 250 35 {queue.bg queue.bank queue.row queue.tag_kind* queue.merge_idx*}
 budget input 400 40 {queue.col_read* queue.col_write* queue.rmw_read*}
-budget input 600 30 {queue.starved* queue.new_bank_hot*}
-budget output 150 0 {sched.starved* sched.urgent* sched.merge_free_idx* sched.new_bg* sched.new_row*}
+budget input 600 30 {queue.starved*}
+# The next-cycle merge state is looked up from the write indexes of the data path and the replay unit.
+budget input 1100 50 {queue.merge_free_next}
+budget output 150 0 {sched.starved* sched.urgent* sched.merge_free_idx* sched.new_row*}
 budget output 300 -5 {sched.hazard_clear* sched.row_hit* sched.bank_open*}
-budget output 500 -5 {sched.col_read* sched.col_write* sched.group_hot* sched.rank sched.bg* sched.bank}
+budget output 500 -5 {sched.col_read* sched.col_write*}
 budget output 500 -5 {sched.row sched.col sched.port* sched.slot* sched.tag_kind* sched.merge}
 budget output 500 -5 {sched.merge_idx* sched.retry* sched.bank_hit_shared* sched.read_waiting}
-budget output 500 -5 {sched.*_pressing sched.new_valid sched.new_bank_hot* sched.new_rank* sched.new_bank}
+budget output 500 -5 {sched.*_pressing sched.new_valid sched.new_rank* sched.new_bg* sched.new_bank}
 budget output 800 35 {sched.bank_*_hits* sched.bank_force_* sched.write_ready_count* sched.rank_idle*}
 budget output 1000 -5 {sched.older* sched.bank_is_open*}
-budget output 1200 45 {sched.rank_hot*}
-budget output 1300 20 {sched.rmw_read* sched.bank_hot* sched.merge_free}
+# The scheduler decodes the entry's bank from these fields ahead of its row pick.
+budget output 1300 20 {sched.rmw_read* sched.rank sched.bg* sched.bank}
+# The scheduler registers the merge state and gates its read-modify-write picks with it.
+budget output 400 0 {sched.merge_free_next}
 
 # Queue and admission, each side registered but for the grant
 budget input 150 30 {queue.free_valid queue.wdb_ready queue.bg_full*}

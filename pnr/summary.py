@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Unit layout table."""
 
+import math
 import sys
 from pathlib import Path
 
@@ -24,8 +25,9 @@ def read_summary(path):
 
 def misses(figures):
     found = []
+    # Count a slack rounded to -0.0 as a miss, because the report keeps one decimal
     for name in ("setup_WC_ps", "hold_WC_ps", "setup_BC_ps", "hold_BC_ps"):
-        if figures[name] < 0:
+        if math.copysign(1.0, figures[name]) < 0:
             found.append(f"{name} {figures[name]:.1f}")
     for name in ("drc", "unrouted"):
         if figures[name] > 0:
