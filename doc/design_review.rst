@@ -3,13 +3,13 @@ Design review
 
 The architecture was reviewed before any RTL was written by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
-reported each fault with its failing case. A second review of the plan added
-cases R-1 to R-6. When ALERT replay, error handling, same-bank refresh, power
-states and the initialization sequencer were specified, a reviewer who had only
-the requirements and that specification worked cases through it and added
-NR-1 to NR-18. The table keeps every case, its severity, the fix and the test
-or run that covers it. Tests named ``test_*`` are in ``dv/tests``. An NR case
-marked open is listed with the known issues in the README.
+reported each fault with its failing case (DR-1 to DR-10). A second review of
+the plan added cases R-1 to R-6. When ALERT replay, error handling, same-bank
+refresh, power states and the initialization sequencer were specified, a
+reviewer who had only the requirements and that specification worked cases
+through it and added NR-1 to NR-18. A review of the RTL added CR-1 to CR-6. The
+table keeps every case, its severity, the fix and the test or run that covers
+it. Tests named ``test_*`` are in ``dv/tests``.
 
 .. list-table::
    :header-rows: 1
@@ -92,13 +92,13 @@ marked open is listed with the known issues in the README.
      - Target missed
      - Bypass of an empty AR queue, activate candidates from the first
        admission stage, first R beat from the decoder register.
-     - ``make perf-latency`` (17 cycles closed bank, 18 open-row hit)
+     - ``make perf-latency`` (18 cycles, closed bank and open-row hit)
    * - DR-9
      - Write-to-read turnarounds cost 8.6 percent, not under five.
      - Target at risk
      - The budget counts 8.6 percent; the first read after a write batch
        prefers another bank group.
-     - ``make perf-random`` (76.2 percent, 18.2 turnarounds per 1,000
+     - ``make perf-random`` (77.3 percent, 18.2 turnarounds per 1,000
        cycles)
    * - DR-10
      - Refresh debt was cleared on self-refresh exit, so seven refreshes were
@@ -128,7 +128,7 @@ marked open is listed with the known issues in the README.
        slots. The linear idle-latency budget grows by three cycles to 16, and
        to 17 with the mapper's request register.
      - Port checker assertion that a started burst never waits for a slot;
-       ``make perf-latency`` (18 and 19 cycles)
+       ``make perf-latency`` (18 cycles, closed bank and open-row hit)
    * - R-3
      - A lone write, and a read that depends on it, starve while other ports
        keep reads waiting, because only reads could end a read batch.
@@ -177,7 +177,7 @@ marked open is listed with the known issues in the README.
    * - NR-4
      - With ``RAA_DECREMENT`` at its reset value 0 and ``RAA.BLOCK`` set, refresh management never lowers a blocked counter, and the bank stays blocked.
      - Hang
-     - A decrement of 0 acts as 1. A directed test then showed a second loop: the activate that reached ``BLOCK`` lost its row to the rank's closing before its column command, reopened it and was closed again. A blocked bank now serves the row hits of its open row before the rank or bank index is closed.
+     - A decrement of 0 acts as 1. A directed test then showed a second loop: the activate that reached ``BLOCK`` lost its row to the rank's closing before its column command, reopened it and was closed again. A blocked bank serves the row hits of its open row before the rank or bank index is closed.
      - ``test_top_review.nr4_zero_decrement_all_bank`` and ``nr4_zero_decrement_same_bank``; ``dv/unit/refresh``
    * - NR-5
      - An initialization-list RESET entry follows an MRW whose parity fails. ``dfi_reset_n`` falls before the MRW is replayed, and a WAIT count is not said to freeze during the replay.
@@ -197,7 +197,7 @@ marked open is listed with the known issues in the README.
    * - NR-8
      - A re-read is said to end a write batch after ``BATCH_MIN`` commands, which the batching rules did not provide.
      - Verification blocked
-     - Read and write batching now lists every way a batch ends, as the scheduler does it: a pressing read (past the age cap, waited on, a re-read or urgent) ends a write batch once the batch has run ``BATCH_MIN`` column commands.
+     - Read and write batching lists every way a batch ends, as the scheduler does it: a pressing read (past the age cap, waited on, a re-read or urgent) ends a write batch once the batch has run ``BATCH_MIN`` column commands.
      - ``test_top_reread_batch``; ``test_top_review.r3_lone_write_then_read`` for the write side
    * - NR-9
      - No slot order between power entry, exit or run-time MRW and pulled-in or forced refreshes, so the REFAB count and the cycle of PDE differ.
@@ -232,7 +232,7 @@ marked open is listed with the known issues in the README.
    * - NR-15
      - No distance is given from REFSB or RFMSB to PDE, SRE or MRW of the rank.
      - Protocol violation
-     - The timing table has the rows REFSB to PDE, SRE or MRW (``T_RFCSB``) and RFMSB to them (``T_RFMSB``). The timing engine already held these commands through its refresh-ready counter, and the issue-point checker now checks the rows too.
+     - The timing table has the rows REFSB to PDE, SRE or MRW (``T_RFCSB``) and RFMSB to them (``T_RFMSB``). The timing engine already held these commands through its refresh-ready counter, and the issue-point checker checks the rows too.
      - ``dv/unit/timing`` (``test_directed_same_bank_to_power``, ``test_random_illegal``)
    * - NR-16
      - An idle bank index that owes a refresh is held back by the round, against "as soon as".
@@ -242,11 +242,40 @@ marked open is listed with the known issues in the README.
    * - NR-17
      - The 4-cycle exit and 8-cycle entry bounds do not allow for the replay freeze.
      - Verification blocked
-     - The bounds and "as soon as" count only cycles outside cycles ``A + 1`` to ``A + 3 + S``, in which the power unit issues nothing. The unit now also waits in cycle ``A + 1``, because a command it passed on then waited in the frozen scheduler while the unit counted it as issued. A power command that reached the scheduler in cycle ``A`` or ``A + 1`` is kept there instead of issuing in cycle ``A + 1`` or waiting in the frozen command register, and it issues in cycle ``A + 4 + S``. Working this through also showed that an entry waiting up to ``T_RFC`` held back an exit of the other rank. Such an entry or a waiting MRW now steps aside for the exit, and each bound grows by at most 10 cycles per command issued to the other rank first.
+     - The bounds and "as soon as" count only cycles outside cycles ``A + 1`` to ``A + 3 + S``, in which the power unit issues nothing. The unit also waits in cycle ``A + 1``, because a command it passed on then waited in the frozen scheduler while the unit counted it as issued. A power command that reached the scheduler in cycle ``A`` or ``A + 1`` is kept there instead of issuing in cycle ``A + 1`` or waiting in the frozen command register, and it issues in cycle ``A + 4 + S``. Working this through also showed that an entry waiting up to ``T_RFC`` held back an exit of the other rank. Such an entry or a waiting MRW steps aside for the exit, and each bound grows by at most 10 cycles per command issued to the other rank first.
      - ``test_top_replay_power`` and ``test_top_replay_power_down`` (ALERTs on power and MRW commands); ``test_top_replay_power_entry.power_down_entry_bound_in_replay_freeze`` (a freeze between the cycle a PDE is allowed and the PDE); ``test_top_power`` (both ranks woken for refresh at once); ``test_top_power_order``
    * - NR-18
      - Lowering ``SCRUB_ROWS.LAST`` below the row in progress has no defined outcome.
      - Verification blocked
      - The next scrub line admitted ends the walk, counts in ``SCRUB_WALKS`` and is followed by row 0.
      - ``test_top_scrub_rows.walk_bound_and_last_row_lowered``; restart assertion in the scrubber checker
-
+   * - CR-1
+     - A starved entry loses its bank to younger requests. With four entries the oldest starved write's row is opened, then precharged for a younger batch of the other direction, and the write waits past the derived bound. A starved read miss beside read and write hits that keep its bank's row open never gets the bank and is not complete after 20,000 cycles.
+     - Hang
+     - A row holding a starved hit is never precharged, and a bank that a starved miss waits for is never activated, for an entry that is not starved. The oldest starved entry keeps its row against every other entry, gets its bank precharged and activated for itself in either batch, and holds a batch of its direction until it issues or ``CYCLES_MAX`` ends the batch. A bank open at another row than a starved request of the batch's direction needs, with no starved hit in that row, takes no further column command of that direction, for every starved request and not only the oldest. Refresh, refresh management and the hammer block keep their precedence. The specification states the issue bound of a starved entry.
+     - ``test_top_starved``, with ``younger_starved_write_stops_its_bank`` and ``younger_starved_read_stops_its_bank`` for a starved miss that is not the oldest; the bound as an assertion in every top-level simulation; ``make formal-mdc_progress`` (four entries)
+   * - CR-2
+     - A write of ``MRW_CMD`` that strobes only its unused lane issues a mode-register write built from the held word, and a write of ``REGIONn_CFG`` with no lane strobed starts a region check.
+     - Wrong command to the DRAM
+     - A register whose write starts an action acts only when a lane that holds one of its fields is strobed, with the lanes of each register generated from its fields. A write-one field acts only when a 1 is written in a strobed lane.
+     - ``test_top_strobes.mrw_cmd_acts_on_its_field_lanes``; ``test_top_strobes.region_check_needs_a_field_lane``; ``test_top_trigger_strobes``; the strobe checker ``rtl/sva/mdc_trigger_sva.sv`` in every top-level simulation
+   * - CR-3
+     - The error manager, the counters and the sequencer decode register words by bit positions typed in the unit, and the refusal of ``REPLAY_CFG`` while enabled is decided in two places.
+     - Wrong field on a register change
+     - Every window decodes its words through the layouts generated from the register description, and the refusal is decided in the register block alone.
+     - ``make regs-check``; ``test_top_regs.replay_window_static_while_running``; ``dv/unit/replay``
+   * - CR-4
+     - The register-file macro leaves a read and a write of one address in one cycle undefined, and no check stops a user from doing it. The write data buffer can hold a parked admission for as long as egress reads and write-backs alternate.
+     - Corruption, starvation
+     - An assertion in every simulation and in the buffer proof checks the macro's rule. A parked admission is written in the next cycle, in which neither an egress read nor a write-back can come.
+     - ``a_parked_admission_waits_one_cycle`` and the same-address assertion in every simulation; ``make formal-mdc_wdb``
+   * - CR-5
+     - The block inputs ``dfi_rddata_valid`` and ``urgent`` run into deep logic (the read-capture selects, the admission pick and the counters) and miss the block's 550 ps input budget in layout.
+     - Timing
+     - ``dfi_rddata``, ``dfi_rddata_valid``, ``dfi_alert_n`` and ``urgent`` meet a flop first. The decoder takes a completed burst from the capture logic, and a line admitted into an empty bank group skips its hazard wait, so the idle read latency stays within its target. The ALERT timeline counts from the cycle after the edge.
+     - ``make perf-latency``; ``make perf-alert``; ``test_top_replay``; ``dv/unit/replay``; the unit and sub-channel layouts (``make pnr-UNIT``)
+   * - CR-6
+     - An ALERT in the first cycle after reset is answered with the clear word while ``dfi_reset_n`` is low, although the block issues no DFI command before ``STATUS.RUNNING``.
+     - Protocol violation
+     - The block ignores ALERT, and does not count it, until it has shown its first DFI command after reset.
+     - ``test_top_reset_alert.alert_in_first_cycle_after_reset``

@@ -29,9 +29,8 @@ high. While it is in reset:
   block is dropped without a response.
 
 The first AXI or APB transfer can complete at the second rising edge after the
-one that samples ``rst_n`` high. AXI
-requests accepted while ``CTRL.ENABLE`` is 0 are held until the block is
-enabled and then served normally. Because the block has one clock domain,
+one that samples ``rst_n`` high. AXI requests accepted while ``CTRL.ENABLE`` is
+0 are held until the block is enabled and then served normally. Because the block has one clock domain,
 there is no partial reset.
 
 Ports
@@ -245,8 +244,9 @@ The list has 64 entries, ``SEQn_ENTRY`` for n = 0 to 63. It is held in flops,
 because 2,048 bits lie under the size at which the block uses a RAM macro and
 the list is read by software and by the sequencer. The sequencer runs the
 entries one at a time from entry 0 upward and stops at the first DONE entry.
-Bits 31 to 29 of an entry hold its opcode. Bits that an opcode does not use are
-ignored.
+An entry holds its opcode and the fields of that opcode. Bits that an opcode
+does not use are ignored. The bit positions of the opcode and of every field are
+given under ``SEQn_ENTRY`` in the register reference.
 
 .. list-table::
    :header-rows: 1
@@ -261,17 +261,16 @@ ignored.
      - Ends the list. ``INIT_STATUS.DONE`` becomes 1 and ``BUSY`` 0.
    * - 1
      - MRW
-     - ``[28]`` RCD, ``[27:26]`` sub-channels (bit 26 A, bit 27 B),
-       ``[25:24]`` ranks (bit 24 rank 0, bit 25 rank 1), ``[15:8]`` mode
-       register address, ``[7:0]`` data
+     - RCD, SUBCH (sub-channels, bit 0 for A), RANKS (bit 0 for rank 0),
+       ADDR (mode-register address) and DATA
      - One MRW for each selected rank and sub-channel
    * - 2
      - WAIT
-     - ``[23:0]`` cycles
+     - CYCLES
      - Holds the list for the given number of controller cycles
    * - 3
      - RESET
-     - ``[0]`` level
+     - LEVEL
      - Sets the sequencer's DRAM reset level, 0 to assert and 1 to release
    * - 4 to 7
      -
@@ -417,7 +416,12 @@ longer than ``SCHED.AGE_CAP`` cycles for admission goes first, then lines of
 ports whose ``urgent`` input is high, then the remaining ports share admission
 by deficit-weighted round robin with the ``PORT_WEIGHT`` values. Within the
 queue, urgent lines form a higher priority class than ordinary lines, and every
-entry older than ``SCHED.AGE_CAP`` cycles is served ahead of both.
+entry older than ``SCHED.AGE_CAP`` cycles is served ahead of both (see Starved
+requests). The block registers ``urgent`` at its input, so a line offered in a
+cycle is urgent when its port's ``urgent`` input was high in the cycle before.
+A port compares the age of its lines with ``SCHED.AGE_CAP`` one cycle ahead,
+so a new cap applies to port lines from the second cycle after the register
+takes it.
 
 Lines of the first class, promoted scrub lines included (see Patrol scrub), are
 admitted oldest first. The age of a port line is the number of cycles it has
@@ -430,6 +434,28 @@ tie. In the cycle after a grant, the next line of the same source counts as the
 youngest. A port line past the age cap therefore waits only for first-class
 lines that are older than it, and a promoted scrubber never holds it past the
 completion bound.
+
+Write data buffer
+~~~~~~~~~~~~~~~~~
+
+Each sub-channel keeps the data of its queued writes in a write data buffer,
+one line per queue entry. The buffer's line RAM has a single port. Reading a
+write's data out for the DFI takes it first, then writing a corrected line back
+(see Write-back), then writing an admitted line.
+
+A write line admitted in a cycle in which write data is read out is parked and
+written into the RAM in the next cycle, and no write line is admitted in that
+next cycle. A parked line therefore waits exactly one cycle, whatever the mix
+of read-outs and write-backs that follows. Write lines are also not admitted
+while a corrected line is announced, arriving or waiting for the RAM. Read and
+scrub lines are admitted in all these cycles.
+
+The byte mask of each line is kept in a register file with one read port and
+one write port. The mask is written at admission and read with the line's data.
+The register file leaves a read undefined when the write port writes the same
+word in that cycle. This never happens, because an entry's index is reused
+only after the entry is freed, and a write is freed only after its data has
+been read out (see Acknowledgement).
 
 Read and write batching
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -465,7 +491,111 @@ only after it has run ``BATCH.BATCH_MIN`` column commands, unless no request of
 its own direction is waiting or issuable. A re-read therefore ends a write
 batch once the batch has run ``BATCH_MIN`` column commands, and a steady write
 stream never keeps waiting reads off the bus for longer than about one write
-batch.
+batch. The oldest starved request overrides these rules as the next section
+describes.
+
+Starved requests
+~~~~~~~~~~~~~~~~
+
+A queued request that waits for its column command is starved when it has been
+in the queue for more than ``SCHED.AGE_CAP`` cycles, counted from its
+admission, when a younger request to its line waits on it, or when it is a
+re-read. The block keeps the following rules for starved requests, in both
+batch directions:
+
+* A bank whose open row holds a row hit of a starved request is not
+  precharged for a request that is not starved.
+* A closed bank for which a starved request waits is not activated for a
+  request that is not starved, and a newly admitted line does not activate it
+  early.
+* While a batch runs, a bank that is open at another row than a starved
+  request of the batch's direction needs, and whose open row holds no row hit
+  of a starved request, takes no further column command of the batch's
+  direction, and it may be precharged although row hits of that direction
+  remain. This holds for every starved request, not only the oldest.
+* The oldest starved request of the sub-channel keeps its open row against
+  every other request. When its bank is open at another row, column commands to
+  that row stop, the bank is precharged in either batch, and it is activated
+  only for this request.
+* A batch of the oldest starved request's direction does not end before that
+  request has issued its column command, unless a refresh is forced or a
+  refresh-management request is blocked, no request of the batch's direction
+  is left, or the batch has run ``BATCH_LIMIT.CYCLES_MAX`` cycles. A batch of
+  the other direction turns by the rules of Read and write batching, where the
+  request presses. It also turns at once when none of its own requests is a
+  row hit that can issue, because its misses may need the bank that the
+  oldest starved request keeps, and its hits may wait on that request through
+  a hazard or for a merge line.
+* While the oldest starved request is a read-modify-write read, no other
+  read-modify-write read takes a merge line.
+
+Refresh, refresh management and the row-hammer blocks keep their precedence
+(see Row-hammer management), so a PREAB or PRESB still closes such a row. The
+order among starved requests is otherwise free. The rules hold for every
+command issued from the fourth cycle after the request became starved.
+
+The oldest request in a sub-channel queue issues its column command within
+``W`` cycles after it has passed the age cap. Cycles in which the block is
+disabled, ``PD_IDLE`` or ``SR_IDLE`` is not 0, an ALERT replay freezes the
+scheduler, or a read-modify-write read finds every merge line held are not
+counted. The terms are the cycles that the block uses for the timing
+rules (see Timing rules):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+   * - ``C_close``
+     - The largest of ACT to PRE, RD to PRE and WR to PRE
+   * - ``C_open``
+     - The largest of ``C_close`` plus PRE to ACT, ACT to ACT of the bank, RD
+       with ap to ACT and WR with ap to ACT
+   * - ``C_turn``
+     - The largest of RD to WR, the three WR to RD rules, and RD to RD and WR
+       to WR of the other rank
+   * - ``C_column``
+     - The larger of RD to RD and WR to WR of the bank group
+   * - ``C_reopen``
+     - ``C_close`` plus PRE to ACT, the four-activate window, ACT to RD or WR
+       and 8
+   * - ``C_refresh``
+     - In all-bank mode, the larger of REFAB to any and RFMAB to any. In
+       same-bank mode, 4 times the sum of ``C_close``, PRE to ACT, REFSB to
+       another bank index and 8, plus the larger of REFSB and RFMSB to ACT of
+       their own bank index
+
+With ``F`` the four-activate window and ``R`` the ACT to RD or WR cycles, the
+bound is
+
+``W = C_open + F + R + 2 * (C_turn + C_column) + CYCLES_MAX + 8 + 4 * (C_reopen + C_refresh) + 45 * SUB_CYCLES``
+
+The ``C_reopen`` and ``C_refresh`` term counts only while ``REFRESH.ENABLE`` is
+1 or ``RAA.MANAGE`` or ``RAA.BLOCK`` is not 0. It allows one forced refresh and
+one blocked refresh-management request on each of the two ranks. The last term
+counts only while the activation limiter is on (``HAMMER_WINDOW.SUB_CYCLES``
+and ``HAMMER_LIMIT.ACTS`` both not 0), and it allows one full limiter window of
+9 sub-windows for the first ACT and for each of the four refresh events.
+``CYCLES_MAX`` (``BATCH_LIMIT.CYCLES_MAX``) allows one batch of the other
+direction, which the request may have to wait for after its own batch reached
+the cycle limit, and the second turnaround and column spacing are those of
+its own next batch. The row is opened in either batch, so it is never counted
+twice. The 8 cycles are the command pipeline.
+
+While a starved request waits for its column command, the block issues a
+column or row command at least once every ``S`` cycles, with
+
+``S = C_open + F + R + 2 * (C_turn + C_column) + 8 + C_refresh + X``
+
+The ``C_refresh`` term counts under the same condition as in ``W``, and ``X``
+is SRX to any command (``T_XS``) in cycles, because a stop and restart wakes
+the ranks from self-refresh while starved requests wait. The count
+starts again after every command, and it stops while the block is disabled,
+``PD_IDLE`` or ``SR_IDLE`` is not 0, an ALERT replay freezes the scheduler, a
+refresh is forced, a bank or bank group is blocked for activates, a rank is
+held by the power manager, or every starved request is a read-modify-write
+read that finds every merge line held. A batch can keep a starved request
+waiting for up to ``CYCLES_MAX`` cycles, but only while it issues commands.
 
 Address mapping
 ---------------
@@ -909,9 +1039,10 @@ distance-3 code. A single faulty device never returns data without an error
 status.
 
 Erasure decoding is used for every line of a rank and sub-channel that has a
-retired device ``r`` (see Device retirement). A codeword is then clean when both
-syndromes are 0, corrected only when the single-error rule locates device ``r``
-(the erased symbol is restored from ``S1``), and uncorrectable otherwise. Any
+retired device ``r`` (see Device counts and retirement). A codeword is then
+clean when both syndromes are 0, corrected only when the single-error rule
+locates device ``r`` (the erased symbol is restored from ``S1``), and
+uncorrectable otherwise. Any
 error in a device other than ``r``, alone or beside an error in ``r``, is
 therefore detected as uncorrectable, and is never corrected. Localization uses
 the single-error rule alone, so a line with a retired device can still localize
@@ -1016,9 +1147,11 @@ The re-read keeps the entry's place in the per-line order, so no later access to
 the line runs between the two reads. It is issued in the highest scheduling
 class, the class of entries past ``SCHED.AGE_CAP``, so it can end a write batch
 after ``BATCH.BATCH_MIN`` commands like any starved read. Returned lines keep
-their per-ID order: the beats of a re-read line, the rest of its burst and the
-later bursts of its ID wait for the re-read, while bursts of other IDs and other
-ports may pass. A re-read never takes a request past the completion bound.
+their per-ID order. The beats of a re-read line, the rest of its burst and the
+later bursts of its ID wait for the re-read, while bursts of other ports pass.
+Response order would also let bursts of other IDs of the port pass, but this
+release returns the read bursts of a port in the order it accepted them, so
+they wait as well. A re-read never takes a request past the completion bound.
 
 Write-back
 ~~~~~~~~~~
@@ -1651,12 +1784,15 @@ The block acts on each falling edge of ``dfi_alert_n``, which is a phase on
 which it is low after a phase on which it was high. For phase 0 the phase before
 is phase 3 of the previous cycle, and in the first cycle after reset the phase
 before counts as high. Further low phases are ignored until the signal has been
-high again. In the rest of this section, ``A`` is the cycle of the falling edge
-and ``pA`` its phase. The bad phase is tCK ``4A + pA - L``, and ``cB`` is its
-cycle.
+high again. Until the block shows its first DFI command after reset, it ignores
+``dfi_alert_n`` and does not count its edges in ``REPLAY_ALERTS``, because no
+command can be at fault. The block registers ``dfi_alert_n`` at its input, so it sees an edge
+in the cycle after the edge's own cycle. In the rest of this section, ``A`` is
+that later cycle and ``pA`` is the edge's phase. The bad phase is tCK
+``4(A - 1) + pA - L``, and ``cB`` is its cycle.
 
 ``L`` can be programmed from 1 to 64 tCK. A value of 0 acts as 1, and a value
-above 64 acts as 64. The block stops one cycle after the ALERT. From cycle
+above 64 acts as 64. The block stops in the cycle after ``A``. From cycle
 ``A + 1`` every DFI command phase of both sub-channels carries NOP until the
 clear word, so the commands that the schedulers issue in cycle ``A + 1`` are
 not shown. The schedulers are frozen from cycle ``A + 2``.
@@ -1688,8 +1824,9 @@ The replay starts in cycle ``F = A + 2 + G`` with
 ``T_CWL`` in tCK. The shift is ``S = F - cB``. A discarded command of cycle
 ``c`` and phase ``p`` appears again in cycle ``c + S`` and phase ``p``, with all
 its fields unchanged. The first replayed command is therefore at most
-``2 + ceil(107 / 4) = 29`` cycles after the ALERT, within the 64-cycle target,
-and only NOP is shown between the clear word and it. The schedulers resume after
+``3 + ceil(107 / 4) = 30`` cycles after the falling edge, within the
+specification's limit of 64 cycles, and only NOP is shown between the clear
+word and it. The schedulers resume after
 the replay. The command that they would have issued in cycle ``A + 2`` appears
 in cycle ``A + 2 + S``, and no new command follows it in the next cycle, because
 the choices made while frozen are dropped. The timing counters of both
@@ -1720,7 +1857,7 @@ Acknowledgement
 
 A command is acknowledged no earlier than ``K`` cycles after the cycle in which
 it last appeared on the DFI, with
-``K = max(floor((L + 3) / 4) + 2, floor(CWL / 4))``, unless an ALERT discards it
+``K = max(floor((L + 3) / 4) + 3, floor(CWL / 4))``, unless an ALERT discards it
 first. No ALERT can implicate a command that old, and its write data has been
 read out by then. A write is freed at its acknowledgement, and its queue entry
 and write data buffer index can be reused from the next cycle. Commands that
@@ -1733,11 +1870,10 @@ Consecutive ALERTs
 ``REPLAY_STATUS.CONSECUTIVE`` counts the ALERTs since the last completed replay.
 A replay is complete when its last replayed command is acknowledged, which is
 ``K`` cycles after cycle ``A + 1 + S``. The count is cleared at the end of that
-cycle, and a new ALERT is counted and judged in the cycle after its falling
-edge. An ALERT whose falling edge is in cycle ``A + S + K`` or earlier
-therefore counts as consecutive, including an ALERT on a replayed command, and
-one whose falling edge is in cycle ``A + 1 + S + K`` or later starts a new
-count.
+cycle, and a new ALERT is counted and judged in the cycle after its own ``A``.
+An ALERT whose own ``A`` is cycle ``A + S + K`` or earlier therefore counts as
+consecutive, including an ALERT on a replayed command, and one whose own ``A``
+is cycle ``A + 1 + S + K`` or later starts a new count.
 
 An ALERT during a replay starts a new one. Its bad phase is found as above, and
 its window holds every replayed command at or after the bad phase together
@@ -1755,7 +1891,7 @@ word and no replayed command. Until the next reset:
 * every DFI command phase carries NOP from cycle ``A + 1``,
 * the data enables of commands shown up to cycle ``A`` still appear as
   scheduled, and no other data enable is raised,
-* read data on the DFI is ignored from cycle ``A + 2``,
+* read data on the DFI is ignored from cycle ``A + 1``,
 * ``REPLAY_STATUS.FAILED`` reads 1 and ``INT_STATUS.REPLAY_FAIL`` is set in
   cycle ``A + 2``.
 
@@ -1822,18 +1958,10 @@ description.
   0.
 * A write that sets ``CTRL.ENABLE`` while ``STATUS.DIV_BUSY`` is 1 is refused.
 * An address that is not a multiple of 4 is unmapped.
-* Writes honour ``pstrb``, as APB4 requires. A byte lane whose strobe is clear
-  leaves every field in it unchanged, whatever its write data. A
-  write-one-to-clear bit (``INT_STATUS``, ``LOG_STATUS.OVERFLOW``) is cleared,
-  and a trigger (``LOG_STATUS.POP``, ``INIT_CTRL.START``, ``PERF_CTRL.CLEAR``
-  and ``SNAPSHOT``) acts, only when 1 is written in a strobed lane.
-* A write to ``RETIRE`` starts its action only when byte lane 0 or 1, which
-  hold its fields, is strobed. A write to ``MRW_CMD`` starts its action only
-  when at least one strobe is set. A write without these strobes changes
-  nothing, and the two registers do not refuse it. For example, a ``RETIRE``
-  write with ``pstrb`` 1100 retires nothing, leaves ``RETIRE`` as it was and
-  completes without ``PSLVERR``, even when the slot that the held fields name
-  already has a retired device.
+* Writes honour ``pstrb``, as APB4 requires. The Byte strobes section of the
+  register reference gives the lanes that a write must strobe to change a
+  field, and to make a trigger, a write-one-to-clear bit or a register whose
+  write starts an action (``REGIONn_CFG``, ``RETIRE``, ``MRW_CMD``) act.
 * A converted timing value that does not fit its 10-bit cycle field is clamped
   to 1023 cycles. The refresh interval ``floor(T_REFI / 4)`` is the exception,
   with a 14-bit field (see Refresh).
@@ -1853,8 +1981,8 @@ resource, and what happens.
    * - Meeting
      - Outcome
    * - Two ports write one line in the same cycle
-     - The sub-channel admits one per cycle; the order between ports is free.
-       Every later access sees the write admitted last.
+     - The sub-channel admits one per cycle, and the order between ports is
+       free. Every later access sees the write admitted last.
    * - A read and a write to one line are both queued
      - They complete in admission order. A read admitted after a write returns
        the write's data.
@@ -1867,7 +1995,8 @@ resource, and what happens.
        not reused in that cycle.
    * - Two lines to one address are admitted in consecutive cycles
      - The younger waits on the older, although the older is still in its
-       second admission stage (the queue model showed a stale read otherwise).
+       second admission stage. A younger read therefore never returns stale
+       data.
    * - A refresh becomes due during a write batch
      - A forced refresh or a blocked refresh-management request, on either
        rank, ends the batch when a read of the sub-channel is queued. An owed

@@ -2,10 +2,11 @@ Synthesis
 =========
 
 The block is synthesized whole for the ASAP7 slow corner, with the RVT standard
-cells and the one-port 64x256 RAM macro, against ``syn/mdc_top.sdc``. That file
-sets the 600 MHz clock (1,666 ps) with 40 ps of uncertainty and gives every data
-port 550 ps of input or output delay, a third of the cycle. The synthesis tool,
-its version and its options are listed in ``tools/README.rst``.
+cells, the one-port 64x256 RAM macro and the 64x64 register-file macro, against
+``syn/mdc_top.sdc``. That file sets the 600 MHz clock (1,666 ps) with 40 ps of
+uncertainty and gives every data port 550 ps of input or output delay, a third
+of the cycle. The synthesis tool, its version and its options are listed in
+``tools/README.rst``.
 
 Running synthesis
 -----------------
@@ -17,28 +18,81 @@ Running synthesis
      - Result
    * - ``make synth``
      - The flattened design in ``build/synth``, the clock figure from the
-       tool's estimate of the layout (wires, clock tree and port buffers) and
-       the latest path
+       tool's estimate of the layout (wires, clock tree and port buffers), the
+       latest path, in ``synth_estimate.txt`` the four latest paths of each
+       kind with the largest operators, and in ``synth_checks.txt`` the worst
+       endpoints timed with ideal clocks before any repair
    * - ``make synth-units``
      - The same design with every module kept and optimized across its
        borders, and the table of cells and area per unit in
        ``build/synth_units/area.txt``
 
 Each run takes several minutes on a shared machine. You can set
-``SYNTH_THREADS`` to limit the threads it uses.
+``SYNTH_THREADS`` to limit the threads it uses. The run time and peak memory
+are written to ``time.txt`` beside the netlist.
+
+When the clock is missed by far, the tool stops aiming at it and lets every
+path miss by about as much as the worst, so the one path that the log names
+need not be the cause. Read the other paths in ``synth_estimate.txt`` first.
 
 Timing
 ------
 
 The clock figure is the tool's estimate of the slow corner after layout, from
-``make synth``. The first row is for the tree before the changes below. The
-power, initialization, counter, error-manager, scrub and replay units were added
-between the rows, and they account for most of the growth in cells.
+``make synth``. The release misses the 1,666 ps clock. ``make synth`` on the
+tree at commit bccf26c, whose RTL is that of the release, gives these figures:
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
+   * - Measure
+     - Result
+   * - Clock
+     - missed by 141 ps (1,807 ps, 553 MHz)
+   * - Cells
+     - 897,448
+   * - Area
+     - 150,829 um\ :sup:`2`
+   * - Latest path
+     - Sub-channel A's write delay register (``write_delay_q``) into
+       sub-channel B's queue free index, by a timing of the whole across the
+       units that were built once
+   * - Run time
+     - 5 minutes 21 seconds on 4 threads (``SYNTH_THREADS=4``), 2.7 GB of
+       memory at most
+
+In that run alone, synthesis built each repeated unit once (the queue,
+scheduler, refresh manager, write data buffer, port staging buffer and FIFOs,
+and the latency counter) and timed the whole design across their borders, with
+ideal clocks. The estimate's own latest path of that run is the replay unit's
+replay flag (``replay_q``) into sub-channel B's queue free index, 56 ps late.
+Timed with ideal clocks and before any repair, the worst endpoints of that
+netlist are these:
+
+* the scheduler's row command masks (``row_pre_banks_q`` and the rank masks)
+  from the queue's stored location, 373 ps late
+* sub-channel B's queue free index from port 3's staging pick, 355 ps late
+* the refresh manager's activate blocks from the hammer limit register, 326 ps
+  late
+
+A fix would need a pipeline stage in the scheduler's row pick or in the queue's
+free-entry allocation, which moves commands by a cycle. The release does not
+have it. The same paths are the misses of the scheduler and sub-channel layouts
+(see Layout).
+
+Earlier trees
+~~~~~~~~~~~~~
+
+The table gives the estimate of earlier trees, oldest first. The first row is
+for the tree before the pipeline changes below. The power, initialization,
+counter, error-manager, scrub and replay units were added over the first four
+rows, and they account for most of the growth in cells. A row without a commit
+is of a tree between the first row and commit c0b1adf, named by its changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tree
      - Clock
      - Cells
      - Area
@@ -60,13 +114,13 @@ between the rows, and they account for most of the growth in cells.
      - 145,007 um\ :sup:`2`
      - Scheduler's rank mask of all-bank commands into its column command
        register
-   * - After the changes, complete design with command replay
+   * - Complete design with command replay
      - met with 17 ps to spare (1,649 ps, 606 MHz)
      - 885,223
      - 150,078 um\ :sup:`2`
      - Mapper's request register through the region compare into the selected
        reciprocal
-   * - Current tree, with the review fixes and the scaled poison pattern
+   * - With the review fixes and the scaled poison pattern
      - met with 3 ps to spare (1,663 ps, 601 MHz)
      - 881,846
      - 149,981 um\ :sup:`2`
@@ -78,23 +132,49 @@ between the rows, and they account for most of the growth in cells.
      - 150,080 um\ :sup:`2`
      - Scheduler's row command register into the queue's shared row-hit
        register
-   * - Merged tree with the queue's kept row-hit counts, the register block
-       review and the byte masks in the register-file macro
+   * - With the queue's kept row-hit counts, the register block review and
+       the byte masks in the register-file macro
      - met with 29 ps to spare (1,637 ps, 611 MHz)
      - 821,541
      - 142,393 um\ :sup:`2`
      - Mapper's line register into its region offset
-   * - Final tree, with the oldest-first admission ages and the held power
-       command
+   * - With the oldest-first admission ages and the held power command
      - met with 29 ps to spare (1,637 ps, 611 MHz)
      - 824,621
      - 142,345 um\ :sup:`2`
      - Queue's stored bank and row (``loc_q``) into the scheduler's column tag
        register
+   * - With the block-input registers, the read-latency recovery, the
+       register windows and the write buffer's parked admission
+     - met with 59 ps to spare (1,607 ps, 622 MHz)
+     - 824,184
+     - not recorded
+     - Reset synchronizer into ``s3_axi_awready``
+   * - Commit c0b1adf, which adds the scheduler's starvation rules
+     - missed by 314 ps (1,980 ps, 505 MHz)
+     - 845,871
+     - 145,346 um\ :sup:`2`
+     - Mapper's line register through the region compare, which was built as
+       a ripple chain. The miss was over 15%, so the other paths were let
+       miss by as much
+   * - Commit c0b1adf with the mapper's region compare split into halves
+     - missed by 6 ps (1,672 ps, 598 MHz)
+     - 858,371
+     - 146,427 um\ :sup:`2`
+     - Register block's age cap through the port's starved flag and the
+       admission grant into the queue's free index (``alloc_idx_q``)
+   * - Commit 2ca9da9, with the port changes and the split region compare
+     - met with 39 ps to spare (1,627 ps, 615 MHz)
+     - 868,783
+     - 147,733 um\ :sup:`2`
+     - Port 1's staging pick (``pick_q``) into the queue's free index
 
 The estimate moves by tens of picoseconds with changes elsewhere in the design,
-as the last three rows show for the same RTL of the port, mapper and admission,
-so a margin of 17 ps is thin.
+as the three rows before commit c0b1adf show for the same RTL of the port,
+mapper and admission, so a margin of 17 ps is thin. The rows after commit
+c0b1adf, and the release figure above, were synthesized with the settings of
+``make synth``. The last three rows were built flat, and only the release run
+built each repeated unit once.
 
 The paths below were pipelined or restructured in the RTL. None of them adds a
 timing exception, and the SDC has none.
@@ -112,9 +192,10 @@ timing exception, and the SDC has none.
      - One cycle on every mapped line
    * - Mapper arithmetic
      - The reciprocal multiply is split into products of four reciprocal bits
-       by half the offset, which the next stage adds. The tile column is the offset's tile count less y times the tiles
-       per row, which needs no shifter, and the tile-row product is split in two
-       parts that the tile-number sum adds
+       by half the offset, which the next stage adds. The tile column is the
+       offset's tile count less y times the tiles per row, which needs no
+       shifter, and the tile-row product is split in two parts that the
+       tile-number sum adds
      - None
    * - Write assembly
      - The burst under W is kept in a register, and both it and the next burst
@@ -124,6 +205,12 @@ timing exception, and the SDC has none.
      - The burst queue and the slotted-line queue keep their heads in
        registers
      - None
+   * - Line register through the mapper's region compare
+     - Every bound compare and offset difference is split into a high and a
+       low half, and the high half of the offset is formed for both borrows of
+       the low half. Synthesis of the whole block had built the full-width
+       differences as ripple chains, although the mapper alone met the clock
+     - None
    * - Staging buffer into admission
      - Each sub-channel's offer is chosen a cycle ahead, for the case that the
        current offer is granted and for the case that it is kept, and the
@@ -132,38 +219,54 @@ timing exception, and the SDC has none.
        the granted admission data are AND-OR selects of one-hot picks
      - None. The bank-group block seen by the pick is one cycle old, so a
        line whose group has just filled can be offered and refused once
+   * - Write indexes of the data path and the replay unit into the queue's
+       bank-group counts, bank counts, hazard links and next-cycle merge
+       state
+     - Each free channel marks its entry in a one-hot vector, and every
+       bank-group count picks one of four counts formed ahead from the
+       stored count and the admission. The merge lines compare their owners
+       with the write indexes, and the hazard links select from predecoded
+       free indexes. The bank counts take the next column flags of a decoded
+       line from its action and pick one of the counts formed ahead
+     - None
 
-The added mapper stage raises the idle read latency to 18 cycles for a closed
-bank and 19 for an open-row hit, against the limit of 20 (``make
-perf-latency``).
+The queue's free lookups were measured with the queue synthesized alone
+against ``pnr/mdc_unit.sdc`` with the clock tightened to 1,566 ps, so that a
+path that meets keeps 100 ps at 1,666 ps. The paths into ``sched.bank_hot``,
+``sched.rmw_read``, the row-hit summaries and the age counters were set aside,
+with ``verdict_loc`` too in a second run, so that the tool spends no effort on
+them. By the tool's estimate every path from the write indexes into a register
+then meets with more than 29 ps to spare, and the path from ``wr_ack_qidx`` to ``sched.merge_free_next`` misses by
+1.4 ps. The tree before the change misses on ``group_full_q`` by 5 ps in the
+same run. The decoder's tag into ``verdict_loc`` is still a lookup of 64
+entries and misses by 13 to 18 ps at 1,566 ps in both trees. The queue and the
+sub-channel were then laid out again, as given under Layout.
 
-The longest paths in a detailed timing report of the tree without the error
-manager, worst first, are these:
+With the added mapper stage and the read-data register at the block's input,
+the idle read latency is 18 cycles for a closed bank and for an open-row hit,
+against the specification's limit of 20 (``make perf-latency``).
 
-* the scheduler's row command register and the admission register into the
-  queue's per-bank row-hit summaries, which count hits over all 64 entries
-  behind an 18-bit row compare per entry
-* the scheduler's column tag into the queue's bank-group occupancy counts and
-  full flags, and into the link update of the row chains
-* the DFI read-data valid input into the read-capture slot
-* the APB address input into the register block's decode registers
-
-The whole block was tried once as one layout and did not reach routing, so for
-it the estimate is the only figure. Its units and sub-channel are laid out as
-described under Layout.
+The whole block was laid out in one piece twice, and neither attempt reached a
+routed and timed result (see Whole block), so for it the estimate is the only
+timing figure. Its units and sub-channel are laid out as described under
+Layout.
 
 Area
 ----
 
-``make synth-units`` gives the cells and area below, for the merged tree with
-the queue's kept row-hit counts, the register block review and the byte masks
-in the register-file macro. The later changes to the admission ages and the
-held power command were not measured here. The cells column excludes the RAM and
-register-file macros, which are counted apart. Logic that the tool moved across
-a unit's border is counted in the unit where it ended up, so the split between
-neighbours, such as the ports' write-data select and the admission arbiter,
-can shift from run to run. The top level holds the glue between units. The
-clock figure of this run does not count, because kept modules are timed apart.
+``make synth-units`` gives the cells and area below, for the tree at commit
+a0ef7ea, whose RTL is that of the release. The cells column excludes the RAM
+and register-file macros, which are counted apart. Logic that the tool moved
+across a unit's border is counted in the unit where it ended up, so the split
+between neighbours, such as the ports' write-data select and the admission
+arbiter, can shift from run to run. The top level holds the glue between units.
+The clock figure of this run does not count, because kept modules are timed
+apart. The run took 12 minutes on 3 threads with a peak of 1.9 GB. Since the
+previous run (839,244 cells, on the tree at commit c0b1adf) the scheduler grew
+from 124,020 to 157,166 cells and the queue from 180,746 to 189,986. Between
+the two, the scheduler took over the decode of every queue entry's location,
+and the queue's free lookups were restructured for timing. How much of the growth each
+change caused was not measured apart.
 
 .. list-table::
    :header-rows: 1
@@ -176,116 +279,116 @@ clock figure of this run does not count, because kept modules are timed apart.
      - Macro area (um\ :sup:`2`)
    * - AXI4 port front end
      - 4
-     - 171,838
-     - 24,520
+     - 171,854
+     - 25,011
      - 16
      - 24,279
    * - Transaction queue
      - 2
-     - 184,704
-     - 23,273
+     - 189,986
+     - 23,610
+     - 0
+     - 0
+   * - Scheduler
+     - 2
+     - 157,166
+     - 18,654
      - 0
      - 0
    * - Write data buffer
      - 2
-     - 42,023
-     - 6,285
+     - 41,287
+     - 6,205
      - 6
      - 6,528
-   * - Scheduler
+   * - Timing engine
      - 2
-     - 96,342
-     - 11,990
+     - 62,921
+     - 8,062
      - 0
      - 0
    * - DFI data path and ECC
      - 2
-     - 55,520
-     - 8,119
-     - 0
-     - 0
-   * - Timing engine
-     - 2
-     - 61,746
-     - 7,918
+     - 52,992
+     - 7,862
      - 0
      - 0
    * - Refresh and row-hammer manager
      - 2
-     - 35,393
-     - 4,944
+     - 34,614
+     - 4,928
      - 0
      - 0
    * - Performance counters
      - 1
-     - 31,994
+     - 31,993
      - 4,716
      - 0
      - 0
    * - Address mapper
      - 4
-     - 31,675
-     - 4,466
-     - 0
-     - 0
-   * - Error manager
-     - 1
-     - 25,420
-     - 3,768
+     - 34,006
+     - 4,707
      - 0
      - 0
    * - Admission arbiter
      - 2
-     - 24,199
-     - 3,581
+     - 27,833
+     - 3,957
+     - 0
+     - 0
+   * - Error manager
+     - 1
+     - 25,259
+     - 3,733
      - 0
      - 0
    * - Command replay
      - 1
-     - 17,323
-     - 2,593
+     - 17,261
+     - 2,604
      - 0
      - 0
    * - Registers
      - 1
-     - 15,749
-     - 2,313
+     - 15,878
+     - 2,314
      - 0
      - 0
    * - Initialization sequencer
      - 1
-     - 8,273
-     - 1,215
+     - 7,994
+     - 1,179
      - 0
      - 0
    * - Top level
      - 1
-     - 10,030
-     - 861
+     - 15,107
+     - 1,097
      - 0
      - 0
    * - Sub-channel wrapper
      - 2
-     - 3,055
-     - 221
+     - 3,020
+     - 223
      - 0
      - 0
    * - Power-down and self-refresh
      - 2
-     - 1,364
-     - 175
+     - 1,368
+     - 176
      - 0
      - 0
    * - Patrol scrubber
      - 2
-     - 1,021
+     - 1,031
      - 129
      - 0
      - 0
    * - Performance counter probes
      - 2
-     - 683
-     - 100
+     - 698
+     - 99
      - 0
      - 0
    * - Reset synchronizer
@@ -296,8 +399,8 @@ clock figure of this run does not count, because kept modules are timed apart.
      - 0
    * - Total
      -
-     - 818,354
-     - 111,187
+     - 892,270
+     - 119,269
      - 22
      - 30,807
 
@@ -310,18 +413,19 @@ can read it in the same cycle and every W beat writes it under byte strobes,
 which the one-port macro without a write mask cannot serve, and its data array
 is at the RAM wrapper's 4,096-bit limit.
 
-The staging offers and the admission data were selected by priority chains,
-although their selects are one-hot, and are now AND-OR selects. The mapper's
-region offset is taken from the lower-bound difference instead of a subtraction
-of its own. The mapper grew from 25,909 to 33,302 cells for timing, because
+The staging offers and the admission data are AND-OR selects of one-hot
+picks, where earlier trees used priority chains. The mapper's region offset is
+taken from the lower-bound difference instead of a subtraction of its own. In
+earlier runs the mapper grew from 25,909 to 33,302 cells for timing, because
 each copy keeps local registers of the region bounds (552 bits) and registers
 its reciprocal products in twenty parts.
 
-The queue now keeps its per-bank row-hit counts up to date and decodes each
-entry's bank, and the write data buffer keeps its byte masks in the
-register-file macro. Between the last two runs of ``make synth-units`` this
-took the queue from 213,704 to 184,704 cells and the write data buffer from
-72,575 to 42,023 cells.
+The queue keeps its per-bank row-hit counts up to date, and the write data
+buffer keeps its byte masks in the register-file macro. When these changes
+were made, together with a bank decode in the queue that the scheduler later
+took over, two earlier runs of ``make synth-units`` saw the queue fall from
+213,704 to 184,704 cells and the write data buffer from 72,575 to 42,023
+cells.
 
 Layout
 ------
@@ -333,7 +437,9 @@ and times it after extraction at the slow corner (WC, 0.63 V, 100 C) and the
 fast corner (BC, 0.77 V, 25 C). The tools are listed in ``tools/README.rst``.
 
 Every layout uses the same settings, ``pnr/config.mk``, and the same
-constraints, ``pnr/mdc_unit.sdc``. A layout passes when every net is routed,
+constraints, ``pnr/mdc_unit.sdc``. The only setting that differs by unit is
+the scheduler's utilization, 30 % instead of 35 %, which gives the router room
+around its 8,857 pins. A layout passes when every net is routed,
 the router reports no violation, and no setup or hold slack is negative at
 either corner.
 
@@ -374,6 +480,32 @@ unit (350 ps at the slow corner in the AXI4 port) and a path from a port to a
 register gains it, and at the fast corner every input needs a hold buffer chain
 as long as the tree.
 
+The queue's next-cycle merge state (``merge_free_next``) was measured later,
+on the tree at commit c6a5a97, with the queue and the scheduler each synthesized
+alone against these constraints and timed with ideal clocks. The queue computes
+it from the write indexes of the data path and the replay unit, so it arrives
+at 1,041 ps at the slow corner and no earlier than 55 ps at the fast corner. The
+scheduler registers it and gates its read-modify-write picks with it, which
+takes 352 ps with setup, and its shortest path is 3 ps longer than the hold
+time. As a scheduler input it gets 1,100 ps and 50 ps, and as a queue output
+400 ps and 0 ps.
+
+The scheduler's ``alert`` input is the replay unit's command gate less a
+failed replay, one gate in the sub-channel after the replay unit's registers.
+The replay unit alone drives it at 149 ps at the slow corner and 56 ps at the
+fast corner, so it joins the class of the other replay controls (250 ps and
+35 ps).
+
+The replay unit's write acknowledgements into the queue were measured on the
+tree at commit 5958ffb, with the replay unit synthesized alone against these
+constraints and timed with ideal clocks. The index (``wr_ack_qidx``) is read
+from the acknowledgement queue at its read pointer. It arrives at 367 ps for
+sub-channel A and 402 ps for sub-channel B at the slow corner, and no earlier
+than 41 ps at the fast corner. The valid bit (``wr_ack_valid``) adds the age
+compare of the queue's head and arrives at 464 ps, and no earlier than 71 ps.
+The index gets 450 ps and 40 ps, and the valid bit 550 ps and 65 ps. Before
+this measurement both shared one class of 600 ps and 65 ps.
+
 The configuration outputs of the register block are registers and get 200 ps
 and 30 ps. The reset comes from the synchronizer's register through the
 block's reset tree, which the unit's own buffers continue, and gets 400 ps and
@@ -391,7 +523,8 @@ not finish. You can run one layout with ``make pnr-UNIT`` (for example
 ``make pnr-admit``), and the whole block with ``make pnr-top``. ``PNR_CORES``
 sets the cores of one layout, and ``PNR_MEMORY_GB`` caps the memory of each of
 its processes (6 GB by default, so a layout that outgrows the machine fails
-alone). Each layout leaves its results in ``build/pnr/UNIT``:
+alone). The sub-channel was run alone with ``PNR_MEMORY_GB=10``. Each layout
+leaves its results in ``build/pnr/UNIT``:
 
 .. list-table::
    :header-rows: 1
@@ -417,26 +550,35 @@ transaction queue with 64 entries, the scheduler against the 64-entry queue,
 and the AXI4 port with its 8 write staging lines. ``mdc_subch`` is laid out
 whole at sub-channel index 0, with its RAM and register-file macros placed, so
 that the glue and the paths between queue, scheduler, timing engine, refresh,
-replay taps and data path are routed and timed as they will be built. The
+replay taps and data path are routed and timed as in the block. The
 glue of ``mdc_top`` and the reset synchronizer are not laid out on their own.
 
 Results
 ~~~~~~~
 
-The figures below are from ``make pnr-UNIT`` on the merged tree with the
-constraints above, before the changes to the admission ages and the held power
-command. The cells after synthesis are those of the layout's module
-synthesized alone against ``pnr/mdc_unit.sdc``. The cells after layout count
-every placed cell but fillers and taps, with port, clock-tree and repair
-buffers, and the area and utilization are taken over the same cells, macros
-included, and the core. The slacks are the worst setup and hold slack in
-picoseconds. The run time covers synthesis, layout and the GDS merge, and the
-peak memory is that of the largest process of the flow.
+The figures below are from ``make pnr-UNIT`` with the constraints above, and
+each row names the commit of the tree it ran on. ``make pnr`` itself was not
+run as one command. The queue, the scheduler and the sub-channel were laid out
+on a merge of the queue and scheduler fixes, made before the fixes reached the
+main line. Their RTL, constraints and layout settings are the same as on the
+tree at commit 87b023c, which the rows name. The address mapper ran on that
+tree too. The RTL of the AXI4 port and the register block is also the same on
+that tree. For every other unit, the RTL and the budgets of its ports are the
+same as on the tree at commit 218728d. In every row the RTL of the unit is
+that of the release. The cells after synthesis are those of the layout's
+module synthesized alone against ``pnr/mdc_unit.sdc``. The cells after layout
+count every placed cell but fillers, taps and macros, with port, clock-tree
+and repair buffers, and the area and utilization are taken over the
+same cells, macros included, and the core. The slacks are the worst setup and
+hold slack in picoseconds. The run time covers synthesis, layout and the GDS
+merge, and the peak memory is that of the largest process of the flow. The
+machine was shared with other runs, so the run times are only a guide.
 
 .. list-table::
    :header-rows: 1
 
    * - Layout
+     - Tree
      - Cells after synthesis
      - Cells after layout
      - Area (um\ :sup:`2`)
@@ -448,198 +590,359 @@ peak memory is that of the largest process of the flow.
      - Run time (min:s)
      - Peak memory (MB)
    * - Address mapper (``mdc_addr_map``)
-     - 8,588
-     - 12,054
-     - 1,586
-     - 44 %
-     - 143.4 / 28.9
-     - 323.7 / 9.1
+     - 87b023c
+     - 9,018
+     - 12,449
+     - 1,622
+     - 43 %
+     - 133.1 / 27.9
+     - 309.7 / 9.0
      - 0
      - 0
-     - 2:27
-     - 431
+     - 1:51
+     - 433
    * - Transaction queue (``mdc_txq``)
-     - 82,179
-     - 116,244
-     - 13,480
-     - 44 %
-     - -244.2 / 22.0
-     - 1.8 / 9.8
+     - 87b023c
+     - 94,200
+     - 115,906
+     - 13,336
+     - 40 %
+     - -0.0 / -1.0
+     - 10.4 / 9.4
      - 0
      - 0
-     - 34:44
-     - 1,903
-   * - Sub-channel (``mdc_subch``)
-     - 243,836
-     - 314,216
-     - 41,787
-     - 41 %
-     - -110.9 / 28.0
-     - 254.8 / 8.3
+     - 22:26
+     - 1,884
+   * - Scheduler (``mdc_sched``)
+     - 87b023c
+     - 80,514
+     - 114,434
+     - 12,388
+     - 39 %
+     - -172.6 / 33.4
+     - 13.8 / 9.9
      - 0
      - 0
-     - 59:12
-     - 5,544
+     - 29:13
+     - 3,186
    * - Timing engine (``mdc_timing``)
-     - 34,252
-     - 37,712
-     - 4,535
-     - 38 %
-     - 542.8 / 36.8
-     - 699.0 / 9.8
+     - b7a5928
+     - 33,224
+     - 35,769
+     - 4,373
+     - 37 %
+     - 537.5 / 43.0
+     - 691.7 / 10.1
      - 0
      - 0
-     - 4:06
-     - 667
+     - 5:55
+     - 659
    * - Refresh and row-hammer manager (``mdc_refresh``)
-     - 17,045
-     - 20,474
-     - 2,747
+     - b7a5928
+     - 16,750
+     - 19,847
+     - 2,725
      - 40 %
-     - 75.2 / 44.6
-     - 692.9 / 9.6
+     - 64.7 / 36.4
+     - 693.3 / 9.3
      - 0
      - 0
-     - 2:29
-     - 465
+     - 4:11
+     - 464
    * - Admission arbiter (``mdc_admit``)
-     - 3,922
-     - 8,668
-     - 925
+     - b7a5928
+     - 3,917
+     - 8,763
+     - 922
      - 58 %
-     - 33.3 / 28.8
-     - 172.4 / 10.4
+     - 80.8 / 30.9
+     - 255.5 / 9.9
      - 0
      - 0
-     - 1:44
-     - 417
+     - 2:00
+     - 418
    * - Write data buffer (``mdc_wdb``)
-     - 21,988
-     - 32,714
-     - 7,379
+     - 2d6ee47
+     - 20,837
+     - 31,088
+     - 7,253
      - 40 %
-     - -1.2 / 26.2
-     - 176.8 / 9.0
+     - 196.0 / 28.7
+     - 310.3 / 8.6
      - 0
      - 0
-     - 2:56
-     - 634
+     - 4:37
+     - 623
    * - AXI4 port front end (``mdc_axi_port``)
-     - 47,132
-     - 76,734
-     - 15,766
+     - f591824
+     - 51,388
+     - 73,878
+     - 15,404
+     - 40 %
+     - 68.7 / 37.4
+     - 253.3 / 9.5
+     - 0
+     - 0
+     - 13:03
+     - 1,140
+   * - DFI data path (``mdc_dfi_subch``)
+     - b6f8e21
+     - 27,917
+     - 39,608
+     - 5,062
+     - 44 %
+     - 176.2 / 46.0
+     - 252.1 / 5.1
+     - 0
+     - 0
+     - 6:28
+     - 681
+   * - Command replay (``mdc_replay``)
+     - 218728d
+     - 18,512
+     - 24,998
+     - 3,225
      - 42 %
-     - -109.5 / -87.9
-     - -88.1 / -64.2
+     - 94.6 / 42.1
+     - 306.7 / 7.3
      - 0
      - 0
-     - 6:48
-     - 1,162
+     - 4:31
+     - 494
+   * - Register block (``mdc_regs``)
+     - 4298481
+     - 13,216
+     - 18,258
+     - 2,246
+     - 43 %
+     - 79.7 / 64.6
+     - 317.0 / 9.7
+     - 0
+     - 0
+     - 2:32
+     - 460
+   * - Initialization sequencer (``mdc_init_seq``)
+     - 218728d
+     - 9,282
+     - 12,608
+     - 1,644
+     - 43 %
+     - 54.8 / 69.0
+     - 281.5 / 9.8
+     - 0
+     - 0
+     - 3:47
+     - 438
+   * - Error manager (``mdc_err_mgr``)
+     - 2d6ee47
+     - 25,976
+     - 34,396
+     - 4,526
+     - 41 %
+     - 33.2 / 43.5
+     - 295.0 / 9.4
+     - 0
+     - 0
+     - 5:36
+     - 617
+   * - Counters (``mdc_perf``)
+     - 5816d14
+     - 34,161
+     - 47,877
+     - 6,175
+     - 44 %
+     - 27.9 / 65.5
+     - 295.5 / 7.5
+     - 0
+     - 0
+     - 6:42
+     - 725
+   * - Counter probes (``mdc_perf_probe``)
+     - b7a5928
+     - 403
+     - 539
+     - 68
+     - 43 %
+     - 915.0 / 35.9
+     - 994.5 / 8.9
+     - 0
+     - 0
+     - 2:07
+     - 380
+   * - Power unit (``mdc_power``)
+     - b7a5928
+     - 708
+     - 1,130
+     - 118
+     - 48 %
+     - 367.0 / 41.9
+     - 422.9 / 8.9
+     - 0
+     - 0
+     - 2:32
+     - 383
+   * - Scrubber (``mdc_scrub``)
+     - b7a5928
+     - 1,120
+     - 1,259
+     - 100
+     - 33 %
+     - 21.1 / 43.0
+     - 202.1 / 9.4
+     - 0
+     - 0
+     - 2:15
+     - 383
+   * - Sub-channel (``mdc_subch``)
+     - 87b023c
+     - 276,998
+     - 343,933
+     - 45,064
+     - 41 %
+     - -107.8 / 44.2
+     - 229.1 / 6.2
+     - 0
+     - 0
+     - 39:28
+     - 5,233
 
-Every layout in the table routes every net without a router violation. The
-mapper, the timing engine, the refresh manager and the admission arbiter meet
-setup and hold at both corners. The queue, the sub-channel, the write data
-buffer and the AXI4 port miss, as described below.
+Every layout in the table routes every net without a router violation.
+Fifteen of the 17 unit layouts meet setup and hold at both corners, among them
+the address mapper, the AXI4 port and the register block, which were laid out
+again after their last RTL changes. The release does not pass ``make pnr``,
+because three layouts miss. The queue misses by 0.01 ps of setup and 1.0 ps of
+hold on a path without a cell, the scheduler misses setup at the slow corner by
+172.6 ps, and the sub-channel misses setup at the slow corner by 107.8 ps.
 
-The sub-channel was laid out whole on the merged tree with its two RAM macros
-and its register-file macro placed by the flow. It routes every net with no
-router violation and meets hold at both corners, but misses setup at the slow
-corner by 111 ps, from the DFI input ``dfi_rddata_valid`` into the data path's
-read-capture slots (``u_dfi.capture_slot_q``). That input is a port of the
-block with the block's budget of 550 ps, and in the sub-channel the capture
-slots lie farther from it than in the data path laid out alone. During repair
-after the clock tree its worst path was the scheduler's pick stage, at
--267 ps. After routing that path is no worse than -111 ps, and its own slack was
-not reported apart.
+The misses and their causes are these.
 
-The layouts of this table were made from three states of the constraints, all
-on RTL that is the same as that of the merged tree for the unit concerned:
+* The transaction queue meets on every path that holds a cell. The worst of
+  them runs to the scheduler output ``sched.bg`` with 28.7 ps to spare, and
+  the worst from an input into a register (into ``u_bank.hit_shared_q``) has
+  45.3 ps. The one-hot outputs and the free lookups on which earlier
+  attempts missed are no longer in the RTL. Both misses are on the write buffer's ready, which the queue
+  passes to admission by a wire alone (``admit.wdb_ready = wdb.adm_ready``).
+  Its input budget of 400 ps and output budget of 1,200 ps add up to 1,600 ps
+  and leave 26 ps of the cycle. The timer takes the clock at the reference pin
+  26 ps later for the launch than for the capture (276 ps and 250 ps), because
+  it gives a port's delay no credit for the clock path that both share, so the
+  setup check misses by 0.01 ps (-0.0 in the table, which keeps one decimal)
+  and the hold check by 1.0 ps. Note that the input budget is not true. The write buffer alone drives ``adm_ready`` at
+  555 ps at the slow corner (from ``wdb.egr_valid`` through its ready gate),
+  and the class of 400 ps for the other admission signals overrides the class
+  of 200 ps that names the ready. The whole path from the egress through the
+  write buffer, the queue and the admission pick back into the queue is timed
+  only in the sub-channel layout. The fix, which the release does not have,
+  is to register the ready in the write buffer, or in the queue before
+  admission reads it.
+* The scheduler routes every net. Its ports do not carry one-hot bank
+  vectors, and its die is floorplanned at 30 % utilization
+  instead of 35 % (``pnr/config.mk``). At 35 % on the same netlist, the router
+  left one short between two pins of ``queue.older`` on the die's edge (the
+  scheduler has 8,857 pins). It misses setup at the slow corner by 172.6 ps,
+  with 913 failing ends and a total of -78.2 ns (a period of 1,838.6 ps). The
+  worst path runs from the queue input ``queue.col_read[6]`` (400 ps) through
+  30 cells, five of them repair buffers, into the row pick's class register
+  ``u_row.class_q[124]``. The worst path between registers runs from
+  ``row_pre_banks_q[12]`` through 31 cells to ``row_ranks_q[0]`` at -137.2 ps.
+  Both are in the row pick, and synthesis alone estimated the miss at 49 ps.
+  The fix, which the release does not have, is another stage in the row
+  pick, which moves commands by a cycle. Hold is met at both corners, and
+  setup at the fast corner.
+* The sub-channel was laid out whole, with its two RAM macros and its
+  register-file macro placed by the flow. It routes every net with no router
+  violation and meets hold at both corners and setup at the fast corner, but
+  misses setup at the slow corner by 107.8 ps, with 924 failing ends and a
+  total of -45.3 ns (a period of 1,773.9 ps). The worst path runs from the
+  queue's stored location (``u_txq.loc_q``) through the scheduler's bank
+  decode and row pick, 34 cells, into its all-bank rank mask
+  (``u_sched.row_all_bank_ranks_q``). It is the scheduler's row pick again,
+  and the fix is the same. The path on which an earlier attempt missed, from
+  ``replay.wr_ack_qidx`` through the queue's free lookup into
+  ``u_txq.group_full_q``, no longer fails. After the clock tree and before repair the
+  worst path ran from the reset input through the data path's command gate to
+  the block output ``dfi_cmd_row`` (-207 ps). The data path masks its DFI
+  commands with the reset itself, and the block output's budget counts from
+  the clock port, so that path pays the sub-channel's clock tree (384 ps).
 
-* The mapper, the queue and the sub-channel (first rows) used the final
-  ``pnr/mdc_unit.sdc``.
-* The timing engine, the refresh manager, the admission arbiter, the write
-  data buffer and the AXI4 port used the same budgets and clock reference, but
-  the reset still had the block's budget of 550 ps and 30 ps counted from the
-  clock port. Their RTL did not change after that run.
-
-The DFI data path met every check (13.8 ps of setup slack at the slow corner
-and 4.4 ps of hold slack at the fast corner) with the first budgets, which
-counted from the clock port, on the tree before the register and queue
-changes. That run does not count for the final constraints, and it was not
-repeated.
-
-The other units (the DFI data path, the scheduler alone, the registers, the error manager, the
-counters, replay, the initialization sequencer, power, the scrubber and the
-counter probes) were not laid out again on the merged tree in the time, so
-they have no row here. Their earlier layouts, with the block's budget on every
-port, do not apply to the merged tree.
-
-The misses and their causes are these:
-
-* The transaction queue misses setup at the slow corner by 244 ps, from its
-  data path input ``dpath.wr_out_qidx`` to its scheduler output
-  ``sched.merge_free_next``. The merged queue renamed ``merge_free`` to
-  ``merge_free_next`` and computes it through logic from the data path, and
-  no class of the constraints names the new output, so it kept the block's
-  550 ps counted from the clock port. Its budget has to be measured from the
-  merged scheduler and added to the queue's class, which was not done in the
-  time. The budgets between queue and scheduler were measured on the RTL
-  before that change.
-* The write data buffer misses setup at the slow corner by 1.2 ps, from the
-  reset into its ``wdb.adm_ready`` output, and the AXI4 port misses setup by
-  110 ps and hold by 88 ps at the slow corner and by 88 ps and 64 ps at the
-  fast corner, from the reset and the ``urgent`` input into its admission
-  outputs (``admit0.valid``, ``admit0.line``). These runs had the reset at the
-  block's budget, counted from the clock port while the outputs count from the
-  unit's register clock. The ``urgent`` input is a block port with the block's
-  budget of 550 ps, and it passes through the port into the admission
-  arbiter's pick, which takes about 1,100 ps after the border, so this path
-  cannot meet both its setup and its hold budget in any split. The fix is in
-  the RTL: register ``urgent`` in the port before it joins the offered line.
-  The whole-block layout shows the same input as its worst path.
-* The AXI4 port's earlier hold miss from ``rdret1.data`` into
-  ``u_rob.skid_data_q`` was addressed by the budget alone, with no RTL change.
-  The data path drives ``rdret.data`` through one gate after its result
-  register, so the input now has a minimum delay of 50 ps (from 30 ps) and a
-  maximum of 400 ps (from 550 ps), which leaves hold repair the setup margin
-  it lacked. The port's worst hold paths are now the reset and ``urgent``
-  paths above, so the read-data path is no longer the worst, but the port as
-  a whole still misses.
-* The scheduler's earlier setup miss from ``merge_free`` into
-  ``col_banks_q`` came from the 550 ps input budget. The queue drives that
-  signal from a register (arrival 82 ps), and it now has 150 ps. The merged
-  scheduler was not laid out alone in the time. In the sub-channel layout its
-  pick stage (``row_all_bank_ranks_q`` and ``col_banks_q`` into the column and
-  row command registers) was the worst internal path, at -325 ps after
-  placement and -267 ps during repair after the clock tree.
-
-Two attempts were made at the port: the first with the budgets counted from
-the clock port (-274 ps of setup slack during repair, stopped there), the
-second with the clock reference (the row above). The queue, the write data
-buffer and the sub-channel had one attempt each.
-
+The queue had two earlier attempts, on the trees at commits b7a5928 and
+2197ace, which missed setup at the slow corner by 100.0 ps and 67.1 ps on the
+one-hot bank outputs and the free lookups that later RTL fixes removed. The AXI4 port missed setup by 110 ps before the block registered
+``urgent``, and by 67 ps before the port stopped masking its offers with the
+reset. The scheduler's two earlier attempts, on the trees at commits fc1bc84
+and 218728d, when its ports still carried the one-hot bank vectors, were
+stopped during clock tree synthesis and in detailed routing, the second with
+44,058 violations left after eight iterations. The sub-channel's two
+earlier attempts, on the tree at commit 218728d and on the tree before the
+block registered its DFI read inputs, missed setup at the slow corner by
+94.3 ps and 110.9 ps.
 
 Whole block
 ~~~~~~~~~~~
 
 ``make pnr-top`` lays out ``mdc_top`` in one piece, with its 20 RAM macros
-placed by the flow. It was tried once, on the tree before the merged queue,
-register and write-buffer changes and with the constraints of that tree (550 ps
-and 30 ps on every port), under a cap of 12 GB on two cores. Synthesis gave
-884,233 cells. Floorplan, macro placement and global placement took about 55
-minutes, the largest step (global placement) used 7.2 GB, and after detailed
-placement the worst setup slack at the slow corner was -360 ps, from the
-``urgent`` input into the write counters of the performance unit. The run was
-stopped during clock tree synthesis, 81 minutes after it started, with 8.0 GB
-in use and a worst setup slack of -714 ps before repair, to free the cores for
-the unit and sub-channel layouts. It did not reach routing, so the unit and
-sub-channel layouts are the sign-off.
+placed by the flow. It has had two attempts, and neither reached a routed and
+timed result, so the block is laid out only unit by unit and as whole
+sub-channels.
+
+The first attempt ran on the tree before the merged queue, register and
+write-buffer changes, with 550 ps and 30 ps on every port, under a cap of 12 GB
+on two cores. It was stopped during clock tree synthesis after 81 minutes, with
+8.0 GB in use and a worst setup slack of -714 ps before repair, from the
+``urgent`` input into the write counters of the performance unit.
+
+The second attempt ran on the tree at commit fbc0180, which registers
+``dfi_rddata``, ``dfi_rddata_valid``, ``dfi_alert_n`` and ``urgent`` at the
+block's input but precedes the read-latency, scheduler, register-window and
+write-buffer changes of the release, with the constraints of that tree, on 8
+cores under a cap of 18 GB (``PNR_CORES=8 PNR_MEMORY_GB=18``). The machine was
+shared with the unit layouts and the simulations. The stages took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall time
+     - Peak memory
+     - Result
+   * - Synthesis
+     - about 20 min
+     - not recorded
+     - 821,881 cells, 138,968 registers, estimate met with 14 ps to spare
+   * - Floorplan and macro placement
+     - 10 min
+     - 3.6 GB
+     - 20 macros placed
+   * - Global and detailed placement
+     - 27 min
+     - 6.9 GB
+     - legal placement
+   * - Clock tree synthesis, repair and hold
+     - 1 h 40 min
+     - 11.2 GB
+     - setup met after repair (+0.8 ps), then 86,408 hold buffers without
+       repairing every hold check, leaving -333 ps of setup slack
+   * - Global routing
+     - stopped after about 23 min
+     - 7.1 GB
+     - an overflow of 920 tracks, and repair after it starting at -154 ps
+
+After the clock tree the worst setup paths at the slow corner were the reset
+synchronizer into the output ``dfi_init_start`` and the scheduler's pick stage
+(``row_all_bank_ranks_q`` into ``col_banks_q``) of sub-channel B. During
+repair, the worst ends were block inputs into their first registers
+(``dfi_rddata`` into ``rddata_q`` at -727 ps, and the AXI inputs into the port
+queues at up to -690 ps), because the flow places the pins around the whole
+die, far from the sub-channel and port that read them. The run was stopped in
+global routing, 3 hours 7 minutes after it started, to free the machine for
+simulations.
 
 Gate level
 ----------
 
 The synthesized and routed netlists are checked against the RTL outside CI.
-Equivalence proofs cover every module of the block, the port trace of the basic
+Equivalence proofs of the synthesized units cover every module of the block,
+on the tree given under Equivalence, the port trace of the basic
 top-level test is replayed on the full synthesized netlist, and that netlist
 must leave reset with every control output known when all its registers start
 unknown. The tools and their settings are listed in ``tools/README.rst``.
@@ -683,12 +986,11 @@ A row passes only when the checker ends with a proof within its budget of 60
 minutes and 8 GB. An undecided proof, a spent budget or a refused input fails
 the row. Where a ``unique case`` of the RTL matches no item, the reference
 holds an unknown value, which the netlist may fill as it likes. The rows with
-"don't care" under unknowns were proved in this way. The results below are
-from ``make equiv`` on the tree before the merged queue, register and
-write-buffer changes, and were not run again on the merged tree. The mapper's
-row took 27 to 51 minutes on the shared machine, and every other row took under
-8 minutes. The mapper's row was run on an earlier state of the RTL, for which
-its reference, written from the mapper's RTL, is the same byte for byte.
+"don't care" under unknowns were proved in this way.
+
+The results below are from ``make equiv`` on the release tree, two rows at a
+time and then one at a time on a machine shared with a CI run. Every row whose
+result reads proved ended with a proof within its budget.
 
 .. list-table::
    :header-rows: 1
@@ -703,178 +1005,178 @@ its reference, written from the mapper's RTL, is the same byte for byte.
    * - addr_map
      - ``mdc_addr_map``
      -
-     - 8,652
+     - 9,078
      - none
      - proved
-     - 3039
+     - 3288
    * - txq
      - ``mdc_txq``
      -
-     - 105,588
+     - 87,585
      - don't care
      - proved
-     - 421
+     - 230
    * - sched
      - ``mdc_sched``
      -
-     - 46,887
+     - 81,250
      - none
      - proved
-     - 270
+     - 326
    * - dfi_subch
      - ``mdc_dfi_subch``
      -
-     - 28,037
+     - 27,948
      - none
      - proved
-     - 123
+     - 117
    * - timing
      - ``mdc_timing``
      -
      - 30,867
      - none
      - proved
-     - 47
+     - 60
    * - refresh
      - ``mdc_refresh``
      -
      - 18,043
      - don't care
      - proved
-     - 31
+     - 56
    * - wdb
      - ``mdc_wdb``
      -
-     - 35,986
+     - 20,886
      - none
      - proved
-     - 34
+     - 29
    * - admit
      - ``mdc_admit``
      -
      - 3,913
      - none
      - proved
-     - 8
+     - 6
    * - power
      - ``mdc_power``
      -
-     - 715
+     - 717
      - don't care
      - proved
-     - 6
+     - 5
    * - perf_probe
      - ``mdc_perf_probe``
      -
      - 429
      - none
      - proved
-     - 4
+     - 3
    * - port0
      - ``mdc_axi_port``
      - PORT_INDEX 0
-     - 48,163
+     - 49,705
      - don't care
      - proved
-     - 49
+     - 39
    * - port1
      - ``mdc_axi_port``
      - PORT_INDEX 1
-     - 49,141
+     - 49,730
      - don't care
      - proved
-     - 54
+     - 27
    * - port2
      - ``mdc_axi_port``
      - PORT_INDEX 2
-     - 48,377
+     - 49,998
      - don't care
      - proved
-     - 51
+     - 26
    * - port3
      - ``mdc_axi_port``
      - PORT_INDEX 3
-     - 48,356
+     - 50,704
      - don't care
      - proved
-     - 46
+     - 21
    * - scrub_a
      - ``mdc_scrub``
      - SUBCH_INDEX 0
      - 1,123
      - none
      - proved
-     - 4
+     - 5
    * - scrub_b
      - ``mdc_scrub``
      - SUBCH_INDEX 1
      - 1,123
      - none
      - proved
-     - 3
+     - 5
    * - subch_a
      - ``mdc_subch``
      - SUBCH_INDEX 0, units as boxes
-     - 346
+     - 349
      - none
      - proved
-     - 6
+     - 4
    * - subch_b
      - ``mdc_subch``
      - SUBCH_INDEX 1, units as boxes
-     - 346
+     - 349
      - none
      - proved
-     - 8
+     - 3
    * - reset_sync
      - ``mdc_reset_sync``
      -
      - 4
      - none
      - proved
-     - 2
+     - 4
    * - regs
      - ``mdc_regs``
      -
-     - 13,177
-     - don't care
-     - proved
-     - 23
-   * - err_mgr
-     - ``mdc_err_mgr``
-     -
-     - 26,355
-     - none
-     - proved
-     - 61
-   * - init_seq
-     - ``mdc_init_seq``
-     -
-     - 9,360
+     - 13,149
      - don't care
      - proved
      - 18
+   * - err_mgr
+     - ``mdc_err_mgr``
+     -
+     - 26,254
+     - none
+     - proved
+     - 49
+   * - init_seq
+     - ``mdc_init_seq``
+     -
+     - 9,139
+     - don't care
+     - proved
+     - 16
    * - perf
      - ``mdc_perf``
      -
-     - 33,798
+     - 34,785
      - none
      - proved
-     - 76
+     - 45
    * - replay
      - ``mdc_replay``
      -
-     - 18,262
+     - 18,276
      - don't care
      - proved
-     - 32
+     - 21
    * - top
      - ``mdc_top``
      - units as boxes
-     - 70
+     - 68
      - none
      - proved
-     - 6
+     - 3
 
 ``make equiv-routed`` takes ``6_final.v`` of every layout that ``make pnr``
 lists in ``pnr/units.txt``, from ``build/pnr/UNIT``, with the RTL file list
@@ -882,34 +1184,164 @@ that the layout was synthesized from, so every unit and the sub-channel are
 proved at full size. The routed netlist replaces the layout's own synthesis in
 the proof, and the stages of that synthesis only guide the search.
 
-Of the routed layouts of the merged tree, only the mapper's was run, with
-``make equiv-routed-addr_map`` against the RTL of the merged tree, on one
-thread. It failed: the checker spent its budget of 3,600 s with 37 compare
-points of one register group still undecided, and ended
-without a verdict (exit 2).
+The proofs below were run with ``make equiv-routed-UNIT`` on the routed
+netlists of the layout table, two at a time on two threads each, against the
+RTL of the tree named in the row. For the mapper, the AXI4 port, the register
+block, the queue, the scheduler and the sub-channel, that RTL is the same as
+on the tree at commit 87b023c. For the other units it is the same as on the
+tree at commit 218728d. The proof of the mapper's earlier layout had spent
+its budget of 3,600 s on one thread, with 37 compare points undecided, so it
+was given 7,200 s and two threads (``EQUIV_WALL_S=7200``,
+``EQUIV_THREADS=2``), and was proved in 6,549 s. The proofs of the queue and
+the sub-channel were given budgets of 4,200 s and 2,040 s (``EQUIV_WALL_S``),
+the machine time that was left for them.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Module
+     - Tree
      - Cells
      - Unknowns in the RTL
      - Result
      - Proof (s)
    * - addr_map
      - ``mdc_addr_map``
-     - 12,054
+     - 87b023c
+     - 12,449
      - none
-     - undecided, fails
-     - 3,593 (budget spent)
+     - proved
+     - 1,360
+   * - timing
+     - ``mdc_timing``
+     - b7a5928
+     - 35,769
+     - none
+     - proved
+     - 72
+   * - refresh
+     - ``mdc_refresh``
+     - b7a5928
+     - 19,847
+     - don't care
+     - proved
+     - 48
+   * - admit
+     - ``mdc_admit``
+     - b7a5928
+     - 8,763
+     - none
+     - proved
+     - 12
+   * - wdb
+     - ``mdc_wdb``
+     - 2197ace
+     - 31,090
+     - none
+     - proved
+     - 25
+   * - axi_port
+     - ``mdc_axi_port``
+     - f591824
+     - 73,882
+     - don't care
+     - proved
+     - 29
+   * - dfi_subch
+     - ``mdc_dfi_subch``
+     - 218728d
+     - 39,608
+     - none
+     - proved
+     - 103
+   * - replay
+     - ``mdc_replay``
+     - 218728d
+     - 24,998
+     - don't care
+     - proved
+     - 38
+   * - regs
+     - ``mdc_regs``
+     - 4298481
+     - 18,258
+     - don't care
+     - proved
+     - 19
+   * - init_seq
+     - ``mdc_init_seq``
+     - 218728d
+     - 12,608
+     - don't care
+     - proved
+     - 21
+   * - err_mgr
+     - ``mdc_err_mgr``
+     - 2197ace
+     - 34,396
+     - none
+     - proved
+     - 59
+   * - perf
+     - ``mdc_perf``
+     - 2197ace
+     - 47,877
+     - none
+     - proved
+     - 61
+   * - perf_probe
+     - ``mdc_perf_probe``
+     - b7a5928
+     - 539
+     - none
+     - proved
+     - 5
+   * - power
+     - ``mdc_power``
+     - b7a5928
+     - 1,130
+     - don't care
+     - proved
+     - 6
+   * - scrub
+     - ``mdc_scrub``
+     - b7a5928
+     - 1,259
+     - none
+     - proved
+     - 5
+   * - txq
+     - ``mdc_txq``
+     - 87b023c
+     - 115,906
+     - don't care
+     - proved
+     - 2,641
+   * - sched
+     - ``mdc_sched``
+     - 87b023c
+     - 114,434
+     - none
+     - proved
+     - 1,610
+   * - subch
+     - ``mdc_subch``
+     - 87b023c
+     - 343,933
+     - don't care
+     - stopped without a verdict
+     - 1,920 of 2,040
 
-The proofs of the other routed layouts (the queue, the timing engine, the
-refresh manager, the admission arbiter, the write data buffer and the AXI4
-port) and of the sub-channel were not run, because the cores went to the
-layouts and to synthesis of the merged tree, and the sub-channel did not reach
-a routed netlist. Their earlier proofs were of layouts at reduced sizes or with
-other constraints, and do not apply.
+A proof of the replay unit's layout from the tree at commit 5816d14, run after
+the replay controller's RTL had changed under it, ended not equivalent in
+125 s. The replay unit was then laid out again, and its row is the proof of
+that layout.
+
+The sub-channel's proof was started when its layout ended and was stopped
+after 1,920 s of its 2,040 s budget, without a verdict, so the sub-channel has
+no routed proof. Every unit inside it has one. The mapper's layout in the table
+was proved in 1,360 s on two threads, against 6,549 s for its earlier layout.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
@@ -948,8 +1380,8 @@ outputs:
 It also reports unknown bits of the data outputs (IDs, responses, ``rlast``,
 ``rdata``, ``prdata`` and ``dfi_wrdata``) without failing on them.
 
-The results below are from ``build/synth/mdc_top.v`` of this tree (884,233
-cells).
+The results below are from ``build/synth/mdc_top.v`` of ``make synth`` on the
+tree at commit bccf26c (897,448 cells), whose RTL is that of the release.
 
 .. list-table::
    :header-rows: 1
@@ -958,16 +1390,16 @@ cells).
      - Run
      - Result
    * - ``make gates``
-     - ``test_top_basic`` on the RTL, then its trace of 11,046 rising edges on
+     - ``test_top_basic`` on the RTL, then its trace of 10,944 rising edges on
        the netlist
-     - The 10 tests pass on the RTL. 11,043 edges are compared with no
+     - The 10 tests pass on the RTL. 10,941 edges are compared with no
        mismatch, and the 3 edges before the first reset are not compared. The
-       replay takes about 2 minutes and 1.8 GB
+       replay took 197 s on a shared machine
    * - ``make gates-xreset``
      - 8 cycles of reset and 64 idle cycles on the netlist
      - After the first edge one control output and 1,780 data output bits are
        unknown. In the last 4 cycles of reset and the 64 cycles after it, no
-       control output and no data output bit is unknown. The run takes 18 s
+       control output and no data output bit is unknown. The run took 10 s
    * - ``make gates-cocotb``
      - Not run
      - Stopped at 8 GB, with its log still at time 0
@@ -985,8 +1417,8 @@ These checks were not run or do not cover the following:
 
 * ``make gates-cocotb`` has not run, because of the memory noted above. The
   cocotb test itself has therefore not run on a netlist, only its trace.
-* The flat netlist of ``make synth`` is not proved as one piece. The proofs
-  take the same RTL through a synthesis of each unit with the same cells and
+* The flat netlist of ``make synth`` is not proved as one piece. The unit
+  proofs take the RTL through a synthesis of each unit with the same cells and
   options, and the glue between units is proved with the units as black boxes.
 * The block was not laid out whole to the end, so there is no routed netlist
   of the top level. The routed netlists that were not proved are listed under

@@ -2,7 +2,7 @@ Verification
 ============
 
 The block is verified from the specification. The testbench and the reference
-models were written from ``doc/interface.rst`` and the register description,
+models were written from the interface specification and the register description,
 without the RTL bodies, and a failure is settled by the specification.
 
 Testbench
@@ -43,6 +43,11 @@ the simulator. Its parts sit in ``dv/mdc_tb``:
    * - Reference model
      - ``refmodel.py``, ``scoreboard.py``
      - Memory contents per line, AXI responses and per-ID order
+   * - Register map
+     - ``regs.py``
+     - Offsets, fields, reset values and command-list entry layouts, read from
+       the register description. Every register word and list entry that a
+       test writes or decodes is built from its named fields here
    * - Address mapping
      - ``mapping.py``
      - Linear and tiled regions, field cut and XOR fold
@@ -82,6 +87,31 @@ only at the retired device in erasure decoding. Because the code has distance
 flag. The same checker asserts that every line returned with OKAY carries the
 decoder's data, that every uncorrectable or aborted line is flagged with zero
 data, and that a first uncorrectable read returns nothing.
+
+``mdc_trigger_sva`` is bound into ``mdc_top`` and checks the byte-strobe rules
+of the trigger registers from the APB ports. It keeps the held fields of
+``MRW_CMD``, ``RETIRE`` and ``INT_ENABLE`` as the strobed lanes leave them, and
+asserts that each action starts only in the cycle after an accepted write that
+strobes a lane of its field:
+
+* ``irq`` falls only after a 1 is written to an enabled ``INT_STATUS`` bit in a
+  strobed lane, or after an ``INT_ENABLE`` write.
+* A request on a sequencer's MRW interface starts only while a started list
+  runs or while an acting ``MRW_CMD`` write still owes it, and then carries the
+  held address, data, RCD flag and rank, rank 0 first.
+* A device is retired on the retirement interface only after an acting
+  ``RETIRE`` write naming its sub-channel and rank, with the held ``DEVICE``,
+  unless ``ERR_CTRL.AUTO_RETIRE`` was set since reset, and stays retired until
+  reset.
+* A region's enable, mode or pitch changes, and a region setting is refused,
+  only within 384 cycles after a strobed ``REGIONn_CFG`` write. That covers
+  eight queued checks of 41 cycles.
+* Every write that a unit's register window sees is the APB access phase
+  itself, with its address, strobes and the write data masked by the strobes,
+  and a committed write is never refused.
+
+``PERF_CTRL`` and ``LOG_STATUS`` have no effect at a port, so the last rule is
+their check.
 
 Device model rules
 ------------------
@@ -203,8 +233,21 @@ Tests
        and then below the row in progress while the scrubber runs
    * - ``dv/tests/test_top_strobes.py``
      - Register writes with partial byte strobes to ``LOG_STATUS``,
-       ``INT_STATUS``, ``RETIRE``, ``MRW_CMD``, ``PERF_CTRL`` and
-       ``INIT_CTRL``, each acting only in its strobed lanes
+       ``INT_STATUS``, ``RETIRE``, ``MRW_CMD``, ``PERF_CTRL``, ``INIT_CTRL``
+       and ``REGIONn_CFG``, each acting only in its strobed lanes. An
+       ``MRW_CMD`` write that strobes only its unused lane issues nothing, and
+       one that strobes any field lane issues the merged command
+   * - ``dv/tests/test_top_trigger_strobes.py``
+     - ``MRW_CMD`` written with each field lane alone, issuing the held
+       fields of the other lanes, and with lane 2 alone, issuing nothing;
+       ``PERF_CTRL`` and ``CTRL`` acting
+       with lane 0 alone and ``CTRL`` written 0 without it; ``CFG_ERR`` and
+       ``REPLAY_FAIL`` cleared only through lane 0; the clear word after an
+       ALERT carrying ``REPLAY_CLEAR`` as a strobed write left it
+   * - ``dv/tests/test_top_reset_alert.py``
+     - ``dfi_alert_n`` low only during reset, and low on phase 0 or 3 of the
+       first cycle after reset, ignored before the first command and not
+       counted in ``REPLAY_ALERTS``
    * - ``dv/tests/test_top_reg_events.py``
      - A ``RETIRE`` write that strobes only lanes 2 and 3, every kind of
        refused region setting raising ``INT_STATUS.CFG_ERR`` and ``irq``, the
@@ -227,6 +270,11 @@ Tests
      - Full-line writes of ports 3, 1 and 0 to one line, held for its bank
        group past the age cap, must leave the data of port 0, the youngest,
        because the first class is admitted oldest first
+   * - ``dv/tests/test_top_age_cap.py``
+     - A plain and an urgent write to one line, held together until the block
+       is enabled. With ``AGE_CAP`` at 1 the test finds the shortest hold after
+       which the plain write goes first, and with ``AGE_CAP`` at 0 the plain
+       write must go first after a hold one cycle shorter, and not two
    * - ``dv/tests/test_top_replay_power_entry.py``
      - ALERTs placed so that the replay freeze falls between the cycle in which
        a sleeping rank's PDE is allowed after its refresh and the PDE, with
@@ -256,6 +304,17 @@ Tests
    * - ``dv/tests/test_top_policy.py``
      - An idle rank refreshed on time, the row cycle when it is longer than
        tRAS plus tRP, and starved reads and writes beside write streams
+   * - ``dv/tests/test_top_starved.py``
+     - A write miss past the age cap beside a read stream to another row of
+       its bank, and a read miss past the age cap while read and write hits
+       keep its bank's row open, with a younger miss to a third row. Every
+       precharge and activate of the bank is judged against the entries past
+       the age cap, and every request must reach its column command. Two
+       more cases starve a miss in each of two open banks, the second one
+       younger than the first, once for writes and once for reads. Neither
+       bank may take a column command of that direction to its open row from
+       the fourth cycle after its miss passed the age cap until the miss
+       issues
    * - ``dv/tests/test_top_hammer.py``
      - Refresh management at the programmed thresholds, bank-group limiter
    * - ``dv/tests/test_top_replay.py``
@@ -313,7 +372,8 @@ Tests
    * - ``dv/tests/test_top_regs.py``
      - Every register after reset, random writes with random strobes and
        read-back of every writable field, static registers refused while
-       enabled, unmapped and unaligned addresses refused
+       enabled (``REPLAY_CFG`` and ``REPLAY_CLEAR`` with all 16 strobe
+       patterns), unmapped and unaligned addresses refused
    * - ``dv/tests/test_top_counters_reset.py``
      - Every performance counter read from a snapshot taken with no ``CLEAR``
        after reset, against the monitors
@@ -350,7 +410,8 @@ Tests
        RCD model that checks every command reaches the devices once and in
        order: ALERT on every phase and at the largest latency, ALERT on a
        replayed command, random ALERTs, failed replays, write acknowledgement
-       ages, read rollback depths and the registers
+       ages, read rollback depths, and the registers, whose static ones the
+       unit flags but never refuses itself
    * - ``dv/tests/test_ref_*.py``, ``test_model_*.py``
      - Self-tests of the reference and device models, including erasure
        decoding against the syndromes, the error model's actions, counts,
@@ -387,8 +448,9 @@ unreached fails the target.
      - Port FIFO order, flags and depth
      - Unbounded
    * - ``mdc_wdb``
-     - Write data buffer contents at egress
-     - Bounded, 14 cycles
+     - Write data buffer contents at egress, line ownership, the one-cycle
+       wait of a parked admission and the mask RAM's same-word rule
+     - Bounded, 14 cycles for the contents, unbounded for the rest
    * - ``mdc_replay``
      - ALERT replay order and the replay buffer
      - Bounded, 20 cycles
@@ -408,14 +470,24 @@ unreached fails the target.
        commands, and the limiter's activate rate
      - Unbounded for the count, bounded at 19 cycles for the rate
    * - ``mdc_progress``
-     - The oldest queue entry issues within a bound once it passes the age cap
-     - Bounded, 30 cycles
+     - The oldest queue entry issues within the bound of Starved requests once
+       it passes the age cap, with 4 entries
+     - Bounded, 28 cycles
 
 Sizes, assumptions, run times and what the proofs leave out are in
 ``dv/formal/README.rst``. The properties are written twice in each property
 module, as immediate assertions for the proof and as concurrent assertions for
 the simulator, where the proof's assumptions become assertions on the
 neighbouring units.
+
+The progress proof checks the starvation bound without refresh and the
+activation limiter, at timing values of 1 cycle, because the depth that the
+bound needs at larger values does not fit in CI. The full bound, with its
+refresh and limiter terms computed from the programmed registers, is a
+concurrent assertion in ``rtl/sva/mdc_sched_progress_sva.sv`` and runs in
+every top-level test.
+Both that assertion and the proof's own check in the simulator compute ``W``
+and ``S`` with the functions of ``rtl/sva/mdc_sva_pkg.sv``.
 
 Planted faults
 --------------
@@ -435,7 +507,24 @@ later draw. Later draws with ``--files`` added rows 34 to 45 from the replay,
 error-manager, power and initialization units, rows 46 to 48 from the refresh
 manager and the timing engine, and rows 49 to 51 from the performance
 counters, which no earlier draw had reached. Row 35 left the table when its
-line was removed (see below), so the table has 46 rows.
+line was removed (see below). Rows 52 to 57 were drawn with ``--match`` on the
+register block's written-ones word, the region refusal, the queue's kept counts
+and the write buffer's full-mask flags. Rows 37 and 40 left the table when the
+error manager's register words moved to the generated layouts, and row 6 now
+names its line as Verible realigned it. Rows 58 to 63 were drawn with
+``--files`` and ``--match`` on the block-input registers, the ALERT arming, the
+write buffer's ready and the generated register layouts, and rows 64 to 67 on
+the scheduler's starvation logic.
+
+Row 68 was added by hand as the read twin of row 21. Rows 69 to 79 were drawn
+with ``--files`` and ``--match`` on logic that changed later: the port's
+starved flag, computed a cycle ahead, and the spare R register of its reorder
+buffer, the queue's free lookups, group counts and hazard links, the ID
+register, the mapper's split region compare and the row-hit check of the
+scheduler's batch turn. Files that already held three rows were drawn with
+``--per-file 4``. Row 70 repeats row 54 on the same line with the same fault,
+because that draw still compared line numbers and the line of row 54 had moved.
+The draw finds the line of every row by its text. The table has 72 rows.
 
 Running the rows
 ~~~~~~~~~~~~~~~~
@@ -456,7 +545,9 @@ carry a waiver.
 You can run the share of some units with, for example,
 ``make mutants-check MUTANT_TESTS=power,errors``, or a few rows with
 ``python3 scripts/mutants.py run --ids 19,32``. ``python3 scripts/mutants.py
-check --no-run`` reads the last results again.
+check --no-run`` reads the last results again, and ``python3 scripts/mutants.py
+check --lines`` runs nothing and only checks that every row finds its line and
+names cases that exist.
 
 Results
 ~~~~~~~
@@ -464,9 +555,18 @@ Results
 Every row was run with ``python3 scripts/mutants.py run``, two at a time on the
 shared 8-core machine. The time is the wall-clock time of the row's job, from
 the copy to the first failure, or to the end for a survivor. A case named with
-an assertion failed because a bound checker fired during that case. The 46 rows
-took 1,416 s in all with a load of about 30 on the machine, so they add at most
-3 minutes to CI on 8 cores.
+an assertion failed because a bound checker fired during that case. Rows 1 to
+51 took 1,416 s in all with a load of about 30 on the machine, so they add at
+most 3 minutes to CI on 8 cores. Rows 58 to 67 come from their first run,
+with ``make mutant-N``, on a machine shared with the layouts. Rows 68 to 79
+were run three at a time, after the mapper's and the scheduler's last changes.
+The whole table was then run again three at a time on the tree at commit
+9d7ccaf, whose RTL is that of the release, and took 1,535 s of simulation.
+``check --no-run`` passed with 69 rows killed, rows 18 and 25 surviving under
+their waivers and row 57 proved equivalent. Rows 52 to 56 were killed in that
+run, and the table below does not list them or row 57.
+
+The CI run of the release tree (see CI time) ran every row again and passed.
 
 .. list-table::
    :header-rows: 1
@@ -545,8 +645,8 @@ took 1,416 s in all with a load of about 30 on the machine, so they add at most
      - 37
    * - 21
      - ``mdc_txq_bank.sv``
-     - ``test_top_policy.starved_write_beside_write_stream``
-     - 88
+     - ``test_top_starved.younger_starved_write_stops_its_bank``
+     - 25
    * - 23
      - ``mdc_timing_rank.sv``
      - ``test_timing.test_directed_bank_rules``
@@ -599,10 +699,6 @@ took 1,416 s in all with a load of about 30 on the machine, so they add at most
      - ``mdc_power.sv``
      - ``test_top_power.one_rank_starts_and_stops``, assertion in ``mdc_power_sva``
      - 31
-   * - 37
-     - ``mdc_err_mgr.sv``
-     - ``test_top_regs.random_write_and_read_back``
-     - 43
    * - 38
      - ``mdc_init_seq.sv``
      - ``test_top_init.bring_up_list``
@@ -611,10 +707,6 @@ took 1,416 s in all with a load of about 30 on the machine, so they add at most
      - ``mdc_replay.sv``
      - ``test_replay.test_failed_replay``
      - 15
-   * - 40
-     - ``mdc_err_mgr.sv``
-     - ``test_top_regs.random_write_and_read_back``
-     - 36
    * - 41
      - ``mdc_replay_ctrl.sv``
      - ``test_replay.test_no_alert``
@@ -659,6 +751,94 @@ took 1,416 s in all with a load of about 30 on the machine, so they add at most
      - ``mdc_perf_latency.sv``
      - ``test_top_counters_reset.counts_from_reset_without_clear``
      - 36
+   * - 58
+     - ``mdc_err_mgr.sv``
+     - ``test_top_regs.random_write_and_read_back``
+     - 35
+   * - 59
+     - ``mdc_replay_ctrl.sv``
+     - ``test_replay.test_alert_each_phase``
+     - 5
+   * - 60
+     - ``mdc_err_mgr.sv``
+     - ``test_top_strobes.log_status_acts_on_strobed_lanes``
+     - 23
+   * - 61
+     - ``mdc_perf.sv``
+     - ``test_top_trigger_strobes.perf_ctrl_acts_on_lane_zero_alone``
+     - 17
+   * - 62
+     - ``mdc_wdb.sv``
+     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_wdb_sva``
+     - 13
+   * - 63
+     - ``mdc_replay_ctrl.sv``
+     - ``test_top_reset_alert.alert_in_first_cycle_after_reset``
+     - 17
+   * - 64
+     - ``mdc_sched_row.sv``
+     - ``test_top_starved.starved_miss_keeps_its_bank``
+     - 102
+   * - 65
+     - ``mdc_sched_head.sv``
+     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_sched_head_sva``
+     - 8
+   * - 66
+     - ``mdc_sched_head.sv``
+     - ``test_perf.perf_latency``, assertion in ``mdc_sched_head_sva``
+     - 9
+   * - 67
+     - ``mdc_sched.sv``
+     - ``test_top_random.random_mixed_four_ports``, assertion in ``mdc_timing_sva``
+     - 58
+   * - 68
+     - ``mdc_txq_bank.sv``
+     - ``test_top_starved.younger_starved_read_stops_its_bank``
+     - 35
+   * - 69
+     - ``mdc_port_rob.sv``
+     - ``test_top_reset.access_in_first_cycle_after_reset``
+     - 20
+   * - 70
+     - ``mdc_txq.sv``
+     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_txq_sva``
+     - 19
+   * - 71
+     - ``mdc_txq_link.sv``
+     - ``test_top_ordering.read_after_write_across_ports``, assertion in ``mdc_txq_sva``
+     - 26
+   * - 72
+     - ``mdc_txq_link.sv``
+     - ``test_top_ordering.read_after_write_across_ports``
+     - 29
+   * - 73
+     - ``mdc_port_stage.sv``
+     - ``test_top_age_cap.cap_counts_whole_cycles``
+     - 30
+   * - 74
+     - ``mdc_txq_link.sv``
+     - ``test_top_ordering.read_after_write_across_ports``, assertion in ``mdc_txq_sva``
+     - 14
+   * - 75
+     - ``mdc_port_rob.sv``
+     - ``test_top_basic.write_read_each_port``
+     - 16
+   * - 76
+     - ``mdc_regs.sv``
+     - ``test_top_regs.every_register_after_reset``
+     - 16
+   * - 77
+     - ``mdc_addr_map.sv``
+     - ``test_map.every_tile_shape``
+     - 6
+   * - 78
+     - ``mdc_addr_map.sv``
+     - ``test_map.full_rate_latency``
+     - 5
+   * - 79
+     - ``mdc_sched.sv``
+     - ``test_top_policy.reads_progress_beside_write_streams``
+     - 152
 
 Two rows survive, each with a waiver:
 
@@ -676,6 +856,31 @@ Two rows survive, each with a waiver:
      - Reset value of the scheduler's new-line rank register
      - It is read only while its valid flag is set, which resets to 0
 
+Rows 65 and 66 survived their first run, which named only
+``test_top_basic.write_read_each_port`` and the first-cycle reset test. Row 65
+sets every bank's starved-miss summary for the first cycle after reset, when no
+entry is queued, and row 66 blocks every activate that is not for a starved
+entry, so lines wait until they pass the age cap and then complete. The new
+assertion ``a_starved_miss_summary`` (the summaries are the starved entries of
+the cycle before) catches both, and row 66 also breaks the idle read latency of
+``test_perf.perf_latency``, which is its case in the table.
+
+Row 73 survived its first run, which named only
+``test_top_admission.first_class_admitted_oldest_first``. It makes a port line
+first class once its age equals ``AGE_CAP`` instead of once it exceeds it. For
+every cap from 1 up this is the design at a cap one lower, and at a cap of 0 it
+changes nothing, so only a comparison with a cap of 0 shows it at the ports,
+and the writes of the admission test wait far past the cap. The new
+``test_top_age_cap.cap_counts_whole_cycles`` finds the shortest hold after
+which a plain write goes ahead of an urgent write to the same line with the cap
+at 1, and requires the switch exactly one cycle earlier with the cap at 0.
+
+Row 79 turns a batch at once when it has row hits that can issue and the
+oldest starved request is of the other direction, and keeps a batch without
+such hits running. ``test_top_policy.reads_progress_beside_write_streams``
+sees reads wait 2,024 tCK beside write streams where the batch cycle limit
+allows 416.
+
 Row 19 holds the rank membership of an entry at 1 for every rank in its
 admission cycle, so each admission to one rank makes the other rank look busy
 for a cycle. It is caught by
@@ -691,7 +896,7 @@ could not be seen in any response. A read is aborted only once
 ``REPLAY_STATUS.FAILED`` is set, and it reaches its port at least two cycles
 later, when the port already answers SLVERR with zero data on every beat after
 the one it was presenting. Before its removal the row was caught only by the
-error manager's checker (``a_return_good_is_decoded``). The port is now the one
+error manager's checker (``a_return_good_is_decoded``). The port is the one
 place that decides these responses, so the assignment was removed from the
 error manager's action table and the row left the table because its line is
 gone.
@@ -700,11 +905,32 @@ CI time
 ~~~~~~~
 
 ``.ci/run`` was run from a clean clone with an empty home folder on the
-8-core machine, with little other load. Its test command, with coverage and
-every test, proof and planted-fault row of this guide, took 2,112 s
-(35 min 12 s) and ended with status 0. The 52 planted-fault rows took 742 s of
-simulation in that run, and the build of ``mdc_top`` for coverage 368 s. The
-per-job times in the table below are of earlier runs on a loaded machine.
+8-core machine. The table gives its two last runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tree
+     - Time
+     - Status
+     - Notes
+   * - Tree at commit 775b5b5, with 52 planted-fault rows, little other load
+     - 2,112 s (35 min 12 s)
+     - 0
+     - Every test, proof, coverage run and planted-fault row passed. The rows
+       took 742 s of simulation, and the build of ``mdc_top`` for coverage
+       368 s
+   * - Release tree, with 72 planted-fault rows, on a machine shared with
+       equivalence proofs for part of the run
+     - 3,582 s (59 min 42 s)
+     - 0
+     - Every test, proof, coverage run and planted-fault row passed, and rows
+       18 and 25 survived under their waivers
+
+Both runs are longer than the aim of about half an hour. The coverage runs
+repeat every simulation of ``make test``, and the scrub walk, the tiled and
+random targets and the top-level coverage build take the longest. The per-job
+times in the table below are of earlier runs on a loaded machine.
 
 To keep the pool busy to the end, ``make test`` starts the longest jobs first
 (``LONG_FIRST`` in the Makefile), and the longest modules run as parts. Each
@@ -750,7 +976,7 @@ write data buffer starts only after every test has started, and it ends last.
 The ECC reference in ``dv/mdc_tb/ecc.py`` decodes from the syndromes with its
 own field tables. Building the galois library's Reed-Solomon code took about
 13 s at the import of the testbench and up to 14 s more at the first encode
-and decode, in every simulation, so only the self-tests build it now.
+and decode, in every simulation, so only the self-tests build it.
 
 Coverage
 --------
@@ -840,8 +1066,8 @@ that build stays public.
 Last run
 ~~~~~~~~
 
-The last run was part of the CI run above, on the final tree. Every one of its
-64 runs passed.
+The figures below are from the CI run of the release tree (``.ci/run``), in
+which every coverage run passed.
 
 .. list-table::
    :header-rows: 1
@@ -850,52 +1076,62 @@ The last run was part of the CI run above, on the final tree. Every one of its
      - Covered
      - Share
    * - Lines
-     - 4,266 of 4,273
-     - 99.8 %
+     - 4,582 of 4,600
+     - 99.6 %
    * - Branches
-     - 1,135 of 1,142
+     - 1,179 of 1,186
      - 99.4 %
    * - Cover properties
      - 59 of 59
      - 100 %
 
-No line is excluded. The report lists the hit count of every cover property.
-The fewest hits were one each for ``c_replay_rfmsb`` and two for
-``c_replay_presb`` and ``c_retire_during_scrub``.
+No line is excluded. The report, ``build/coverage/summary.txt``, lists the hit
+count of every cover property. The fewest hits were one each for
+``c_init_illegal`` and ``c_replay_rfmsb`` and two each for
+``c_init_wait_zero`` and ``c_replay_presb``.
 
-These lines and arms were not reached in that run. They are listed by file and
-line, because the tests are written without the RTL bodies.
+These files hold the lines and branch arms that the run did not reach. The
+annotated sources under ``build/coverage/annotated`` mark each of them.
 
 .. list-table::
    :header-rows: 1
 
    * - File
      - Lines
-     - Branch arms
+     - Branches
+   * - ``rtl/port/mdc_port_rob.sv``
+     - 168/173 (97.1 %)
+     - 48/48 (100.0 %)
+   * - ``rtl/subch/mdc_txq_bank.sv``
+     - 192/197 (97.5 %)
+     - 32/32 (100.0 %)
    * - ``rtl/subch/mdc_sched.sv``
-     - 615, 616
-     - 614 if
+     - 426/429 (99.3 %)
+     - 110/110 (100.0 %)
    * - ``rtl/subch/mdc_power.sv``
-     -
-     - 119 else
+     - 195/195 (100.0 %)
+     - 43/44 (97.7 %)
    * - ``rtl/subch/mdc_wdb.sv``
-     - 217, 218
-     -
+     - 90/92 (97.8 %)
+     - 29/30 (96.7 %)
    * - ``rtl/subch/mdc_dfi_subch.sv``
-     - 471
-     -
+     - 202/203 (99.5 %)
+     - 60/60 (100.0 %)
    * - ``rtl/subch/mdc_scrub.sv``
-     -
-     - 67 else, 108 else
+     - 65/65 (100.0 %)
+     - 22/24 (91.7 %)
    * - ``rtl/subch/mdc_err_mgr_dev.sv``
-     -
-     - 126 else
+     - 59/59 (100.0 %)
+     - 17/18 (94.4 %)
    * - ``rtl/subch/mdc_replay_ctrl.sv``
-     -
-     - 372 else
+     - 242/242 (100.0 %)
+     - 57/58 (98.3 %)
    * - ``rtl/subch/mdc_replay.sv``
-     - 265, 266
-     - 265 if
+     - 54/56 (96.4 %)
+     - 11/12 (91.7 %)
+   * - ``rtl/subch/mdc_dfi_subch.sv:``
+     - lines (483; %)
+     - arms (- %)
 
 Cover points
 ------------
@@ -1081,22 +1317,25 @@ Hits seen
 The simulator's log holds no cover counts, so the table was first found with
 copies of the checkers, made outside the tree, in which each cover property
 prints its name at its first hit. The modules and cases of the table were run
-on the simulator with those copies, and every point was hit. The new modules
+on the simulator with those copies, and every point was hit. The modules
 ``test_top_cover_replay``, ``test_top_cover_admit`` and
 ``test_top_cover_init`` pass on the simulator.
 
-The hits were then counted on a Verilator build of the present RTL made with
+The hits were then counted on a Verilator build of the RTL, made with
 the options of ``scripts/coverage.py``. It ran 13 runs of one to five cases
-of the table (the three new modules, ``test_top_hammer``, and chosen cases of
+of the table (the three modules above, ``test_top_hammer``, and chosen cases of
 ``test_top_errors``, ``test_top_replay``, ``test_top_replay_power``,
 ``test_top_init``, ``test_top_review``, ``test_top_refresh_sb``,
 ``test_top_scrub_rate``, ``test_top_scrub`` and ``test_top_ordering``). Every
 case passed and every one of the 59 properties had a count above zero. The
 fewest hits were one each for ``c_retire_during_scrub``,
 ``c_admit_starved_wins``, ``c_poison_written`` and a few replayed kinds. The
-full ``make coverage`` run of the CI run above then hit all 59 properties.
+full ``make coverage`` run in the CI run on the tree at commit 775b5b5 then
+hit all 59 properties.
 
-Not yet run
------------
+Outside CI
+----------
 
-Place and route is not part of CI.
+Place and route, the equivalence proofs, the gate-level checks and the protocol
+models (``make model``) are not part of CI. The targets and results of the
+first three are given in the Synthesis guide, under Layout and Gate level.

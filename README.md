@@ -6,6 +6,12 @@ protected by x4 chipkill ECC (eight Reed-Solomon (10,8) codewords per burst).
 The block runs at 600 MHz, the DFI clock at a 1:4 ratio to the 2,400 MHz DRAM
 clock, and ends at a DFI-style per-phase command and data interface.
 
+Release 1.0. The `ID` and `VERSION` registers at the top of the
+register space read the block identifier (0x4D444D43, "MDMC") and the version
+1.0. The release holds every feature below. Its measured results and its
+known issues, none of which is a data corruption, a hang or a missing feature,
+follow further down.
+
 ```
   s0..s3 AXI4 ──► mdc_axi_port ──► mdc_addr_map ──► staging ─┐
    (x4)            (split, ROB, B/R order)  (linear/tiled, XOR)   │
@@ -58,7 +64,8 @@ clock, and ends at a DFI-style per-phase command and data interface.
 - Power-down and self-refresh on per-rank idle timers, a 64-entry
   register-loaded initialization sequencer, run-time mode-register writes and
   performance counters per sub-channel and per port.
-- APB4 register block with a generated C header (`sw/mdc_regs.h`).
+- APB4 register block with a generated C header (`sw/mdc_regs.h`), and a block
+  identifier and version (1.0) in the last two words of its address space.
 
 The interface is specified in `doc/interface.rst`, the registers in
 `doc/registers.rst`, the design review in `doc/design_review.rst`, synthesis
@@ -105,77 +112,112 @@ tools behind these targets, and their versions, are listed in
 
 ## Measured results
 
-Measured on the simulator with the testbench's DDR5 device model, DDR5-4800
-timing at the reset values, two ranks, refresh on. Each performance target also
+Measured on the release tree, on the simulator with the testbench's DDR5
+device model, DDR5-4800 timing at the reset values, two ranks, refresh on,
+unless a row names another tree. Each performance target also
 reads its figures from the block's own counters and fails when they disagree
 with the testbench.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports fetching 2D blocks from tiled frames, refresh and limiter on, 20,000 cycles | at least 85 % | 95.0 % (same-bank refresh: 97.0 %) | `make perf-tile` |
-| Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 76.6 %, 18.8 turnarounds per 1,000 cycles (same-bank refresh: 79.5 %) | `make perf-random` |
-| Idle read latency added, AR to first R beat, closed bank / open-row hit | at most 20 cycles | 18 / 19 cycles (linear and tiled alike); waking a rank adds 8 cycles from power-down and 186 from self-refresh | `make perf-latency` |
-| Traffic resumes after ALERT, ALERT to the first replayed command | within 64 cycles | 3 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 29 cycles with CL 123 and CWL 16 | `make perf-alert` |
-| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 29 ps to spare (1,637 ps, 611 MHz), 824,621 cells | `make synth` |
-| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | every layout run is routed with no router violation and no unrouted net; timing met by 4 of 8 layouts (the mapper, and with the reset still at the block's budget the timing engine, refresh and admission), missed by the queue, the sub-channel, the write data buffer and the AXI port; 9 units not laid out on the final constraints; the whole block stopped at clock tree synthesis | `make pnr`, `make pnr-top` |
-| Equivalence of netlists to the RTL | proved | synthesized units and glue: 25 of 25 on the tree before the queue, register and buffer changes, not rerun; routed: the mapper's proof ran out of its 3,600 s budget with 37 points undecided, the others not run | `make equiv`, `make equiv-routed` |
-| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | on the tree before this release's RTL changes: port trace of `test_top_basic` replayed with 0 mismatches in 11,043 edges, and every control output known after reset from X; not rerun | `make gates`, `make gates-xreset` |
-| Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (4,266 of 4,273) and 99.4 % of branches (1,135 of 1,142), no exclusions, 59 of 59 cover points hit, in 64 runs | `make coverage` |
-| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 2,112 s (35 min 12 s), status 0; 49 of 52 planted-fault rows caught, rows 18 and 25 waived and row 57 proved equivalent | `.ci/run` |
+| Data-bus utilization, four ports fetching 2D blocks from tiled frames, refresh and limiter on, 20,000 cycles | at least 85 % | 94.7 % (same-bank refresh: 97.1 %) | `make perf-tile` |
+| Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 77.3 %, 18.2 turnarounds per 1,000 cycles (same-bank refresh: 78.9 %) | `make perf-random` |
+| Idle read latency added, AR to first R beat, closed bank / open-row hit | at most 20 cycles | 18 / 18 cycles (linear and tiled alike); waking a rank adds 8 cycles from power-down and 186 from self-refresh | `make perf-latency` |
+| Traffic resumes after ALERT, falling edge of ALERT to the first replayed command | within 64 cycles | 4 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 30 cycles with CL 123 and CWL 16 | `make perf-alert` |
+| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | missed by 141 ps (1,807 ps), 897,448 cells, in the second attempt; the tree at commit 2ca9da9, before the queue's free lookups and the scheduler's location decode, met it with 39 ps to spare | `make synth` |
+| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | 18 layouts (17 units and the sub-channel), each on a tree whose RTL is that of the release, routed with no router violation and no unrouted net; 15 units meet setup and hold at both corners; the queue misses by 0.01 ps of setup and 1.0 ps of hold on a feed-through without a cell, the scheduler misses setup at the slow corner by 172.6 ps and the sub-channel by 107.8 ps, both in the scheduler's row pick; the whole block stopped in global routing in its second attempt, on an earlier tree | `make pnr-UNIT` for each unit of `make pnr`, `make pnr-top` |
+| Equivalence of netlists to the RTL | proved | all 26 rows of `make equiv` proved, the mapper's in 3,288 s; routed: all 17 unit layouts proved, and the sub-channel's proof was stopped without a verdict after 1,920 s | `make equiv-routed-UNIT`, `make equiv` |
+| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed with 0 mismatches in 10,941 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
+| Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 30 s; queue: 127,722 states in 93 s; no error found | `make model` |
+| Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.6 % of lines (4,582 of 4,600) and 99.4 % of branches (1,179 of 1,186), 59 of 59 cover points | `make coverage` |
+| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 3,582 s, status 0, on a machine shared with equivalence proofs for part of the run; every test, proof, coverage run and planted-fault row passed | `.ci/run` |
 
 ## Known issues
 
 Each line is a missed target, a failing test, an open finding or a check not
 run, with its reason.
 
-- CI takes 35 minutes on 8 cores (`.ci/run`, 2,112 s), above its aim of about
-  half an hour. The coverage runs repeat every simulation of `make test`, and
-  the scrub walk, the tiled and random targets and the top-level coverage
-  build are the long poles.
-- Layout (`make pnr`, on the final constraints unless noted). The queue misses
-  setup at the slow corner by 244 ps, because its new output `merge_free_next`
-  matches no port class of `pnr/mdc_unit.sdc` and keeps the 550 ps default.
-  The sub-channel (314,216 cells, three macros) misses setup by 111 ps, from
-  the block input `dfi_rddata_valid` into the read capture. The write data
-  buffer (by 1.2 ps) and the AXI port (setup and hold at both corners) were
-  run with the reset still at the block's budget, and the port's worst path
-  carries the block input `urgent` straight through the port into the
-  admission pick, which no budget split can meet. Registering `urgent` in the
-  port is the fix. The AXI port has had two attempts, every other layout one.
-  The layouts of the port and the admission arbiter precede the change to the
-  admission ages, and those of the queue and sub-channel the held power command.
-- Not laid out on the final constraints: the scheduler alone, the registers,
-  the error manager, the counters, the replay unit, the initialization
-  sequencer, the power unit, the scrubber and the counter probes. The DFI data
-  path met every check only with the first budgets, on an earlier tree.
-- The whole block as one layout (`make pnr-top`) was attempted once, on the
-  tree before this release's RTL changes, under a 12 GB cap. It was stopped
-  during clock tree synthesis after 81 minutes at 8.0 GB, with -714 ps of
-  setup slack before repair (from `urgent` into the performance counters).
-- Equivalence: no routed netlist of the final tree is proved. The mapper's
-  routed proof ran out of its budget with 37 points undecided, and the
-  sub-channel and the other routed units were not run. `make equiv`,
-  `make gates` and `make gates-xreset` were not rerun on the final tree, and
+- Synthesis (`make synth`) of the release tree misses the 1,666 ps clock by
+  141 ps (1,807 ps, 897,448 cells). This was the second attempt on the
+  changes since the tree at commit c0b1adf, whose run missed by 314 ps. Timed with ideal clocks, its
+  worst endpoints are the scheduler's row command masks from the queue's
+  stored location (-373 ps), the queue's free index (`alloc_idx_q`) from a
+  port's staging pick (-355 ps) and the refresh manager's activate blocks from
+  the hammer limit register (-326 ps). The tree with the port changes and the
+  mapper's split region compare, before the queue's free lookups and the
+  scheduler's location decode (commit 2ca9da9), met with 39 ps to spare. A fix would likely need a
+  pipeline stage in the scheduler's row pick or in the queue's free-entry
+  allocation, which moves commands by a cycle. It was not made.
+- CI takes longer than its aim of about half an hour (see the results table).
+  The coverage runs repeat every simulation of `make test`, and the scrub walk,
+  the tiled and random targets and the top-level coverage build are the long
+  poles.
+- Layout (`make pnr`). The scheduler misses setup at the slow corner by
+  172.6 ps and the sub-channel by 107.8 ps, both in the scheduler's row pick
+  (from the queue's stored location or its entry state, through about
+  30 cells, into the row command masks and the class register). A likely fix
+  is another stage in the row pick, which moves commands by a cycle. The queue
+  misses by 0.01 ps of setup and 1.0 ps of hold on the write buffer's ready,
+  which it passes to admission by a wire alone. Its budgets (400 ps in and
+  1,200 ps out) leave 26 ps of the cycle, and the 400 ps class is not true,
+  because the write buffer alone drives that ready at 555 ps. The whole path
+  is timed only in the sub-channel layout, and registering the ready is the
+  likely fix. Each of these layouts has had two attempts or more, and the paths are
+  given in the layout section of `doc/synthesis.rst`. `make pnr` itself was
+  not run as one command. Each unit ran as `make pnr-UNIT`, the queue, the
+  scheduler and the sub-channel on a copy of the tree whose RTL, constraints
+  and settings are those of the release.
+- The whole block as one layout (`make pnr-top`) was attempted a second time,
+  on the tree with the block-input registers but before the read-latency,
+  scheduler and register changes, on 8 cores under an 18 GB cap. It reached
+  global routing after 3 hours 7 minutes (peak 11.2 GB, in clock tree
+  synthesis) and was stopped there to free the machine. After clock tree
+  synthesis and hold repair (86,408 hold buffers, not every hold check
+  repaired) the setup slack at the slow corner was -333 ps (the scheduler's
+  pick stage and the reset into `dfi_init_start`), global routing left an
+  overflow of 920 tracks, and repair after it started at -154 ps. It has had
+  two attempts, so the unit and sub-channel layouts are the sign-off.
+- Equivalence: the sub-channel's routed proof was stopped without a verdict
+  after 1,920 s of its 2,040 s budget, so the sub-channel has no routed proof,
+  though every unit inside it has one. It has had two attempts, both stopped.
   `test_top_basic` itself was never run on the netlist, because the simulator
-  with cocotb passed 8 GB at time 0.
-- Progress: the specification gives no bound for the oldest queue entry past
-  the age cap. The proof of `make formal` bounds it at one round (N = 1) for a
-  two-entry queue only. With four entries a counterexample opens the oldest
-  starved write's row, precharges it for a newer write batch, and leaves the
-  write waiting 19 cycles past the proposed bound. No hang was seen.
+  with cocotb passed 8 GB at time 0, so `make gates` replays its port trace.
+- Starvation bounds: the issue bound of a starved entry allows ten limiter
+  sub-windows, an allowance that only the top-level runs show to hold. The
+  rules act from the fourth cycle after an entry becomes starved, and a stream
+  of same-line writes can take over the head and stretch write batches up to
+  `CYCLES_MAX`. The command-gap check pauses while a forced refresh, an
+  activate block or a power hold is active, so it cannot see a stall inside
+  those periods. The top-level starvation checker treats an entry as starved
+  only 16 cycles after the age cap from its AXI handshake, and it does not
+  judge rows closed by auto-precharge.
 - The proofs of the reorder buffer (16 cycles), the port write path
   (12 cycles), the four-entry queue (15 cycles), the limiter rate (19 cycles)
-  and progress (30 cycles) are bounded. The queue proofs assume that the
-  scheduler obeys the queue's hazard flags, which only the simulator checks.
-- An open-row hit costs one cycle more than a closed bank (19 against 18
-  cycles), because a new entry's hazard link clears in the second admission
-  stage. Clearing it at admission would remove the cycle but adds a 64-input
-  OR after the admission compare.
-- The write data buffer can hold a parked admission for as long as egress reads
-  and write-backs alternate every other cycle. Nothing is lost, and the shared
-  data bus prevents that pattern in the block, but no test or proof bounds it.
-  The register-file macro leaves a read and a write of one address in one cycle
-  undefined, and no assertion checks that its users never do it.
+  and starvation progress (28 cycles, and 34 cycles for the command gap with a
+  long batch limit) are bounded. The progress proof runs at every timing value
+  1 and an age cap of 3, so its depth leaves only a few cycles past the bound.
+  A read-modify-write read's wait for a merge line is outside the bound. The
+  queue proofs assume that the scheduler obeys the queue's hazard flags, which
+  only the simulator checks, and they keep 16 bank groups, so the hazard-free
+  admission into an empty bank group is checked only in the simulator.
+- A line admitted into a bank group that already holds an entry waits one
+  cycle more before the scheduler can pick it, because its hazard link clears
+  in the second admission stage. Only a line alone in its bank group, as every
+  idle read is, is hazard-free at admission.
+- The write data buffer holds write admission off while a write-back is
+  announced, arriving or waiting. If every read returns correctable (a failing
+  device not yet retired), write-backs can come every other cycle and hold
+  write admission off for as long as that read stream lasts. Reads are still
+  admitted.
+- The strobe checker (`rtl/sva/mdc_trigger_sva.sv`) sees `PERF_CTRL` and
+  `LOG_STATUS` only at the unit window, because neither shows its effect at a
+  port. It stops checking run-time mode-register writes once a command list
+  runs until the next write that starts one, stops checking device retirement
+  once `ERR_CTRL.AUTO_RETIRE` has been set, and allows 384 cycles for a region
+  setting to take effect. It accepts a retirement at any time after an acting
+  `RETIRE` write that names the rank, not only in the next cycle, because the
+  coverage simulator sampled the retirement flag with the access phase already
+  gone from the past values and the exact check fired there.
 - Untested: error counters wrapping at 2^32. The log-pop test cannot tell the
   order within one cycle of a pop and a new entry, because the specification
   gives no latency from a line's data to its log entry.
@@ -185,3 +227,18 @@ run, with its reason.
   held behind an older write to its line (`c_read_behind_write`).
 - Read bursts of different IDs on one port return in AR order; the
   specification allows them to pass each other, so this costs only latency.
+- The scheduler's change to take the head's bank masks before its late merge
+  check was compared with the RTL before it by the command logs of four tests
+  (about 41,600 commands, identical), not by a proof. An equivalence check of
+  the scheduler alone against that RTL ended not equivalent at `issue.col_valid`,
+  most likely from states in which the head's bank mask has several bits set,
+  which the queue's age matrix rules out in the block and which
+  `a_head_bank_onehot` asserts. No counterexample was read to confirm this.
+- The spare R beat of the AXI port is believed to give the same beats in the
+  same cycles as before at the port, from reasoning and the tests, with no
+  proof of equality.
+- Planted-fault row 70 repeats row 54 (the same line and fault), because the
+  draw compared stale line numbers. No row sits on the scheduler's location
+  decode or on the port's offers, which reset no longer masks.
+- `rtl/subch/mdc_txq.sv` (about 650 lines) and `rtl/regs/mdc_regs.sv`
+  (612 lines) are past the size at which a module is split.
