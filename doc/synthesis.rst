@@ -516,8 +516,8 @@ were not measured apart and keep the block's budget.
 Running the layout
 ~~~~~~~~~~~~~~~~~~
 
-``make pnr`` runs the layouts listed in ``pnr/units.txt``, the units and then
-the sub-channel, two at a time on two cores each, and then prints a table of
+``make pnr`` runs the layouts listed in ``pnr/units.txt``, longest first,
+two at a time on two cores each, and then prints a table of
 the figures with a verdict per layout. It fails when a layout misses or does
 not finish. You can run one layout with ``make pnr-UNIT`` (for example
 ``make pnr-admit``), and the whole block with ``make pnr-top``. ``PNR_CORES``
