@@ -313,12 +313,18 @@ def draw(args):
     rows = read_table()
 
     # Skip the lines that rows already hold, found by their text since lines move
+    # A row whose text repeats without an occurrence holds no single line, so every copy is skipped.
     used = set()
     for row in rows:
         path = ROOT / row["file"]
-        index = locate(row, path.read_text().splitlines()) if path.exists() else None
+        lines = path.read_text().splitlines() if path.exists() else []
+        index = locate(row, lines)
         if index is not None:
             used.add((row["file"], index + 1))
+        elif not row.get("occurrence"):
+            used.update((row["file"], number) for number, line in enumerate(lines, start=1)
+                        if line.strip() == row["old"])
+    held = {(row["file"], row["old"], str(row.get("occurrence") or "")) for row in rows}
     wanted = args.total - len(rows)
     if wanted <= 0:
         print(f"draw: the table already has {len(rows)} rows")
@@ -370,13 +376,16 @@ def draw(args):
         control = is_control(text, operator)
         if control and control_wanted <= 0 or not control and data_wanted <= 0:
             continue
+        occurrence = repeats.index(number) + 1 if len(repeats) > 1 else ""
+        if (name, text.strip(), str(occurrence)) in held:
+            continue
         indent = text[: len(text) - len(text.lstrip())]
         rows.append(
             {
                 "id": next_id,
                 "file": name,
                 "line": number,
-                "occurrence": repeats.index(number) + 1 if len(repeats) > 1 else "",
+                "occurrence": occurrence,
                 "operator": operator,
                 "control": "yes" if control else "no",
                 "test": UNIT_OF_FILE.get(name, "top"),
