@@ -524,7 +524,15 @@ register, the mapper's split region compare and the row-hit check of the
 scheduler's batch turn. Files that already held three rows were drawn with
 ``--per-file 4``. Row 70 repeats row 54 on the same line with the same fault,
 because that draw still compared line numbers and the line of row 54 had moved.
-The draw finds the line of every row by its text. The table has 72 rows.
+The draw finds the line of every row by its text. Where a row names a repeated
+line without an occurrence, it skips every copy of that line, and it never
+draws a line whose text and occurrence a row already holds.
+
+Rows 80 and 81 were drawn with ``--files`` on the scheduler's head and its
+location decode, and rows 82 and 83 with ``--files`` and ``--match`` on the
+port's mapper response ready and its admission offers, which reset no longer
+masks. Rows 84 to 87 were drawn with ``--per-file 1`` from the files that held
+no row, leaving out ``mdc_sched.sv``. The table has 80 rows.
 
 Running the rows
 ~~~~~~~~~~~~~~~~
@@ -565,6 +573,14 @@ The whole table was then run again three at a time on the tree at commit
 ``check --no-run`` passed with 69 rows killed, rows 18 and 25 surviving under
 their waivers and row 57 proved equivalent. Rows 52 to 56 were killed in that
 run, and the table below does not list them or row 57.
+
+Rows 80 to 87 were run once each with ``make mutant-N``, two at a time, on the
+release tree, and every one was killed, in 91 s of simulation in all. With
+them, ``make mutants-check`` counts 80 rows, of which 77 are killed, two
+survive under their waivers and one is proved equivalent. Rows 82 and 83 are
+first caught by the port checker's quiet-reset property. On a copy without
+that property, the same cases still catch them, row 82 by the staging-room
+property and the completion watchdog and row 83 by wrong read data.
 
 The CI run of the release tree (see CI time) ran every row again and passed.
 
@@ -839,6 +855,38 @@ The CI run of the release tree (see CI time) ran every row again and passed.
      - ``mdc_sched.sv``
      - ``test_top_policy.reads_progress_beside_write_streams``
      - 152
+   * - 80
+     - ``mdc_sched_head.sv``
+     - ``test_perf.perf_latency``, assertion in ``mdc_sched_head_sva``
+     - 6
+   * - 81
+     - ``mdc_sched_decode.sv``
+     - ``test_top_basic.bursts_across_subchannels``, assertion in ``mdc_txq_sva``
+     - 9
+   * - 82
+     - ``mdc_axi_port.sv``
+     - ``test_top_disable.disable_under_load``, assertion in ``mdc_axi_port_sva``
+     - 5
+   * - 83
+     - ``mdc_port_stage.sv``
+     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_axi_port_sva``
+     - 5
+   * - 84
+     - ``mdc_top.sv``
+     - ``test_top_errors.interrupt_enable_clear_and_irq``
+     - 6
+   * - 85
+     - ``mdc_replay_ack.sv``
+     - ``test_replay.test_no_alert``, assertion in ``mdc_replay_sva``
+     - 3
+   * - 86
+     - ``mdc_err_mgr_log.sv``
+     - ``test_top_regs.every_register_after_reset``
+     - 7
+   * - 87
+     - ``mdc_scrub.sv``
+     - ``test_top_scrub.scrub_promotion_under_saturating_traffic``
+     - 50
 
 Two rows survive, each with a waiver:
 

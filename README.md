@@ -130,6 +130,7 @@ with the testbench.
 | Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed with 0 mismatches in 10,941 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
 | Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 30 s; queue: 127,722 states in 93 s; no error found | `make model` |
 | Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.6 % of lines (4,582 of 4,600) and 99.4 % of branches (1,179 of 1,186), 59 of 59 cover points | `make coverage` |
+| Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 80 rows: 77 killed, row 57 proved equivalent, rows 18 and 25 surviving under their waivers; rows 80 to 87 on the release tree, the others on the tree at commit 9d7ccaf, whose RTL is that of the release | `make mutants-check` |
 | CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 3,582 s, status 0, on a machine shared with equivalence proofs for part of the run; every test, proof, coverage run and planted-fault row passed | `.ci/run` |
 
 ## Known issues
@@ -237,8 +238,8 @@ run, with its reason.
 - The spare R beat of the AXI port is believed to give the same beats in the
   same cycles as before at the port, from reasoning and the tests, with no
   proof of equality.
-- Planted-fault row 70 repeats row 54 (the same line and fault), because the
-  draw compared stale line numbers. No row sits on the scheduler's location
-  decode or on the port's offers, which reset no longer masks.
+- Planted-fault row 70 repeats row 54 (the same line and fault), because an
+  earlier draw compared stale line numbers. It stays in the table, because
+  rows are only added.
 - `rtl/subch/mdc_txq.sv` (about 650 lines) and `rtl/regs/mdc_regs.sv`
   (612 lines) are past the size at which a module is split.
