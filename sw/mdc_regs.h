@@ -104,7 +104,7 @@
 #define MDC_STATUS_STOPPING_SHIFT 4u
 #define MDC_STATUS_STOPPING_MASK 0x00000010u
 
-/* Interrupt status, write one to clear */
+/* Interrupt status */
 #define MDC_INT_STATUS_OFFSET 0x0008u
 #define MDC_INT_STATUS_RESET 0x00000000u
 #define MDC_INT_STATUS_CFG_ERR_SHIFT 0u
@@ -406,13 +406,13 @@
 #define MDC_T_MRW_VALUE_SHIFT 0u
 #define MDC_T_MRW_VALUE_MASK 0x0000ffffu
 
-/* Region 0 base, byte address bits 31 to 6, static */
+/* Bits 31 to 6 of the region 0 base address, static */
 #define MDC_REGION0_BASE_LO_OFFSET 0x0200u
 #define MDC_REGION0_BASE_LO_RESET 0x00000000u
 #define MDC_REGION0_BASE_LO_ADDR_SHIFT 6u
 #define MDC_REGION0_BASE_LO_ADDR_MASK 0xffffffc0u
 
-/* Region 0 base, byte address bits 39 to 32, static */
+/* Bits 39 to 32 of the region 0 base address, static */
 #define MDC_REGION0_BASE_HI_OFFSET 0x0204u
 #define MDC_REGION0_BASE_HI_RESET 0x00000000u
 #define MDC_REGION0_BASE_HI_ADDR_SHIFT 0u
@@ -424,7 +424,7 @@
 #define MDC_REGION0_SIZE_LINES_SHIFT 0u
 #define MDC_REGION0_SIZE_LINES_MASK 0x03ffffffu
 
-/* Region 0 mode; a write checks the region, static */
+/* Region 0 mode and tile shape, checked when written, static */
 #define MDC_REGION0_CFG_OFFSET 0x020cu
 #define MDC_REGION0_CFG_RESET 0x00000000u
 #define MDC_REGION0_CFG_ENABLE_SHIFT 0u
@@ -446,13 +446,13 @@
 #define MDC_REGION0_STATUS_CFG_ERR_SHIFT 1u
 #define MDC_REGION0_STATUS_CFG_ERR_MASK 0x00000002u
 
-/* Region 1 base, byte address bits 31 to 6, static */
+/* Bits 31 to 6 of the region 1 base address, static */
 #define MDC_REGION1_BASE_LO_OFFSET 0x0220u
 #define MDC_REGION1_BASE_LO_RESET 0x00000000u
 #define MDC_REGION1_BASE_LO_ADDR_SHIFT 6u
 #define MDC_REGION1_BASE_LO_ADDR_MASK 0xffffffc0u
 
-/* Region 1 base, byte address bits 39 to 32, static */
+/* Bits 39 to 32 of the region 1 base address, static */
 #define MDC_REGION1_BASE_HI_OFFSET 0x0224u
 #define MDC_REGION1_BASE_HI_RESET 0x00000000u
 #define MDC_REGION1_BASE_HI_ADDR_SHIFT 0u
@@ -464,7 +464,7 @@
 #define MDC_REGION1_SIZE_LINES_SHIFT 0u
 #define MDC_REGION1_SIZE_LINES_MASK 0x03ffffffu
 
-/* Region 1 mode; a write checks the region, static */
+/* Region 1 mode and tile shape, checked when written, static */
 #define MDC_REGION1_CFG_OFFSET 0x022cu
 #define MDC_REGION1_CFG_RESET 0x00000000u
 #define MDC_REGION1_CFG_ENABLE_SHIFT 0u
@@ -486,13 +486,13 @@
 #define MDC_REGION1_STATUS_CFG_ERR_SHIFT 1u
 #define MDC_REGION1_STATUS_CFG_ERR_MASK 0x00000002u
 
-/* Region 2 base, byte address bits 31 to 6, static */
+/* Bits 31 to 6 of the region 2 base address, static */
 #define MDC_REGION2_BASE_LO_OFFSET 0x0240u
 #define MDC_REGION2_BASE_LO_RESET 0x00000000u
 #define MDC_REGION2_BASE_LO_ADDR_SHIFT 6u
 #define MDC_REGION2_BASE_LO_ADDR_MASK 0xffffffc0u
 
-/* Region 2 base, byte address bits 39 to 32, static */
+/* Bits 39 to 32 of the region 2 base address, static */
 #define MDC_REGION2_BASE_HI_OFFSET 0x0244u
 #define MDC_REGION2_BASE_HI_RESET 0x00000000u
 #define MDC_REGION2_BASE_HI_ADDR_SHIFT 0u
@@ -504,7 +504,7 @@
 #define MDC_REGION2_SIZE_LINES_SHIFT 0u
 #define MDC_REGION2_SIZE_LINES_MASK 0x03ffffffu
 
-/* Region 2 mode; a write checks the region, static */
+/* Region 2 mode and tile shape, checked when written, static */
 #define MDC_REGION2_CFG_OFFSET 0x024cu
 #define MDC_REGION2_CFG_RESET 0x00000000u
 #define MDC_REGION2_CFG_ENABLE_SHIFT 0u
@@ -526,13 +526,13 @@
 #define MDC_REGION2_STATUS_CFG_ERR_SHIFT 1u
 #define MDC_REGION2_STATUS_CFG_ERR_MASK 0x00000002u
 
-/* Region 3 base, byte address bits 31 to 6, static */
+/* Bits 31 to 6 of the region 3 base address, static */
 #define MDC_REGION3_BASE_LO_OFFSET 0x0260u
 #define MDC_REGION3_BASE_LO_RESET 0x00000000u
 #define MDC_REGION3_BASE_LO_ADDR_SHIFT 6u
 #define MDC_REGION3_BASE_LO_ADDR_MASK 0xffffffc0u
 
-/* Region 3 base, byte address bits 39 to 32, static */
+/* Bits 39 to 32 of the region 3 base address, static */
 #define MDC_REGION3_BASE_HI_OFFSET 0x0264u
 #define MDC_REGION3_BASE_HI_RESET 0x00000000u
 #define MDC_REGION3_BASE_HI_ADDR_SHIFT 0u
@@ -544,7 +544,7 @@
 #define MDC_REGION3_SIZE_LINES_SHIFT 0u
 #define MDC_REGION3_SIZE_LINES_MASK 0x03ffffffu
 
-/* Region 3 mode; a write checks the region, static */
+/* Region 3 mode and tile shape, checked when written, static */
 #define MDC_REGION3_CFG_OFFSET 0x026cu
 #define MDC_REGION3_CFG_RESET 0x00000000u
 #define MDC_REGION3_CFG_ENABLE_SHIFT 0u
@@ -566,13 +566,13 @@
 #define MDC_REGION3_STATUS_CFG_ERR_SHIFT 1u
 #define MDC_REGION3_STATUS_CFG_ERR_MASK 0x00000002u
 
-/* Region 4 base, byte address bits 31 to 6, static */
+/* Bits 31 to 6 of the region 4 base address, static */
 #define MDC_REGION4_BASE_LO_OFFSET 0x0280u
 #define MDC_REGION4_BASE_LO_RESET 0x00000000u
 #define MDC_REGION4_BASE_LO_ADDR_SHIFT 6u
 #define MDC_REGION4_BASE_LO_ADDR_MASK 0xffffffc0u
 
-/* Region 4 base, byte address bits 39 to 32, static */
+/* Bits 39 to 32 of the region 4 base address, static */
 #define MDC_REGION4_BASE_HI_OFFSET 0x0284u
 #define MDC_REGION4_BASE_HI_RESET 0x00000000u
 #define MDC_REGION4_BASE_HI_ADDR_SHIFT 0u
@@ -584,7 +584,7 @@
 #define MDC_REGION4_SIZE_LINES_SHIFT 0u
 #define MDC_REGION4_SIZE_LINES_MASK 0x03ffffffu
 
-/* Region 4 mode; a write checks the region, static */
+/* Region 4 mode and tile shape, checked when written, static */
 #define MDC_REGION4_CFG_OFFSET 0x028cu
 #define MDC_REGION4_CFG_RESET 0x00000000u
 #define MDC_REGION4_CFG_ENABLE_SHIFT 0u
@@ -606,13 +606,13 @@
 #define MDC_REGION4_STATUS_CFG_ERR_SHIFT 1u
 #define MDC_REGION4_STATUS_CFG_ERR_MASK 0x00000002u
 
-/* Region 5 base, byte address bits 31 to 6, static */
+/* Bits 31 to 6 of the region 5 base address, static */
 #define MDC_REGION5_BASE_LO_OFFSET 0x02a0u
 #define MDC_REGION5_BASE_LO_RESET 0x00000000u
 #define MDC_REGION5_BASE_LO_ADDR_SHIFT 6u
 #define MDC_REGION5_BASE_LO_ADDR_MASK 0xffffffc0u
 
-/* Region 5 base, byte address bits 39 to 32, static */
+/* Bits 39 to 32 of the region 5 base address, static */
 #define MDC_REGION5_BASE_HI_OFFSET 0x02a4u
 #define MDC_REGION5_BASE_HI_RESET 0x00000000u
 #define MDC_REGION5_BASE_HI_ADDR_SHIFT 0u
@@ -624,7 +624,7 @@
 #define MDC_REGION5_SIZE_LINES_SHIFT 0u
 #define MDC_REGION5_SIZE_LINES_MASK 0x03ffffffu
 
-/* Region 5 mode; a write checks the region, static */
+/* Region 5 mode and tile shape, checked when written, static */
 #define MDC_REGION5_CFG_OFFSET 0x02acu
 #define MDC_REGION5_CFG_RESET 0x00000000u
 #define MDC_REGION5_CFG_ENABLE_SHIFT 0u
@@ -646,13 +646,13 @@
 #define MDC_REGION5_STATUS_CFG_ERR_SHIFT 1u
 #define MDC_REGION5_STATUS_CFG_ERR_MASK 0x00000002u
 
-/* Region 6 base, byte address bits 31 to 6, static */
+/* Bits 31 to 6 of the region 6 base address, static */
 #define MDC_REGION6_BASE_LO_OFFSET 0x02c0u
 #define MDC_REGION6_BASE_LO_RESET 0x00000000u
 #define MDC_REGION6_BASE_LO_ADDR_SHIFT 6u
 #define MDC_REGION6_BASE_LO_ADDR_MASK 0xffffffc0u
 
-/* Region 6 base, byte address bits 39 to 32, static */
+/* Bits 39 to 32 of the region 6 base address, static */
 #define MDC_REGION6_BASE_HI_OFFSET 0x02c4u
 #define MDC_REGION6_BASE_HI_RESET 0x00000000u
 #define MDC_REGION6_BASE_HI_ADDR_SHIFT 0u
@@ -664,7 +664,7 @@
 #define MDC_REGION6_SIZE_LINES_SHIFT 0u
 #define MDC_REGION6_SIZE_LINES_MASK 0x03ffffffu
 
-/* Region 6 mode; a write checks the region, static */
+/* Region 6 mode and tile shape, checked when written, static */
 #define MDC_REGION6_CFG_OFFSET 0x02ccu
 #define MDC_REGION6_CFG_RESET 0x00000000u
 #define MDC_REGION6_CFG_ENABLE_SHIFT 0u
@@ -686,13 +686,13 @@
 #define MDC_REGION6_STATUS_CFG_ERR_SHIFT 1u
 #define MDC_REGION6_STATUS_CFG_ERR_MASK 0x00000002u
 
-/* Region 7 base, byte address bits 31 to 6, static */
+/* Bits 31 to 6 of the region 7 base address, static */
 #define MDC_REGION7_BASE_LO_OFFSET 0x02e0u
 #define MDC_REGION7_BASE_LO_RESET 0x00000000u
 #define MDC_REGION7_BASE_LO_ADDR_SHIFT 6u
 #define MDC_REGION7_BASE_LO_ADDR_MASK 0xffffffc0u
 
-/* Region 7 base, byte address bits 39 to 32, static */
+/* Bits 39 to 32 of the region 7 base address, static */
 #define MDC_REGION7_BASE_HI_OFFSET 0x02e4u
 #define MDC_REGION7_BASE_HI_RESET 0x00000000u
 #define MDC_REGION7_BASE_HI_ADDR_SHIFT 0u
@@ -704,7 +704,7 @@
 #define MDC_REGION7_SIZE_LINES_SHIFT 0u
 #define MDC_REGION7_SIZE_LINES_MASK 0x03ffffffu
 
-/* Region 7 mode; a write checks the region, static */
+/* Region 7 mode and tile shape, checked when written, static */
 #define MDC_REGION7_CFG_OFFSET 0x02ecu
 #define MDC_REGION7_CFG_RESET 0x00000000u
 #define MDC_REGION7_CFG_ENABLE_SHIFT 0u
@@ -776,7 +776,7 @@
 #define MDC_RAA_DECREMENT_VALUE_SHIFT 0u
 #define MDC_RAA_DECREMENT_VALUE_MASK 0x000003ffu
 
-/* Sub-window of the bank-group activate limiter, in controller cycles, static */
+/* Sub-window length of the bank-group activate limiter in controller cycles, static */
 #define MDC_HAMMER_WINDOW_OFFSET 0x0408u
 #define MDC_HAMMER_WINDOW_RESET 0x00000000u
 #define MDC_HAMMER_WINDOW_SUB_CYCLES_SHIFT 0u
@@ -868,7 +868,7 @@
 #define MDC_LOG_STATUS_POP_SHIFT 16u
 #define MDC_LOG_STATUS_POP_MASK 0x00010000u
 
-/* Oldest log entry, kind and verdict */
+/* Kind and verdict of the oldest log entry */
 #define MDC_LOG_INFO_OFFSET 0x0814u
 #define MDC_LOG_INFO_RESET 0x00000000u
 #define MDC_LOG_INFO_VALID_SHIFT 0u
@@ -892,7 +892,7 @@
 #define MDC_LOG_INFO_CODEWORD_SHIFT 20u
 #define MDC_LOG_INFO_CODEWORD_MASK 0x00700000u
 
-/* Oldest log entry, DRAM location */
+/* DRAM location of the oldest log entry */
 #define MDC_LOG_LOC_OFFSET 0x0818u
 #define MDC_LOG_LOC_RESET 0x00000000u
 #define MDC_LOG_LOC_COL_SHIFT 0u
@@ -904,7 +904,7 @@
 #define MDC_LOG_LOC_ROW_SHIFT 14u
 #define MDC_LOG_LOC_ROW_MASK 0xffffc000u
 
-/* Oldest log entry, syndromes of the reported codeword */
+/* Syndromes of the reported codeword of the oldest log entry */
 #define MDC_LOG_SYNDROME_OFFSET 0x081cu
 #define MDC_LOG_SYNDROME_RESET 0x00000000u
 #define MDC_LOG_SYNDROME_S1_SHIFT 0u
@@ -912,13 +912,13 @@
 #define MDC_LOG_SYNDROME_S2_SHIFT 8u
 #define MDC_LOG_SYNDROME_S2_MASK 0x0000ff00u
 
-/* Oldest log entry, AXI address low */
+/* AXI address bits 31 to 6 of the oldest log entry */
 #define MDC_LOG_ADDR_LO_OFFSET 0x0820u
 #define MDC_LOG_ADDR_LO_RESET 0x00000000u
 #define MDC_LOG_ADDR_LO_ADDR_SHIFT 6u
 #define MDC_LOG_ADDR_LO_ADDR_MASK 0xffffffc0u
 
-/* Oldest log entry, AXI address high */
+/* AXI address bits 39 to 32 of the oldest log entry */
 #define MDC_LOG_ADDR_HI_OFFSET 0x0824u
 #define MDC_LOG_ADDR_HI_RESET 0x00000000u
 #define MDC_LOG_ADDR_HI_ADDR_SHIFT 0u
@@ -980,7 +980,7 @@
 #define MDC_ERRCNT1_SCRUB_CORRECTED_COUNT_SHIFT 0u
 #define MDC_ERRCNT1_SCRUB_CORRECTED_COUNT_MASK 0xffffffffu
 
-/* Device mark slot 0 */
+/* Device mark slot 0 (rank 0 of sub-channel A) */
 #define MDC_DEVSTATE0_OFFSET 0x0880u
 #define MDC_DEVSTATE0_RESET 0x00000000u
 #define MDC_DEVSTATE0_MARKED_SHIFT 0u
@@ -994,7 +994,7 @@
 #define MDC_DEVSTATE0_CANDIDATE_DEVICE_SHIFT 12u
 #define MDC_DEVSTATE0_CANDIDATE_DEVICE_MASK 0x0000f000u
 
-/* Device mark slot 1 */
+/* Device mark slot 1 (rank 1 of sub-channel A) */
 #define MDC_DEVSTATE1_OFFSET 0x0884u
 #define MDC_DEVSTATE1_RESET 0x00000000u
 #define MDC_DEVSTATE1_MARKED_SHIFT 0u
@@ -1008,7 +1008,7 @@
 #define MDC_DEVSTATE1_CANDIDATE_DEVICE_SHIFT 12u
 #define MDC_DEVSTATE1_CANDIDATE_DEVICE_MASK 0x0000f000u
 
-/* Device mark slot 2 */
+/* Device mark slot 2 (rank 0 of sub-channel B) */
 #define MDC_DEVSTATE2_OFFSET 0x0888u
 #define MDC_DEVSTATE2_RESET 0x00000000u
 #define MDC_DEVSTATE2_MARKED_SHIFT 0u
@@ -1022,7 +1022,7 @@
 #define MDC_DEVSTATE2_CANDIDATE_DEVICE_SHIFT 12u
 #define MDC_DEVSTATE2_CANDIDATE_DEVICE_MASK 0x0000f000u
 
-/* Device mark slot 3 */
+/* Device mark slot 3 (rank 1 of sub-channel B) */
 #define MDC_DEVSTATE3_OFFSET 0x088cu
 #define MDC_DEVSTATE3_RESET 0x00000000u
 #define MDC_DEVSTATE3_MARKED_SHIFT 0u
@@ -1176,7 +1176,7 @@
 #define MDC_SR_IDLE_CYCLES_SHIFT 0u
 #define MDC_SR_IDLE_CYCLES_MASK 0x00ffffffu
 
-/* Power state of each rank, 0 active, 1 power-down, 2 self-refresh */
+/* Power state of each rank (0 active, 1 power-down, 2 self-refresh) */
 #define MDC_POWER_STATUS_OFFSET 0x0a08u
 #define MDC_POWER_STATUS_RESET 0x00000000u
 #define MDC_POWER_STATUS_A_RANK0_SHIFT 0u
@@ -1188,7 +1188,7 @@
 #define MDC_POWER_STATUS_B_RANK1_SHIFT 6u
 #define MDC_POWER_STATUS_B_RANK1_MASK 0x000000c0u
 
-/* Initialization sequencer control; refused while the sequencer runs */
+/* Initialization sequencer control, writable only while the sequencer is idle */
 #define MDC_INIT_CTRL_OFFSET 0x0a10u
 #define MDC_INIT_CTRL_RESET 0x00000000u
 #define MDC_INIT_CTRL_START_SHIFT 0u
@@ -1208,7 +1208,7 @@
 #define MDC_INIT_STATUS_POINTER_SHIFT 8u
 #define MDC_INIT_STATUS_POINTER_MASK 0x00003f00u
 
-/* Run-time mode-register write; a write issues it */
+/* Run-time mode-register write, issued when the register is written */
 #define MDC_MRW_CMD_OFFSET 0x0a20u
 #define MDC_MRW_CMD_RESET 0x00000000u
 #define MDC_MRW_CMD_DATA_SHIFT 0u
@@ -1228,385 +1228,385 @@
 #define MDC_MRW_STATUS_BUSY_SHIFT 0u
 #define MDC_MRW_STATUS_BUSY_MASK 0x00000001u
 
-/* Command list entry 0; refused while the sequencer runs */
+/* Command list entry 0, writable only while the sequencer is idle */
 #define MDC_SEQ0_ENTRY_OFFSET 0x0b00u
 #define MDC_SEQ0_ENTRY_RESET 0x00000000u
 #define MDC_SEQ0_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ0_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 1; refused while the sequencer runs */
+/* Command list entry 1, writable only while the sequencer is idle */
 #define MDC_SEQ1_ENTRY_OFFSET 0x0b04u
 #define MDC_SEQ1_ENTRY_RESET 0x00000000u
 #define MDC_SEQ1_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ1_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 2; refused while the sequencer runs */
+/* Command list entry 2, writable only while the sequencer is idle */
 #define MDC_SEQ2_ENTRY_OFFSET 0x0b08u
 #define MDC_SEQ2_ENTRY_RESET 0x00000000u
 #define MDC_SEQ2_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ2_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 3; refused while the sequencer runs */
+/* Command list entry 3, writable only while the sequencer is idle */
 #define MDC_SEQ3_ENTRY_OFFSET 0x0b0cu
 #define MDC_SEQ3_ENTRY_RESET 0x00000000u
 #define MDC_SEQ3_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ3_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 4; refused while the sequencer runs */
+/* Command list entry 4, writable only while the sequencer is idle */
 #define MDC_SEQ4_ENTRY_OFFSET 0x0b10u
 #define MDC_SEQ4_ENTRY_RESET 0x00000000u
 #define MDC_SEQ4_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ4_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 5; refused while the sequencer runs */
+/* Command list entry 5, writable only while the sequencer is idle */
 #define MDC_SEQ5_ENTRY_OFFSET 0x0b14u
 #define MDC_SEQ5_ENTRY_RESET 0x00000000u
 #define MDC_SEQ5_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ5_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 6; refused while the sequencer runs */
+/* Command list entry 6, writable only while the sequencer is idle */
 #define MDC_SEQ6_ENTRY_OFFSET 0x0b18u
 #define MDC_SEQ6_ENTRY_RESET 0x00000000u
 #define MDC_SEQ6_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ6_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 7; refused while the sequencer runs */
+/* Command list entry 7, writable only while the sequencer is idle */
 #define MDC_SEQ7_ENTRY_OFFSET 0x0b1cu
 #define MDC_SEQ7_ENTRY_RESET 0x00000000u
 #define MDC_SEQ7_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ7_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 8; refused while the sequencer runs */
+/* Command list entry 8, writable only while the sequencer is idle */
 #define MDC_SEQ8_ENTRY_OFFSET 0x0b20u
 #define MDC_SEQ8_ENTRY_RESET 0x00000000u
 #define MDC_SEQ8_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ8_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 9; refused while the sequencer runs */
+/* Command list entry 9, writable only while the sequencer is idle */
 #define MDC_SEQ9_ENTRY_OFFSET 0x0b24u
 #define MDC_SEQ9_ENTRY_RESET 0x00000000u
 #define MDC_SEQ9_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ9_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 10; refused while the sequencer runs */
+/* Command list entry 10, writable only while the sequencer is idle */
 #define MDC_SEQ10_ENTRY_OFFSET 0x0b28u
 #define MDC_SEQ10_ENTRY_RESET 0x00000000u
 #define MDC_SEQ10_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ10_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 11; refused while the sequencer runs */
+/* Command list entry 11, writable only while the sequencer is idle */
 #define MDC_SEQ11_ENTRY_OFFSET 0x0b2cu
 #define MDC_SEQ11_ENTRY_RESET 0x00000000u
 #define MDC_SEQ11_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ11_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 12; refused while the sequencer runs */
+/* Command list entry 12, writable only while the sequencer is idle */
 #define MDC_SEQ12_ENTRY_OFFSET 0x0b30u
 #define MDC_SEQ12_ENTRY_RESET 0x00000000u
 #define MDC_SEQ12_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ12_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 13; refused while the sequencer runs */
+/* Command list entry 13, writable only while the sequencer is idle */
 #define MDC_SEQ13_ENTRY_OFFSET 0x0b34u
 #define MDC_SEQ13_ENTRY_RESET 0x00000000u
 #define MDC_SEQ13_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ13_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 14; refused while the sequencer runs */
+/* Command list entry 14, writable only while the sequencer is idle */
 #define MDC_SEQ14_ENTRY_OFFSET 0x0b38u
 #define MDC_SEQ14_ENTRY_RESET 0x00000000u
 #define MDC_SEQ14_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ14_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 15; refused while the sequencer runs */
+/* Command list entry 15, writable only while the sequencer is idle */
 #define MDC_SEQ15_ENTRY_OFFSET 0x0b3cu
 #define MDC_SEQ15_ENTRY_RESET 0x00000000u
 #define MDC_SEQ15_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ15_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 16; refused while the sequencer runs */
+/* Command list entry 16, writable only while the sequencer is idle */
 #define MDC_SEQ16_ENTRY_OFFSET 0x0b40u
 #define MDC_SEQ16_ENTRY_RESET 0x00000000u
 #define MDC_SEQ16_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ16_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 17; refused while the sequencer runs */
+/* Command list entry 17, writable only while the sequencer is idle */
 #define MDC_SEQ17_ENTRY_OFFSET 0x0b44u
 #define MDC_SEQ17_ENTRY_RESET 0x00000000u
 #define MDC_SEQ17_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ17_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 18; refused while the sequencer runs */
+/* Command list entry 18, writable only while the sequencer is idle */
 #define MDC_SEQ18_ENTRY_OFFSET 0x0b48u
 #define MDC_SEQ18_ENTRY_RESET 0x00000000u
 #define MDC_SEQ18_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ18_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 19; refused while the sequencer runs */
+/* Command list entry 19, writable only while the sequencer is idle */
 #define MDC_SEQ19_ENTRY_OFFSET 0x0b4cu
 #define MDC_SEQ19_ENTRY_RESET 0x00000000u
 #define MDC_SEQ19_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ19_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 20; refused while the sequencer runs */
+/* Command list entry 20, writable only while the sequencer is idle */
 #define MDC_SEQ20_ENTRY_OFFSET 0x0b50u
 #define MDC_SEQ20_ENTRY_RESET 0x00000000u
 #define MDC_SEQ20_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ20_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 21; refused while the sequencer runs */
+/* Command list entry 21, writable only while the sequencer is idle */
 #define MDC_SEQ21_ENTRY_OFFSET 0x0b54u
 #define MDC_SEQ21_ENTRY_RESET 0x00000000u
 #define MDC_SEQ21_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ21_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 22; refused while the sequencer runs */
+/* Command list entry 22, writable only while the sequencer is idle */
 #define MDC_SEQ22_ENTRY_OFFSET 0x0b58u
 #define MDC_SEQ22_ENTRY_RESET 0x00000000u
 #define MDC_SEQ22_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ22_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 23; refused while the sequencer runs */
+/* Command list entry 23, writable only while the sequencer is idle */
 #define MDC_SEQ23_ENTRY_OFFSET 0x0b5cu
 #define MDC_SEQ23_ENTRY_RESET 0x00000000u
 #define MDC_SEQ23_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ23_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 24; refused while the sequencer runs */
+/* Command list entry 24, writable only while the sequencer is idle */
 #define MDC_SEQ24_ENTRY_OFFSET 0x0b60u
 #define MDC_SEQ24_ENTRY_RESET 0x00000000u
 #define MDC_SEQ24_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ24_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 25; refused while the sequencer runs */
+/* Command list entry 25, writable only while the sequencer is idle */
 #define MDC_SEQ25_ENTRY_OFFSET 0x0b64u
 #define MDC_SEQ25_ENTRY_RESET 0x00000000u
 #define MDC_SEQ25_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ25_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 26; refused while the sequencer runs */
+/* Command list entry 26, writable only while the sequencer is idle */
 #define MDC_SEQ26_ENTRY_OFFSET 0x0b68u
 #define MDC_SEQ26_ENTRY_RESET 0x00000000u
 #define MDC_SEQ26_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ26_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 27; refused while the sequencer runs */
+/* Command list entry 27, writable only while the sequencer is idle */
 #define MDC_SEQ27_ENTRY_OFFSET 0x0b6cu
 #define MDC_SEQ27_ENTRY_RESET 0x00000000u
 #define MDC_SEQ27_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ27_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 28; refused while the sequencer runs */
+/* Command list entry 28, writable only while the sequencer is idle */
 #define MDC_SEQ28_ENTRY_OFFSET 0x0b70u
 #define MDC_SEQ28_ENTRY_RESET 0x00000000u
 #define MDC_SEQ28_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ28_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 29; refused while the sequencer runs */
+/* Command list entry 29, writable only while the sequencer is idle */
 #define MDC_SEQ29_ENTRY_OFFSET 0x0b74u
 #define MDC_SEQ29_ENTRY_RESET 0x00000000u
 #define MDC_SEQ29_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ29_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 30; refused while the sequencer runs */
+/* Command list entry 30, writable only while the sequencer is idle */
 #define MDC_SEQ30_ENTRY_OFFSET 0x0b78u
 #define MDC_SEQ30_ENTRY_RESET 0x00000000u
 #define MDC_SEQ30_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ30_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 31; refused while the sequencer runs */
+/* Command list entry 31, writable only while the sequencer is idle */
 #define MDC_SEQ31_ENTRY_OFFSET 0x0b7cu
 #define MDC_SEQ31_ENTRY_RESET 0x00000000u
 #define MDC_SEQ31_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ31_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 32; refused while the sequencer runs */
+/* Command list entry 32, writable only while the sequencer is idle */
 #define MDC_SEQ32_ENTRY_OFFSET 0x0b80u
 #define MDC_SEQ32_ENTRY_RESET 0x00000000u
 #define MDC_SEQ32_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ32_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 33; refused while the sequencer runs */
+/* Command list entry 33, writable only while the sequencer is idle */
 #define MDC_SEQ33_ENTRY_OFFSET 0x0b84u
 #define MDC_SEQ33_ENTRY_RESET 0x00000000u
 #define MDC_SEQ33_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ33_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 34; refused while the sequencer runs */
+/* Command list entry 34, writable only while the sequencer is idle */
 #define MDC_SEQ34_ENTRY_OFFSET 0x0b88u
 #define MDC_SEQ34_ENTRY_RESET 0x00000000u
 #define MDC_SEQ34_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ34_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 35; refused while the sequencer runs */
+/* Command list entry 35, writable only while the sequencer is idle */
 #define MDC_SEQ35_ENTRY_OFFSET 0x0b8cu
 #define MDC_SEQ35_ENTRY_RESET 0x00000000u
 #define MDC_SEQ35_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ35_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 36; refused while the sequencer runs */
+/* Command list entry 36, writable only while the sequencer is idle */
 #define MDC_SEQ36_ENTRY_OFFSET 0x0b90u
 #define MDC_SEQ36_ENTRY_RESET 0x00000000u
 #define MDC_SEQ36_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ36_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 37; refused while the sequencer runs */
+/* Command list entry 37, writable only while the sequencer is idle */
 #define MDC_SEQ37_ENTRY_OFFSET 0x0b94u
 #define MDC_SEQ37_ENTRY_RESET 0x00000000u
 #define MDC_SEQ37_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ37_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 38; refused while the sequencer runs */
+/* Command list entry 38, writable only while the sequencer is idle */
 #define MDC_SEQ38_ENTRY_OFFSET 0x0b98u
 #define MDC_SEQ38_ENTRY_RESET 0x00000000u
 #define MDC_SEQ38_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ38_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 39; refused while the sequencer runs */
+/* Command list entry 39, writable only while the sequencer is idle */
 #define MDC_SEQ39_ENTRY_OFFSET 0x0b9cu
 #define MDC_SEQ39_ENTRY_RESET 0x00000000u
 #define MDC_SEQ39_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ39_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 40; refused while the sequencer runs */
+/* Command list entry 40, writable only while the sequencer is idle */
 #define MDC_SEQ40_ENTRY_OFFSET 0x0ba0u
 #define MDC_SEQ40_ENTRY_RESET 0x00000000u
 #define MDC_SEQ40_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ40_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 41; refused while the sequencer runs */
+/* Command list entry 41, writable only while the sequencer is idle */
 #define MDC_SEQ41_ENTRY_OFFSET 0x0ba4u
 #define MDC_SEQ41_ENTRY_RESET 0x00000000u
 #define MDC_SEQ41_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ41_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 42; refused while the sequencer runs */
+/* Command list entry 42, writable only while the sequencer is idle */
 #define MDC_SEQ42_ENTRY_OFFSET 0x0ba8u
 #define MDC_SEQ42_ENTRY_RESET 0x00000000u
 #define MDC_SEQ42_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ42_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 43; refused while the sequencer runs */
+/* Command list entry 43, writable only while the sequencer is idle */
 #define MDC_SEQ43_ENTRY_OFFSET 0x0bacu
 #define MDC_SEQ43_ENTRY_RESET 0x00000000u
 #define MDC_SEQ43_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ43_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 44; refused while the sequencer runs */
+/* Command list entry 44, writable only while the sequencer is idle */
 #define MDC_SEQ44_ENTRY_OFFSET 0x0bb0u
 #define MDC_SEQ44_ENTRY_RESET 0x00000000u
 #define MDC_SEQ44_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ44_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 45; refused while the sequencer runs */
+/* Command list entry 45, writable only while the sequencer is idle */
 #define MDC_SEQ45_ENTRY_OFFSET 0x0bb4u
 #define MDC_SEQ45_ENTRY_RESET 0x00000000u
 #define MDC_SEQ45_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ45_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 46; refused while the sequencer runs */
+/* Command list entry 46, writable only while the sequencer is idle */
 #define MDC_SEQ46_ENTRY_OFFSET 0x0bb8u
 #define MDC_SEQ46_ENTRY_RESET 0x00000000u
 #define MDC_SEQ46_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ46_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 47; refused while the sequencer runs */
+/* Command list entry 47, writable only while the sequencer is idle */
 #define MDC_SEQ47_ENTRY_OFFSET 0x0bbcu
 #define MDC_SEQ47_ENTRY_RESET 0x00000000u
 #define MDC_SEQ47_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ47_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 48; refused while the sequencer runs */
+/* Command list entry 48, writable only while the sequencer is idle */
 #define MDC_SEQ48_ENTRY_OFFSET 0x0bc0u
 #define MDC_SEQ48_ENTRY_RESET 0x00000000u
 #define MDC_SEQ48_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ48_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 49; refused while the sequencer runs */
+/* Command list entry 49, writable only while the sequencer is idle */
 #define MDC_SEQ49_ENTRY_OFFSET 0x0bc4u
 #define MDC_SEQ49_ENTRY_RESET 0x00000000u
 #define MDC_SEQ49_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ49_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 50; refused while the sequencer runs */
+/* Command list entry 50, writable only while the sequencer is idle */
 #define MDC_SEQ50_ENTRY_OFFSET 0x0bc8u
 #define MDC_SEQ50_ENTRY_RESET 0x00000000u
 #define MDC_SEQ50_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ50_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 51; refused while the sequencer runs */
+/* Command list entry 51, writable only while the sequencer is idle */
 #define MDC_SEQ51_ENTRY_OFFSET 0x0bccu
 #define MDC_SEQ51_ENTRY_RESET 0x00000000u
 #define MDC_SEQ51_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ51_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 52; refused while the sequencer runs */
+/* Command list entry 52, writable only while the sequencer is idle */
 #define MDC_SEQ52_ENTRY_OFFSET 0x0bd0u
 #define MDC_SEQ52_ENTRY_RESET 0x00000000u
 #define MDC_SEQ52_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ52_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 53; refused while the sequencer runs */
+/* Command list entry 53, writable only while the sequencer is idle */
 #define MDC_SEQ53_ENTRY_OFFSET 0x0bd4u
 #define MDC_SEQ53_ENTRY_RESET 0x00000000u
 #define MDC_SEQ53_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ53_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 54; refused while the sequencer runs */
+/* Command list entry 54, writable only while the sequencer is idle */
 #define MDC_SEQ54_ENTRY_OFFSET 0x0bd8u
 #define MDC_SEQ54_ENTRY_RESET 0x00000000u
 #define MDC_SEQ54_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ54_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 55; refused while the sequencer runs */
+/* Command list entry 55, writable only while the sequencer is idle */
 #define MDC_SEQ55_ENTRY_OFFSET 0x0bdcu
 #define MDC_SEQ55_ENTRY_RESET 0x00000000u
 #define MDC_SEQ55_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ55_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 56; refused while the sequencer runs */
+/* Command list entry 56, writable only while the sequencer is idle */
 #define MDC_SEQ56_ENTRY_OFFSET 0x0be0u
 #define MDC_SEQ56_ENTRY_RESET 0x00000000u
 #define MDC_SEQ56_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ56_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 57; refused while the sequencer runs */
+/* Command list entry 57, writable only while the sequencer is idle */
 #define MDC_SEQ57_ENTRY_OFFSET 0x0be4u
 #define MDC_SEQ57_ENTRY_RESET 0x00000000u
 #define MDC_SEQ57_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ57_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 58; refused while the sequencer runs */
+/* Command list entry 58, writable only while the sequencer is idle */
 #define MDC_SEQ58_ENTRY_OFFSET 0x0be8u
 #define MDC_SEQ58_ENTRY_RESET 0x00000000u
 #define MDC_SEQ58_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ58_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 59; refused while the sequencer runs */
+/* Command list entry 59, writable only while the sequencer is idle */
 #define MDC_SEQ59_ENTRY_OFFSET 0x0becu
 #define MDC_SEQ59_ENTRY_RESET 0x00000000u
 #define MDC_SEQ59_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ59_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 60; refused while the sequencer runs */
+/* Command list entry 60, writable only while the sequencer is idle */
 #define MDC_SEQ60_ENTRY_OFFSET 0x0bf0u
 #define MDC_SEQ60_ENTRY_RESET 0x00000000u
 #define MDC_SEQ60_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ60_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 61; refused while the sequencer runs */
+/* Command list entry 61, writable only while the sequencer is idle */
 #define MDC_SEQ61_ENTRY_OFFSET 0x0bf4u
 #define MDC_SEQ61_ENTRY_RESET 0x00000000u
 #define MDC_SEQ61_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ61_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 62; refused while the sequencer runs */
+/* Command list entry 62, writable only while the sequencer is idle */
 #define MDC_SEQ62_ENTRY_OFFSET 0x0bf8u
 #define MDC_SEQ62_ENTRY_RESET 0x00000000u
 #define MDC_SEQ62_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ62_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 63; refused while the sequencer runs */
+/* Command list entry 63, writable only while the sequencer is idle */
 #define MDC_SEQ63_ENTRY_OFFSET 0x0bfcu
 #define MDC_SEQ63_ENTRY_RESET 0x00000000u
 #define MDC_SEQ63_ENTRY_COMMAND_SHIFT 0u

@@ -24,7 +24,7 @@ package mdc_reg_pkg;
   localparam logic [0:0] RESET_STATUS_IDLE = 1'd1;
   localparam logic [0:0] RESET_STATUS_STOPPING = 1'd0;
 
-  // Interrupt status, write one to clear
+  // Interrupt status
   localparam logic [15:0] ADDR_INT_STATUS = 16'h0008;
   localparam logic [31:0] RESET_INT_STATUS = 32'h00000000;
   localparam logic [3:0] LANES_INT_STATUS = 4'b0011;
@@ -298,13 +298,13 @@ package mdc_reg_pkg;
   localparam logic [3:0] LANES_T_MRW = 4'b0011;
   localparam logic [15:0] RESET_T_MRW_VALUE = 16'd12;
 
-  // Region 0 base, byte address bits 31 to 6
+  // Bits 31 to 6 of the region 0 base address
   localparam logic [15:0] ADDR_REGION0_BASE_LO = 16'h0200;
   localparam logic [31:0] RESET_REGION0_BASE_LO = 32'h00000000;
   localparam logic [3:0] LANES_REGION0_BASE_LO = 4'b1111;
   localparam logic [25:0] RESET_REGION0_BASE_LO_ADDR = 26'd0;
 
-  // Region 0 base, byte address bits 39 to 32
+  // Bits 39 to 32 of the region 0 base address
   localparam logic [15:0] ADDR_REGION0_BASE_HI = 16'h0204;
   localparam logic [31:0] RESET_REGION0_BASE_HI = 32'h00000000;
   localparam logic [3:0] LANES_REGION0_BASE_HI = 4'b0001;
@@ -316,7 +316,7 @@ package mdc_reg_pkg;
   localparam logic [3:0] LANES_REGION0_SIZE = 4'b1111;
   localparam logic [25:0] RESET_REGION0_SIZE_LINES = 26'd0;
 
-  // Region 0 mode; a write checks the region
+  // Region 0 mode and tile shape, checked when written
   localparam logic [15:0] ADDR_REGION0_CFG = 16'h020c;
   localparam logic [31:0] RESET_REGION0_CFG = 32'h00000000;
   localparam logic [3:0] LANES_REGION0_CFG = 4'b1111;
@@ -333,13 +333,13 @@ package mdc_reg_pkg;
   localparam logic [0:0] RESET_REGION0_STATUS_READY = 1'd1;
   localparam logic [0:0] RESET_REGION0_STATUS_CFG_ERR = 1'd0;
 
-  // Region 1 base, byte address bits 31 to 6
+  // Bits 31 to 6 of the region 1 base address
   localparam logic [15:0] ADDR_REGION1_BASE_LO = 16'h0220;
   localparam logic [31:0] RESET_REGION1_BASE_LO = 32'h00000000;
   localparam logic [3:0] LANES_REGION1_BASE_LO = 4'b1111;
   localparam logic [25:0] RESET_REGION1_BASE_LO_ADDR = 26'd0;
 
-  // Region 1 base, byte address bits 39 to 32
+  // Bits 39 to 32 of the region 1 base address
   localparam logic [15:0] ADDR_REGION1_BASE_HI = 16'h0224;
   localparam logic [31:0] RESET_REGION1_BASE_HI = 32'h00000000;
   localparam logic [3:0] LANES_REGION1_BASE_HI = 4'b0001;
@@ -351,7 +351,7 @@ package mdc_reg_pkg;
   localparam logic [3:0] LANES_REGION1_SIZE = 4'b1111;
   localparam logic [25:0] RESET_REGION1_SIZE_LINES = 26'd0;
 
-  // Region 1 mode; a write checks the region
+  // Region 1 mode and tile shape, checked when written
   localparam logic [15:0] ADDR_REGION1_CFG = 16'h022c;
   localparam logic [31:0] RESET_REGION1_CFG = 32'h00000000;
   localparam logic [3:0] LANES_REGION1_CFG = 4'b1111;
@@ -368,13 +368,13 @@ package mdc_reg_pkg;
   localparam logic [0:0] RESET_REGION1_STATUS_READY = 1'd1;
   localparam logic [0:0] RESET_REGION1_STATUS_CFG_ERR = 1'd0;
 
-  // Region 2 base, byte address bits 31 to 6
+  // Bits 31 to 6 of the region 2 base address
   localparam logic [15:0] ADDR_REGION2_BASE_LO = 16'h0240;
   localparam logic [31:0] RESET_REGION2_BASE_LO = 32'h00000000;
   localparam logic [3:0] LANES_REGION2_BASE_LO = 4'b1111;
   localparam logic [25:0] RESET_REGION2_BASE_LO_ADDR = 26'd0;
 
-  // Region 2 base, byte address bits 39 to 32
+  // Bits 39 to 32 of the region 2 base address
   localparam logic [15:0] ADDR_REGION2_BASE_HI = 16'h0244;
   localparam logic [31:0] RESET_REGION2_BASE_HI = 32'h00000000;
   localparam logic [3:0] LANES_REGION2_BASE_HI = 4'b0001;
@@ -386,7 +386,7 @@ package mdc_reg_pkg;
   localparam logic [3:0] LANES_REGION2_SIZE = 4'b1111;
   localparam logic [25:0] RESET_REGION2_SIZE_LINES = 26'd0;
 
-  // Region 2 mode; a write checks the region
+  // Region 2 mode and tile shape, checked when written
   localparam logic [15:0] ADDR_REGION2_CFG = 16'h024c;
   localparam logic [31:0] RESET_REGION2_CFG = 32'h00000000;
   localparam logic [3:0] LANES_REGION2_CFG = 4'b1111;
@@ -403,13 +403,13 @@ package mdc_reg_pkg;
   localparam logic [0:0] RESET_REGION2_STATUS_READY = 1'd1;
   localparam logic [0:0] RESET_REGION2_STATUS_CFG_ERR = 1'd0;
 
-  // Region 3 base, byte address bits 31 to 6
+  // Bits 31 to 6 of the region 3 base address
   localparam logic [15:0] ADDR_REGION3_BASE_LO = 16'h0260;
   localparam logic [31:0] RESET_REGION3_BASE_LO = 32'h00000000;
   localparam logic [3:0] LANES_REGION3_BASE_LO = 4'b1111;
   localparam logic [25:0] RESET_REGION3_BASE_LO_ADDR = 26'd0;
 
-  // Region 3 base, byte address bits 39 to 32
+  // Bits 39 to 32 of the region 3 base address
   localparam logic [15:0] ADDR_REGION3_BASE_HI = 16'h0264;
   localparam logic [31:0] RESET_REGION3_BASE_HI = 32'h00000000;
   localparam logic [3:0] LANES_REGION3_BASE_HI = 4'b0001;
@@ -421,7 +421,7 @@ package mdc_reg_pkg;
   localparam logic [3:0] LANES_REGION3_SIZE = 4'b1111;
   localparam logic [25:0] RESET_REGION3_SIZE_LINES = 26'd0;
 
-  // Region 3 mode; a write checks the region
+  // Region 3 mode and tile shape, checked when written
   localparam logic [15:0] ADDR_REGION3_CFG = 16'h026c;
   localparam logic [31:0] RESET_REGION3_CFG = 32'h00000000;
   localparam logic [3:0] LANES_REGION3_CFG = 4'b1111;
@@ -438,13 +438,13 @@ package mdc_reg_pkg;
   localparam logic [0:0] RESET_REGION3_STATUS_READY = 1'd1;
   localparam logic [0:0] RESET_REGION3_STATUS_CFG_ERR = 1'd0;
 
-  // Region 4 base, byte address bits 31 to 6
+  // Bits 31 to 6 of the region 4 base address
   localparam logic [15:0] ADDR_REGION4_BASE_LO = 16'h0280;
   localparam logic [31:0] RESET_REGION4_BASE_LO = 32'h00000000;
   localparam logic [3:0] LANES_REGION4_BASE_LO = 4'b1111;
   localparam logic [25:0] RESET_REGION4_BASE_LO_ADDR = 26'd0;
 
-  // Region 4 base, byte address bits 39 to 32
+  // Bits 39 to 32 of the region 4 base address
   localparam logic [15:0] ADDR_REGION4_BASE_HI = 16'h0284;
   localparam logic [31:0] RESET_REGION4_BASE_HI = 32'h00000000;
   localparam logic [3:0] LANES_REGION4_BASE_HI = 4'b0001;
@@ -456,7 +456,7 @@ package mdc_reg_pkg;
   localparam logic [3:0] LANES_REGION4_SIZE = 4'b1111;
   localparam logic [25:0] RESET_REGION4_SIZE_LINES = 26'd0;
 
-  // Region 4 mode; a write checks the region
+  // Region 4 mode and tile shape, checked when written
   localparam logic [15:0] ADDR_REGION4_CFG = 16'h028c;
   localparam logic [31:0] RESET_REGION4_CFG = 32'h00000000;
   localparam logic [3:0] LANES_REGION4_CFG = 4'b1111;
@@ -473,13 +473,13 @@ package mdc_reg_pkg;
   localparam logic [0:0] RESET_REGION4_STATUS_READY = 1'd1;
   localparam logic [0:0] RESET_REGION4_STATUS_CFG_ERR = 1'd0;
 
-  // Region 5 base, byte address bits 31 to 6
+  // Bits 31 to 6 of the region 5 base address
   localparam logic [15:0] ADDR_REGION5_BASE_LO = 16'h02a0;
   localparam logic [31:0] RESET_REGION5_BASE_LO = 32'h00000000;
   localparam logic [3:0] LANES_REGION5_BASE_LO = 4'b1111;
   localparam logic [25:0] RESET_REGION5_BASE_LO_ADDR = 26'd0;
 
-  // Region 5 base, byte address bits 39 to 32
+  // Bits 39 to 32 of the region 5 base address
   localparam logic [15:0] ADDR_REGION5_BASE_HI = 16'h02a4;
   localparam logic [31:0] RESET_REGION5_BASE_HI = 32'h00000000;
   localparam logic [3:0] LANES_REGION5_BASE_HI = 4'b0001;
@@ -491,7 +491,7 @@ package mdc_reg_pkg;
   localparam logic [3:0] LANES_REGION5_SIZE = 4'b1111;
   localparam logic [25:0] RESET_REGION5_SIZE_LINES = 26'd0;
 
-  // Region 5 mode; a write checks the region
+  // Region 5 mode and tile shape, checked when written
   localparam logic [15:0] ADDR_REGION5_CFG = 16'h02ac;
   localparam logic [31:0] RESET_REGION5_CFG = 32'h00000000;
   localparam logic [3:0] LANES_REGION5_CFG = 4'b1111;
@@ -508,13 +508,13 @@ package mdc_reg_pkg;
   localparam logic [0:0] RESET_REGION5_STATUS_READY = 1'd1;
   localparam logic [0:0] RESET_REGION5_STATUS_CFG_ERR = 1'd0;
 
-  // Region 6 base, byte address bits 31 to 6
+  // Bits 31 to 6 of the region 6 base address
   localparam logic [15:0] ADDR_REGION6_BASE_LO = 16'h02c0;
   localparam logic [31:0] RESET_REGION6_BASE_LO = 32'h00000000;
   localparam logic [3:0] LANES_REGION6_BASE_LO = 4'b1111;
   localparam logic [25:0] RESET_REGION6_BASE_LO_ADDR = 26'd0;
 
-  // Region 6 base, byte address bits 39 to 32
+  // Bits 39 to 32 of the region 6 base address
   localparam logic [15:0] ADDR_REGION6_BASE_HI = 16'h02c4;
   localparam logic [31:0] RESET_REGION6_BASE_HI = 32'h00000000;
   localparam logic [3:0] LANES_REGION6_BASE_HI = 4'b0001;
@@ -526,7 +526,7 @@ package mdc_reg_pkg;
   localparam logic [3:0] LANES_REGION6_SIZE = 4'b1111;
   localparam logic [25:0] RESET_REGION6_SIZE_LINES = 26'd0;
 
-  // Region 6 mode; a write checks the region
+  // Region 6 mode and tile shape, checked when written
   localparam logic [15:0] ADDR_REGION6_CFG = 16'h02cc;
   localparam logic [31:0] RESET_REGION6_CFG = 32'h00000000;
   localparam logic [3:0] LANES_REGION6_CFG = 4'b1111;
@@ -543,13 +543,13 @@ package mdc_reg_pkg;
   localparam logic [0:0] RESET_REGION6_STATUS_READY = 1'd1;
   localparam logic [0:0] RESET_REGION6_STATUS_CFG_ERR = 1'd0;
 
-  // Region 7 base, byte address bits 31 to 6
+  // Bits 31 to 6 of the region 7 base address
   localparam logic [15:0] ADDR_REGION7_BASE_LO = 16'h02e0;
   localparam logic [31:0] RESET_REGION7_BASE_LO = 32'h00000000;
   localparam logic [3:0] LANES_REGION7_BASE_LO = 4'b1111;
   localparam logic [25:0] RESET_REGION7_BASE_LO_ADDR = 26'd0;
 
-  // Region 7 base, byte address bits 39 to 32
+  // Bits 39 to 32 of the region 7 base address
   localparam logic [15:0] ADDR_REGION7_BASE_HI = 16'h02e4;
   localparam logic [31:0] RESET_REGION7_BASE_HI = 32'h00000000;
   localparam logic [3:0] LANES_REGION7_BASE_HI = 4'b0001;
@@ -561,7 +561,7 @@ package mdc_reg_pkg;
   localparam logic [3:0] LANES_REGION7_SIZE = 4'b1111;
   localparam logic [25:0] RESET_REGION7_SIZE_LINES = 26'd0;
 
-  // Region 7 mode; a write checks the region
+  // Region 7 mode and tile shape, checked when written
   localparam logic [15:0] ADDR_REGION7_CFG = 16'h02ec;
   localparam logic [31:0] RESET_REGION7_CFG = 32'h00000000;
   localparam logic [3:0] LANES_REGION7_CFG = 4'b1111;
@@ -627,7 +627,7 @@ package mdc_reg_pkg;
   localparam logic [3:0] LANES_RAA_DECREMENT = 4'b0011;
   localparam logic [9:0] RESET_RAA_DECREMENT_VALUE = 10'd0;
 
-  // Sub-window of the bank-group activate limiter, in controller cycles
+  // Sub-window length of the bank-group activate limiter in controller cycles
   localparam logic [15:0] ADDR_HAMMER_WINDOW = 16'h0408;
   localparam logic [31:0] RESET_HAMMER_WINDOW = 32'h00000000;
   localparam logic [3:0] LANES_HAMMER_WINDOW = 4'b0011;
@@ -709,7 +709,7 @@ package mdc_reg_pkg;
   localparam logic [0:0] RESET_LOG_STATUS_OVERFLOW = 1'd0;
   localparam logic [0:0] RESET_LOG_STATUS_POP = 1'd0;
 
-  // Oldest log entry, kind and verdict
+  // Kind and verdict of the oldest log entry
   localparam logic [15:0] ADDR_LOG_INFO = 16'h0814;
   localparam logic [31:0] RESET_LOG_INFO = 32'h00000000;
   localparam logic [3:0] LANES_LOG_INFO = 4'b0111;
@@ -724,7 +724,7 @@ package mdc_reg_pkg;
   localparam logic [3:0] RESET_LOG_INFO_DEVICE = 4'd0;
   localparam logic [2:0] RESET_LOG_INFO_CODEWORD = 3'd0;
 
-  // Oldest log entry, DRAM location
+  // DRAM location of the oldest log entry
   localparam logic [15:0] ADDR_LOG_LOC = 16'h0818;
   localparam logic [31:0] RESET_LOG_LOC = 32'h00000000;
   localparam logic [3:0] LANES_LOG_LOC = 4'b1111;
@@ -733,20 +733,20 @@ package mdc_reg_pkg;
   localparam logic [2:0] RESET_LOG_LOC_BG = 3'd0;
   localparam logic [17:0] RESET_LOG_LOC_ROW = 18'd0;
 
-  // Oldest log entry, syndromes of the reported codeword
+  // Syndromes of the reported codeword of the oldest log entry
   localparam logic [15:0] ADDR_LOG_SYNDROME = 16'h081c;
   localparam logic [31:0] RESET_LOG_SYNDROME = 32'h00000000;
   localparam logic [3:0] LANES_LOG_SYNDROME = 4'b0011;
   localparam logic [7:0] RESET_LOG_SYNDROME_S1 = 8'd0;
   localparam logic [7:0] RESET_LOG_SYNDROME_S2 = 8'd0;
 
-  // Oldest log entry, AXI address low
+  // AXI address bits 31 to 6 of the oldest log entry
   localparam logic [15:0] ADDR_LOG_ADDR_LO = 16'h0820;
   localparam logic [31:0] RESET_LOG_ADDR_LO = 32'h00000000;
   localparam logic [3:0] LANES_LOG_ADDR_LO = 4'b1111;
   localparam logic [25:0] RESET_LOG_ADDR_LO_ADDR = 26'd0;
 
-  // Oldest log entry, AXI address high
+  // AXI address bits 39 to 32 of the oldest log entry
   localparam logic [15:0] ADDR_LOG_ADDR_HI = 16'h0824;
   localparam logic [31:0] RESET_LOG_ADDR_HI = 32'h00000000;
   localparam logic [3:0] LANES_LOG_ADDR_HI = 4'b0001;
@@ -807,7 +807,7 @@ package mdc_reg_pkg;
   localparam logic [3:0] LANES_ERRCNT1_SCRUB_CORRECTED = 4'b1111;
   localparam logic [31:0] RESET_ERRCNT1_SCRUB_CORRECTED_COUNT = 32'd0;
 
-  // Device mark slot 0
+  // Device mark slot 0 (rank 0 of sub-channel A)
   localparam logic [15:0] ADDR_DEVSTATE0 = 16'h0880;
   localparam logic [31:0] RESET_DEVSTATE0 = 32'h00000000;
   localparam logic [3:0] LANES_DEVSTATE0 = 4'b0011;
@@ -817,7 +817,7 @@ package mdc_reg_pkg;
   localparam logic [0:0] RESET_DEVSTATE0_CANDIDATE = 1'd0;
   localparam logic [3:0] RESET_DEVSTATE0_CANDIDATE_DEVICE = 4'd0;
 
-  // Device mark slot 1
+  // Device mark slot 1 (rank 1 of sub-channel A)
   localparam logic [15:0] ADDR_DEVSTATE1 = 16'h0884;
   localparam logic [31:0] RESET_DEVSTATE1 = 32'h00000000;
   localparam logic [3:0] LANES_DEVSTATE1 = 4'b0011;
@@ -827,7 +827,7 @@ package mdc_reg_pkg;
   localparam logic [0:0] RESET_DEVSTATE1_CANDIDATE = 1'd0;
   localparam logic [3:0] RESET_DEVSTATE1_CANDIDATE_DEVICE = 4'd0;
 
-  // Device mark slot 2
+  // Device mark slot 2 (rank 0 of sub-channel B)
   localparam logic [15:0] ADDR_DEVSTATE2 = 16'h0888;
   localparam logic [31:0] RESET_DEVSTATE2 = 32'h00000000;
   localparam logic [3:0] LANES_DEVSTATE2 = 4'b0011;
@@ -837,7 +837,7 @@ package mdc_reg_pkg;
   localparam logic [0:0] RESET_DEVSTATE2_CANDIDATE = 1'd0;
   localparam logic [3:0] RESET_DEVSTATE2_CANDIDATE_DEVICE = 4'd0;
 
-  // Device mark slot 3
+  // Device mark slot 3 (rank 1 of sub-channel B)
   localparam logic [15:0] ADDR_DEVSTATE3 = 16'h088c;
   localparam logic [31:0] RESET_DEVSTATE3 = 32'h00000000;
   localparam logic [3:0] LANES_DEVSTATE3 = 4'b0011;
@@ -959,7 +959,7 @@ package mdc_reg_pkg;
   localparam logic [3:0] LANES_SR_IDLE = 4'b0111;
   localparam logic [23:0] RESET_SR_IDLE_CYCLES = 24'd0;
 
-  // Power state of each rank, 0 active, 1 power-down, 2 self-refresh
+  // Power state of each rank (0 active, 1 power-down, 2 self-refresh)
   localparam logic [15:0] ADDR_POWER_STATUS = 16'h0a08;
   localparam logic [31:0] RESET_POWER_STATUS = 32'h00000000;
   localparam logic [3:0] LANES_POWER_STATUS = 4'b0001;
@@ -968,7 +968,7 @@ package mdc_reg_pkg;
   localparam logic [1:0] RESET_POWER_STATUS_B_RANK0 = 2'd0;
   localparam logic [1:0] RESET_POWER_STATUS_B_RANK1 = 2'd0;
 
-  // Initialization sequencer control; refused while the sequencer runs
+  // Initialization sequencer control, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_INIT_CTRL = 16'h0a10;
   localparam logic [31:0] RESET_INIT_CTRL = 32'h00000000;
   localparam logic [3:0] LANES_INIT_CTRL = 4'b0001;
@@ -984,7 +984,7 @@ package mdc_reg_pkg;
   localparam logic [0:0] RESET_INIT_STATUS_ERR = 1'd0;
   localparam logic [5:0] RESET_INIT_STATUS_POINTER = 6'd0;
 
-  // Run-time mode-register write; a write issues it
+  // Run-time mode-register write, issued when the register is written
   localparam logic [15:0] ADDR_MRW_CMD = 16'h0a20;
   localparam logic [31:0] RESET_MRW_CMD = 32'h00000000;
   localparam logic [3:0] LANES_MRW_CMD = 4'b1011;
@@ -1000,385 +1000,385 @@ package mdc_reg_pkg;
   localparam logic [3:0] LANES_MRW_STATUS = 4'b0001;
   localparam logic [0:0] RESET_MRW_STATUS_BUSY = 1'd0;
 
-  // Command list entry 0; refused while the sequencer runs
+  // Command list entry 0, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ0_ENTRY = 16'h0b00;
   localparam logic [31:0] RESET_SEQ0_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ0_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ0_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 1; refused while the sequencer runs
+  // Command list entry 1, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ1_ENTRY = 16'h0b04;
   localparam logic [31:0] RESET_SEQ1_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ1_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ1_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 2; refused while the sequencer runs
+  // Command list entry 2, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ2_ENTRY = 16'h0b08;
   localparam logic [31:0] RESET_SEQ2_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ2_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ2_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 3; refused while the sequencer runs
+  // Command list entry 3, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ3_ENTRY = 16'h0b0c;
   localparam logic [31:0] RESET_SEQ3_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ3_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ3_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 4; refused while the sequencer runs
+  // Command list entry 4, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ4_ENTRY = 16'h0b10;
   localparam logic [31:0] RESET_SEQ4_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ4_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ4_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 5; refused while the sequencer runs
+  // Command list entry 5, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ5_ENTRY = 16'h0b14;
   localparam logic [31:0] RESET_SEQ5_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ5_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ5_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 6; refused while the sequencer runs
+  // Command list entry 6, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ6_ENTRY = 16'h0b18;
   localparam logic [31:0] RESET_SEQ6_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ6_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ6_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 7; refused while the sequencer runs
+  // Command list entry 7, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ7_ENTRY = 16'h0b1c;
   localparam logic [31:0] RESET_SEQ7_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ7_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ7_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 8; refused while the sequencer runs
+  // Command list entry 8, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ8_ENTRY = 16'h0b20;
   localparam logic [31:0] RESET_SEQ8_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ8_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ8_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 9; refused while the sequencer runs
+  // Command list entry 9, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ9_ENTRY = 16'h0b24;
   localparam logic [31:0] RESET_SEQ9_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ9_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ9_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 10; refused while the sequencer runs
+  // Command list entry 10, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ10_ENTRY = 16'h0b28;
   localparam logic [31:0] RESET_SEQ10_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ10_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ10_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 11; refused while the sequencer runs
+  // Command list entry 11, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ11_ENTRY = 16'h0b2c;
   localparam logic [31:0] RESET_SEQ11_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ11_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ11_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 12; refused while the sequencer runs
+  // Command list entry 12, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ12_ENTRY = 16'h0b30;
   localparam logic [31:0] RESET_SEQ12_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ12_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ12_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 13; refused while the sequencer runs
+  // Command list entry 13, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ13_ENTRY = 16'h0b34;
   localparam logic [31:0] RESET_SEQ13_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ13_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ13_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 14; refused while the sequencer runs
+  // Command list entry 14, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ14_ENTRY = 16'h0b38;
   localparam logic [31:0] RESET_SEQ14_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ14_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ14_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 15; refused while the sequencer runs
+  // Command list entry 15, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ15_ENTRY = 16'h0b3c;
   localparam logic [31:0] RESET_SEQ15_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ15_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ15_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 16; refused while the sequencer runs
+  // Command list entry 16, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ16_ENTRY = 16'h0b40;
   localparam logic [31:0] RESET_SEQ16_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ16_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ16_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 17; refused while the sequencer runs
+  // Command list entry 17, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ17_ENTRY = 16'h0b44;
   localparam logic [31:0] RESET_SEQ17_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ17_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ17_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 18; refused while the sequencer runs
+  // Command list entry 18, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ18_ENTRY = 16'h0b48;
   localparam logic [31:0] RESET_SEQ18_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ18_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ18_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 19; refused while the sequencer runs
+  // Command list entry 19, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ19_ENTRY = 16'h0b4c;
   localparam logic [31:0] RESET_SEQ19_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ19_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ19_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 20; refused while the sequencer runs
+  // Command list entry 20, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ20_ENTRY = 16'h0b50;
   localparam logic [31:0] RESET_SEQ20_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ20_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ20_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 21; refused while the sequencer runs
+  // Command list entry 21, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ21_ENTRY = 16'h0b54;
   localparam logic [31:0] RESET_SEQ21_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ21_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ21_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 22; refused while the sequencer runs
+  // Command list entry 22, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ22_ENTRY = 16'h0b58;
   localparam logic [31:0] RESET_SEQ22_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ22_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ22_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 23; refused while the sequencer runs
+  // Command list entry 23, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ23_ENTRY = 16'h0b5c;
   localparam logic [31:0] RESET_SEQ23_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ23_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ23_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 24; refused while the sequencer runs
+  // Command list entry 24, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ24_ENTRY = 16'h0b60;
   localparam logic [31:0] RESET_SEQ24_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ24_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ24_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 25; refused while the sequencer runs
+  // Command list entry 25, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ25_ENTRY = 16'h0b64;
   localparam logic [31:0] RESET_SEQ25_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ25_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ25_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 26; refused while the sequencer runs
+  // Command list entry 26, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ26_ENTRY = 16'h0b68;
   localparam logic [31:0] RESET_SEQ26_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ26_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ26_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 27; refused while the sequencer runs
+  // Command list entry 27, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ27_ENTRY = 16'h0b6c;
   localparam logic [31:0] RESET_SEQ27_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ27_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ27_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 28; refused while the sequencer runs
+  // Command list entry 28, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ28_ENTRY = 16'h0b70;
   localparam logic [31:0] RESET_SEQ28_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ28_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ28_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 29; refused while the sequencer runs
+  // Command list entry 29, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ29_ENTRY = 16'h0b74;
   localparam logic [31:0] RESET_SEQ29_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ29_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ29_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 30; refused while the sequencer runs
+  // Command list entry 30, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ30_ENTRY = 16'h0b78;
   localparam logic [31:0] RESET_SEQ30_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ30_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ30_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 31; refused while the sequencer runs
+  // Command list entry 31, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ31_ENTRY = 16'h0b7c;
   localparam logic [31:0] RESET_SEQ31_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ31_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ31_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 32; refused while the sequencer runs
+  // Command list entry 32, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ32_ENTRY = 16'h0b80;
   localparam logic [31:0] RESET_SEQ32_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ32_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ32_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 33; refused while the sequencer runs
+  // Command list entry 33, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ33_ENTRY = 16'h0b84;
   localparam logic [31:0] RESET_SEQ33_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ33_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ33_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 34; refused while the sequencer runs
+  // Command list entry 34, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ34_ENTRY = 16'h0b88;
   localparam logic [31:0] RESET_SEQ34_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ34_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ34_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 35; refused while the sequencer runs
+  // Command list entry 35, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ35_ENTRY = 16'h0b8c;
   localparam logic [31:0] RESET_SEQ35_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ35_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ35_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 36; refused while the sequencer runs
+  // Command list entry 36, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ36_ENTRY = 16'h0b90;
   localparam logic [31:0] RESET_SEQ36_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ36_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ36_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 37; refused while the sequencer runs
+  // Command list entry 37, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ37_ENTRY = 16'h0b94;
   localparam logic [31:0] RESET_SEQ37_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ37_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ37_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 38; refused while the sequencer runs
+  // Command list entry 38, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ38_ENTRY = 16'h0b98;
   localparam logic [31:0] RESET_SEQ38_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ38_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ38_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 39; refused while the sequencer runs
+  // Command list entry 39, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ39_ENTRY = 16'h0b9c;
   localparam logic [31:0] RESET_SEQ39_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ39_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ39_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 40; refused while the sequencer runs
+  // Command list entry 40, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ40_ENTRY = 16'h0ba0;
   localparam logic [31:0] RESET_SEQ40_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ40_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ40_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 41; refused while the sequencer runs
+  // Command list entry 41, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ41_ENTRY = 16'h0ba4;
   localparam logic [31:0] RESET_SEQ41_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ41_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ41_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 42; refused while the sequencer runs
+  // Command list entry 42, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ42_ENTRY = 16'h0ba8;
   localparam logic [31:0] RESET_SEQ42_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ42_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ42_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 43; refused while the sequencer runs
+  // Command list entry 43, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ43_ENTRY = 16'h0bac;
   localparam logic [31:0] RESET_SEQ43_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ43_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ43_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 44; refused while the sequencer runs
+  // Command list entry 44, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ44_ENTRY = 16'h0bb0;
   localparam logic [31:0] RESET_SEQ44_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ44_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ44_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 45; refused while the sequencer runs
+  // Command list entry 45, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ45_ENTRY = 16'h0bb4;
   localparam logic [31:0] RESET_SEQ45_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ45_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ45_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 46; refused while the sequencer runs
+  // Command list entry 46, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ46_ENTRY = 16'h0bb8;
   localparam logic [31:0] RESET_SEQ46_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ46_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ46_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 47; refused while the sequencer runs
+  // Command list entry 47, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ47_ENTRY = 16'h0bbc;
   localparam logic [31:0] RESET_SEQ47_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ47_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ47_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 48; refused while the sequencer runs
+  // Command list entry 48, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ48_ENTRY = 16'h0bc0;
   localparam logic [31:0] RESET_SEQ48_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ48_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ48_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 49; refused while the sequencer runs
+  // Command list entry 49, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ49_ENTRY = 16'h0bc4;
   localparam logic [31:0] RESET_SEQ49_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ49_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ49_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 50; refused while the sequencer runs
+  // Command list entry 50, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ50_ENTRY = 16'h0bc8;
   localparam logic [31:0] RESET_SEQ50_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ50_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ50_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 51; refused while the sequencer runs
+  // Command list entry 51, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ51_ENTRY = 16'h0bcc;
   localparam logic [31:0] RESET_SEQ51_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ51_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ51_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 52; refused while the sequencer runs
+  // Command list entry 52, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ52_ENTRY = 16'h0bd0;
   localparam logic [31:0] RESET_SEQ52_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ52_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ52_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 53; refused while the sequencer runs
+  // Command list entry 53, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ53_ENTRY = 16'h0bd4;
   localparam logic [31:0] RESET_SEQ53_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ53_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ53_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 54; refused while the sequencer runs
+  // Command list entry 54, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ54_ENTRY = 16'h0bd8;
   localparam logic [31:0] RESET_SEQ54_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ54_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ54_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 55; refused while the sequencer runs
+  // Command list entry 55, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ55_ENTRY = 16'h0bdc;
   localparam logic [31:0] RESET_SEQ55_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ55_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ55_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 56; refused while the sequencer runs
+  // Command list entry 56, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ56_ENTRY = 16'h0be0;
   localparam logic [31:0] RESET_SEQ56_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ56_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ56_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 57; refused while the sequencer runs
+  // Command list entry 57, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ57_ENTRY = 16'h0be4;
   localparam logic [31:0] RESET_SEQ57_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ57_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ57_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 58; refused while the sequencer runs
+  // Command list entry 58, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ58_ENTRY = 16'h0be8;
   localparam logic [31:0] RESET_SEQ58_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ58_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ58_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 59; refused while the sequencer runs
+  // Command list entry 59, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ59_ENTRY = 16'h0bec;
   localparam logic [31:0] RESET_SEQ59_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ59_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ59_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 60; refused while the sequencer runs
+  // Command list entry 60, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ60_ENTRY = 16'h0bf0;
   localparam logic [31:0] RESET_SEQ60_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ60_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ60_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 61; refused while the sequencer runs
+  // Command list entry 61, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ61_ENTRY = 16'h0bf4;
   localparam logic [31:0] RESET_SEQ61_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ61_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ61_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 62; refused while the sequencer runs
+  // Command list entry 62, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ62_ENTRY = 16'h0bf8;
   localparam logic [31:0] RESET_SEQ62_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ62_ENTRY = 4'b1111;
   localparam logic [31:0] RESET_SEQ62_ENTRY_COMMAND = 32'd0;
 
-  // Command list entry 63; refused while the sequencer runs
+  // Command list entry 63, writable only while the sequencer is idle
   localparam logic [15:0] ADDR_SEQ63_ENTRY = 16'h0bfc;
   localparam logic [31:0] RESET_SEQ63_ENTRY = 32'h00000000;
   localparam logic [3:0] LANES_SEQ63_ENTRY = 4'b1111;
