@@ -21,7 +21,7 @@ synchronizer. The block is in reset from the first rising edge that samples
 ``rst_n`` low up to and including the next edge after the one that samples it
 high. While it is in reset:
 
-* every AXI ready output, ``pready``, every valid output is low,
+* every AXI ready output, ``pready`` and every valid output are low,
 * every DFI command phase carries ``NOP`` (kind 0, all fields 0) and every
   ``dfi_wrdata_en`` and ``dfi_rddata_en`` is low,
 * ``dfi_reset_n`` and ``dfi_init_start`` are low,
@@ -29,9 +29,9 @@ high. While it is in reset:
   block is dropped without a response.
 
 The first AXI or APB transfer can complete at the second rising edge after the
-one that samples ``rst_n`` high. AXI requests accepted while ``CTRL.ENABLE`` is
-0 are held until the block is enabled and then served normally. Because the block has one clock domain,
-there is no partial reset.
+one that samples ``rst_n`` high. AXI requests accepted before scheduling begins
+are held (see Bring-up and initialization). Because the block has one clock
+domain, there is no partial reset.
 
 Ports
 -----
@@ -213,8 +213,8 @@ carry the later beat.
 Bring-up and initialization
 ---------------------------
 
-After reset, you program the timing, geometry, refresh, region and fold
-registers, set ``CTRL.DRAM_RESET_N`` and ``CTRL.INIT_START``, wait for
+After reset, you program the timing, geometry, refresh, region, fold and
+row-hammer registers, set ``CTRL.DRAM_RESET_N`` and ``CTRL.INIT_START``, wait for
 ``STATUS.INIT_COMPLETE`` and set ``CTRL.ENABLE``. ``STATUS.RUNNING`` (``ENABLE``
 and init complete) is then 1. You then load the DRAM initialization sequence
 into the command list of the initialization sequencer and start it. Normal
@@ -295,10 +295,11 @@ The first command after a WAIT of ``n`` cycles appears on the DFI at least
 reset level is 0. The level is 1 after reset. A RESET entry waits until every
 command before it is acknowledged (see Acknowledgement under ALERT replay), so
 an MRW that the RCD discards is replayed before the DRAM sees the reset change.
-A RESET entry changes ``dfi_reset_n`` by the later of two limits: ``K + 4``
-cycles after the last appearance of the last MRW command before it, with ``K``
-as in Acknowledgement, and 4 cycles after the last change of ``dfi_reset_n``
-before it. Each WAIT of ``n`` cycles in between adds ``n + 2`` cycles.
+A RESET entry changes ``dfi_reset_n`` no later than ``K + 4`` cycles after the
+last appearance of the last MRW command before it, with ``K`` as in
+Acknowledgement, or 4 cycles after the last change of ``dfi_reset_n`` before
+it, whichever is later. Each WAIT of ``n`` cycles in between adds ``n + 2``
+cycles.
 
 A WAIT of ``n`` cycles right after a RESET entry holds the next entry of any
 kind, RESET included, for at least ``n`` cycles after ``dfi_reset_n`` changes.
@@ -312,7 +313,7 @@ After a failed replay no command is acknowledged, and a RESET entry no longer
 waits for acknowledgement.
 
 The sequence also ends, with ``INIT_STATUS.ERR`` set and ``DONE`` left at 0,
-after entry 63 when it is not DONE and at an illegal opcode. Scheduling then
+after entry 63 when it is not DONE, or at an illegal opcode. Scheduling then
 does not begin until you set ``SKIP`` or reset the block.
 ``INIT_STATUS.POINTER`` gives the entry in progress, or the last entry run once
 the sequencer has stopped.
@@ -406,7 +407,7 @@ Response order
   data.
 
 Every accepted request completes within 20,000 controller cycles while the block
-is enabled, DFI init is complete and no ALERT replay has failed.
+is scheduling (see Bring-up and initialization) and no ALERT replay has failed.
 
 Urgency and weights
 ~~~~~~~~~~~~~~~~~~~
@@ -426,14 +427,14 @@ takes it.
 Lines of the first class, promoted scrub lines included (see Patrol scrub), are
 admitted oldest first. The age of a port line is the number of cycles it has
 waited for admission. The age of a scrub line counts from the credit that
-offered it: it is the number of cycles that the scrubber has offered the line,
+offered it. It is the number of cycles that the scrubber has offered the line,
 which starts once the scrubber holds a credit and the scrub line before it has
-been admitted. Ages stop at 65,535 and are compared as they stood in the cycle
-before. Equal ages go to the lower port number, and the scrubber loses every
-tie. In the cycle after a grant, the next line of the same source counts as the
-youngest. A port line past the age cap therefore waits only for first-class
-lines that are older than it, and a promoted scrubber never holds it past the
-completion bound.
+been admitted. Ages stop at 65,535 cycles and are compared as they stood in the
+cycle before. Equal ages go to the lower port number, and the scrubber loses
+every tie. In the cycle after a grant, the next line of the same source counts
+as the youngest. A port line past the age cap therefore waits only for
+first-class lines that are older than it, and a promoted scrubber never holds it
+past the completion bound.
 
 Write data buffer
 ~~~~~~~~~~~~~~~~~
@@ -612,10 +613,10 @@ width ``2^tw`` lines, a tile height ``2^th`` rows and a pitch ``P`` in lines.
 ``base <= L < base + size``. An address in no enabled region uses the linear
 map.
 
-Linear map: ``idx = L``.
+In the linear map, ``idx = L``.
 
-Tiled map: the AXI address is the raster address of a frame whose rows are
-``P`` lines apart. With ``o = L - base``:
+In the tiled map, the AXI address is the raster address of a frame whose rows
+are ``P`` lines apart. With ``o = L - base``, the map computes:
 
 * ``y = o div P`` and ``x = o mod P``,
 * ``xi = x mod 2^tw``, ``tx = x div 2^tw``, ``yi = y mod 2^th``,
@@ -659,14 +660,14 @@ A refused region setting is the only configuration error. If
 ``REGIONn_STATUS.READY`` and ``CFG_ERR`` first hold 1 in cycle ``E``,
 ``INT_STATUS.CFG_ERR`` holds 1 from cycle ``E + 1``. A setting that passes its
 check leaves ``INT_STATUS.CFG_ERR`` unchanged. A ``REGIONn_CFG`` write whose
-access phase is before cycle ``E`` of a queued or running check of region n discards
-that check's verdict and starts a new check, so only the last setting can set
-``INT_STATUS.CFG_ERR``. A write refused with
-``PSLVERR``, such as a static register written while the controller is enabled
-or stopping, is not a configuration error and does not set it.
+access phase is before cycle ``E`` of a queued or running check of region n
+discards that check's verdict and starts a new check, so only the last setting
+can set ``INT_STATUS.CFG_ERR``. A write refused with ``PSLVERR``, such as a
+static register written while the controller is enabled or stopping, is not a
+configuration error and does not set it.
 
-Field cut
-~~~~~~~~~
+Address fields
+~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -697,7 +698,7 @@ bank-group and bank bits. Output bit ``k`` (``FOLD_SUBCH``, ``FOLD_BG0``,
 parity of ``MASK & (rank << 18 | row)``. Row and rank are left unchanged, so the
 fold is a bijection.
 
-Example: with two ranks, 16 row bits and no region or fold, AXI address
+For example, with two ranks, 16 row bits and no region or fold, AXI address
 ``0x8_3456_7890`` is line ``0x20D1_59E2``. Its sub-channel is 0, bank group 1,
 column ``0x1E``, bank 3, rank 0 and row ``0x8345``.
 
@@ -770,143 +771,183 @@ offset of the two commands of the rule (``cdiv(n) = ceil(n / 4)``, never below
 .. list-table::
    :header-rows: 1
 
-   * - From, to
+   * - From
+     - To
      - Scope
      - Minimum distance in tCK
      - Cycles used by the block
-   * - ACT, RD or WR
+   * - ACT
+     - RD or WR
      - bank
      - ``T_RCD``
      - ``cdiv(RCD + 2)``
-   * - ACT, PRE
+   * - ACT
+     - PRE
      - bank
      - ``T_RAS``
      - ``cdiv(RAS)``
-   * - ACT, ACT
+   * - ACT
+     - ACT
      - bank
      - ``T_RC``
      - ``cdiv(RC)``
-   * - PRE, ACT
+   * - PRE
+     - ACT
      - bank
      - ``T_RP``
      - ``cdiv(RP)``
-   * - ACT, ACT
+   * - ACT
+     - ACT
      - rank, other bank group
      - ``T_RRD_S``
      - ``max(2, cdiv(RRD_S))``
-   * - ACT, ACT
+   * - ACT
+     - ACT
      - bank group
      - ``T_RRD_L``
      - ``max(3, cdiv(RRD_L))``
-   * - Five ACT
+   * - First of five ACT
+     - Fifth ACT
      - rank
-     - ``T_FAW`` from the first to the fifth
+     - ``T_FAW``
      - ``cdiv(FAW)``
-   * - RD, RD
+   * - RD
+     - RD
      - rank, other bank group
      - ``T_CCD_S``
      - ``max(2, cdiv(CCD_S))``
-   * - RD, RD
+   * - RD
+     - RD
      - bank group
      - ``T_CCD_L``
      - ``max(2, cdiv(CCD_L))``
-   * - WR, WR
+   * - WR
+     - WR
      - rank, other bank group
      - ``T_CCD_S``
      - ``max(2, cdiv(CCD_S))``
-   * - WR, WR
+   * - WR
+     - WR
      - bank group
      - ``T_CCD_L_WR``
      - ``max(2, cdiv(CCD_L_WR))``
-   * - RD, WR
+   * - RD
+     - WR
      - sub-channel
      - ``T_RDWR``
      - ``max(2, cdiv(RDWR))``
-   * - WR, RD
+   * - WR
+     - RD
      - rank, other bank group
      - ``CWL + 8 + T_WTR_S``
      - ``cdiv(CWL + 8 + WTR_S)``
-   * - WR, RD
+   * - WR
+     - RD
      - bank group
      - ``CWL + 8 + T_WTR_L``
      - ``cdiv(CWL + 8 + WTR_L)``
-   * - RD, RD and WR, WR
+   * - RD
+     - RD
      - other rank
      - ``8 + T_RTRS``
      - ``max(2, cdiv(8 + RTRS))``
-   * - WR, RD
+   * - WR
+     - WR
+     - other rank
+     - ``8 + T_RTRS``
+     - ``max(2, cdiv(8 + RTRS))``
+   * - WR
+     - RD
      - other rank
      - ``CWL + 8 + T_RTRS - CL``
      - ``max(2, cdiv(CWL + 8 + RTRS - CL))``
-   * - RD, PRE
+   * - RD
+     - PRE
      - bank
      - ``T_RTP``
      - ``cdiv(RTP - 2)``
-   * - WR, PRE
+   * - WR
+     - PRE
      - bank
      - ``CWL + 8 + T_WR``
      - ``cdiv(CWL + 8 + WR - 2)``
-   * - RD with ap, ACT
+   * - RD with ap
+     - ACT
      - bank
      - ``T_RTP + T_RP``
      - ``cdiv(RTP + RP - 2)``
-   * - WR with ap, ACT
+   * - WR with ap
+     - ACT
      - bank
      - ``CWL + 8 + T_WR + T_RP``
      - ``cdiv(CWL + 8 + WR + RP - 2)``
-   * - REFAB, any
+   * - REFAB
+     - Any
      - rank
      - ``T_RFC``
      - ``cdiv(RFC)``
-   * - RFMAB, any
+   * - RFMAB
+     - Any
      - rank
      - ``T_RFM``
      - ``cdiv(RFM)``
-   * - REFSB; ACT, REFSB or RFMSB
+   * - REFSB
+     - ACT, REFSB or RFMSB
      - bank index
      - ``T_RFCSB``
      - ``cdiv(RFCSB)``
-   * - RFMSB; ACT, REFSB or RFMSB
+   * - RFMSB
+     - ACT, REFSB or RFMSB
      - bank index
      - ``T_RFMSB``
      - ``cdiv(RFMSB)``
-   * - REFSB or RFMSB; ACT, REFSB or RFMSB
+   * - REFSB or RFMSB
+     - ACT, REFSB or RFMSB
      - rank, other bank index
      - ``T_REFSBRD``
      - ``cdiv(REFSBRD)``
-   * - REFSB; REFAB or RFMAB
+   * - REFSB
+     - REFAB or RFMAB
      - rank
      - ``T_RFCSB``
      - ``cdiv(RFCSB)``
-   * - RFMSB; REFAB or RFMAB
+   * - RFMSB
+     - REFAB or RFMAB
      - rank
      - ``T_RFMSB``
      - ``cdiv(RFMSB)``
-   * - REFSB; PDE, SRE or MRW
+   * - REFSB
+     - PDE, SRE or MRW
      - rank
      - ``T_RFCSB``
      - ``cdiv(RFCSB)``
-   * - RFMSB; PDE, SRE or MRW
+   * - RFMSB
+     - PDE, SRE or MRW
      - rank
      - ``T_RFMSB``
      - ``cdiv(RFMSB)``
-   * - MRW, any (MRW included)
+   * - MRW
+     - Any (MRW included)
      - rank
      - ``max(T_MRD, T_MRW)``
      - ``max(cdiv(MRD), cdiv(MRW))``
-   * - PDX, any
+   * - PDX
+     - Any
      - rank
      - ``T_XP``
      - ``cdiv(XP)``
-   * - SRX, any
+   * - SRX
+     - Any
      - rank
      - ``T_XS``
      - ``cdiv(XS)``
-   * - PDE, PDX
+   * - PDE
+     - PDX
      - rank
      - ``max(T_PD, T_CPDED)``
      - ``max(cdiv(PD), cdiv(CPDED))``
-   * - SRE, SRX
+   * - SRE
+     - SRX
      - rank
      - ``max(T_CKSRE + T_CKSRX, T_CPDED)``
      - ``max(cdiv(CKSRE + CKSRX), cdiv(CPDED))``
@@ -921,17 +962,19 @@ ACT). The block keeps an ACT that follows another ACT of its rank by two cycles
 in another bank group, which is where the 3 in the ``T_RRD_L`` row comes from.
 After a REFSB or RFMSB it waits ``cdiv(REFSBRD)`` cycles before any ACT, REFSB or
 RFMSB of the rank, its own bank index included.
-RD or WR with ``ap`` is issued only when a PRE to its bank would be
-legal at the same time, because the DRAM's internal precharge must also meet
-``T_RAS`` and the write recovery of earlier writes. The data bus carries one burst every two cycles at most, so two column
-commands of one sub-channel are at least 8 tCK apart. ``CL`` must lie between
-16 and 123 and ``CWL`` between 16 and 83.
 
-Bank state: ACT goes only to a closed bank, RD and WR only to an open bank at
-its open row, and PRE only to an open bank. PREAB closes every bank of the rank,
-and PRESB every open bank of its index in the rank. PREAB and PRESB are issued
-only when a PRE to each open bank that they close would be legal at the same
-time.
+RD or WR with ``ap`` is issued only when a PRE to its bank would be legal at
+the same time, because the DRAM's internal precharge must also meet ``T_RAS``
+and the write recovery of earlier writes. The data bus carries one burst every
+two cycles at most, so two column commands of one sub-channel are at least
+8 tCK apart. ``CL`` must lie between 16 and 123 tCK and ``CWL`` between 16 and
+83 tCK.
+
+Commands also follow the bank state. ACT goes only to a closed bank, RD and WR
+only to an open bank at its open row, and PRE only to an open bank. PREAB closes
+every bank of the rank, and PRESB every open bank of its index in the rank.
+PREAB and PRESB are issued only when a PRE to each open bank that they close
+would be legal at the same time.
 
 Refresh
 ~~~~~~~
@@ -953,14 +996,15 @@ queued request targets it, while its largest debt is at least 1 or its smallest
 debt is above ``-PULLIN_MAX``. In the normal case the four debts are equal, so
 this is one refresh owed per interval, pulled in up to ``PULLIN_MAX`` ahead when
 the rank is idle and postponed under load. When the largest debt reaches
-``POSTPONE_MAX`` the refresh is forced: the block stops activating the rank and
-issuing column commands to it, closes its banks with PREAB and issues REFAB.
+``POSTPONE_MAX`` the refresh is forced. The block then stops activating the
+rank and issuing column commands to it, closes its banks with PREAB and issues
+REFAB.
 
 In same-bank mode (``SAME_BANK`` 1) each rank and bank index is refreshed on
 its own with REFSB to that index. It is refreshed as soon as no queued request
 targets one of its eight banks, while its debt is above ``-PULLIN_MAX``. When
 its debt reaches ``POSTPONE_MAX`` the refresh is forced. Only the eight banks of
-that index are affected: no ACT, RD or WR goes to them, open ones are closed
+that index are affected. No ACT, RD or WR goes to them, open ones are closed
 with PRESB, and the REFSB follows. The other bank indexes of the rank and the
 other rank keep serving requests, subject to ``T_REFSBRD`` after the REFSB.
 
@@ -1229,15 +1273,15 @@ While ``STATUS.RUNNING`` is 1 and ``SCRUB_CTRL.INTERVAL`` is not 0, the scrubber
 gains one credit every ``INTERVAL`` cycles, and it offers a line to admission
 while it holds a credit. Each admitted scrub line takes one credit, so at most
 ``floor(T / INTERVAL)`` scrub lines are admitted in ``T`` running cycles. The
-credit count stops at 65,535. Writing ``INTERVAL`` to 0 stops the scrubber and
-clears its credits, and the walk keeps its position.
+credit count stops at 65,535 credits. Writing ``INTERVAL`` to 0 stops the
+scrubber and clears its credits, and the walk keeps its position.
 
 A scrub line is admitted at the lowest priority, after every port. Once its
 credits reach ``SCRUB_CTRL.PROMOTE`` (0 never promotes), the scrubber is
-promoted: its lines take part in the first admission class with lines past the
-age cap, oldest first (see Urgency and weights), and they are starved entries
-in the queue. Scrub lines obey the occupancy cap and the same-line order like
-any other line.
+promoted. Its lines then take part in the first admission class with lines past
+the age cap, oldest first (see Urgency and weights), and they are starved
+entries in the queue. Scrub lines obey the occupancy cap and the same-line order
+like any other line.
 
 A sub-channel reads at most one line every two cycles, so the scrubber cannot
 go faster than that whatever its interval. Without port traffic and with
@@ -1282,7 +1326,7 @@ pop first.
    * - ``SOURCE``
      - 0 read, 1 RMW read, 2 scrub read
    * - ``VERDICT``
-     - Verdict of the final read: 0 clean, 1 corrected, 2 uncorrectable
+     - Verdict of the final read (0 clean, 1 corrected, 2 uncorrectable)
    * - ``RETRIED``
      - The first read was uncorrectable and the line was re-read
    * - ``LOCALIZED``, ``DEVICE``
@@ -1354,8 +1398,8 @@ in the cycle of the clearing write leaves the bit set.
 Error registers
 ~~~~~~~~~~~~~~~
 
-The error registers sit at ``0x0800`` to ``0x09ff`` and can be written at any
-time. The register reference gives their fields and reset values.
+The error registers sit at ``0x0800`` to ``0x09ff``. None of them is static.
+The register reference gives their fields and reset values.
 
 .. list-table::
    :header-rows: 1
@@ -1500,10 +1544,10 @@ Idle count
 The idle count of a rank is 0 in every cycle in which the block is not
 scheduling, in which a queue entry of the sub-channel targets the rank, or in
 which a run-time MRW to the rank is waiting. In every other cycle it rises by
-one, up to ``2^24 - 1``. A queue entry targets its rank from its admission until it is
-freed, so the count is 0 in every cycle in which the block issues ACT, RD or WR
-to the rank. The count keeps running in power-down and self-refresh and through
-a wake-up for refresh.
+one, up to ``2^24 - 1``. A queue entry targets its rank from its admission until
+it is freed, so the count is 0 in every cycle in which the block issues ACT, RD
+or WR to the rank. The count keeps running in power-down and self-refresh and
+through a wake-up for refresh.
 
 The rank's target state is self-refresh when ``SR_IDLE`` is not 0 and the count
 has reached ``SR_IDLE``, otherwise power-down when ``PD_IDLE`` is not 0 and the
@@ -1590,11 +1634,11 @@ rank in power-down or self-refresh leaves that state with its contents lost.
 After reset every rank is active. An access that arrives in the first cycle
 after reset is held until scheduling begins and is then served normally.
 
-Every change of a static register needs ``CTRL.ENABLE`` at 0, and the timing
-registers among them are rewritten while it is 0, so the block times no DRAM
-command while you change them. Instead it keeps the data safe in self-refresh.
-When you clear ``ENABLE`` after scheduling has begun, the block stops
-scheduling queued requests and brings every populated rank into self-refresh:
+Static registers, the timing registers among them, can change only while
+``CTRL.ENABLE`` is 0. The block therefore times no DRAM command while you
+change them, and it keeps the data safe in self-refresh instead. When you
+clear ``ENABLE`` after scheduling has begun, the block stops scheduling queued
+requests and brings every populated rank into self-refresh:
 
 #. commands already chosen issue,
 #. forced refreshes are served as usual, and so is refresh management for
@@ -1605,11 +1649,13 @@ scheduling queued requests and brings every populated rank into self-refresh:
 These commands keep every rule of the timing table with the register values
 from before the stop. A rank already in self-refresh stays there. The debt at
 SRE is carried as for any self-refresh, so the time that the rank then spends
-in self-refresh adds nothing to it. ``STATUS.STOPPING`` is 1 from the write that clears ``ENABLE`` until
-every populated rank of both sub-channels is in self-refresh, and a write to a
-static register is refused with ``PSLVERR`` while it is 1. Poll it until it
-reads 0 before you write a static register. Clearing ``ENABLE`` before
-scheduling has begun issues nothing, and ``STOPPING`` is then 1 for one cycle.
+in self-refresh adds nothing to it.
+
+``STATUS.STOPPING`` is 1 from the write that clears ``ENABLE`` until every
+populated rank of both sub-channels is in self-refresh, and a static register
+refuses writes while it is 1 (see Registers). Poll it until it reads 0 before
+you write a static register. Clearing ``ENABLE`` before scheduling has begun
+issues nothing, and ``STOPPING`` is then 1 for one cycle.
 
 While the block is stopped it issues no DRAM command. No rank leaves
 self-refresh, whatever you write, and queued and newly accepted requests wait.
@@ -1756,7 +1802,7 @@ The counters of port ``p`` start at ``0x0d80 + 0x20 * p``.
        runs.
    * - ``LAT_MAX``
      - The largest such latency of a burst whose first R beat was accepted
-       while the counter ran, saturating at 65,535. First beats are paired
+       while the counter ran, saturating at 65,535 cycles. First beats are paired
        with ARs in the order the port accepted them, which is the order in
        which this release returns read bursts.
 
@@ -1777,8 +1823,8 @@ every discarded command again, in order, with its original spacing and phase.
 No command that reaches the DRAM is lost, duplicated or reordered, and every
 timing rule holds between the commands that reach the DRAM.
 
-ALERT and the bad phase
-~~~~~~~~~~~~~~~~~~~~~~~
+ALERT detection
+~~~~~~~~~~~~~~~
 
 The block acts on each falling edge of ``dfi_alert_n``, which is a phase on
 which it is low after a phase on which it was high. For phase 0 the phase before
@@ -1786,10 +1832,10 @@ is phase 3 of the previous cycle, and in the first cycle after reset the phase
 before counts as high. Further low phases are ignored until the signal has been
 high again. Until the block shows its first DFI command after reset, it ignores
 ``dfi_alert_n`` and does not count its edges in ``REPLAY_ALERTS``, because no
-command can be at fault. The block registers ``dfi_alert_n`` at its input, so it sees an edge
-in the cycle after the edge's own cycle. In the rest of this section, ``A`` is
-that later cycle and ``pA`` is the edge's phase. The bad phase is tCK
-``4(A - 1) + pA - L``, and ``cB`` is its cycle.
+command can be at fault. The block registers ``dfi_alert_n`` at its input, so it
+sees an edge in the cycle after the edge's own cycle. In the rest of this
+section, ``A`` is that later cycle and ``pA`` is the edge's phase. The bad phase
+is tCK ``4(A - 1) + pA - L``, and ``cB`` is its cycle.
 
 ``L`` can be programmed from 1 to 64 tCK. A value of 0 acts as 1, and a value
 above 64 acts as 64. The block stops in the cycle after ``A``. From cycle
@@ -1885,8 +1931,8 @@ Failed replay
 ~~~~~~~~~~~~~
 
 An ALERT fails the replay when ``REPLAY_STATUS.CONSECUTIVE + 1``, as the count
-reads in cycle ``A + 1``, is at least ``REPLAY_CFG.ALERT_LIMIT``. The DFI shows no clear
-word and no replayed command. Until the next reset:
+reads in cycle ``A + 1``, is at least ``REPLAY_CFG.ALERT_LIMIT``. The DFI shows
+no clear word and no replayed command. Until the next reset:
 
 * every DFI command phase carries NOP from cycle ``A + 1``,
 * the data enables of commands shown up to cycle ``A`` still appear as
@@ -1906,9 +1952,9 @@ when ``FAILED`` is set completes unchanged. Responses keep the per-ID order of
 Response order. Every unacknowledged command is
 completed this way, even one that may have reached the DRAM.
 
-A read completed by a failed replay carries the decoder status aborted. It is a
-final error: the line is not read again, and it is neither counted as an
-uncorrectable error nor logged.
+A read completed by a failed replay is a final error. The line is not read
+again, and it is neither counted as an uncorrectable error nor logged (see
+Actions).
 
 Replay registers
 ~~~~~~~~~~~~~~~~
@@ -1918,29 +1964,29 @@ Replay registers
 
    * - Register
      - Offset
-     - Fields
+     - Use
    * - ``REPLAY_CFG`` (static)
      - ``0x0600``
-     - ``ALERT_LATENCY`` (6:0): ``L`` in tCK, 1 to 64. ``ALERT_LIMIT`` (11:8):
-       consecutive ALERTs that fail the replay, where 0 acts as 1
+     - The ALERT latency ``L`` in tCK (``ALERT_LATENCY``) and the number of
+       consecutive ALERTs at which the replay fails (``ALERT_LIMIT``, where 0
+       acts as 1)
    * - ``REPLAY_CLEAR`` (static)
      - ``0x0604``
-     - ``ADDR`` (7:0) and ``DATA`` (15:8): control word address and data of the
-       clear word
+     - Control word address (``ADDR``) and data (``DATA``) of the clear word
    * - ``REPLAY_STATUS``
      - ``0x0608``
-     - ``FAILED`` (0), ``ACTIVE`` (1): from an ALERT until its replay is
-       complete. ``CONSECUTIVE`` (11:8)
+     - ``FAILED``, ``CONSECUTIVE`` and ``ACTIVE``, which is 1 from an ALERT
+       until its replay is complete
    * - ``REPLAY_ALERTS``
      - ``0x060c``
-     - ``COUNT`` (31:0): ALERT falling edges acted on, saturating
+     - ALERT falling edges acted on, saturating
    * - ``REPLAY_COMMANDS``
      - ``0x0610``
-     - ``COUNT`` (31:0): replayed commands of both sub-channels, saturating
+     - Replayed commands of both sub-channels, saturating
 
 The counters and the status are read-only and are cleared only by reset. The
-reset values are in the register reference. Any other address of the window
-``0x0600`` to ``0x07ff`` is unmapped.
+register reference gives their fields and reset values. Any other address of
+the window ``0x0600`` to ``0x07ff`` is unmapped.
 
 Registers
 ---------
@@ -1949,15 +1995,15 @@ The register reference (chapter Registers of this user guide) lists every
 register, field, reset value and access. It is generated from the register
 description.
 
-* Registers marked static (timing, geometry, refresh, region, fold,
-  ``REPLAY_CFG`` and ``REPLAY_CLEAR``) can be written only while
-  ``CTRL.ENABLE`` and ``STATUS.STOPPING`` are 0. A write to them while either
-  is 1 is refused with ``PSLVERR`` and has no effect. An accepted write to a
-  static register changes only the fields in its strobed byte lanes.
-* An access to an unmapped address is refused with ``PSLVERR``. A read returns
-  0.
-* A write that sets ``CTRL.ENABLE`` while ``STATUS.DIV_BUSY`` is 1 is refused.
-* An address that is not a multiple of 4 is unmapped.
+* Registers marked static (timing, geometry, refresh, region, fold, row-hammer
+  thresholds and limiter, ``REPLAY_CFG`` and ``REPLAY_CLEAR``) can be written
+  only while ``CTRL.ENABLE`` and ``STATUS.STOPPING`` are 0. A write to them
+  while either is 1 is refused with ``PSLVERR`` and has no effect. An accepted
+  write to a static register changes only the fields in its strobed byte lanes.
+* An access to an unmapped address is refused with ``PSLVERR``, and a read of
+  one returns 0. An address that is not a multiple of 4 is unmapped.
+* A write that sets ``CTRL.ENABLE`` while ``STATUS.DIV_BUSY`` is 1 is refused
+  with ``PSLVERR``.
 * Writes honour ``pstrb``, as APB4 requires. The Byte strobes section of the
   register reference gives the lanes that a write must strobe to change a
   field, and to make a trigger, a write-one-to-clear bit or a register whose
@@ -1969,8 +2015,8 @@ description.
 * The initialization sequencer, the run-time MRW register and the counters
   refuse the accesses that their sections list.
 
-Meeting points
---------------
+Conflicts
+---------
 
 The table lists where two requests or events can meet on one address or
 resource, and what happens.
