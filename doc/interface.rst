@@ -465,8 +465,8 @@ Each sub-channel issues reads and writes in batches to limit bus turnarounds.
 A write is issuable when its hazards are clear and its data is complete, and a
 read is waiting when it can issue. A request presses when it is older than
 ``SCHED.AGE_CAP`` or another entry waits on it, and a read also presses when it
-is a re-read or an urgent line (admitted while its port's ``urgent`` input was
-high). A scrub read presses only by its age.
+is a re-read or an urgent line (see Urgency and weights). A scrub read presses
+only by its age.
 
 A read batch turns to writes, provided a write is issuable, when
 
@@ -531,7 +531,7 @@ batch directions:
   read-modify-write read takes a merge line.
 
 Refresh, refresh management and the row-hammer blocks keep their precedence
-(see Row-hammer management), so a PREAB or PRESB still closes such a row. The
+(see Row command slot), so a PREAB or PRESB still closes such a row. The
 order among starved requests is otherwise free. The rules hold for every
 command issued from the fourth cycle after the request became starved.
 
@@ -1052,8 +1052,8 @@ symbol ``d`` of codeword ``k`` is line byte ``8k + d``, and line byte ``n`` is
 AXI byte ``n`` of the line. Devices 8 and 9 carry the check symbols ``p0`` and
 ``p1``.
 
-Code
-~~~~
+Reed-Solomon code
+~~~~~~~~~~~~~~~~~
 
 The field polynomial is ``x^8 + x^4 + x^3 + x^2 + 1`` (``0x11D``) with
 primitive element ``alpha = 2``. The generator is
@@ -1193,9 +1193,9 @@ class, the class of entries past ``SCHED.AGE_CAP``, so it can end a write batch
 after ``BATCH.BATCH_MIN`` commands like any starved read. Returned lines keep
 their per-ID order. The beats of a re-read line, the rest of its burst and the
 later bursts of its ID wait for the re-read, while bursts of other ports pass.
-Response order would also let bursts of other IDs of the port pass, but this
-release returns the read bursts of a port in the order it accepted them, so
-they wait as well. A re-read never takes a request past the completion bound.
+Response order would also let bursts of other IDs of the port pass, but the
+block returns the read bursts of a port in the order it accepted them, so they
+wait as well. A re-read never takes a request past the completion bound.
 
 Write-back
 ~~~~~~~~~~
@@ -1492,6 +1492,9 @@ the limiter off.
 The limiter works independently of the four-activate window. Its sub-window
 timer stops while an ALERT replay freezes the timing counters, so a replayed
 activate counts in the sub-window of its original.
+
+Row command slot
+~~~~~~~~~~~~~~~~
 
 Refresh, refresh management, power commands, run-time MRW and ordinary
 traffic share the row command slot of a sub-channel. In every cycle the slot
@@ -1802,9 +1805,9 @@ The counters of port ``p`` start at ``0x0d80 + 0x20 * p``.
        runs.
    * - ``LAT_MAX``
      - The largest such latency of a burst whose first R beat was accepted
-       while the counter ran, saturating at 65,535 cycles. First beats are paired
-       with ARs in the order the port accepted them, which is the order in
-       which this release returns read bursts.
+       while the counter ran, saturating at 65,535 cycles. First beats are
+       paired with ARs in the order the port accepted them, which is the order
+       in which the block returns read bursts (see Re-read).
 
 Every accepted read burst counts, including those answered with SLVERR or
 DECERR. The average idle read latency of a port is ``LAT_SUM`` divided by its
