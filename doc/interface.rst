@@ -78,6 +78,11 @@ Each has the full AW, W, B, AR and R channels.
    * - ``bresp``, ``rresp``
      - 2
      - OKAY, SLVERR or DECERR
+   * - ``awvalid``, ``awready``, ``wvalid``, ``wready``, ``wlast``,
+       ``bvalid``, ``bready``, ``arvalid``, ``arready``, ``rvalid``,
+       ``rready``, ``rlast``
+     - 1
+     - Handshakes and last beats
 
 Other ports
 ~~~~~~~~~~~
@@ -2015,7 +2020,7 @@ description.
   to 1023 cycles. The refresh interval ``floor(T_REFI / 4)`` is the exception,
   with a 14-bit field (see Refresh).
 * Fields marked wo are triggers. Writing 1 acts once, and they read as 0.
-* The initialization sequencer, the run-time MRW register and the counters
+* The initialization sequencer, the run-time MRW register and ``RETIRE``
   refuse the accesses that their sections list.
 
 Conflicts
