@@ -65,7 +65,7 @@ Each has the full AW, W, B, AR and R channels.
      - Only INCR is served
    * - ``awlock``, ``arlock``
      - 1
-     - Exclusive accesses are normal accesses answered OKAY
+     - Exclusive accesses are not supported (see Responses)
    * - ``awcache``, ``awprot``, ``awqos``, ``arcache``, ``arprot``, ``arqos``
      - 4, 3, 4
      - Ignored
@@ -1052,8 +1052,8 @@ Burst layout
 A burst is 16 beats of 40 bits. Bits ``4d + 3`` to ``4d`` of a beat belong to
 device ``d`` (0 to 9). A burst is eight Reed-Solomon (10,8) codewords over
 GF(2^8). Symbol ``d`` of codeword ``k`` is device ``d``'s nibble in beat ``2k``
-(low nibble) and beat ``2k + 1`` (high nibble). Devices 0 to 7 carry data:
-symbol ``d`` of codeword ``k`` is line byte ``8k + d``, and line byte ``n`` is
+(low nibble) and beat ``2k + 1`` (high nibble). Devices 0 to 7 carry data,
+and symbol ``d`` of codeword ``k`` is line byte ``8k + d``. Line byte ``n`` is
 AXI byte ``n`` of the line. Devices 8 and 9 carry the check symbols ``p0`` and
 ``p1``.
 
