@@ -429,6 +429,13 @@ A port compares the age of its lines with ``SCHED.AGE_CAP`` one cycle ahead,
 so a new cap applies to port lines from the second cycle after the register
 takes it.
 
+A sub-channel admits a line only while the line's rank and bank group holds
+fewer than ``ADMIT.OCC_CAP`` queue entries, so that traffic to one bank group
+cannot fill the queue. Lines of other groups can be admitted ahead of a line
+that waits for room. With a cap of 0 no line is admitted and requests wait
+until the cap is raised, so the completion bound above assumes a cap of at
+least 1. A cap of 64 or more never limits admission.
+
 Lines of the first class, promoted scrub lines included (see Patrol scrub), are
 admitted oldest first. The age of a port line is the number of cycles it has
 waited for admission. The age of a scrub line counts from the credit that

@@ -133,8 +133,9 @@ model checks these rules of the specification on every command it sees:
    * - Refresh debt
      - Per rank and bank index (a REFAB counts for all four), at least
        ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX`` refreshes and at most
-       ``PULLIN_MAX`` more than owed, with the intervals that end in
-       self-refresh or while ``CTRL.ENABLE`` is 0 not counted
+       ``PULLIN_MAX + 1`` more than owed. T counts every cycle since
+       scheduling began outside self-refresh, cycles with ``CTRL.ENABLE`` at 0
+       included. The one refresh more allows for a switch to all-bank mode
    * - Refresh age
      - Per rank and bank index, no more than 9 x ``T_REFI`` between two
        refreshes, or from the start of scheduling to the first, counted in

@@ -183,8 +183,9 @@ run, with its reason.
   though every unit inside it has one. It has had two attempts, both stopped.
   `test_top_basic` itself was never run on the netlist, because the simulator
   with cocotb passed 8 GB at time 0, so `make gates` replays its port trace.
-- Starvation bounds: the issue bound of a starved entry allows ten limiter
-  sub-windows, an allowance that only the top-level runs show to hold. The
+- Starvation bounds: the issue bound of a starved entry allows one limiter
+  window of 9 sub-windows for the first activate and for each of four refresh
+  events, an allowance that only the top-level runs show to hold. The
   rules act from the fourth cycle after an entry becomes starved, and a stream
   of same-line writes can take over the head and stretch write batches up to
   `CYCLES_MAX`. The command-gap check pauses while a forced refresh, an
