@@ -276,6 +276,11 @@ Tests
        is enabled. With ``AGE_CAP`` at 1 the test finds the shortest hold after
        which the plain write goes first, and with ``AGE_CAP`` at 0 the plain
        write must go first after a hold one cycle shorter, and not two
+   * - ``dv/tests/test_top_admit_cap.py``
+     - With ``ADMIT.OCC_CAP`` at 0, writes to every bank group must not
+       complete within 2,000 cycles, and after the cap is raised every one must
+       complete and read back. With the cap at 1, 24 writes to one bank group
+       beside 8 to others must complete and read back
    * - ``dv/tests/test_top_replay_power_entry.py``
      - ALERTs placed so that the replay freeze falls between the cycle in which
        a sleeping rank's PDE is allowed after its refresh and the PDE, with
