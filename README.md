@@ -242,3 +242,10 @@ run, with its reason.
   decode or on the port's offers, which reset no longer masks.
 - `rtl/subch/mdc_txq.sv` (about 650 lines) and `rtl/regs/mdc_regs.sv`
   (612 lines) are past the size at which a module is split.
+- `test_top_spec_rules.apb_access_at_second_edge_after_reset` fails. An APB
+  access whose access phase follows the last edge of reset sees `pready` low
+  for one cycle and completes at the third rising edge after the one that
+  samples `rst_n` high. The interface specification gives the second edge and
+  no wait states. AXI requests do complete at the second edge. The access
+  completes with the right data, so this costs one cycle and is neither a data
+  corruption nor a hang.
