@@ -631,3 +631,82 @@ async def reset_inside_command_list(dut):
             env.scoreboard.error(f"{label}: line {address:#x} read back other data after the list ran again")
         await env.drain()
     env.finish()
+
+
+STOP_MIX = RandomMix(base=0x08000000, span=1 << 18, read_share=0.5, max_bytes=256, outstanding=8)
+
+
+async def settle_after_reset(env, log, label, low, rng):
+    """Check the registers, the DFI and a static write after reset, then bring the block up and run traffic."""
+    regmap = env.regmap
+    timing = next(name for name in regmap.registers if name.startswith("T_") and regmap[name].static)
+    await check_registers_at_reset(env, label)
+    await env.write_reg(timing, expected_reset(regmap[timing]))
+    await env.cycles(200)
+    log.stop()
+    activity = [(cycle, what) for cycle, what in log.dfi if cycle > low]
+    if activity:
+        env.scoreboard.error(f"{label}: DFI activity after reset before the block was enabled: {activity[:6]}")
+    await env.bring_up(reset=False)
+    tasks = [cocotb.start_soon(random_traffic(env, port, random.Random(rng.random()), 12, STOP_MIX))
+             for port in range(NUM_PORTS)]
+    await Combine(*tasks)
+    await env.drain()
+
+
+async def mode_write_then_reset(env, log, low_edges, rng):
+    """Reset while an MRW_CMD is busy; no MRW may issue after it until MRW_CMD is written again, which issues all."""
+    regmap = env.regmap
+    label = f"reset of {low_edges} edges after an MRW_CMD write"
+    value = regmap.pack("MRW_CMD", ADDR=0x0D, DATA=0x5A, RANKS=3, SUBCH=3)
+    await env.write_reg("MRW_CMD", value)
+    status = regmap.unpack("MRW_STATUS", await env.read_reg("MRW_STATUS"))
+    if not status["BUSY"]:
+        env.scoreboard.error(f"{label}: MRW_STATUS.BUSY is 0 before the reset")
+    low, _, _, _ = await pulse_reset(env, log, low_edges, lambda: None)
+    await settle_after_reset(env, log, label, low, rng)
+
+    # Check no MRW came after the reset, then that a new MRW_CMD issues exactly its four MRWs
+    seen = [len(sub.mode_writes) for sub in env.phy.dimm.subch]
+    if any(seen):
+        env.scoreboard.error(f"{label}: {seen} MRWs issued after the reset before MRW_CMD was written again")
+    await env.write_reg("MRW_CMD", value)
+    await env.poll_field("MRW_STATUS", "BUSY", 0)
+    for subch, sub in enumerate(env.phy.dimm.subch):
+        got = [(rank, int(rcd), address, data) for _, rank, rcd, address, data in sub.mode_writes[seen[subch]:]]
+        wanted = [(0, 0, 0x0D, 0x5A), (1, 0, 0x0D, 0x5A)]
+        if got != wanted:
+            env.scoreboard.error(f"{label}: a new MRW_CMD issued {got} on sub-channel {subch}, expected {wanted}")
+    env.log.info("%s: no MRW after the reset, and a new MRW_CMD issued its MRWs on both sub-channels", label)
+
+
+@cocotb.test()
+async def reset_while_stopping_and_after_mode_write(dut):
+    """A reset while the block stops, and one while an MRW_CMD is busy, leave no stop and no MRW behind."""
+    env = Env(dut, "stop_reset")
+    log = EdgeLog(env)
+    regmap = env.regmap
+    rng = random.Random(2239)
+    await env.bring_up()
+
+    # Clear ENABLE under traffic and reset while the block stops
+    label = "reset while stopping"
+    tasks = [cocotb.start_soon(random_traffic(env, port, random.Random(rng.random()), 200, STOP_MIX))
+             for port in range(NUM_PORTS)]
+    await env.cycles(300)
+    await env.write_reg("CTRL", regmap.pack("CTRL", DRAM_RESET_N=1, INIT_START=1))
+    env.phy.dimm.stop_scheduling(env.now())
+    env.enabled = False
+    status = regmap.unpack("STATUS", await env.read_reg("STATUS"))
+    env.log.info("%s: STATUS %s after ENABLE was cleared with %d bursts outstanding", label, status,
+                 env.scoreboard.outstanding())
+    if not status["STOPPING"]:
+        env.scoreboard.error(f"{label}: STATUS.STOPPING is 0 right after ENABLE was cleared under traffic")
+    low, _, _, _ = await pulse_reset(env, log, 2, lambda: None)
+    for task in tasks:
+        await task
+    await settle_after_reset(env, log, label, low, rng)
+
+    # Write MRW_CMD and reset while it is busy
+    await mode_write_then_reset(env, log, 2, rng)
+    env.finish()
