@@ -8,10 +8,10 @@ from cocotb.triggers import Combine, FallingEdge, RisingEdge
 
 from mdc_tb import ecc, mapping
 from mdc_tb.commands import line_address
-from mdc_tb.ddr5 import InitChecker, acknowledge_cycles, seq_done, seq_mrw, seq_reset, seq_wait
+from mdc_tb.ddr5 import Cmd, InitChecker, acknowledge_cycles, seq_done, seq_mrw, seq_reset, seq_wait
 from mdc_tb.env import AXI_OUTPUTS, DFI_QUIET, NUM_PORTS, Env
 from mdc_tb.phy import resolve
-from mdc_tb.traffic import RandomMix, random_bytes, random_traffic
+from mdc_tb.traffic import Outstanding, RandomMix, random_bytes, random_traffic
 
 LINE = 64
 WORD = 0xFFFFFFFF
@@ -19,6 +19,7 @@ COUNTER_WINDOW = range(0x0C00, 0x0E00)
 REQUEST_CHANNELS = ("aw", "w", "ar")
 RESPONSE_CHANNELS = ("b", "r")
 HELD_PORTS = (2, 3)
+COLUMN_STEP = 16
 APB_LIMIT = 16
 DRAM_RESET_OUTPUTS = ("dfi_reset_n", "dfi_init_start")
 
@@ -709,4 +710,94 @@ async def reset_while_stopping_and_after_mode_write(dut):
 
     # Write MRW_CMD and reset while it is busy
     await mode_write_then_reset(env, log, 2, rng)
+    env.finish()
+
+
+
+def cycles_of(tck):
+    return -(-tck // 4)
+
+
+def dependency_bound(timing, batch_min):
+    """Cycles from a younger read's AR to the WR of the write it waits on, from the starved-request rules.
+
+    The read is admitted and the write is starved, the rules act from the fourth cycle after, the read
+    batch ends after BATCH_MIN column commands, turns, and the bank is closed and opened for the write.
+    """
+    close = cycles_of(max(timing["RAS"], timing["RTP"], timing["CWL"] + 8 + timing["WR"]))
+    turn = cycles_of(max(timing["RDWR"], timing["CWL"] + 8 + timing["WTR_L"]))
+    column = cycles_of(max(timing["CCD_L"], timing["CCD_L_WR"]))
+    admission = 16
+    return admission + 4 + batch_min * column + turn + close + cycles_of(timing["RP"]) + cycles_of(timing["RCD"]) + 8
+
+
+async def read_row_stream(env, port, rng, bank, row, stop):
+    """Keep eight reads of one row in flight on one port until stop is set."""
+    window = Outstanding(8)
+    while not stop["now"]:
+        await window.admit()
+        address = line_address(**bank, row=row, col=rng.randrange(64, 128))
+        window.add(env.masters[port].init_read(address, LINE, arid=rng.randrange(8)))
+    await window.finish()
+
+
+@cocotb.test()
+async def write_starved_by_a_younger_read_of_its_line(dut):
+    """A write behind a row-hit read stream issues within the starved bound once a read of its line waits on it."""
+    env = Env(dut, "starved_by_read")
+    regmap = env.regmap
+    batch_min = 4
+    await env.bring_up(registers={
+        "REFRESH": regmap.pack("REFRESH", ENABLE=0, POSTPONE_MAX=4, PULLIN_MAX=4),
+        "SCHED": regmap.pack("SCHED", AUTO_PRECHARGE=0, AGE_CAP=8000),
+        "BATCH": regmap.pack("BATCH", WR_HIGH=24, WR_LOW=4, BATCH_MIN=batch_min),
+        "BATCH_LIMIT": regmap.pack("BATCH_LIMIT", RD_MAX=255, WR_MAX=32, CYCLES_MAX=4095),
+    })
+    rng = random.Random(2251)
+    bank = {"subch": 0, "rank": 0, "bg": 3, "bank": 2}
+    bound = dependency_bound(regmap.timing_tck(), batch_min)
+    writes = {}
+
+    def on_command(subch, t, command):
+        if command.kind == Cmd.WR and (subch, command.rank, command.bg, command.bank) == tuple(bank.values()):
+            writes.setdefault(command.col // COLUMN_STEP, t // 4)
+
+    env.phy.command_listeners.append(on_command)
+    stop = {"now": False}
+    streams = [cocotb.start_soon(read_row_stream(env, port, random.Random(rng.random()), bank, 40, stop))
+               for port in (1, 2, 3)]
+    await env.cycles(300)
+
+    # Alternate a lone write with a write that a read of its line follows at once
+    lone = []
+    followed = []
+    for round_index in range(6):
+        column = 2 * round_index
+        address = line_address(**bank, row=41 + round_index, col=column)
+        data = random_bytes(rng, LINE)
+        await env.write(0, address, data, awid=1)
+        answered = env.now()
+        if round_index % 2:
+            result = await env.read(0, address, LINE, arid=2)
+            if result.data != data:
+                env.scoreboard.error(f"round {round_index}: line {address:#x} read back other data")
+        while column not in writes and env.now() - answered < 4 * bound:
+            await env.cycles(8)
+        latency = writes[column] - answered if column in writes else None
+        (followed if round_index % 2 else lone).append(latency)
+        env.log.info("round %d: %s, WR of line %#x %s", round_index,
+                     "a read of the line sent at the B" if round_index % 2 else "the write alone", address,
+                     "not seen" if latency is None else f"{latency} cycles after its B")
+    stop["now"] = True
+    await Combine(*streams)
+    await env.drain()
+
+    # Compare with the bound, and check that the stream held a lone write back past it
+    env.log.info("lone writes waited %s cycles, followed writes %s, bound %d", lone, followed, bound)
+    late = [latency for latency in followed if latency is None or latency > bound]
+    if late:
+        env.scoreboard.error(f"writes that a read of their line waited on issued {late} cycles after their B, "
+                             f"beyond the bound of {bound}")
+    if all(latency is not None and latency <= bound for latency in lone):
+        env.scoreboard.error(f"every lone write issued within the bound ({lone}), so the case does not show the rule")
     env.finish()
