@@ -713,6 +713,15 @@ async def reset_while_stopping_and_after_mode_write(dut):
     env.finish()
 
 
+@cocotb.test()
+async def one_edge_reset_while_mode_write_busy(dut):
+    """A reset pulse of one edge while an MRW_CMD is busy leaves no MRW behind."""
+    env = Env(dut, "mrw_one_edge")
+    log = EdgeLog(env)
+    await env.bring_up()
+    await mode_write_then_reset(env, log, 1, random.Random(2243))
+    env.finish()
+
 
 def cycles_of(tck):
     return -(-tck // 4)

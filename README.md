@@ -249,3 +249,14 @@ run, with its reason.
   no wait states. AXI requests do complete at the second edge. The access
   completes with the right data, so this costs one cycle and is neither a data
   corruption nor a hang.
+- `test_top_spec_rules.one_edge_reset_while_mode_write_busy` fails its run. A
+  reset pulse that `rst_n` holds low for one edge, while `MRW_STATUS.BUSY` is 1,
+  fires the bound checker `a_mrw_from_trigger` on both sub-channels at the edge
+  that samples `rst_n` high. A pulse of two edges does not. At the ports no MRW
+  follows the reset, and a later `MRW_CMD` issues exactly its MRWs, so either
+  the checker misreads a one-edge reset or an internal MRW request is raised
+  for one cycle inside reset and dropped. The coverage run on Verilator
+  (`make cov-top-test_top_spec_rules`) does not fire the checker. It is neither
+  a data corruption nor a hang. Because the failure is a checker error, the
+  module's make target fails although the case is listed in
+  `dv/known_failures.txt`.
