@@ -28,8 +28,10 @@ high. While it is in reset:
 * every register returns to its reset value, and every request held in the
   block is dropped without a response.
 
-The first AXI or APB transfer can complete at the second rising edge after the
-one that samples ``rst_n`` high. AXI requests accepted before scheduling begins
+The first AXI transfer can complete at the second rising edge after the one
+that samples ``rst_n`` high, and the first APB transfer at the third. The
+register block takes the address of an access only in a cycle outside reset,
+so an APB access phase at the second edge is held for one wait state. AXI requests accepted before scheduling begins
 are held (see Bring-up and initialization). Because the block has one clock
 domain, there is no partial reset.
 
@@ -129,7 +131,8 @@ Other ports
    * - ``pready``
      - out
      - 1
-     - High in every access phase (no wait states)
+     - High in every access phase (no wait states), except the first access
+       phase after reset (see Clock and reset)
    * - ``pslverr``
      - out
      - 1

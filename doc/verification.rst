@@ -281,6 +281,14 @@ Tests
        complete within 2,000 cycles, and after the cap is raised every one must
        complete and read back. With the cap at 1, 24 writes to one bank group
        beside 8 to others must complete and read back
+   * - ``dv/tests/test_top_spec_rules.py``
+     - Resets of 1 to 6 edges in mid-traffic, inside a region check, inside
+       the command list, while stopping and while ``MRW_CMD`` is busy: outputs
+       low from the first edge in reset, no stale response, every register at
+       its reset value, the first AXI transfer at the second edge and the first
+       APB transfer at the third. Also four ports writing one line in one
+       cycle, a read accepted one or two edges after the write's B, and a write
+       starved by a younger read of its line, issued within its bound
    * - ``dv/tests/test_top_replay_power_entry.py``
      - ALERTs placed so that the replay freeze falls between the cycle in which
        a sleeping rank's PDE is allowed after its refresh and the PDE, with

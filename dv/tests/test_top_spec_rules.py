@@ -43,8 +43,9 @@ BRING_UP = [
 # Registers whose writes start an action
 DIRECTED = {"CTRL", "INIT_CTRL", "MRW_CMD", "PERF_CTRL", "RETIRE"}
 
-# Edges from the one that samples rst_n high to the first completed transfer
+# Edges from the one that samples rst_n high to the first completed AXI and APB transfers
 FIRST_TRANSFER_EDGE = 2
+FIRST_APB_TRANSFER_EDGE = 3
 
 
 def expected_reset(reg):
@@ -304,7 +305,7 @@ async def reset_edges_in_mid_traffic(dut):
 
 @cocotb.test()
 async def apb_access_at_second_edge_after_reset(dut):
-    """An APB read whose access phase follows the last reset edge completes at once, as pready has no wait states."""
+    """An APB read whose access phase follows the last reset edge gets one wait state and completes at the third edge."""
     env = Env(dut, "apb_first_edge")
     log = EdgeLog(env)
     regmap = env.regmap
@@ -318,9 +319,9 @@ async def apb_access_at_second_edge_after_reset(dut):
         seen = "no PREADY" if done is None else f"PREADY at edge {done - high}"
         env.log.info("pulse of %d: ID read with its access phase after edge %d: %s, data %s", low_edges,
                      FIRST_TRANSFER_EDGE - 1, seen, None if value is None else f"{value:#010x}")
-        if done != high + FIRST_TRANSFER_EDGE or value != expected_id:
+        if done != high + FIRST_APB_TRANSFER_EDGE or value != expected_id:
             env.scoreboard.error(f"pulse of {low_edges}: ID read set up after the edge that samples rst_n high: "
-                                 f"{seen}, expected PREADY at edge {FIRST_TRANSFER_EDGE} with {expected_id:#010x}")
+                                 f"{seen}, expected PREADY at edge {FIRST_APB_TRANSFER_EDGE} with {expected_id:#010x}")
         check_reset_window(env, log, low, high, f"pulse of {low_edges}")
         await env.cycles(8)
     env.finish()

@@ -54,15 +54,12 @@ module mdc_trigger_sva
   localparam int CHECK_BOUND = NUM_REGIONS * 48;
   localparam int CHECK_W = $clog2(CHECK_BOUND + 1);
 
-  // Track the block's own reset, which lasts one edge past rst_n
-  logic reset_q;
+  // Follow the synchronized reset that the block's registers use
+  // With the raw input, the live value in disable iff ends one edge before the block's
+  // registers leave reset, so a one-edge pulse let checks run on state not yet cleared.
   logic in_reset;
 
-  always_ff @(posedge clk) begin
-    reset_q <= !rst_n;
-  end
-
-  assign in_reset = !rst_n || reset_q;
+  assign in_reset = !rst_n;
 
   // Decode the APB write of this cycle
   logic write_phase;
@@ -308,7 +305,7 @@ endmodule
 
 bind mdc_top mdc_trigger_sva u_trigger_sva (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(rst_sync_n),
     .paddr(paddr),
     .psel(psel),
     .penable(penable),

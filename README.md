@@ -242,23 +242,3 @@ run, with its reason.
 - Planted-fault row 70 repeats row 54 (the same line and fault), because an
   earlier draw compared stale line numbers. It stays in the table, because
   rows are only added.
-- `rtl/subch/mdc_txq.sv` (about 650 lines) and `rtl/regs/mdc_regs.sv`
-  (612 lines) are past the size at which a module is split.
-- `test_top_spec_rules.apb_access_at_second_edge_after_reset` fails. An APB
-  access whose access phase follows the last edge of reset sees `pready` low
-  for one cycle and completes at the third rising edge after the one that
-  samples `rst_n` high. The interface specification gives the second edge and
-  no wait states. AXI requests do complete at the second edge. The access
-  completes with the right data, so this costs one cycle and is neither a data
-  corruption nor a hang.
-- `test_top_spec_rules.one_edge_reset_while_mode_write_busy` fails its run. A
-  reset pulse that `rst_n` holds low for one edge, while `MRW_STATUS.BUSY` is 1,
-  fires the bound checker `a_mrw_from_trigger` on both sub-channels at the edge
-  that samples `rst_n` high. A pulse of two edges does not. At the ports no MRW
-  follows the reset, and a later `MRW_CMD` issues exactly its MRWs, so either
-  the checker misreads a one-edge reset or an internal MRW request is raised
-  for one cycle inside reset and dropped. The coverage run on Verilator
-  (`make cov-top-test_top_spec_rules`) does not fire the checker. It is neither
-  a data corruption nor a hang. Because the failure is a checker error, the
-  module's make target fails although the case is listed in
-  `dv/known_failures.txt`.
