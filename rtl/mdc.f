@@ -47,6 +47,8 @@ rtl/subch/mdc_sched_oldest.sv
 rtl/subch/mdc_sched_col.sv
 rtl/subch/mdc_sched_row.sv
 rtl/subch/mdc_sched_head.sv
+rtl/subch/mdc_sched_maint.sv
+rtl/subch/mdc_sched_batch.sv
 rtl/subch/mdc_sched.sv
 rtl/subch/mdc_power.sv
 rtl/subch/mdc_timing_counter.sv

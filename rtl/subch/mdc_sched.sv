@@ -23,20 +23,17 @@ module mdc_sched
 
   localparam int NUM_GROUPS = NUM_RANKS * NUM_BG;
   localparam int BANK_IN_RANK_W = BG_W + BANK_W;
-  localparam int BATCH_W = 8;
-  localparam int CYCLE_W = $bits(cfg.batch_cycles_max);
-  localparam int REFRESH_HOLD = 4;
-
-  typedef enum logic {
-    MODE_READ,
-    MODE_WRITE
-  } batch_mode_e;
 
   // Decoded entry locations
   logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot;
   logic [QDEPTH-1:0][NUM_GROUPS-1:0] group_hot;
   logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_hot;
   logic [NUM_BANKS_TOTAL-1:0] new_bank_hot;
+  // The admitted line needs only its bank.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_GROUPS-1:0] new_group_hot;
+  logic [NUM_RANKS-1:0] new_rank_hot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Command register
   logic thaw_q;
@@ -65,15 +62,6 @@ module mdc_sched
   logic [NUM_BANKS_TOTAL-1:0] row_pre_banks_q;
   logic [NUM_RANKS-1:0] row_sb_ranks_q;
   logic [NUM_GROUPS-1:0] row_act_groups;
-
-  // Batching
-  batch_mode_e mode_q;
-  logic [BATCH_W-1:0] batch_cmds_q;
-  logic [CYCLE_W-1:0] batch_cycles_q;
-  logic switch_mode;
-  logic [QDEPTH-1:0] ready_hits;
-  logic [QDEPTH-1:0] merge_hits;
-  logic hit_ready;
   logic [NUM_GROUPS-1:0] last_group_q;
 
   // Per-bank stage one eligibility
@@ -98,7 +86,6 @@ module mdc_sched
   logic [NUM_BANKS_TOTAL-1:0] bank_starved_miss;
   logic [NUM_BANKS_TOTAL-1:0] head_keeps;
   logic [NUM_BANKS_TOTAL-1:0] head_wants;
-  logic head_own;
 
   // Banks given back when the head yields late
   logic [NUM_BANKS_TOTAL-1:0] bank_col_free;
@@ -112,31 +99,13 @@ module mdc_sched
   logic [QDEPTH-1:0] row_released;
   logic [QDEPTH-1:0] row_released_starved;
 
-  // Refresh
+  // Refresh drains
   logic same_bank;
-  logic [NUM_RANKS-1:0][REFRESH_HOLD-1:0] refreshed_q;
   logic [NUM_RANKS-1:0] drain;
-  logic drain_any;
-  logic [NUM_RANKS-1:0] refresh_wanted;
-  logic [NUM_RANKS-1:0] refresh_owed;
-  logic [NUM_RANKS-1:0] manage_wanted;
-  logic [NUM_RANKS-1:0] manage_blocked;
-  logic [NUM_RANKS-1:0] blocked_hits_q;
-  logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_blocked_hits_q;
-
-  // Same-bank refresh per rank and bank index
-  logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_idle_q;
   logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_drain;
-  logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_blocked;
-  logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_owed;
-  logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_manage;
-  logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_wanted;
+  logic drain_any;
 
-  // Maintenance command for the row slot, chosen a cycle ahead
-  logic maint_valid_d;
-  logic maint_urgent_d;
-  dfi_cmd_t maint_cmd_d;
-  logic [NUM_BANKS_TOTAL-1:0] maint_banks_d;
+  // Maintenance command for the row slot
   logic maint_valid_q;
   logic maint_urgent_q;
   dfi_cmd_t maint_cmd_q;
@@ -179,7 +148,6 @@ module mdc_sched
   logic [NUM_RANKS-1:0] row_rank_hot_d;
 
   assign run = cfg.enable;
-  assign write_mode = mode_q == MODE_WRITE;
   assign same_bank = cfg.refresh_same_bank;
 
   // Decode the location of every entry and of the admitted line
@@ -194,7 +162,14 @@ module mdc_sched
     );
   end
 
-  assign new_bank_hot = NUM_BANKS_TOTAL'(1) << {queue.new_rank, queue.new_bg, queue.new_bank};
+  mdc_sched_decode u_new_decode (
+      .rank(queue.new_rank),
+      .bg(queue.new_bg),
+      .bank(queue.new_bank),
+      .bank_hot(new_bank_hot),
+      .group_hot(new_group_hot),
+      .rank_hot(new_rank_hot)
+  );
 
   // Find the oldest starved entry and the banks that starved entries hold or want
   mdc_sched_head u_head (
@@ -221,7 +196,6 @@ module mdc_sched
   // that check gives its bank back to the pickers below.
   assign head_keeps = head_ready_early && head_hit ? head_bank : '0;
   assign head_wants = head_ready_early && !head_hit ? head_bank : '0;
-  assign head_own = head_ready && head_write == write_mode;
 
   // Combine the decoded command register
   always_comb begin
@@ -311,232 +285,29 @@ module mdc_sched
     end
   end
 
-  // Stage one: all-bank refresh and refresh-management candidates per rank
-  // Requests are ignored for a few cycles after a refresh, because the refresh manager
-  // lowers them only after it has seen the command. Refresh management of a rank is
-  // issued as RFMAB when the rank is idle, or forced once a bank of it is blocked.
-  always_comb begin
-    for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      refresh_owed[rank] = refresh.ref_force[rank]
-          || ((refresh.ref_due[rank] || refresh.ref_pullin[rank]) && queue.rank_idle[rank]);
-      manage_blocked[rank] = !same_bank && refresh.rank_act_block[rank]
-          && !(run && blocked_hits_q[rank]);
-      manage_wanted[rank] = manage_blocked[rank]
-          || (!same_bank && refresh.rfm_req[rank] != '0 && queue.rank_idle[rank]);
-      refresh_wanted[rank] = refreshed_q[rank] == '0
-          && (refresh_owed[rank] || manage_wanted[rank]) && !power.rank_hold[rank];
-    end
-  end
-
-  // Stage one: same-bank candidates per rank and bank index
-  always_comb begin
-    for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      for (int index = 0; index < NUM_BANK; index++) begin
-        logic request_any;
-        request_any = 1'b0;
-        for (int group = 0; group < NUM_BG; group++) begin
-          request_any = request_any || refresh.rfm_req[rank][group*NUM_BANK+index];
-        end
-        index_blocked[rank][index] = same_bank && refresh.index_act_block[rank][index]
-            && !(run && index_blocked_hits_q[rank][index]);
-        index_owed[rank][index] = refresh.sb_force[rank][index]
-            || (refresh.sb_pullin[rank][index] && index_idle_q[rank][index]);
-        index_manage[rank][index] = index_blocked[rank][index]
-            || (same_bank && request_any && index_idle_q[rank][index]);
-        index_wanted[rank][index] = refreshed_q[rank] == '0
-            && (index_owed[rank][index] || index_manage[rank][index]) && !power.rank_hold[rank];
-      end
-    end
-  end
-
-  // Find blocked banks whose open row still has queued hits
-  // The rank or bank index is closed for refresh management only after those hits, because
-  // the activate that reached the block threshold would otherwise lose its row every time.
-  // A stopping block serves no hits, so it closes the rank at once.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      blocked_hits_q <= '0;
-      index_blocked_hits_q <= '0;
-    end else begin
-      for (int rank = 0; rank < NUM_RANKS; rank++) begin
-        logic [BANKS_PER_RANK-1:0] hits;
-        hits = refresh.bank_act_block[rank]
-            & (queue.bank_read_hits[rank*BANKS_PER_RANK+:BANKS_PER_RANK]
-            | queue.bank_write_hits[rank*BANKS_PER_RANK+:BANKS_PER_RANK]);
-        blocked_hits_q[rank] <= hits != '0;
-        for (int index = 0; index < NUM_BANK; index++) begin
-          logic index_hits;
-          index_hits = 1'b0;
-          for (int group = 0; group < NUM_BG; group++) begin
-            index_hits = index_hits || hits[group*NUM_BANK+index];
-          end
-          index_blocked_hits_q[rank][index] <= index_hits;
-        end
-      end
-    end
-  end
-
-  // Find bank indexes without queued requests
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      index_idle_q <= '1;
-    end else begin
-      logic [NUM_RANKS-1:0][NUM_BANK-1:0] busy;
-      busy = '0;
-      for (int entry = 0; entry < QDEPTH; entry++) begin
-        for (int rank = 0; rank < NUM_RANKS; rank++) begin
-          for (int index = 0; index < NUM_BANK; index++) begin
-            if ((queue.col_read[entry] || queue.col_write[entry])
-                && queue.rank[entry] == RANK_W'(rank) && queue.bank[entry] == BANK_W'(index)) begin
-              busy[rank][index] = 1'b1;
-            end
-          end
-        end
-      end
-      for (int rank = 0; rank < NUM_RANKS; rank++) begin
-        for (int index = 0; index < NUM_BANK; index++) begin
-          if (queue.new_valid && queue.new_rank == RANK_W'(rank)
-              && queue.new_bank == BANK_W'(index)) begin
-            busy[rank][index] = 1'b1;
-          end
-        end
-      end
-      index_idle_q <= ~busy;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      refreshed_q <= '0;
-    end else begin
-      for (int rank = 0; rank < NUM_RANKS; rank++) begin
-        refreshed_q[rank] <= {
-          refreshed_q[rank][REFRESH_HOLD-2:0],
-          row_valid_q && (row_cmd_q.kind == CMD_REFAB || row_cmd_q.kind == CMD_RFMAB
-              || row_cmd_q.kind == CMD_REFSB || row_cmd_q.kind == CMD_RFMSB)
-              && int'(row_cmd_q.rank) == rank
-        };
-      end
-    end
-  end
-
-  // Stop column commands and activates to the banks that a forced refresh or a blocked
-  // refresh-management request must close. The requests are flops of the refresh manager,
-  // so they are used without a further stage.
-  always_comb begin
-    for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      drain[rank] = refresh.ref_force[rank] || manage_blocked[rank];
-      for (int index = 0; index < NUM_BANK; index++) begin
-        index_drain[rank][index] = refresh.sb_force[rank][index] || index_blocked[rank][index];
-      end
-    end
-    drain_any = drain != '0 || index_drain != '0;
-  end
-
-  // Stage one: choose one maintenance command, forced refresh first, then blocked
-  // refresh management, then the rest. The issue stage only checks its rank.
-  always_comb begin
-    logic found_forced;
-    logic found_blocked;
-    logic found_any;
-    dfi_cmd_t forced_cmd;
-    dfi_cmd_t blocked_cmd;
-    dfi_cmd_t any_cmd;
-    logic [NUM_BANKS_TOTAL-1:0] forced_banks;
-    logic [NUM_BANKS_TOTAL-1:0] blocked_banks;
-    logic [NUM_BANKS_TOTAL-1:0] any_banks;
-    found_forced = 1'b0;
-    found_blocked = 1'b0;
-    found_any = 1'b0;
-    forced_cmd = '0;
-    blocked_cmd = '0;
-    any_cmd = '0;
-    forced_banks = '0;
-    blocked_banks = '0;
-    any_banks = '0;
-    for (int rank = NUM_RANKS - 1; rank >= 0; rank--) begin
-      for (int slot = NUM_BANK; slot >= 0; slot--) begin
-        logic ready;
-        logic forced;
-        logic blocked;
-        logic [BANKS_PER_RANK-1:0] members;
-        dfi_cmd_t cmd;
-        cmd = '0;
-        cmd.rank = RANK_W'(rank);
-        members = '0;
-        if (slot == NUM_BANK) begin
-          // All-bank candidate of the rank
-          logic any_open;
-          logic all_pre_ok;
-          // Wait for every bank, because a bank closed by auto-precharge may still be recovering
-          any_open = queue.bank_is_open[rank*BANKS_PER_RANK+:BANKS_PER_RANK] != '0;
-          all_pre_ok = timing.bank_pre_ok[rank] == '1;
-          ready = refresh_wanted[rank] && (any_open ? all_pre_ok : timing.rank_ref_ok[rank]);
-          cmd.kind = any_open ? CMD_PREAB : refresh_owed[rank] ? CMD_REFAB : CMD_RFMAB;
-          forced = refresh.ref_force[rank];
-          blocked = manage_blocked[rank];
-          members = '1;
-        end else begin
-          // Same-bank candidate of one bank index
-          logic any_open;
-          logic all_pre_ok;
-          logic all_act_ok;
-          any_open = 1'b0;
-          all_pre_ok = 1'b1;
-          all_act_ok = 1'b1;
-          for (int group = 0; group < NUM_BG; group++) begin
-            members[group*NUM_BANK+slot] = 1'b1;
-            any_open = any_open || queue.bank_is_open[rank*BANKS_PER_RANK+group*NUM_BANK+slot];
-            all_pre_ok = all_pre_ok && timing.bank_pre_ok[rank][group*NUM_BANK+slot];
-            all_act_ok = all_act_ok && timing.bank_act_ok[rank][group*NUM_BANK+slot];
-          end
-          ready = index_wanted[rank][slot]
-              && (any_open ? all_pre_ok : all_act_ok && timing.rank_refsb_ok[rank]);
-          cmd.kind = any_open ? CMD_PRESB : index_owed[rank][slot] ? CMD_REFSB : CMD_RFMSB;
-          cmd.bank = BANK_W'(slot);
-          forced = refresh.sb_force[rank][slot];
-          blocked = index_blocked[rank][slot];
-        end
-        // A stopping block still serves forced refreshes and blocked refresh management
-        ready = ready && !issued_ranks[rank] && (run || (power.parking && (forced || blocked)));
-        if (ready && forced) begin
-          found_forced = 1'b1;
-          forced_cmd = cmd;
-          forced_banks = NUM_BANKS_TOTAL'(members) << (rank * BANKS_PER_RANK);
-        end
-        if (ready && blocked) begin
-          found_blocked = 1'b1;
-          blocked_cmd = cmd;
-          blocked_banks = NUM_BANKS_TOTAL'(members) << (rank * BANKS_PER_RANK);
-        end
-        if (ready) begin
-          found_any = 1'b1;
-          any_cmd = cmd;
-          any_banks = NUM_BANKS_TOTAL'(members) << (rank * BANKS_PER_RANK);
-        end
-      end
-    end
-    maint_valid_d = found_any;
-    maint_urgent_d = found_forced || found_blocked;
-    maint_cmd_d = found_forced ? forced_cmd : found_blocked ? blocked_cmd : any_cmd;
-    maint_banks_d = found_forced ? forced_banks : found_blocked ? blocked_banks : any_banks;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      maint_valid_q <= 1'b0;
-      maint_urgent_q <= 1'b0;
-      maint_cmd_q <= '0;
-      maint_banks_q <= '0;
-      maint_rank_hot_q <= '0;
-    end else begin
-      maint_valid_q <= maint_valid_d;
-      maint_urgent_q <= maint_urgent_d;
-      maint_cmd_q <= maint_cmd_d;
-      maint_banks_q <= maint_banks_d;
-      maint_rank_hot_q <= maint_valid_d ? NUM_RANKS'(1) << maint_cmd_d.rank : '0;
-    end
-  end
+  // Choose refresh and refresh-management commands a cycle ahead
+  mdc_sched_maint u_maint (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run(run),
+      .same_bank(same_bank),
+      .timing(timing),
+      .refresh(refresh),
+      .queue(queue),
+      .rank_hold(power.rank_hold),
+      .parking(power.parking),
+      .row_valid(row_valid_q),
+      .row_cmd(row_cmd_q),
+      .issued_ranks(issued_ranks),
+      .drain(drain),
+      .index_drain(index_drain),
+      .drain_any(drain_any),
+      .maint_valid_q(maint_valid_q),
+      .maint_urgent_q(maint_urgent_q),
+      .maint_cmd_q(maint_cmd_q),
+      .maint_banks_q(maint_banks_q),
+      .maint_rank_hot_q(maint_rank_hot_q)
+  );
 
   // Give the head's bank back to the entries in it when the head yields
   // The head yields when it is a read-modify-write read and no merge line is free next cycle,
@@ -829,72 +600,17 @@ module mdc_sched
   assign issue.row_valid = row_valid_q && !freeze && !withdraw;
   assign issue.row_cmd   = row_cmd_q;
 
-  // Find row hits of the batch direction that can issue
-  // Read-modify-write reads are gathered apart, so that the late merge state joins after the
-  // reduction and not ahead of it.
-  always_comb begin
-    for (int entry = 0; entry < QDEPTH; entry++) begin
-      logic hit;
-      hit = (write_mode ? queue.col_write[entry] : queue.col_read[entry])
-          && queue.row_hit[entry] && queue.hazard_clear[entry];
-      ready_hits[entry] = hit && !queue.rmw_read[entry];
-      merge_hits[entry] = hit && queue.rmw_read[entry];
-    end
-  end
-
-  // Cycle-exact merge state, as the registered one moves the turn when a line is taken or freed
-  assign hit_ready = ready_hits != '0 || (merge_hits != '0 && queue.merge_free_next);
-
   // Switch between read and write batches
-  always_comb begin
-    logic write_count_zero;
-    logic batch_min_done;
-    logic cycles_done;
-    logic head_blocks;
-    write_count_zero = queue.write_ready_count == '0;
-    batch_min_done = batch_cmds_q >= cfg.batch_min;
-    cycles_done = batch_cycles_q >= cfg.batch_cycles_max;
-    // A batch of the other direction without a row hit that can issue turns at once. Its
-    // misses may need the bank that the head keeps or wants, and its hits may wait on the
-    // head through a hazard, so it could otherwise sit idle until the cycle limit.
-    head_blocks = head_ready && !head_own && !hit_ready;
-    // A batch of the head's direction runs until the head has issued, unless a refresh
-    // drains, its own requests run out or it reaches the cycle limit. A batch of the other
-    // direction turns after its minimum length, because the head presses.
-    if (mode_q == MODE_READ) begin
-      // A read batch that has reads waiting runs its minimum length before the high
-      // watermark ends it, or a steady write stream would end every read batch at once.
-      // While either rank drains for a refresh, waiting reads keep the bus from writes
-      switch_mode = !write_count_zero && !(drain_any && queue.read_waiting) && (
-          !queue.read_waiting || cycles_done || head_blocks || (!head_own && (
-          (queue.write_ready_count >= cfg.wr_high && batch_min_done) || queue.merge_pressing
-          || (batch_min_done && queue.write_pressing)
-          || batch_cmds_q >= cfg.rd_batch_max)));
-    end else begin
-      switch_mode = write_count_zero || (queue.read_waiting && (drain_any || cycles_done
-          || head_blocks || (!head_own && (queue.write_ready_count <= cfg.wr_low
-          || batch_cmds_q >= cfg.wr_batch_max
-          || (batch_min_done && queue.read_pressing)))));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mode_q <= MODE_READ;
-      batch_cmds_q <= '0;
-      batch_cycles_q <= '0;
-    end else if (switch_mode) begin
-      mode_q <= mode_q == MODE_READ ? MODE_WRITE : MODE_READ;
-      batch_cmds_q <= '0;
-      batch_cycles_q <= '0;
-    end else begin
-      if (issue.col_valid && batch_cmds_q != '1) begin
-        batch_cmds_q <= batch_cmds_q + BATCH_W'(1);
-      end
-      if (batch_cycles_q != '1) begin
-        batch_cycles_q <= batch_cycles_q + CYCLE_W'(1);
-      end
-    end
-  end
+  mdc_sched_batch u_batch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .queue(queue),
+      .head_ready(head_ready),
+      .head_write(head_write),
+      .drain_any(drain_any),
+      .issued_col(issue.col_valid),
+      .write_mode(write_mode)
+  );
 
 endmodule
