@@ -688,7 +688,7 @@ The CI run of the release tree (see CI time) ran every row again and passed.
      - ``test_top_ordering.read_right_after_write_to_other_rank``
      - 61
    * - 33
-     - ``mdc_sched.sv``
+     - ``mdc_sched_batch.sv``
      - ``test_top_policy.reads_progress_beside_write_streams``
      - 83
    * - 34
@@ -836,7 +836,7 @@ The CI run of the release tree (see CI time) ran every row again and passed.
      - ``test_map.full_rate_latency``
      - 5
    * - 79
-     - ``mdc_sched.sv``
+     - ``mdc_sched_batch.sv``
      - ``test_top_policy.reads_progress_beside_write_streams``
      - 152
 
