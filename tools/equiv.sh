@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Equivalence of a unit netlist and its RTL
 # usage: tools/equiv.sh --top T --out DIR [--files LIST] [--netlist FILE] [--param NAME=VALUE].. [--box MODULE]..
+#   [--reset NAME=VALUE]
 # The unit is synthesized here, and a given netlist takes the place of the result. LIST is rtl/mdc.f
 # unless given, with paths from the project root. EQUIV_WALL_S and EQUIV_THREADS set the budget.
 set -euo pipefail
@@ -15,6 +16,7 @@ netlist=
 files=rtl/mdc.f
 params=()
 boxes=()
+reset=
 while [[ $# -gt 0 ]]; do
   case $1 in
     --top) top=$2; shift 2 ;;
@@ -23,6 +25,7 @@ while [[ $# -gt 0 ]]; do
     --files) files=$2; shift 2 ;;
     --param) params+=(-G "$2"); shift 2 ;;
     --box) boxes+=(--blackbox "$2"); shift 2 ;;
+    --reset) reset=$2; shift 2 ;;
     *) echo "equiv: unknown option $1" >&2; exit 5 ;;
   esac
 done
@@ -103,6 +106,10 @@ done
 
 # Write the job
 libs_yaml=$(printf "'%s', " "${cell_libs[@]}")
+reset_yaml=
+if [[ -n $reset ]]; then
+  reset_yaml="reset: {${reset%%=*}: ${reset#*=}}"$'\n'"reset_cycles: 1"
+fi
 cat > "$out/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -115,6 +122,7 @@ golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
+$reset_yaml
 threads: $threads
 budget_wall_s: $wall
 budget_rss_gb: 8
