@@ -230,6 +230,27 @@ mutant-equiv-57:
 	grep -q '^module mdc_wdb_mutant_57$$' $(MUTANT_57_WORK)/src/mdc_wdb_mutant_57.sv
 	sby $(MUTANT_57_WORK)
 
+# Release scheduler and reorder buffer against their RTL before the starvation head and
+# the spare R beat, outside CI, because a shallow clone may lack that commit
+HISTORY_BASE := c6a5a97
+HISTORY_FILES := rtl/if/mdc_qsched_if.sv rtl/subch/mdc_sched.sv rtl/subch/mdc_sched_col.sv \
+	rtl/subch/mdc_sched_row.sv rtl/port/mdc_port_rob.sv
+HISTORY_JOBS := mdc_sched_history mdc_port_rob_history
+
+.PHONY: formal-history
+formal-history:
+	@mkdir -p $(BUILD)/formal/history
+	@echo "formal: earlier RTL from $(HISTORY_BASE)"
+	set -o pipefail; for file in $(HISTORY_FILES); do \
+	  git show $(HISTORY_BASE):$$file \
+	    | sed 's/\<mdc_\(sched\|sched_col\|sched_row\|qsched_if\|port_rob\)\>/&_old/g' \
+	    > $(BUILD)/formal/history/$$(basename $$file .sv)_old.sv || exit 1; \
+	done
+	for job in $(HISTORY_JOBS); do \
+	  echo "formal: $$job"; \
+	  sby -f --prefix $(BUILD)/formal/$$job dv/formal/$$job.sby || exit 1; \
+	done
+
 # Protocol models, outside CI
 model:
 	bash dv/model/run.sh
