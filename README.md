@@ -106,7 +106,9 @@ synthesized and routed netlists equal to the RTL, `make gates` replays the
 port trace of the basic test on the full synthesized netlist, and
 `make gates-xreset` starts that netlist from unknown values (see the
 gate-level section). `make mutant-equiv-57` proves the one planted fault that
-no test can see equivalent under the write data buffer's usage rule. The
+no test can see equivalent under the write data buffer's usage rule, and
+`make formal-history` compares the scheduler and the port's reorder buffer
+with their RTL before the starvation head and the spare R beat. The
 tools behind these targets, and their versions, are listed in
 `tools/README.rst`. Verification is described in `doc/verification.rst`.
 
@@ -228,15 +230,21 @@ run, with its reason.
 - Read bursts of different IDs on one port return in AR order; the
   specification allows them to pass each other, so this costs only latency.
 - The scheduler's change to take the head's bank masks before its late merge
-  check was compared with the RTL before it by the command logs of four tests
-  (about 41,600 commands, identical), not by a proof. An equivalence check of
-  the scheduler alone against that RTL ended not equivalent at `issue.col_valid`,
-  most likely from states in which the head's bank mask has several bits set,
-  which the queue's age matrix rules out in the block and which
-  `a_head_bank_onehot` asserts. No counterexample was read to confirm this.
-- The spare R beat of the AXI port is believed to give the same beats in the
-  same cycles as before at the port, from reasoning and the tests, with no
-  proof of equality.
+  check has no proof of its own, because the head came in the same change and
+  the history holds no version with the masks taken after that check. Against
+  the scheduler before the head (commit c6a5a97), the release is proved equal,
+  unbounded, only while no entry is starved, at 4 entries and 8 banks
+  (`make formal-history`). With a starved entry the two differ by design,
+  because a starved write may open its closed bank during a read batch, where
+  the earlier scheduler served a younger read. The change was also compared by the command
+  logs of four tests (about 41,600 commands, identical).
+- The spare R beat of the AXI port does not give the same R cycles as before.
+  Compared with the reorder buffer of commit c6a5a97 (`make formal-history`),
+  the release sends the same beats in the same order, bounded at 11 cycles
+  from reset, but a beat can leave one cycle earlier after `RREADY` was low,
+  and bursts and slots are given up while R is held.
+  The whole port was not compared, so a burst or line taken earlier, and the
+  beats after it, are not covered.
 - Planted-fault row 70 repeats row 54 (the same line and fault), because the
   draw compared stale line numbers. No row sits on the scheduler's location
   decode or on the port's offers, which reset no longer masks.
