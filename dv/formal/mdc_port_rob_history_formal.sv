@@ -49,8 +49,13 @@ module mdc_port_rob_history_formal
   rob_out_t earlier_out;
 
   if (ROB_DEPTH != EXPECT_ROB_DEPTH || LINE_W != EXPECT_LINE_W) begin : g_size
-    $error("reorder buffer of %0d lines of %0d bits, expected %0d of %0d", ROB_DEPTH, LINE_W,
-           EXPECT_ROB_DEPTH, EXPECT_LINE_W);
+    $error(
+        "reorder buffer of %0d lines of %0d bits, expected %0d of %0d",
+        ROB_DEPTH,
+        LINE_W,
+        EXPECT_ROB_DEPTH,
+        EXPECT_LINE_W
+    );
   end
 
   mdc_port_rob #(
@@ -140,7 +145,7 @@ module mdc_port_rob_history_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding_q <= '0;
-      burst_room_q  <= 1'b0;
+      burst_room_q <= 1'b0;
       mine_q <= '0;
     end else begin
       burst_room_q <= release_out.burst_room && earlier_out.burst_room;
@@ -258,8 +263,7 @@ module mdc_port_rob_history_formal
       if (earlier_fire) begin
         assert (earlier_beat == expected);
       end
-      assert (lead_count_q < LEAD_W'(LEAD_DEPTH)
-          || !(release_fire && !earlier_fire));
+      assert (lead_count_q < LEAD_W'(LEAD_DEPTH) || !(release_fire && !earlier_fire));
       assert (lead_count_q <= LEAD_W'(LEAD_DEPTH));
     end
   end
