@@ -192,7 +192,8 @@ module mdc_trigger_sva
   /* verilator lint_on UNUSEDSIGNAL */
   logic retire_act;
   logic auto_retire_seen_q;
-  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] retire_owed_q;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] retire_acted_q;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] erase_valid_q;
 
   assign retire_merged = (retire_held_q & ~lane_mask) | ones;
   assign retire_act = accepted && paddr == ADDR_RETIRE && (pstrb & LANES_RETIRE) != '0;
@@ -218,40 +219,46 @@ module mdc_trigger_sva
   for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_retire_subch
     for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
       logic retire_here;
+      logic retire_rose;
 
       assign retire_here = retire_act && retire_merged.subch == 1'(s) && retire_merged.rank == 1'(r);
 
-      // Record an acting write in a register, not by $past of the APB inputs
-      // The coverage simulator samples the retirement flag after the edge that sets it, so a
-      // check one cycle after the access phase fired there although the write had acted.
+      // Register the acting write and the retirement flag in the checker
+      // Every term of the checks below is then a flop of the same edge. The coverage simulator
+      // gave $past of the APB inputs and $rose of the flag from different cycles, so the exact
+      // check fired there although the write had acted.
       always_ff @(posedge clk) begin
         if (in_reset) begin
-          retire_owed_q[s][r] <= 1'b0;
-        end else if (retire_here) begin
-          retire_owed_q[s][r] <= 1'b1;
+          retire_acted_q[s][r] <= 1'b0;
+          erase_valid_q[s][r]  <= 1'b0;
+        end else begin
+          retire_acted_q[s][r] <= retire_here;
+          erase_valid_q[s][r]  <= erase_valid[s][r];
         end
       end
 
-      a_retire_from_trigger :
-      assert property (@(posedge clk) disable iff (in_reset) $rose(
-          erase_valid[s][r]
-      ) |-> auto_retire_seen_q || retire_owed_q[s][r])
-      else $error("sub-channel %0d rank %0d retired without an acting RETIRE write", s, r);
+      assign retire_rose = erase_valid[s][r] && !erase_valid_q[s][r];
 
-      a_retire_device :
-      assert property (@(posedge clk) disable iff (in_reset) $rose(
-          erase_valid[s][r]
-      ) && !auto_retire_seen_q |-> erase_device[s][r] == retire_held_q.device)
+      a_retire_from_trigger :
+      assert property (@(posedge clk) disable iff (in_reset)
+          retire_rose |-> auto_retire_seen_q || retire_acted_q[s][r])
       else
         $error(
-            "sub-channel %0d rank %0d retired device %0d, not the held RETIRE.DEVICE",
+            "sub-channel %0d rank %0d retired outside the cycle after an acting RETIRE write", s, r
+        );
+
+      a_retire_follows_write :
+      assert property (@(posedge clk) disable iff (in_reset)
+          retire_acted_q[s][r] |-> erase_valid[s][r] && erase_device[s][r] == retire_held_q.device)
+      else
+        $error(
+            "sub-channel %0d rank %0d did not retire the held RETIRE.DEVICE in the cycle after the write",
             s,
-            r,
-            erase_device[s][r]
+            r
         );
 
       a_retire_holds :
-      assert property (@(posedge clk) disable iff (in_reset) !$fell(erase_valid[s][r]))
+      assert property (@(posedge clk) disable iff (in_reset) erase_valid_q[s][r] |-> erase_valid[s][r])
       else $error("sub-channel %0d rank %0d retirement dropped outside reset", s, r);
     end
   end
