@@ -44,9 +44,9 @@ class Entry:
 class StarvationCheck:
     """Tracks every single-line request from its AR or AW handshake to its column command.
 
-    A precharge of a row that holds a hit of a surely starved entry, or an activate of another
-    row while a surely starved miss waits for the bank, is a violation unless an entry of the
-    bank on the row that gains possibly is starved as well.
+    A precharge or auto-precharge of a row that holds a hit of a surely starved entry, or an
+    activate of another row while a surely starved miss waits for the bank, is a violation unless
+    an entry of the bank on the row that gains possibly is starved as well.
     """
 
     def __init__(self, env, age_cap, slack=ADMIT_SLACK):
@@ -116,8 +116,10 @@ class StarvationCheck:
                 entry.served = t
                 self.pending.remove(entry)
                 break
+
+        # Judge the auto-precharge once the command has served its own entry
         if command.ap:
-            self.open_rows.pop(key, None)
+            self.close(t // PHASES, command, [key])
 
     def activate(self, subch, t, command):
         cycle = t // PHASES
@@ -143,7 +145,8 @@ class StarvationCheck:
             starved = [e for e in waiting if e.row == row and self.surely_starved(e, cycle)]
             wanted = [e for e in waiting if e.row != row and self.possibly_starved(e, cycle)]
             if starved and not wanted:
-                self.violation(cycle, f"{command.kind.name} closed row {row} of bank {key}, which holds a hit of a "
+                closer = f"{command.kind.name} with auto-precharge" if command.ap else command.kind.name
+                self.violation(cycle, f"{closer} closed row {row} of bank {key}, which holds a hit of a "
                                       "starved entry, while no entry of another row of the bank is past the age cap",
                                starved)
 
