@@ -99,10 +99,12 @@ strobes a lane of its field:
 * A request on a sequencer's MRW interface starts only while a started list
   runs or while an acting ``MRW_CMD`` write still owes it, and then carries the
   held address, data, RCD flag and rank, rank 0 first.
-* A device is retired on the retirement interface only after an acting
-  ``RETIRE`` write naming its sub-channel and rank, with the held ``DEVICE``,
-  unless ``ERR_CTRL.AUTO_RETIRE`` was set since reset, and stays retired until
-  reset.
+* A device is retired on the retirement interface only in the cycle after an
+  acting ``RETIRE`` write naming its sub-channel and rank, unless
+  ``ERR_CTRL.AUTO_RETIRE`` was set since reset. Every acting write retires the
+  held ``DEVICE`` in that cycle, and a retirement stays until reset. The checker
+  registers the acting write and the retirement flag itself rather than taking
+  ``$past`` of the APB inputs, so both simulators judge the same cycle.
 * A region's enable, mode or pitch changes, and a region setting is refused,
   only within 384 cycles after a strobed ``REGIONn_CFG`` write. That covers
   eight queued checks of 41 cycles.
@@ -112,6 +114,32 @@ strobes a lane of its field:
 
 ``PERF_CTRL`` and ``LOG_STATUS`` have no effect at a port, so the last rule is
 their check.
+
+``mdc_sched_starved_sva`` is bound into each sub-channel and checks the row and
+bank rules of Starved requests at the scheduler's issue. It follows every queue
+entry from its queue write (``qadmit`` valid) with an age of its own, and the
+open row of every bank from the issued commands. It asserts that no PRE and no
+auto-precharge closes a row holding a hit of a starved entry, and that no ACT
+opens another row while a starved entry waits for its bank, unless an entry of
+the row that gains may itself be starved. PRESB and PREAB are not judged,
+because refresh and refresh management keep their precedence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - A waiting entry is
+     - When
+   * - Surely starved
+     - From 4 cycles after its age passes ``AGE_CAP``, after a re-read verdict
+       or after a younger line to its address is admitted, and after 4 cycles
+       of waiting
+   * - Possibly starved
+     - From 2 cycles before its age reaches ``AGE_CAP``, as a re-read, or once
+       a younger line to its address is admitted
+
+The two ages differ because the specification leaves open whether the grant or
+the queue write is the admission and whether that cycle counts. A merged
+read-modify-write and a write-back wait again from their verdict.
 
 Device model rules
 ------------------
@@ -308,10 +336,11 @@ Tests
      - A write miss past the age cap beside a read stream to another row of
        its bank, and a read miss past the age cap while read and write hits
        keep its bank's row open, with a younger miss to a third row. Every
-       precharge and activate of the bank is judged against the entries past
-       the age cap, and every request must reach its column command. Two
-       more cases starve a miss in each of two open banks, the second one
-       younger than the first, once for writes and once for reads. Neither
+       precharge, auto-precharge and activate of the bank is judged against
+       the entries past the age cap, and every request must reach its column
+       command. Two more cases starve a miss in each of two open banks, the
+       second one younger than the first, once for writes and once for reads.
+       Neither
        bank may take a column command of that direction to its open row from
        the fourth cycle after its miss passed the age cap until the miss
        issues

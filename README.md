@@ -188,9 +188,13 @@ run, with its reason.
   of same-line writes can take over the head and stretch write batches up to
   `CYCLES_MAX`. The command-gap check pauses while a forced refresh, an
   activate block or a power hold is active, so it cannot see a stall inside
-  those periods. The top-level starvation checker treats an entry as starved
-  only 16 cycles after the age cap from its AXI handshake, and it does not
-  judge rows closed by auto-precharge.
+  those periods. The starvation check of the top-level tests treats an entry
+  as starved only 16 cycles after the age cap from its AXI handshake, because
+  a read's admission is not seen at the ports. The row and bank rules are
+  asserted from each entry's admission by `rtl/sva/mdc_sched_starved_sva.sv`,
+  which does not judge PRESB or PREAB. The rule that stops column commands to
+  another row is checked only in the two directed cases of `test_top_starved`
+  that starve a miss in each of two banks.
 - The proofs of the reorder buffer (16 cycles), the port write path
   (12 cycles), the four-entry queue (15 cycles), the limiter rate (19 cycles)
   and starvation progress (28 cycles, and 34 cycles for the command gap with a
@@ -212,12 +216,9 @@ run, with its reason.
 - The strobe checker (`rtl/sva/mdc_trigger_sva.sv`) sees `PERF_CTRL` and
   `LOG_STATUS` only at the unit window, because neither shows its effect at a
   port. It stops checking run-time mode-register writes once a command list
-  runs until the next write that starts one, stops checking device retirement
-  once `ERR_CTRL.AUTO_RETIRE` has been set, and allows 384 cycles for a region
-  setting to take effect. It accepts a retirement at any time after an acting
-  `RETIRE` write that names the rank, not only in the next cycle, because the
-  coverage simulator sampled the retirement flag with the access phase already
-  gone from the past values and the exact check fired there.
+  runs until the next write that starts one, no longer requires a retirement
+  to follow a write once `ERR_CTRL.AUTO_RETIRE` has been set, and allows
+  384 cycles for a region setting to take effect.
 - Untested: error counters wrapping at 2^32. The log-pop test cannot tell the
   order within one cycle of a pop and a new entry, because the specification
   gives no latency from a line's data to its log entry.
