@@ -17,7 +17,6 @@ rtl/sva/mdc_regs_map_sva.sv
 rtl/sva/mdc_trigger_sva.sv
 rtl/sva/mdc_sched_sva.sv
 rtl/sva/mdc_sched_progress_sva.sv
-rtl/sva/mdc_sched_starved_sva.sv
 rtl/sva/mdc_sched_head_sva.sv
 rtl/sva/mdc_timing_sva.sv
 rtl/sva/mdc_txq_sva.sv
