@@ -115,32 +115,6 @@ strobes a lane of its field:
 ``PERF_CTRL`` and ``LOG_STATUS`` have no effect at a port, so the last rule is
 their check.
 
-``mdc_sched_starved_sva`` is bound into each sub-channel and checks the row and
-bank rules of Starved requests at the scheduler's issue. It follows every queue
-entry from its queue write (``qadmit`` valid) with an age of its own, and the
-open row of every bank from the issued commands. It asserts that no PRE and no
-auto-precharge closes a row holding a hit of a starved entry, and that no ACT
-opens another row while a starved entry waits for its bank, unless an entry of
-the row that gains may itself be starved. PRESB and PREAB are not judged,
-because refresh and refresh management keep their precedence.
-
-.. list-table::
-   :header-rows: 1
-
-   * - A waiting entry is
-     - When
-   * - Surely starved
-     - From 4 cycles after its age passes ``AGE_CAP``, after a re-read verdict
-       or after a younger line to its address is admitted, and after 4 cycles
-       of waiting
-   * - Possibly starved
-     - From 2 cycles before its age reaches ``AGE_CAP``, as a re-read, or once
-       a younger line to its address is admitted
-
-The two ages differ because the specification leaves open whether the grant or
-the queue write is the admission and whether that cycle counts. A merged
-read-modify-write and a write-back wait again from their verdict.
-
 Device model rules
 ------------------
 

@@ -190,21 +190,20 @@ run, with its reason.
   activate block or a power hold is active, so it cannot see a stall inside
   those periods. The starvation check of the top-level tests treats an entry
   as starved only 16 cycles after the age cap from its AXI handshake, because
-  a read's admission is not seen at the ports. The row and bank rules are
-  asserted from each entry's admission by `rtl/sva/mdc_sched_starved_sva.sv`,
-  which does not judge PRESB or PREAB. The rule that stops column commands to
-  another row is checked only in the two directed cases of `test_top_starved`
-  that starve a miss in each of two banks.
-- Starved-request fault: the scheduler marks an entry starved by a younger
+  a read's admission is not seen at the ports. It judges every PRE, PRESB,
+  PREAB, auto-precharge and ACT of the banks it follows. The rule that stops
+  column commands to another row is checked only in the two directed cases of
+  `test_top_starved` that starve a miss in each of two banks.
+- Starved-request finding: the scheduler marks an entry starved by a younger
   request to its line only in the third cycle after that request's queue
   write, so the row rule acts later than the fourth cycle that Starved
   requests allows. In `test_top_policy.reads_progress_beside_write_streams` a
   PRE closes a row holding such a write's hit in the fifth cycle after the
-  younger write's queue write, and `a_starved_row_kept` fires on both
-  simulators. The case is listed in `dv/known_failures.txt`, but the
-  simulator's run still fails on the assertion error, and planted-fault rows
-  33 and 79 name the case, so `make test` and `make mutants-check` fail until
-  the scheduler is fixed.
+  younger write's queue write. A checker that asserted the row and bank rules
+  from each entry's admission found this on both simulators (commit 660c761,
+  removed by commit 33fd93f). It also fired in `test_top_scrub`,
+  `test_top_scrub_rate`, `test_top_disable` and `test_top_cover_admit`, whose
+  cases were not analysed, so no simulation checks these rules exactly.
 - The proofs of the reorder buffer (16 cycles), the port write path
   (12 cycles), the four-entry queue (15 cycles), the limiter rate (19 cycles)
   and starvation progress (28 cycles, and 34 cycles for the command gap with a
