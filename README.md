@@ -202,8 +202,14 @@ run, with its reason.
   younger write's queue write. A checker that asserted the row and bank rules
   from each entry's admission found this on both simulators (commit 660c761,
   removed by commit 33fd93f). It also fired in `test_top_scrub`,
-  `test_top_scrub_rate`, `test_top_disable` and `test_top_cover_admit`, whose
-  cases were not analysed, so no simulation checks these rules exactly.
+  `test_top_scrub_rate`, `test_top_cover_admit` and `test_top_disable`. In the
+  scrub cases read, the checker took scrub lines, which all carry line
+  address 0, for requests to one line, a fault of the checker that comparing
+  the DRAM location would fix. In `test_top_disable.disable_under_load` a PRE
+  closes the row of a write that had waited about 6,900 cycles, for a read
+  that the scheduler flags as starved at an age of 214 cycles, below the
+  checker's count. That case was not analysed further, so no simulation
+  checks these rules exactly.
 - The proofs of the reorder buffer (16 cycles), the port write path
   (12 cycles), the four-entry queue (15 cycles), the limiter rate (19 cycles)
   and starvation progress (28 cycles, and 34 cycles for the command gap with a
