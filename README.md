@@ -207,9 +207,9 @@ run, with its reason.
   address 0, for requests to one line, a fault of the checker that comparing
   the DRAM location would fix. In `test_top_disable.disable_under_load` a PRE
   closes the row of a write that had waited about 6,900 cycles, for a read
-  that the scheduler flags as starved at an age of 214 cycles, below the
-  checker's count. That case was not analysed further, so no simulation
-  checks these rules exactly.
+  that the scheduler flags as starved although the checker counts only 214
+  cycles since its admission, below the age cap of 512. That case was not
+  analysed further, so no simulation checks these rules exactly.
 - The proofs of the reorder buffer (16 cycles), the port write path
   (12 cycles), the four-entry queue (15 cycles), the limiter rate (19 cycles)
   and starvation progress (28 cycles, and 34 cycles for the command gap with a
