@@ -314,10 +314,9 @@ Tests
        the entries past the age cap, and every request must reach its column
        command. Two more cases starve a miss in each of two open banks, the
        second one younger than the first, once for writes and once for reads.
-       Neither
-       bank may take a column command of that direction to its open row from
-       the fourth cycle after its miss passed the age cap until the miss
-       issues
+       Neither bank may take a column command of that direction to its open
+       row from the fourth cycle after its miss passed the age cap until the
+       miss issues
    * - ``dv/tests/test_top_hammer.py``
      - Refresh management at the programmed thresholds, bank-group limiter
    * - ``dv/tests/test_top_replay.py``
