@@ -99,10 +99,12 @@ strobes a lane of its field:
 * A request on a sequencer's MRW interface starts only while a started list
   runs or while an acting ``MRW_CMD`` write still owes it, and then carries the
   held address, data, RCD flag and rank, rank 0 first.
-* A device is retired on the retirement interface only after an acting
-  ``RETIRE`` write naming its sub-channel and rank, with the held ``DEVICE``,
-  unless ``ERR_CTRL.AUTO_RETIRE`` was set since reset, and stays retired until
-  reset.
+* A device is retired on the retirement interface only in the cycle after an
+  acting ``RETIRE`` write naming its sub-channel and rank, unless
+  ``ERR_CTRL.AUTO_RETIRE`` was set since reset. Every acting write retires the
+  held ``DEVICE`` in that cycle, and a retirement stays until reset. The checker
+  registers the acting write and the retirement flag itself rather than taking
+  ``$past`` of the APB inputs, so both simulators judge the same cycle.
 * A region's enable, mode or pitch changes, and a region setting is refused,
   only within 384 cycles after a strobed ``REGIONn_CFG`` write. That covers
   eight queued checks of 41 cycles.
@@ -322,13 +324,13 @@ Tests
      - A write miss past the age cap beside a read stream to another row of
        its bank, and a read miss past the age cap while read and write hits
        keep its bank's row open, with a younger miss to a third row. Every
-       precharge and activate of the bank is judged against the entries past
-       the age cap, and every request must reach its column command. Two
-       more cases starve a miss in each of two open banks, the second one
-       younger than the first, once for writes and once for reads. Neither
-       bank may take a column command of that direction to its open row from
-       the fourth cycle after its miss passed the age cap until the miss
-       issues
+       precharge, auto-precharge and activate of the bank is judged against
+       the entries past the age cap, and every request must reach its column
+       command. Two more cases starve a miss in each of two open banks, the
+       second one younger than the first, once for writes and once for reads.
+       Neither bank may take a column command of that direction to its open
+       row from the fourth cycle after its miss passed the age cap until the
+       miss issues
    * - ``dv/tests/test_top_hammer.py``
      - Refresh management at the programmed thresholds, bank-group limiter
    * - ``dv/tests/test_top_replay.py``

@@ -192,9 +192,28 @@ run, with its reason.
   of same-line writes can take over the head and stretch write batches up to
   `CYCLES_MAX`. The command-gap check pauses while a forced refresh, an
   activate block or a power hold is active, so it cannot see a stall inside
-  those periods. The top-level starvation checker treats an entry as starved
-  only 16 cycles after the age cap from its AXI handshake, and it does not
-  judge rows closed by auto-precharge.
+  those periods. The starvation check of the top-level tests treats an entry
+  as starved only 16 cycles after the age cap from its AXI handshake, because
+  a read's admission is not seen at the ports. It judges every PRE, PRESB,
+  PREAB, auto-precharge and ACT of the banks it follows. The rule that stops
+  column commands to another row is checked only in the two directed cases of
+  `test_top_starved` that starve a miss in each of two banks.
+- Starved-request finding: the scheduler marks an entry starved by a younger
+  request to its line only in the third cycle after that request's queue
+  write, so the row rule acts later than the fourth cycle that Starved
+  requests allows. In `test_top_policy.reads_progress_beside_write_streams` a
+  PRE closes a row holding such a write's hit in the fifth cycle after the
+  younger write's queue write. A checker that asserted the row and bank rules
+  from each entry's admission found this on both simulators (commit 660c761,
+  removed by commit 33fd93f). It also fired in `test_top_scrub`,
+  `test_top_scrub_rate`, `test_top_cover_admit` and `test_top_disable`. In the
+  scrub cases read, the checker took scrub lines, which all carry line
+  address 0, for requests to one line, a fault of the checker that comparing
+  the DRAM location would fix. In `test_top_disable.disable_under_load` a PRE
+  closes the row of a write that had waited about 6,900 cycles, for a read
+  that the scheduler flags as starved although the checker counts only 214
+  cycles since its admission, below the age cap of 512. That case was not
+  analysed further, so no simulation checks these rules exactly.
 - The proofs of the reorder buffer (16 cycles), the port write path
   (12 cycles), the four-entry queue (15 cycles), the limiter rate (19 cycles)
   and starvation progress (28 cycles, and 34 cycles for the command gap with a
@@ -216,12 +235,9 @@ run, with its reason.
 - The strobe checker (`rtl/sva/mdc_trigger_sva.sv`) sees `PERF_CTRL` and
   `LOG_STATUS` only at the unit window, because neither shows its effect at a
   port. It stops checking run-time mode-register writes once a command list
-  runs until the next write that starts one, stops checking device retirement
-  once `ERR_CTRL.AUTO_RETIRE` has been set, and allows 384 cycles for a region
-  setting to take effect. It accepts a retirement at any time after an acting
-  `RETIRE` write that names the rank, not only in the next cycle, because the
-  coverage simulator sampled the retirement flag with the access phase already
-  gone from the past values and the exact check fired there.
+  runs until the next write that starts one, no longer requires a retirement
+  to follow a write once `ERR_CTRL.AUTO_RETIRE` has been set, and allows
+  384 cycles for a region setting to take effect.
 - Untested: error counters wrapping at 2^32. The log-pop test cannot tell the
   order within one cycle of a pop and a new entry, because the specification
   gives no latency from a line's data to its log entry.
