@@ -12,6 +12,7 @@ from mdc_tb.rcd import at_random, fit
 from mdc_tb.traffic import map_with_frames, motion_fetch, random_lines, tiled_frames
 
 CYCLES = int(os.environ.get("MDC_PERF_CYCLES", "20000"))
+SEED = os.environ.get("MDC_SEED")
 WARMUP = 400
 LINE = 64
 
@@ -21,6 +22,11 @@ def record(env, name, lines):
     path.write_text("\n".join(lines) + "\n", encoding="utf-8")
     for line in lines:
         env.log.info("%s", line)
+
+
+def seed(default):
+    """The fixed seed of a run, or MDC_SEED when it is set."""
+    return default if SEED is None else int(SEED)
 
 
 def verdict(value, target, higher_is_better=True):
@@ -54,7 +60,9 @@ async def measured_window(env, cycles, label):
 
 
 async def tile_run(env, same_bank):
-    rng = random.Random(201)
+    run_seed = seed(201)
+    env.log.info("seed %d", run_seed)
+    rng = random.Random(run_seed)
     frames = tiled_frames(4, first_line=0x100000, pitch_lines=64, rows=256, tile_w_log2=3, tile_h_log2=4)
 
     # Limit each bank group to 64 activates in a window of about one refresh interval
@@ -104,7 +112,9 @@ async def perf_tile_same_bank(dut):
 
 
 async def random_run(env, same_bank):
-    rng = random.Random(202)
+    run_seed = seed(202)
+    env.log.info("seed %d", run_seed)
+    rng = random.Random(run_seed)
     await env.bring_up(registers={"REFRESH": env.regmap.pack("REFRESH", SAME_BANK=int(same_bank))})
     mode = "same-bank" if same_bank else "all-bank"
     until = env.now() + WARMUP + CYCLES
@@ -280,7 +290,7 @@ async def perf_alert(dut):
     """Cycles from each ALERT to the first replayed command under random traffic, at several settings."""
     env = Env(dut, "perf_alert")
     rcd = fit(env, 16, limit=15)
-    rng = random.Random(204)
+    rng = random.Random(seed(204))
     lines = []
     worst = None
     for name, latency, timing in ALERT_SETTINGS:

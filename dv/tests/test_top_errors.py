@@ -1,5 +1,6 @@
 """Error handling at the ports: re-read, write-back, poison, retirement, log, counters and interrupts."""
 
+import os
 import random
 
 import cocotb
@@ -11,6 +12,13 @@ from mdc_tb.faults import LINE, fault_mask, line_at, retire, start
 from mdc_tb.refmodel import SOURCE_READ, SOURCE_RMW
 from mdc_tb.scoreboard import ERROR_INTERRUPTS, poison_free
 from mdc_tb.traffic import RandomMix, random_bytes, random_traffic
+
+SEED = os.environ.get("MDC_SEED")
+
+
+def seed(default):
+    """The fixed seed of a case, or MDC_SEED when it is set."""
+    return default if SEED is None else int(SEED)
 
 
 def check_inside_open_row(env, bench, commands, chain, bad_index):
@@ -43,7 +51,7 @@ async def uncorrectable_line_inside_correctable_chain(dut):
     """One uncorrectable line among corrected ones, in a burst and in a row chain."""
     bench = await start(dut, "err_chain")
     env = bench.env
-    rng = random.Random(1101)
+    rng = random.Random(seed(1101))
 
     # Corrupt a 16-line burst: every line one device, line 5 two devices
     base = 0x1000_0000
@@ -94,7 +102,7 @@ async def write_after_corrected_read_keeps_the_write(dut):
     """A write queued behind a corrected read lands after that read's write-back."""
     bench = await start(dut, "err_wb_order")
     env = bench.env
-    rng = random.Random(1151)
+    rng = random.Random(seed(1151))
     lines = [line_at(env, subch=k % 2, rank=0, bg=k, bank=1, row=600, col=20 + k) for k in range(6)]
     for line in lines:
         bench.preload(line, random_bytes(rng, LINE))
@@ -121,7 +129,7 @@ async def reread_succeeds_after_transient_fault(dut):
     """A fault gone before the re-read: OKAY with correct data, logged as re-read."""
     bench = await start(dut, "err_retry_good")
     env = bench.env
-    rng = random.Random(1201)
+    rng = random.Random(seed(1201))
     lines = [line_at(env, subch=s, rank=s, bg=3, bank=1, row=300, col=c) for s, c in ((0, 5), (1, 6), (0, 40))]
     for line in lines:
         bench.preload(line, random_bytes(rng, LINE))
@@ -158,7 +166,7 @@ async def reread_fails_returns_slverr(dut):
     """A fault still there at the re-read: SLVERR on that line's beats only."""
     bench = await start(dut, "err_retry_bad")
     env = bench.env
-    rng = random.Random(1301)
+    rng = random.Random(seed(1301))
     base = 0x2_0000_0000
     lines = [base // LINE + index for index in range(4)]
     for line in lines:
@@ -186,7 +194,7 @@ async def poisoned_line_after_failed_rmw(dut):
     """A partial write over an uncorrectable line writes poison; later reads return SLVERR."""
     bench = await start(dut, "err_poison")
     env = bench.env
-    rng = random.Random(1401)
+    rng = random.Random(seed(1401))
     line = line_at(env, subch=1, rank=1, bg=5, bank=0, row=1234, col=99)
     address = line * LINE
     bench.preload(line, random_bytes(rng, LINE), SOURCE_RMW)
@@ -223,7 +231,7 @@ async def poison_survives_single_device_fault(dut):
     """A poisoned line read beside a constant single-device fault returns SLVERR and stays poisoned."""
     bench = await start(dut, "err_poison_fault")
     env = bench.env
-    rng = random.Random(2201)
+    rng = random.Random(seed(2201))
     line = line_at(env, subch=0, rank=1, bg=2, bank=3, row=2345, col=17)
     address = line * LINE
     burst_lines = [line - 1, line, line + 1, line + 2]
@@ -271,7 +279,7 @@ async def retirement_by_count(dut):
     """A device localized MARK_COUNT times is marked and retired; later lines decode with erasure."""
     bench = await start(dut, "err_retire_count", mark_count=4, auto_retire=True)
     env = bench.env
-    rng = random.Random(1501)
+    rng = random.Random(seed(1501))
     await env.write_reg("INT_ENABLE", env.regmap.pack("INT_ENABLE", DEV_RETIRED=1))
     lines = [line_at(env, subch=1, rank=1, bg=k % 8, bank=k % 4, row=50 + k, col=k) for k in range(10)]
     neighbours = [line_at(env, subch=0, rank=1, bg=1, bank=1, row=50, col=k) for k in range(2)]
@@ -311,7 +319,7 @@ async def retirement_by_software(dut):
     """RETIRE switches a rank to erasure decoding; a second retirement is refused."""
     bench = await start(dut, "err_retire_sw", mark_count=0)
     env = bench.env
-    rng = random.Random(1601)
+    rng = random.Random(seed(1601))
     lines = [line_at(env, subch=0, rank=0, bg=k, bank=2, row=900, col=k) for k in range(8)]
     for line in lines:
         bench.preload(line, random_bytes(rng, LINE))
@@ -347,7 +355,7 @@ async def second_device_after_retirement_is_uncorrectable(dut):
     """With a dead device retired, a fault in any other device is SLVERR, never good data."""
     bench = await start(dut, "err_second", mark_count=0)
     env = bench.env
-    rng = random.Random(1701)
+    rng = random.Random(seed(1701))
     await retire(bench, 1, 0, 4)
     env.phy.dimm.subch[1].set_device_fault(0, 4, "flip", 0xF)
     lines = [line_at(env, subch=1, rank=0, bg=k % 8, bank=k % 4, row=4000 + k, col=3 * k) for k in range(12)]
@@ -370,7 +378,7 @@ async def second_candidate_raises_interrupt_not_retired(dut):
     """A second device reaching the count on a slot with a retired device is a candidate only."""
     bench = await start(dut, "err_candidate", mark_count=3, auto_retire=True)
     env = bench.env
-    rng = random.Random(1801)
+    rng = random.Random(seed(1801))
     await env.write_reg("INT_ENABLE", env.regmap.pack("INT_ENABLE", DEV_CANDIDATE=1))
     await retire(bench, 1, 1, 1)
     await bench.observer.check_interrupts()
@@ -420,7 +428,7 @@ async def log_fields_and_overflow(dut):
     """Log entries of every source and verdict, field by field, then overflow, pop and clear."""
     bench = await start(dut, "err_log", mark_count=0)
     env = bench.env
-    rng = random.Random(1901)
+    rng = random.Random(seed(1901))
     regmap = env.regmap
 
     # An empty log reads 0 and a pop does nothing
@@ -487,7 +495,7 @@ async def interrupt_enable_clear_and_irq(dut):
     """irq is the OR of enabled status bits; a status bit clears by writing 1."""
     bench = await start(dut, "err_irq")
     env = bench.env
-    rng = random.Random(2001)
+    rng = random.Random(seed(2001))
     regmap = env.regmap
     line = line_at(env, subch=0, rank=1, bg=4, bank=3, row=11, col=12)
     bench.preload(line, random_bytes(rng, LINE))
@@ -537,7 +545,7 @@ async def random_single_device_faults(dut):
     """Random traffic with single-device faults: every line read returns correct data with OKAY."""
     bench = await start(dut, "err_random", mark_count=8, auto_retire=True)
     env = bench.env
-    rng = random.Random(2101)
+    rng = random.Random(seed(2101))
     dimm = env.phy.dimm
     faulty = {(s, r): rng.randrange(10) for s in range(2) for r in range(2)}
     env.log.info("faulty device per sub-channel and rank: %s", faulty)
@@ -568,7 +576,7 @@ async def random_single_device_faults(dut):
     dead_from = env.now() + 1500
     injector = cocotb.start_soon(inject())
     mix = RandomMix(base=base, span=span, read_share=0.6, max_bytes=512, sizes=(2, 3, 4, 5), outstanding=8)
-    tasks = [cocotb.start_soon(random_traffic(env, port, random.Random(2110 + port), 60, mix)) for port in range(4)]
+    tasks = [cocotb.start_soon(random_traffic(env, port, random.Random(seed(2110) + port), 60, mix)) for port in range(4)]
     for task in tasks:
         await task
     done = True

@@ -1,5 +1,6 @@
 """Top-level tests of the ALERT replay."""
 
+import os
 import random
 import re
 
@@ -15,7 +16,13 @@ from mdc_tb.traffic import Outstanding, RandomMix, random_bytes, random_traffic
 LINE = 64
 LATENCY = 16
 COLUMN = (Cmd.RD, Cmd.WR)
+SEED = os.environ.get("MDC_SEED")
 ROW = (Cmd.ACT, Cmd.PRE, Cmd.PRESB, Cmd.PREAB, Cmd.REFAB, Cmd.REFSB, Cmd.RFMAB, Cmd.RFMSB)
+
+
+def seed(default):
+    """The fixed seed of a case, or MDC_SEED when it is set."""
+    return default if SEED is None else int(SEED)
 
 
 def line_address(subch=0, rank=0, bg=0, bank=0, row=0, col=0):
@@ -438,8 +445,10 @@ async def alert_on_last_phase_and_phase_0(dut):
 async def random_alerts_mixed_traffic(dut):
     """Random parity errors on any command under random traffic on all four ports."""
     env, rcd = await started(dut, "random_alerts", latency=11, limit=15, alert_width=3, clear=(0x5A, 0xC3))
-    rng = random.Random(1701)
-    rcd.add_fault(at_random(1702, 0.02, limit=40, after=tck(env), min_gap=48), repeat=True)
+    run_seed = seed(1701)
+    env.log.info("seed %d", run_seed)
+    rng = random.Random(run_seed)
+    rcd.add_fault(at_random(run_seed + 1, 0.02, limit=40, after=tck(env), min_gap=48), repeat=True)
     tasks = mixed_traffic(env, rng, 100, base=0x50000000, span=1 << 24, outstanding=16)
     await Combine(*tasks)
     rcd.clear_faults()
@@ -693,8 +702,10 @@ async def dr5_replay_window_edges(dut):
 async def dr3_shortest_latency_write_reuse(dut):
     """Single-line writes cycle the queue indices at L 1 and CWL 16 while ALERTs hit writes."""
     env, rcd = await started(dut, "dr3_replay", latency=1, limit=15, registers={"T_CWL": 16, "T_CL": 18})
-    rng = random.Random(2101)
-    rcd.add_fault(at_random(2102, 0.04, limit=40, min_gap=80, kind=Cmd.WR), repeat=True)
+    run_seed = seed(2101)
+    env.log.info("seed %d", run_seed)
+    rng = random.Random(run_seed)
+    rcd.add_fault(at_random(run_seed + 1, 0.04, limit=40, min_gap=80, kind=Cmd.WR), repeat=True)
     expected = {}
 
     # Stream writes to distinct lines, then overwrite them
