@@ -1339,3 +1339,94 @@ Outside CI
 Place and route, the equivalence proofs, the gate-level checks and the protocol
 models (``make model``) are not part of CI. The targets and results of the
 first three are given in the Synthesis guide, under Layout and Gate level.
+
+Seed sweeps
+~~~~~~~~~~~
+
+CI runs every random test on its fixed seed. Outside CI you can run them on
+other seeds. ``MDC_SEED`` replaces the fixed seed of ``test_top_random`` (whose
+cases add 0, 1 and 2 to it), of the tiled, random and ALERT performance cases (both refresh
+modes), of every
+case of ``test_top_errors`` and of the two random ALERT cases of
+``test_top_replay``. ``RANDOM_INIT_SEED`` sets the seed of the random initial
+state of ``make top-random-init`` (7 by default). Without them each test keeps
+the seed that CI uses. To repeat one run, name the seed and the case:
+
+.. code-block:: sh
+
+   MDC_SEED=5 make part-test_top_random.random_mixed_four_ports
+   MDC_SEED=5 make perf-case-perf_tile
+   MDC_SEED=5 make part-test_top_replay.random_alerts_mixed_traffic
+   make top-random-init RANDOM_INIT_SEED=2
+
+The sweep below ran these cases two at a time on the release tree, on seeds
+counting up from 1 (1007 takes the place of 7 in the random-initial-state
+runs, because 7 is the seed of CI). The performance figures are the data-bus
+utilization over the 20,000-cycle window with all-bank refresh.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Seeds
+     - Failed
+     - Figures
+   * - ``test_top_random.random_mixed_four_ports``
+     - 1 to 13
+     - none
+     -
+   * - ``test_top_random.refresh_under_load``
+     - 1 to 13
+     - none
+     -
+   * - ``test_top_random.tiled_region``
+     - 1 to 13
+     - none
+     -
+   * - ``test_perf.perf_random``
+     - 1 to 8
+     - none
+     - 75.5 % to 76.8 %, mean 76.1 % (target 65 %, 77.3 % on the CI seed)
+   * - ``test_perf.perf_tile``
+     - 1 to 7
+     - none
+     - 94.3 % to 95.2 %, mean 94.9 % (target 85 %, 94.7 % on the CI seed)
+   * - ``test_top_replay.random_alerts_mixed_traffic``
+     - 1 to 13
+     - none
+     -
+   * - ``test_top_replay.dr3_shortest_latency_write_reuse``
+     - 1 to 13
+     - none
+     -
+   * - ``test_top_errors`` (all cases)
+     - 9 to 13
+     - none
+     -
+   * - ``test_top_basic`` from a random initial state
+     - 1 to 6, 8 to 13, 1007
+     - 2, 4, 8, 10, 11, 12, 1007 (checkers, see below)
+     - every case passed in every run
+
+No seed found a data error, a lost or reordered response, a hang or a timing
+rule broken at the device model, and every performance figure met its target.
+
+The random-initial-state runs that failed did so on bound checkers, not on the
+block. In each of them the ten cases of ``test_top_basic`` passed, and the
+reset checks of the testbench found every output low in reset, but the
+simulator exited with assertion errors from the first two rising edges of the
+clock, before the block had been through a reset:
+
+* ``mdc_txq_sva.sv`` line 110 reports, for every bank group of both
+  sub-channels, an occupancy count that disagrees with its entries,
+* on seeds 2, 8 and 10, whose clock has a rising edge at time 0,
+  ``reset_quiet_inside`` of ``mdc_axi_port_sva.sv`` also fires on all four
+  ports at the next edge.
+
+The specification promises nothing before the first edge that samples
+``rst_n`` low, and the state seen there is the random initial state, so the
+checkers are at fault. Each must stay off until it has seen the block in
+reset once. The synchronized reset starts at a random value as well, so it
+cannot serve as that sign. The run of CI, on seed 7, does not hit the fault,
+and about half of the other seeds do. The finding is listed among the known
+issues of the README.
