@@ -576,7 +576,8 @@ async def random_single_device_faults(dut):
     dead_from = env.now() + 1500
     injector = cocotb.start_soon(inject())
     mix = RandomMix(base=base, span=span, read_share=0.6, max_bytes=512, sizes=(2, 3, 4, 5), outstanding=8)
-    tasks = [cocotb.start_soon(random_traffic(env, port, random.Random(seed(2110) + port), 60, mix)) for port in range(4)]
+    first = seed(2110)
+    tasks = [cocotb.start_soon(random_traffic(env, port, random.Random(first + port), 60, mix)) for port in range(4)]
     for task in tasks:
         await task
     done = True
