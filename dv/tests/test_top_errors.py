@@ -9,7 +9,7 @@ from mdc_tb import ecc
 from mdc_tb.commands import CommandLog
 from mdc_tb.ddr5 import Cmd
 from mdc_tb.faults import LINE, fault_mask, line_at, retire, start
-from mdc_tb.refmodel import SOURCE_READ, SOURCE_RMW
+from mdc_tb.refmodel import SOURCE_READ, SOURCE_RMW, decode_line
 from mdc_tb.scoreboard import ERROR_INTERRUPTS, poison_free
 from mdc_tb.traffic import RandomMix, random_bytes, random_traffic
 
@@ -137,8 +137,14 @@ async def reread_succeeds_after_transient_fault(dut):
     # Clean re-read, and a re-read that still corrects a stored single-device fault
     bench.read_fault(lines[0], fault_mask(rng, [2, 3], "uncorrectable"), transient=True)
     bench.read_fault(lines[1], fault_mask(rng, [4, 8], "uncorrectable"), transient=True)
-    bench.corrupt(lines[2], fault_mask(rng, [6], "corrected"))
-    bench.read_fault(lines[2], fault_mask(rng, [0, 1], "uncorrectable", codewords=[2]), transient=True)
+    stored = fault_mask(rng, [6], "corrected")
+    bench.corrupt(lines[2], stored)
+
+    # Redraw until both faults together are uncorrectable, because three bad symbols can miscorrect
+    transient = fault_mask(rng, [0, 1], "uncorrectable", codewords=[2])
+    while decode_line(stored ^ transient).verdict != "uncorrectable":
+        transient = fault_mask(rng, [0, 1], "uncorrectable", codewords=[2])
+    bench.read_fault(lines[2], transient, transient=True)
     for index, line in enumerate(lines):
         await env.read(index, line * LINE, LINE, arid=7)
     await bench.check_all()
