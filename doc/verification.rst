@@ -1388,9 +1388,9 @@ utilization over the 20,000-cycle window with all-bank refresh.
      - none
      - 75.5 % to 76.8 %, mean 76.1 % (target 65 %, 77.3 % on the CI seed)
    * - ``test_perf.perf_tile``
-     - 1 to 7
+     - 1 to 8
      - none
-     - 94.3 % to 95.2 %, mean 94.9 % (target 85 %, 94.7 % on the CI seed)
+     - 94.3 % to 95.2 %, mean 95.0 % (target 85 %, 94.7 % on the CI seed)
    * - ``test_top_replay.random_alerts_mixed_traffic``
      - 1 to 13
      - none
@@ -1400,16 +1400,27 @@ utilization over the 20,000-cycle window with all-bank refresh.
      - none
      -
    * - ``test_top_errors`` (all cases)
-     - 9 to 13
-     - none
+     - 1 to 13
+     - 2 (test fault, fixed, see below)
      -
    * - ``test_top_basic`` from a random initial state
      - 1 to 6, 8 to 13, 1007
      - 2, 4, 8, 10, 11, 12, 1007 (checkers, see below)
      - every case passed in every run
 
-No seed found a data error, a lost or reordered response, a hang or a timing
-rule broken at the device model, and every performance figure met its target.
+No seed found a data error of the block, a lost or reordered response, a hang
+or a timing rule broken at the device model, and every performance figure met
+its target.
+
+Seed 2 of ``test_top_errors.reread_succeeds_after_transient_fault`` returned
+0x7F in place of 0x81 at byte 16 of its third line with OKAY, and the line was
+not re-read. That line holds a stored fault on device 6 and gets a transient
+fault on devices 0 and 1 in codeword 2. The test drew each mask to be
+correctable or uncorrectable on its own, but together they put three bad
+symbols into codeword 2, which the reference decoder also corrects, wrongly,
+at device 9, to the same 0x7F. The code promises nothing for three devices, so
+the test was at fault. It now redraws the transient mask until both masks
+together are uncorrectable, which leaves the CI seed's draw as it was.
 
 The random-initial-state runs that failed did so on bound checkers, not on the
 block. In each of them the ten cases of ``test_top_basic`` passed, and the
