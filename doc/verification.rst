@@ -1400,7 +1400,7 @@ utilization over the 20,000-cycle window with all-bank refresh.
      - none
      -
    * - ``test_top_errors`` (all cases)
-     - 1 to 13
+     - 1 to 19
      - 2 (test fault, fixed, see below)
      -
    * - ``test_top_basic`` from a random initial state
@@ -1421,6 +1421,8 @@ symbols into codeword 2, which the reference decoder also corrects, wrongly,
 at device 9, to the same 0x7F. The code promises nothing for three devices, so
 the test was at fault. It now redraws the transient mask until both masks
 together are uncorrectable, which leaves the CI seed's draw as it was.
+Seeds 14 to 19 ran after that change, and with it seed 2 and the CI seed
+pass every case of the module.
 
 The random-initial-state runs that failed did so on bound checkers, not on the
 block. In each of them the ten cases of ``test_top_basic`` passed, and the
