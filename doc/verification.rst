@@ -1469,7 +1469,7 @@ utilization over the 20,000-cycle window with all-bank refresh.
      -
    * - ``test_top_basic`` from a random initial state
      - 1 to 6, 8 to 13, 1007
-     - 2, 4, 8, 10, 11, 12, 1007 (checkers, see below)
+     - 2, 4, 8, 10, 11, 12, 1007 (checkers, since fixed, see below)
      - every case passed in every run
 
 No seed found a data error of the block, a lost or reordered response, a hang
@@ -1502,8 +1502,10 @@ clock, before the block had been through a reset:
 
 The specification promises nothing before the first edge that samples
 ``rst_n`` low, and the state seen there is the random initial state, so the
-checkers are at fault. Each must stay off until it has seen the block in
-reset once. The synchronized reset starts at a random value as well, so it
-cannot serve as that sign. The run of CI, on seed 7, does not hit the fault,
-and about half of the other seeds do. The finding is listed among the known
-issues of the README.
+checkers were at fault. The synchronized reset starts at a random value as
+well, so it cannot tell a checker that the block has been in reset. A gate
+bound into ``mdc_top`` (``rtl/sva/mdc_sva_gate.sv``) now turns every assertion
+off at time 0 and on again at the first edge at which the synchronized reset
+is low after the ``rst_n`` input was sampled low. With it, ``make
+top-random-init`` passes on seeds 2, 4, 8, 10, 11, 12, 1007 and 7, and planted
+fault row 3 is still caught by its assertion.

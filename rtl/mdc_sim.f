@@ -2,6 +2,7 @@
 rtl/models/fakeram7_64x256.sv
 rtl/models/fakeregfile_64x64.sv
 rtl/sva/mdc_sva_pkg.sv
+rtl/sva/mdc_sva_gate.sv
 rtl/sva/mdc_addr_map_sva.sv
 rtl/sva/mdc_axi_port_sva.sv
 rtl/sva/mdc_port_fifo_head_sva.sv

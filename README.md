@@ -266,11 +266,3 @@ run, with its reason.
 - Planted-fault row 70 repeats row 54 (the same line and fault), because an
   earlier draw compared stale line numbers. It stays in the table, because
   rows are only added.
-- Random initial state: `make top-random-init` passes on its seed 7, but 7 of
-  13 other seeds (`RANDOM_INIT_SEED`) fail on bound checkers that fire at the
-  first two clock edges, before the block has been in reset (the bank-group
-  occupancy check of `mdc_txq_sva.sv` and `reset_quiet_inside` of
-  `mdc_axi_port_sva.sv`). Every case of the test passes on those seeds, so
-  this is a checker fault, neither a data corruption nor a hang. The checkers
-  must stay off until they have seen a reset (see Seed sweeps in
-  `doc/verification.rst`).
