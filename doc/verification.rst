@@ -584,11 +584,13 @@ an assertion failed because a bound checker fired during that case. Rows 1 to
 most 3 minutes to CI on 8 cores. Rows 58 to 67 come from their first run,
 with ``make mutant-N``, on a machine shared with the layouts. Rows 68 to 79
 were run three at a time, after the mapper's and the scheduler's last changes.
-The whole table was then run again three at a time on the tree at commit
-9d7ccaf, whose RTL is that of the release, and took 1,535 s of simulation.
-``check --no-run`` passed with 69 rows killed, rows 18 and 25 surviving under
-their waivers and row 57 proved equivalent. Rows 52 to 56 were killed in that
-run, and the table below does not list them or row 57.
+The whole table was then run again three at a time on an earlier tree, and
+took 1,535 s of simulation. ``check --no-run`` passed with 69 rows killed,
+rows 18 and 25 surviving under their waivers and row 57 proved equivalent.
+Rows 52 to 56 were killed in that run, and the table below does not list them
+or row 57. The CI run of the release tree (see CI time) ran all 80 rows again
+in 764 s of simulation and passed, with 77 rows killed, rows 18 and 25
+surviving under their waivers and row 57 proved equivalent.
 
 Rows 80 to 87 were run once each with ``make mutant-N``, two at a time, on the
 release tree, and every one was killed, in 91 s of simulation in all. With
@@ -597,8 +599,6 @@ survive under their waivers and one is proved equivalent. Rows 82 and 83 are
 first caught by the port checker's quiet-reset property. On a copy without
 that property, the same cases still catch them, row 82 by the staging-room
 property and the completion watchdog and row 83 by wrong read data.
-
-The CI run of the release tree (see CI time) ran every row again and passed.
 
 .. list-table::
    :header-rows: 1
@@ -969,7 +969,7 @@ CI time
 ~~~~~~~
 
 ``.ci/run`` was run from a clean clone with an empty home folder on the
-8-core machine. The table gives its two last runs.
+8-core machine. The table gives its last three runs.
 
 .. list-table::
    :header-rows: 1
@@ -984,17 +984,24 @@ CI time
      - Every test, proof, coverage run and planted-fault row passed. The rows
        took 742 s of simulation, and the build of ``mdc_top`` for coverage
        368 s
-   * - Release tree, with 72 planted-fault rows, on a machine shared with
+   * - An earlier tree, with 72 planted-fault rows, on a machine shared with
        equivalence proofs for part of the run
      - 3,582 s (59 min 42 s)
      - 0
      - Every test, proof, coverage run and planted-fault row passed, and rows
        18 and 25 survived under their waivers
+   * - Release tree, with 80 planted-fault rows, on a machine shared with
+       three equivalence proofs
+     - 1,764 s (29 min 24 s)
+     - 0
+     - Every test, proof, coverage run and planted-fault row passed, rows 18
+       and 25 survived under their waivers and row 57 is proved equivalent.
+       The rows took 764 s of simulation, and the build of ``mdc_top`` for
+       coverage 322 s
 
-Both runs are longer than the aim of about half an hour. The coverage runs
-repeat every simulation of ``make test``, and the scrub walk, the tiled and
-random targets and the top-level coverage build take the longest. The per-job
-times in the table below are of earlier runs on a loaded machine.
+The last run meets the aim of about half an hour. The coverage runs repeat
+every simulation of ``make test``, and the scrub walk, the tiled and random
+targets and the top-level coverage build take the longest.
 
 To keep the pool busy to the end, ``make test`` starts the longest jobs first
 (``LONG_FIRST`` in the Makefile), and the longest modules run as parts. Each
@@ -1170,8 +1177,8 @@ annotated sources under ``build/coverage/annotated`` mark each of them.
      - 192/197 (97.5 %)
      - 32/32 (100.0 %)
    * - ``rtl/subch/mdc_sched.sv``
-     - 426/429 (99.3 %)
-     - 110/110 (100.0 %)
+     - 232/235 (98.7 %)
+     - 64/64 (100.0 %)
    * - ``rtl/subch/mdc_power.sv``
      - 195/195 (100.0 %)
      - 43/44 (97.7 %)
@@ -1193,9 +1200,6 @@ annotated sources under ``build/coverage/annotated`` mark each of them.
    * - ``rtl/subch/mdc_replay.sv``
      - 54/56 (96.4 %)
      - 11/12 (91.7 %)
-   * - ``rtl/subch/mdc_dfi_subch.sv:``
-     - lines (483; %)
-     - arms (- %)
 
 Cover points
 ------------

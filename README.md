@@ -116,7 +116,10 @@ tools behind these targets, and their versions, are listed in
 
 Measured on the release tree, on the simulator with the testbench's DDR5
 device model, DDR5-4800 timing at the reset values, two ranks, refresh on,
-unless a row names another tree. Each performance target also
+unless a row names another tree. The tree at commit bf204b8 differs from the
+release in its RTL only by the scheduler's split into more modules, which
+synthesis flattens to the same netlist and which is proved equal (see the
+Equivalence section of `doc/synthesis.rst`). Each performance target also
 reads its figures from the block's own counters and fails when they disagree
 with the testbench.
 
@@ -126,14 +129,15 @@ with the testbench.
 | Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 77.3 %, 18.2 turnarounds per 1,000 cycles (same-bank refresh: 78.9 %) | `make perf-random` |
 | Idle read latency added, AR to first R beat, closed bank / open-row hit | at most 20 cycles | 18 / 18 cycles (linear and tiled alike); waking a rank adds 8 cycles from power-down and 186 from self-refresh | `make perf-latency` |
 | Traffic resumes after ALERT, falling edge of ALERT to the first replayed command | within 64 cycles | 4 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 30 cycles with CL 123 and CWL 16 | `make perf-alert` |
-| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | missed by 141 ps (1,807 ps), 897,448 cells, in the second attempt; the tree at commit 2ca9da9, before the queue's free lookups and the scheduler's location decode, met it with 39 ps to spare | `make synth` |
-| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | 18 layouts (17 units and the sub-channel), each on a tree whose RTL is that of the release, routed with no router violation and no unrouted net; 15 units meet setup and hold at both corners; the queue misses by 0.01 ps of setup and 1.0 ps of hold on a feed-through without a cell, the scheduler misses setup at the slow corner by 172.6 ps and the sub-channel by 107.8 ps, both in the scheduler's row pick; the whole block stopped in global routing in its second attempt, on an earlier tree | `make pnr-UNIT` for each unit of `make pnr`, `make pnr-top` |
+| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | missed by 141 ps (1,807 ps), 897,448 cells, in the second attempt on these paths; an earlier tree, before the queue's free lookups and the scheduler's location decode, met it with 39 ps to spare | `make synth` |
+| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | status 2 (missed): 18 layouts (17 units and the sub-channel) on the tree at commit bf204b8, routed with no router violation and no unrouted net; 15 units meet setup and hold at both corners; the queue misses by 0.01 ps of setup and 1.0 ps of hold on a feed-through without a cell, the scheduler misses setup at the slow corner by 172.6 ps and the sub-channel by 107.8 ps, both in the scheduler's row pick; the whole block stopped in global routing in its second attempt, on an earlier tree | `make pnr`, `make pnr-top` |
 | Equivalence of netlists to the RTL | proved | all 26 rows of `make equiv` proved, the mapper's in 3,288 s; routed: all 17 unit layouts proved, and the sub-channel's proof was stopped without a verdict after 1,920 s | `make equiv-routed-UNIT`, `make equiv` |
-| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed with 0 mismatches in 10,941 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
-| Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 30 s; queue: 127,722 states in 93 s; no error found | `make model` |
-| Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.6 % of lines (4,582 of 4,600) and 99.4 % of branches (1,179 of 1,186), 59 of 59 cover points | `make coverage` |
-| Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 80 rows: 77 killed, row 57 proved equivalent, rows 18 and 25 surviving under their waivers; rows 80 to 87 on the release tree, the others on the tree at commit 9d7ccaf, whose RTL is that of the release | `make mutants-check` |
-| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 3,582 s, status 0, on a machine shared with equivalence proofs for part of the run; every test, proof, coverage run and planted-fault row passed | `.ci/run` |
+| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | on the tree at commit bf204b8 (the same 897,448 cells as the release): port trace of `test_top_basic` replayed with 0 mismatches in 10,941 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
+| Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 21 s; queue: 127,722 states in 45 s; no error found | `make model` |
+| Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.6 % of lines (4,582 of 4,600) and 99.4 % of branches (1,179 of 1,186), 59 of 59 cover points, in the CI run below | `make coverage` |
+| Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 80 rows: 77 killed, row 57 proved equivalent, rows 18 and 25 surviving under their waivers, 764 s of simulation, in the CI run below | `make mutants-check` |
+| Formal proofs at small sizes, and the same properties in the simulator | every proof passes, each bounded proof with its depth | 24 tasks of 8 jobs pass (their depths are in `dv/formal/README.rst`), and `test_top_basic` passes with the properties bound in, in the CI run below | `make formal` |
+| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 1,764 s, status 0, on a machine shared with three equivalence proofs; every test, proof, coverage run and planted-fault row passed | `.ci/run` |
 
 ## Known issues
 
@@ -151,10 +155,6 @@ run, with its reason.
   scheduler's location decode (commit 2ca9da9), met with 39 ps to spare. A fix would likely need a
   pipeline stage in the scheduler's row pick or in the queue's free-entry
   allocation, which moves commands by a cycle. It was not made.
-- CI takes longer than its aim of about half an hour (see the results table).
-  The coverage runs repeat every simulation of `make test`, and the scrub walk,
-  the tiled and random targets and the top-level coverage build are the long
-  poles.
 - Layout (`make pnr`). The scheduler misses setup at the slow corner by
   172.6 ps and the sub-channel by 107.8 ps, both in the scheduler's row pick
   (from the queue's stored location or its entry state, through about
