@@ -40,7 +40,9 @@ Timing
 
 The clock figure is the tool's estimate of the slow corner after layout, from
 ``make synth``. The release misses the 1,666 ps clock. ``make synth`` on the
-tree at commit bccf26c, whose RTL is that of the release, gives these figures:
+release tree gives these figures. They are the same, to the cell, as those of
+the tree at commit bf204b8, before the scheduler was split into more modules,
+because synthesis flattens the design:
 
 .. list-table::
    :header-rows: 1
@@ -50,7 +52,7 @@ tree at commit bccf26c, whose RTL is that of the release, gives these figures:
    * - Clock
      - missed by 141 ps (1,807 ps, 553 MHz)
    * - Cells
-     - 897,448
+     - 897,448, of them 139,811 registers
    * - Area
      - 150,829 um\ :sup:`2`
    * - Latest path
@@ -58,7 +60,7 @@ tree at commit bccf26c, whose RTL is that of the release, gives these figures:
        sub-channel B's queue free index, by a timing of the whole across the
        units that were built once
    * - Run time
-     - 5 minutes 21 seconds on 4 threads (``SYNTH_THREADS=4``), 2.7 GB of
+     - 1 minute 59 seconds on 2 threads (``SYNTH_THREADS=2``), 2.4 GB of
        memory at most
 
 In that run alone, synthesis built each repeated unit once (the queue,
@@ -86,8 +88,8 @@ Earlier trees
 The table gives the estimate of earlier trees, oldest first. The first row is
 for the tree before the pipeline changes below. The power, initialization,
 counter, error-manager, scrub and replay units were added over the first four
-rows, and they account for most of the growth in cells. A row without a commit
-is of a tree between the first row and commit c0b1adf, named by its changes.
+rows, and they account for most of the growth in cells. Each row is named by
+the changes of its tree.
 
 .. list-table::
    :header-rows: 1
@@ -150,29 +152,31 @@ is of a tree between the first row and commit c0b1adf, named by its changes.
      - 824,184
      - not recorded
      - Reset synchronizer into ``s3_axi_awready``
-   * - Commit c0b1adf, which adds the scheduler's starvation rules
+   * - With the scheduler's starvation rules
      - missed by 314 ps (1,980 ps, 505 MHz)
      - 845,871
      - 145,346 um\ :sup:`2`
      - Mapper's line register through the region compare, which was built as
        a ripple chain. The miss was over 15%, so the other paths were let
        miss by as much
-   * - Commit c0b1adf with the mapper's region compare split into halves
+   * - With the starvation rules and the mapper's region compare split into
+       halves
      - missed by 6 ps (1,672 ps, 598 MHz)
      - 858,371
      - 146,427 um\ :sup:`2`
      - Register block's age cap through the port's starved flag and the
        admission grant into the queue's free index (``alloc_idx_q``)
-   * - Commit 2ca9da9, with the port changes and the split region compare
+   * - With the port changes and the split region compare, before the
+       queue's free lookups and the scheduler's location decode
      - met with 39 ps to spare (1,627 ps, 615 MHz)
      - 868,783
      - 147,733 um\ :sup:`2`
      - Port 1's staging pick (``pick_q``) into the queue's free index
 
 The estimate moves by tens of picoseconds with changes elsewhere in the design,
-as the three rows before commit c0b1adf show for the same RTL of the port,
-mapper and admission, so a margin of 17 ps is thin. The rows after commit
-c0b1adf, and the release figure above, were synthesized with the settings of
+as the three rows before the starvation rules show for the same RTL of the
+port, mapper and admission, so a margin of 17 ps is thin. The last three rows,
+and the release figure above, were synthesized with the settings of
 ``make synth``. The last three rows were built flat, and only the release run
 built each repeated unit once.
 
@@ -255,18 +259,21 @@ Area
 ----
 
 ``make synth-units`` gives the cells and area below, for the tree at commit
-a0ef7ea, whose RTL is that of the release. The cells column excludes the RAM
+bf204b8. The release's RTL differs from it only in the scheduler's split into more
+modules, which ``make equiv-sched`` and the proof described under Equivalence
+show to be the same logic. The cells column excludes the RAM
 and register-file macros, which are counted apart. Logic that the tool moved
 across a unit's border is counted in the unit where it ended up, so the split
 between neighbours, such as the ports' write-data select and the admission
 arbiter, can shift from run to run. The top level holds the glue between units.
 The clock figure of this run does not count, because kept modules are timed
-apart. The run took 12 minutes on 3 threads with a peak of 1.9 GB. Since the
-previous run (839,244 cells, on the tree at commit c0b1adf) the scheduler grew
-from 124,020 to 157,166 cells and the queue from 180,746 to 189,986. Between
-the two, the scheduler took over the decode of every queue entry's location,
-and the queue's free lookups were restructured for timing. How much of the growth each
-change caused was not measured apart.
+apart. The run took 4 minutes 53 seconds on 2 threads (``SYNTH_THREADS=2``)
+with a peak of 1.6 GB. Since the run on the tree with the scheduler's
+starvation rules (839,244 cells), the scheduler grew from 124,020 to 157,166
+cells and the queue from 180,746 to 189,986. Between the two, the scheduler
+took over the decode of every queue entry's location, and the queue's free
+lookups were restructured for timing. How much of the growth each change
+caused was not measured apart.
 
 .. list-table::
    :header-rows: 1
@@ -496,8 +503,8 @@ The replay unit alone drives it at 149 ps at the slow corner and 56 ps at the
 fast corner, so it joins the class of the other replay controls (250 ps and
 35 ps).
 
-The replay unit's write acknowledgements into the queue were measured on the
-tree at commit 5958ffb, with the replay unit synthesized alone against these
+The replay unit's write acknowledgements into the queue were measured on an
+earlier tree, with the replay unit synthesized alone against these
 constraints and timed with ideal clocks. The index (``wr_ack_qidx``) is read
 from the acknowledgement queue at its read pointer. It arrives at 367 ps for
 sub-channel A and 402 ps for sub-channel B at the slow corner, and no earlier
@@ -523,7 +530,7 @@ not finish. You can run one layout with ``make pnr-UNIT`` (for example
 ``make pnr-admit``), and the whole block with ``make pnr-top``. ``PNR_CORES``
 sets the cores of one layout, and ``PNR_MEMORY_GB`` caps the memory of each of
 its processes (6 GB by default, so a layout that outgrows the machine fails
-alone). The sub-channel was run alone with ``PNR_MEMORY_GB=10``. Each layout
+alone). The sub-channel needs ``PNR_MEMORY_GB=10``. Each layout
 leaves its results in ``build/pnr/UNIT``:
 
 .. list-table::
@@ -556,29 +563,26 @@ glue of ``mdc_top`` and the reset synchronizer are not laid out on their own.
 Results
 ~~~~~~~
 
-The figures below are from ``make pnr-UNIT`` with the constraints above, and
-each row names the commit of the tree it ran on. ``make pnr`` itself was not
-run as one command. The queue, the scheduler and the sub-channel were laid out
-on a merge of the queue and scheduler fixes, made before the fixes reached the
-main line. Their RTL, constraints and layout settings are the same as on the
-tree at commit 87b023c, which the rows name. The address mapper ran on that
-tree too. The RTL of the AXI4 port and the register block is also the same on
-that tree. For every other unit, the RTL and the budgets of its ports are the
-same as on the tree at commit 218728d. In every row the RTL of the unit is
-that of the release. The cells after synthesis are those of the layout's
-module synthesized alone against ``pnr/mdc_unit.sdc``. The cells after layout
-count every placed cell but fillers, taps and macros, with port, clock-tree
-and repair buffers, and the area and utilization are taken over the
-same cells, macros included, and the core. The slacks are the worst setup and
-hold slack in picoseconds. The run time covers synthesis, layout and the GDS
-merge, and the peak memory is that of the largest process of the flow. The
-machine was shared with other runs, so the run times are only a guide.
+The figures below are from one run of ``make pnr PNR_MEMORY_GB=10`` on the
+tree at commit bf204b8, two layouts at a time on two cores each, on a
+machine shared with the equivalence proofs and with simulations. It took
+76 minutes and ended with status 2, because three layouts miss. The cells after
+synthesis are those of the layout's module synthesized alone against
+``pnr/mdc_unit.sdc``. The cells after layout count every placed cell but
+fillers, taps and macros, with port, clock-tree and repair buffers, and the
+area and utilization are taken over the same cells, macros included, and the
+core. The slacks are the worst setup and hold slack in picoseconds. The run
+time covers synthesis, layout and the GDS merge, and the peak memory is that of
+the largest process of the flow. The machine was shared, so the run times are
+only a guide. The release's RTL differs from that tree only in the scheduler's
+split into more modules, which leaves the synthesized scheduler at the same
+cell count (see Equivalence), so the scheduler and the sub-channel were not
+laid out again.
 
 .. list-table::
    :header-rows: 1
 
    * - Layout
-     - Tree
      - Cells after synthesis
      - Cells after layout
      - Area (um\ :sup:`2`)
@@ -590,7 +594,6 @@ machine was shared with other runs, so the run times are only a guide.
      - Run time (min:s)
      - Peak memory (MB)
    * - Address mapper (``mdc_addr_map``)
-     - 87b023c
      - 9,018
      - 12,449
      - 1,622
@@ -599,10 +602,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 309.7 / 9.0
      - 0
      - 0
-     - 1:51
+     - 1:31
      - 433
    * - Transaction queue (``mdc_txq``)
-     - 87b023c
      - 94,200
      - 115,906
      - 13,336
@@ -611,10 +613,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 10.4 / 9.4
      - 0
      - 0
-     - 22:26
-     - 1,884
+     - 29:02
+     - 1,887
    * - Scheduler (``mdc_sched``)
-     - 87b023c
      - 80,514
      - 114,434
      - 12,388
@@ -623,10 +624,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 13.8 / 9.9
      - 0
      - 0
-     - 29:13
-     - 3,186
+     - 17:06
+     - 3,193
    * - Timing engine (``mdc_timing``)
-     - b7a5928
      - 33,224
      - 35,769
      - 4,373
@@ -635,10 +635,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 691.7 / 10.1
      - 0
      - 0
-     - 5:55
-     - 659
+     - 4:03
+     - 657
    * - Refresh and row-hammer manager (``mdc_refresh``)
-     - b7a5928
      - 16,750
      - 19,847
      - 2,725
@@ -647,10 +646,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 693.3 / 9.3
      - 0
      - 0
-     - 4:11
-     - 464
+     - 2:49
+     - 463
    * - Admission arbiter (``mdc_admit``)
-     - b7a5928
      - 3,917
      - 8,763
      - 922
@@ -659,10 +657,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 255.5 / 9.9
      - 0
      - 0
-     - 2:00
-     - 418
+     - 1:19
+     - 417
    * - Write data buffer (``mdc_wdb``)
-     - 2d6ee47
      - 20,837
      - 31,088
      - 7,253
@@ -671,10 +668,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 310.3 / 8.6
      - 0
      - 0
-     - 4:37
-     - 623
+     - 3:06
+     - 620
    * - AXI4 port front end (``mdc_axi_port``)
-     - f591824
      - 51,388
      - 73,878
      - 15,404
@@ -683,10 +679,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 253.3 / 9.5
      - 0
      - 0
-     - 13:03
-     - 1,140
+     - 10:43
+     - 1,143
    * - DFI data path (``mdc_dfi_subch``)
-     - b6f8e21
      - 27,917
      - 39,608
      - 5,062
@@ -695,10 +690,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 252.1 / 5.1
      - 0
      - 0
-     - 6:28
-     - 681
+     - 4:13
+     - 680
    * - Command replay (``mdc_replay``)
-     - 218728d
      - 18,512
      - 24,998
      - 3,225
@@ -707,10 +701,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 306.7 / 7.3
      - 0
      - 0
-     - 4:31
+     - 2:04
      - 494
    * - Register block (``mdc_regs``)
-     - 4298481
      - 13,216
      - 18,258
      - 2,246
@@ -719,10 +712,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 317.0 / 9.7
      - 0
      - 0
-     - 2:32
+     - 3:38
      - 460
    * - Initialization sequencer (``mdc_init_seq``)
-     - 218728d
      - 9,282
      - 12,608
      - 1,644
@@ -731,10 +723,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 281.5 / 9.8
      - 0
      - 0
-     - 3:47
-     - 438
+     - 4:01
+     - 437
    * - Error manager (``mdc_err_mgr``)
-     - 2d6ee47
      - 25,976
      - 34,396
      - 4,526
@@ -743,10 +734,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 295.0 / 9.4
      - 0
      - 0
-     - 5:36
-     - 617
+     - 4:15
+     - 612
    * - Counters (``mdc_perf``)
-     - 5816d14
      - 34,161
      - 47,877
      - 6,175
@@ -755,10 +745,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 295.5 / 7.5
      - 0
      - 0
-     - 6:42
-     - 725
+     - 7:03
+     - 721
    * - Counter probes (``mdc_perf_probe``)
-     - b7a5928
      - 403
      - 539
      - 68
@@ -767,10 +756,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 994.5 / 8.9
      - 0
      - 0
-     - 2:07
+     - 1:00
      - 380
    * - Power unit (``mdc_power``)
-     - b7a5928
      - 708
      - 1,130
      - 118
@@ -779,10 +767,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 422.9 / 8.9
      - 0
      - 0
-     - 2:32
+     - 1:24
      - 383
    * - Scrubber (``mdc_scrub``)
-     - b7a5928
      - 1,120
      - 1,259
      - 100
@@ -791,10 +778,9 @@ machine was shared with other runs, so the run times are only a guide.
      - 202.1 / 9.4
      - 0
      - 0
-     - 2:15
-     - 383
+     - 1:10
+     - 382
    * - Sub-channel (``mdc_subch``)
-     - 87b023c
      - 276,998
      - 343,933
      - 45,064
@@ -803,13 +789,12 @@ machine was shared with other runs, so the run times are only a guide.
      - 229.1 / 6.2
      - 0
      - 0
-     - 39:28
-     - 5,233
+     - 47:45
+     - 5,198
 
 Every layout in the table routes every net without a router violation.
-Fifteen of the 17 unit layouts meet setup and hold at both corners, among them
-the address mapper, the AXI4 port and the register block, which were laid out
-again after their last RTL changes. The release does not pass ``make pnr``,
+Fifteen of the 17 unit layouts meet setup and hold at both corners. The
+release does not pass ``make pnr``,
 because three layouts miss. The queue misses by 0.01 ps of setup and 1.0 ps of
 hold on a path without a cell, the scheduler misses setup at the slow corner by
 172.6 ps, and the sub-channel misses setup at the slow corner by 107.8 ps.
@@ -865,17 +850,16 @@ The misses and their causes are these.
   commands with the reset itself, and the block output's budget counts from
   the clock port, so that path pays the sub-channel's clock tree (384 ps).
 
-The queue had two earlier attempts, on the trees at commits b7a5928 and
-2197ace, which missed setup at the slow corner by 100.0 ps and 67.1 ps on the
-one-hot bank outputs and the free lookups that later RTL fixes removed. The AXI4 port missed setup by 110 ps before the block registered
-``urgent``, and by 67 ps before the port stopped masking its offers with the
-reset. The scheduler's two earlier attempts, on the trees at commits fc1bc84
-and 218728d, when its ports still carried the one-hot bank vectors, were
-stopped during clock tree synthesis and in detailed routing, the second with
-44,058 violations left after eight iterations. The sub-channel's two
-earlier attempts, on the tree at commit 218728d and on the tree before the
-block registered its DFI read inputs, missed setup at the slow corner by
-94.3 ps and 110.9 ps.
+Each of the three layouts that miss has had two earlier attempts. The queue's
+missed setup at the slow corner by 100.0 ps and 67.1 ps on the one-hot bank
+outputs and the free lookups that later RTL changes removed. The AXI4 port
+missed setup by 110 ps before the block registered ``urgent``, and by 67 ps
+before the port stopped masking its offers with the reset. The scheduler's
+two earlier attempts, when its ports still carried the one-hot bank vectors,
+were stopped during clock tree synthesis and in detailed routing, the second
+with 44,058 violations left after eight iterations. The sub-channel's two
+earlier attempts, before and after the block registered its DFI read inputs,
+missed setup at the slow corner by 94.3 ps and 110.9 ps.
 
 Whole block
 ~~~~~~~~~~~
@@ -891,10 +875,10 @@ on two cores. It was stopped during clock tree synthesis after 81 minutes, with
 8.0 GB in use and a worst setup slack of -714 ps before repair, from the
 ``urgent`` input into the write counters of the performance unit.
 
-The second attempt ran on the tree at commit fbc0180, which registers
-``dfi_rddata``, ``dfi_rddata_valid``, ``dfi_alert_n`` and ``urgent`` at the
-block's input but precedes the read-latency, scheduler, register-window and
-write-buffer changes of the release, with the constraints of that tree, on 8
+The second attempt ran on an earlier tree, which registers ``dfi_rddata``,
+``dfi_rddata_valid``, ``dfi_alert_n`` and ``urgent`` at the block's input but
+precedes the read-latency, scheduler, register-window and write-buffer changes
+of the release, with the constraints of that tree, on 8
 cores under a cap of 18 GB (``PNR_CORES=8 PNR_MEMORY_GB=18``). The machine was
 shared with the unit layouts and the simulations. The stages took:
 
@@ -982,15 +966,28 @@ every module of the block. The RAM macro is a black box in every proof. You can
 run one row with ``make equiv-ROW`` (for example ``make equiv-txq``). Two rows
 run at a time.
 
-A row passes only when the checker ends with a proof within its budget of 60
-minutes and 8 GB. An undecided proof, a spent budget or a refused input fails
+A row passes only when the checker ends with a proof within its budget of time
+(60 minutes unless ``EQUIV_WALL_S`` gives another) and of 8 GB. An undecided proof, a spent budget or a refused input fails
 the row. Where a ``unique case`` of the RTL matches no item, the reference
 holds an unknown value, which the netlist may fill as it likes. The rows with
 "don't care" under unknowns were proved in this way.
 
-The results below are from ``make equiv`` on the release tree, two rows at a
-time and then one at a time on a machine shared with a CI run. Every row whose
-result reads proved ended with a proof within its budget.
+The results below are from the rows of ``make equiv`` on the tree at commit
+bf204b8, each with a budget of 7,200 s (``EQUIV_WALL_S=7200``). The mapper's
+row ran alone, and the other 24 rows ran two at a time beside it, each as
+``make equiv-ROW``. ``make equiv-summary`` then collected all 25 results. The
+machine was shared with the layouts and with simulations, so the times are
+only a guide. Every row whose result reads proved ended with a proof within
+its budget.
+
+The release's RTL differs from that tree only in the scheduler's split into
+more modules. On the release tree, ``make equiv-sched`` proved the scheduler
+again in 104 s. The split scheduler was also synthesized and proved equal to
+the RTL of the scheduler of commit bf204b8, with both started from one cycle
+of synchronous reset, in 249 s. Without that reset the checker found no
+relation between the registers, because the synthesis stages that guide it
+name registers that moved into the new modules, and it ended without a
+verdict after 1,744 s.
 
 .. list-table::
    :header-rows: 1
@@ -1008,171 +1005,171 @@ result reads proved ended with a proof within its budget.
      - 9,078
      - none
      - proved
-     - 3288
+     - 5,855
    * - txq
      - ``mdc_txq``
      -
      - 87,585
      - don't care
      - proved
-     - 230
+     - 72
    * - sched
      - ``mdc_sched``
      -
      - 81,250
      - none
      - proved
-     - 326
-   * - dfi_subch
-     - ``mdc_dfi_subch``
-     -
-     - 27,948
-     - none
-     - proved
-     - 117
-   * - timing
-     - ``mdc_timing``
-     -
-     - 30,867
-     - none
-     - proved
-     - 60
-   * - refresh
-     - ``mdc_refresh``
-     -
-     - 18,043
-     - don't care
-     - proved
-     - 56
-   * - wdb
-     - ``mdc_wdb``
-     -
-     - 20,886
-     - none
-     - proved
-     - 29
-   * - admit
-     - ``mdc_admit``
-     -
-     - 3,913
-     - none
-     - proved
-     - 6
-   * - power
-     - ``mdc_power``
-     -
-     - 717
-     - don't care
-     - proved
-     - 5
-   * - perf_probe
-     - ``mdc_perf_probe``
-     -
-     - 429
-     - none
-     - proved
-     - 3
-   * - port0
-     - ``mdc_axi_port``
-     - PORT_INDEX 0
-     - 49,705
-     - don't care
-     - proved
-     - 39
-   * - port1
-     - ``mdc_axi_port``
-     - PORT_INDEX 1
-     - 49,730
-     - don't care
-     - proved
-     - 27
-   * - port2
-     - ``mdc_axi_port``
-     - PORT_INDEX 2
-     - 49,998
-     - don't care
-     - proved
-     - 26
-   * - port3
-     - ``mdc_axi_port``
-     - PORT_INDEX 3
-     - 50,704
-     - don't care
-     - proved
-     - 21
-   * - scrub_a
-     - ``mdc_scrub``
-     - SUBCH_INDEX 0
-     - 1,123
-     - none
-     - proved
-     - 5
-   * - scrub_b
-     - ``mdc_scrub``
-     - SUBCH_INDEX 1
-     - 1,123
-     - none
-     - proved
-     - 5
-   * - subch_a
-     - ``mdc_subch``
-     - SUBCH_INDEX 0, units as boxes
-     - 349
-     - none
-     - proved
-     - 4
-   * - subch_b
-     - ``mdc_subch``
-     - SUBCH_INDEX 1, units as boxes
-     - 349
-     - none
-     - proved
-     - 3
+     - 77
    * - reset_sync
      - ``mdc_reset_sync``
      -
      - 4
      - none
      - proved
-     - 4
+     - 1
    * - regs
      - ``mdc_regs``
      -
      - 13,149
      - don't care
      - proved
-     - 18
+     - 5
    * - err_mgr
      - ``mdc_err_mgr``
      -
      - 26,254
      - none
      - proved
-     - 49
+     - 11
    * - init_seq
      - ``mdc_init_seq``
      -
      - 9,139
      - don't care
      - proved
-     - 16
+     - 4
    * - perf
      - ``mdc_perf``
      -
      - 34,785
      - none
      - proved
-     - 45
+     - 16
    * - replay
      - ``mdc_replay``
      -
      - 18,276
      - don't care
      - proved
-     - 21
+     - 9
+   * - admit
+     - ``mdc_admit``
+     -
+     - 3,913
+     - none
+     - proved
+     - 3
+   * - power
+     - ``mdc_power``
+     -
+     - 717
+     - don't care
+     - proved
+     - 2
+   * - perf_probe
+     - ``mdc_perf_probe``
+     -
+     - 429
+     - none
+     - proved
+     - 2
+   * - timing
+     - ``mdc_timing``
+     -
+     - 30,867
+     - none
+     - proved
+     - 18
+   * - refresh
+     - ``mdc_refresh``
+     -
+     - 18,043
+     - don't care
+     - proved
+     - 12
+   * - wdb
+     - ``mdc_wdb``
+     -
+     - 20,886
+     - none
+     - proved
+     - 7
+   * - dfi_subch
+     - ``mdc_dfi_subch``
+     -
+     - 27,948
+     - none
+     - proved
+     - 28
+   * - port0
+     - ``mdc_axi_port``
+     - ``PORT_INDEX=0``
+     - 49,705
+     - don't care
+     - proved
+     - 15
+   * - port1
+     - ``mdc_axi_port``
+     - ``PORT_INDEX=1``
+     - 49,730
+     - don't care
+     - proved
+     - 18
+   * - port2
+     - ``mdc_axi_port``
+     - ``PORT_INDEX=2``
+     - 49,998
+     - don't care
+     - proved
+     - 16
+   * - port3
+     - ``mdc_axi_port``
+     - ``PORT_INDEX=3``
+     - 50,704
+     - don't care
+     - proved
+     - 13
+   * - scrub_a
+     - ``mdc_scrub``
+     - ``SUBCH_INDEX=0``
+     - 1,123
+     - none
+     - proved
+     - 1
+   * - scrub_b
+     - ``mdc_scrub``
+     - ``SUBCH_INDEX=1``
+     - 1,123
+     - none
+     - proved
+     - 1
+   * - subch_a
+     - ``mdc_subch``
+     - ``SUBCH_INDEX=0``
+     - 349
+     - none
+     - proved
+     - 3
+   * - subch_b
+     - ``mdc_subch``
+     - ``SUBCH_INDEX=1``
+     - 349
+     - none
+     - proved
+     - 3
    * - top
      - ``mdc_top``
-     - units as boxes
+     -
      - 68
      - none
      - proved
@@ -1185,163 +1182,142 @@ proved at full size. The routed netlist replaces the layout's own synthesis in
 the proof, and the stages of that synthesis only guide the search.
 
 The proofs below were run with ``make equiv-routed-UNIT`` on the routed
-netlists of the layout table, two at a time on two threads each, against the
-RTL of the tree named in the row. For the mapper, the AXI4 port, the register
-block, the queue, the scheduler and the sub-channel, that RTL is the same as
-on the tree at commit 87b023c. For the other units it is the same as on the
-tree at commit 218728d. The proof of the mapper's earlier layout had spent
-its budget of 3,600 s on one thread, with 37 compare points undecided, so it
-was given 7,200 s and two threads (``EQUIV_WALL_S=7200``,
-``EQUIV_THREADS=2``), and was proved in 6,549 s. The proofs of the queue and
-the sub-channel were given budgets of 4,200 s and 2,040 s (``EQUIV_WALL_S``),
-the machine time that was left for them.
+netlists of the layout table, on the tree at commit bf204b8, up to four at a
+time on two threads each, with a budget of 7,200 s each
+(``EQUIV_WALL_S=7200``), on a machine shared with the other proofs and with
+simulations. ``make equiv-routed-summary`` then collected the results and
+failed, because two of the 18 proofs have no verdict.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Layout
      - Module
-     - Tree
      - Cells
      - Unknowns in the RTL
      - Result
      - Proof (s)
    * - addr_map
      - ``mdc_addr_map``
-     - 87b023c
      - 12,449
      - none
      - proved
-     - 1,360
-   * - timing
-     - ``mdc_timing``
-     - b7a5928
-     - 35,769
-     - none
-     - proved
-     - 72
-   * - refresh
-     - ``mdc_refresh``
-     - b7a5928
-     - 19,847
-     - don't care
-     - proved
-     - 48
-   * - admit
-     - ``mdc_admit``
-     - b7a5928
-     - 8,763
-     - none
-     - proved
-     - 12
-   * - wdb
-     - ``mdc_wdb``
-     - 2197ace
-     - 31,090
-     - none
-     - proved
-     - 25
-   * - axi_port
-     - ``mdc_axi_port``
-     - f591824
-     - 73,882
-     - don't care
-     - proved
-     - 29
-   * - dfi_subch
-     - ``mdc_dfi_subch``
-     - 218728d
-     - 39,608
-     - none
-     - proved
-     - 103
-   * - replay
-     - ``mdc_replay``
-     - 218728d
-     - 24,998
-     - don't care
-     - proved
-     - 38
-   * - regs
-     - ``mdc_regs``
-     - 4298481
-     - 18,258
-     - don't care
-     - proved
-     - 19
-   * - init_seq
-     - ``mdc_init_seq``
-     - 218728d
-     - 12,608
-     - don't care
-     - proved
-     - 21
-   * - err_mgr
-     - ``mdc_err_mgr``
-     - 2197ace
-     - 34,396
-     - none
-     - proved
-     - 59
-   * - perf
-     - ``mdc_perf``
-     - 2197ace
-     - 47,877
-     - none
-     - proved
-     - 61
-   * - perf_probe
-     - ``mdc_perf_probe``
-     - b7a5928
-     - 539
-     - none
-     - proved
-     - 5
-   * - power
-     - ``mdc_power``
-     - b7a5928
-     - 1,130
-     - don't care
-     - proved
-     - 6
-   * - scrub
-     - ``mdc_scrub``
-     - b7a5928
-     - 1,259
-     - none
-     - proved
-     - 5
+     - 5,816
    * - txq
      - ``mdc_txq``
-     - 87b023c
      - 115,906
      - don't care
-     - proved
-     - 2,641
+     - no verdict
+     - 7,192
    * - sched
      - ``mdc_sched``
-     - 87b023c
      - 114,434
      - none
      - proved
-     - 1,610
+     - 2,733
+   * - timing
+     - ``mdc_timing``
+     - 35,769
+     - none
+     - proved
+     - 15
+   * - refresh
+     - ``mdc_refresh``
+     - 19,847
+     - don't care
+     - proved
+     - 9
+   * - admit
+     - ``mdc_admit``
+     - 8,763
+     - none
+     - proved
+     - 3
+   * - wdb
+     - ``mdc_wdb``
+     - 31,088
+     - none
+     - proved
+     - 6
+   * - axi_port
+     - ``mdc_axi_port``
+     - 73,878
+     - don't care
+     - proved
+     - 12
+   * - dfi_subch
+     - ``mdc_dfi_subch``
+     - 39,608
+     - none
+     - proved
+     - 32
+   * - replay
+     - ``mdc_replay``
+     - 24,998
+     - don't care
+     - proved
+     - 8
+   * - regs
+     - ``mdc_regs``
+     - 18,258
+     - don't care
+     - proved
+     - 7
+   * - init_seq
+     - ``mdc_init_seq``
+     - 12,608
+     - don't care
+     - proved
+     - 6
+   * - err_mgr
+     - ``mdc_err_mgr``
+     - 34,396
+     - none
+     - proved
+     - 12
+   * - perf
+     - ``mdc_perf``
+     - 47,877
+     - none
+     - proved
+     - 26
+   * - perf_probe
+     - ``mdc_perf_probe``
+     - 539
+     - none
+     - proved
+     - 1
+   * - power
+     - ``mdc_power``
+     - 1,130
+     - don't care
+     - proved
+     - 1
+   * - scrub
+     - ``mdc_scrub``
+     - 1,259
+     - none
+     - proved
+     - 1
    * - subch
      - ``mdc_subch``
-     - 87b023c
      - 343,933
      - don't care
-     - stopped without a verdict
-     - 1,920 of 2,040
+     - no verdict
+     - 6,730
 
-A proof of the replay unit's layout from the tree at commit 5816d14, run after
-the replay controller's RTL had changed under it, ended not equivalent in
-125 s. The replay unit was then laid out again, and its row is the proof of
-that layout.
+The queue's proof spent its budget with 3 compare points undecided (exit 2
+after 7,192 s). An earlier layout of the queue was proved in 2,641 s on a
+machine with less load, but the layout of the tree at commit bf204b8 has no
+routed proof.
 
-The sub-channel's proof was started when its layout ended and was stopped
-after 1,920 s of its 2,040 s budget, without a verdict, so the sub-channel has
-no routed proof. Every unit inside it has one. The mapper's layout in the table
-was proved in 1,360 s on two threads, against 6,549 s for its earlier layout.
+The sub-channel's proof ended without a verdict after 6,730 s, because the
+checker found no relation between the registers of the routed netlist and the
+RTL without a named reset. The proof script can name one (see
+``tools/README.rst``), but ``make equiv-routed`` does not, and the proof was not
+run again with a reset. The sub-channel has had three attempts at
+a routed proof, and none reached a verdict. Every unit inside it has a routed
+proof except the queue.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
@@ -1381,7 +1357,7 @@ It also reports unknown bits of the data outputs (IDs, responses, ``rlast``,
 ``rdata``, ``prdata`` and ``dfi_wrdata``) without failing on them.
 
 The results below are from ``build/synth/mdc_top.v`` of ``make synth`` on the
-tree at commit bccf26c (897,448 cells), whose RTL is that of the release.
+tree at commit bf204b8 (897,448 cells, the same count as the release's).
 
 .. list-table::
    :header-rows: 1
@@ -1394,12 +1370,12 @@ tree at commit bccf26c (897,448 cells), whose RTL is that of the release.
        the netlist
      - The 10 tests pass on the RTL. 10,941 edges are compared with no
        mismatch, and the 3 edges before the first reset are not compared. The
-       replay took 197 s on a shared machine
+       replay took 127 s on a shared machine
    * - ``make gates-xreset``
      - 8 cycles of reset and 64 idle cycles on the netlist
      - After the first edge one control output and 1,780 data output bits are
        unknown. In the last 4 cycles of reset and the 64 cycles after it, no
-       control output and no data output bit is unknown. The run took 10 s
+       control output and no data output bit is unknown. The run took 7 s
    * - ``make gates-cocotb``
      - Not run
      - Stopped at 8 GB, with its log still at time 0

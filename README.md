@@ -131,7 +131,7 @@ with the testbench.
 | Traffic resumes after ALERT, falling edge of ALERT to the first replayed command | within 64 cycles | 4 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 30 cycles with CL 123 and CWL 16 | `make perf-alert` |
 | Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | missed by 141 ps (1,807 ps), 897,448 cells, in the second attempt on these paths; an earlier tree, before the queue's free lookups and the scheduler's location decode, met it with 39 ps to spare | `make synth` |
 | Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | status 2 (missed): 18 layouts (17 units and the sub-channel) on the tree at commit bf204b8, routed with no router violation and no unrouted net; 15 units meet setup and hold at both corners; the queue misses by 0.01 ps of setup and 1.0 ps of hold on a feed-through without a cell, the scheduler misses setup at the slow corner by 172.6 ps and the sub-channel by 107.8 ps, both in the scheduler's row pick; the whole block stopped in global routing in its second attempt, on an earlier tree | `make pnr`, `make pnr-top` |
-| Equivalence of netlists to the RTL | proved | all 26 rows of `make equiv` proved, the mapper's in 3,288 s; routed: all 17 unit layouts proved, and the sub-channel's proof was stopped without a verdict after 1,920 s | `make equiv-routed-UNIT`, `make equiv` |
+| Equivalence of netlists to the RTL | proved | on the tree at commit bf204b8, all 25 rows of `make equiv` proved, the mapper's in 5,855 s; routed: 16 of the 17 unit layouts proved, while the queue's proof spent its budget of 7,200 s with 3 points undecided and the sub-channel's ended without a verdict after 6,730 s; the release's split scheduler proved equal to that tree's | `make equiv`, `make equiv-routed` |
 | Full synthesized netlist | passes one top-level test and leaves reset with every control output known | on the tree at commit bf204b8 (the same 897,448 cells as the release): port trace of `test_top_basic` replayed with 0 mismatches in 10,941 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
 | Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 21 s; queue: 127,722 states in 45 s; no error found | `make model` |
 | Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.6 % of lines (4,582 of 4,600) and 99.4 % of branches (1,179 of 1,186), 59 of 59 cover points, in the CI run below | `make coverage` |
@@ -146,13 +146,14 @@ run, with its reason.
 
 - Synthesis (`make synth`) of the release tree misses the 1,666 ps clock by
   141 ps (1,807 ps, 897,448 cells). This was the second attempt on the
-  changes since the tree at commit c0b1adf, whose run missed by 314 ps. Timed with ideal clocks, its
+  changes since the tree with the scheduler's starvation rules, whose run
+  missed by 314 ps. Timed with ideal clocks, its
   worst endpoints are the scheduler's row command masks from the queue's
   stored location (-373 ps), the queue's free index (`alloc_idx_q`) from a
   port's staging pick (-355 ps) and the refresh manager's activate blocks from
   the hammer limit register (-326 ps). The tree with the port changes and the
   mapper's split region compare, before the queue's free lookups and the
-  scheduler's location decode (commit 2ca9da9), met with 39 ps to spare. A fix would likely need a
+  scheduler's location decode, met with 39 ps to spare. A fix would likely need a
   pipeline stage in the scheduler's row pick or in the queue's free-entry
   allocation, which moves commands by a cycle. It was not made.
 - Layout (`make pnr`). The scheduler misses setup at the slow corner by
@@ -166,10 +167,9 @@ run, with its reason.
   because the write buffer alone drives that ready at 555 ps. The whole path
   is timed only in the sub-channel layout, and registering the ready is the
   likely fix. Each of these layouts has had two attempts or more, and the paths are
-  given in the layout section of `doc/synthesis.rst`. `make pnr` itself was
-  not run as one command. Each unit ran as `make pnr-UNIT`, the queue, the
-  scheduler and the sub-channel on a copy of the tree whose RTL, constraints
-  and settings are those of the release.
+  given in the layout section of `doc/synthesis.rst`. These figures are from
+  one run of `make pnr` on the tree at commit bf204b8, before the scheduler
+  was split into more modules, which ended with status 2 for these misses.
 - The whole block as one layout (`make pnr-top`) was attempted a second time,
   on the tree with the block-input registers but before the read-latency,
   scheduler and register changes, on 8 cores under an 18 GB cap. It reached
@@ -180,9 +180,14 @@ run, with its reason.
   pick stage and the reset into `dfi_init_start`), global routing left an
   overflow of 920 tracks, and repair after it started at -154 ps. It has had
   two attempts, so the unit and sub-channel layouts are the sign-off.
-- Equivalence: the sub-channel's routed proof was stopped without a verdict
-  after 1,920 s of its 2,040 s budget, so the sub-channel has no routed proof,
-  though every unit inside it has one. It has had two attempts, both stopped.
+- Equivalence of the routed layouts (`make equiv-routed`, on the tree at
+  commit bf204b8): the queue's proof spent its budget of 7,200 s with 3
+  compare points undecided on a machine shared with other proofs (an earlier
+  layout of the queue was proved in 2,641 s), and the sub-channel's proof
+  ended without a verdict after 6,730 s, because no relation between its
+  registers was found without a named reset. The target does not name the
+  reset, and neither proof was run again. The sub-channel has had three
+  attempts, none with a verdict. The 16 other layouts are proved.
   `test_top_basic` itself was never run on the netlist, because the simulator
   with cocotb passed 8 GB at time 0, so `make gates` replays its port trace.
 - Starvation bounds: the issue bound of a starved entry allows one limiter
