@@ -29,6 +29,11 @@ interface mdc_qsched_if;
   logic [QDEPTH-1:0][MERGE_IDX_W-1:0] merge_idx;
   logic [QDEPTH-1:0] retry;
 
+  // Entry locations as registered one-hot masks, indexed as the bank summaries
+  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot;
+  logic [QDEPTH-1:0][NUM_RANKS*NUM_BG-1:0] group_hot;
+  logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_hot;
+
   // Bank summaries, indexed rank * BANKS_PER_RANK + bg * NUM_BANK + bank
   logic [NUM_BANKS_TOTAL-1:0] bank_is_open;
   logic [NUM_BANKS_TOTAL-1:0] bank_read_hits;
@@ -79,6 +84,9 @@ interface mdc_qsched_if;
       output merge,
       output merge_idx,
       output retry,
+      output bank_hot,
+      output group_hot,
+      output rank_hot,
       output bank_is_open,
       output bank_read_hits,
       output bank_write_hits,
@@ -121,6 +129,9 @@ interface mdc_qsched_if;
       input merge,
       input merge_idx,
       input retry,
+      input bank_hot,
+      input group_hot,
+      input rank_hot,
       input bank_is_open,
       input bank_read_hits,
       input bank_write_hits,

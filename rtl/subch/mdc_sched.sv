@@ -24,7 +24,7 @@ module mdc_sched
   localparam int NUM_GROUPS = NUM_RANKS * NUM_BG;
   localparam int BANK_IN_RANK_W = BG_W + BANK_W;
 
-  // Decoded entry locations
+  // Entry locations
   logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot;
   logic [QDEPTH-1:0][NUM_GROUPS-1:0] group_hot;
   logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_hot;
@@ -150,17 +150,10 @@ module mdc_sched
   assign run = cfg.enable;
   assign same_bank = cfg.refresh_same_bank;
 
-  // Decode the location of every entry and of the admitted line
-  for (genvar entry = 0; entry < QDEPTH; entry++) begin : g_decode
-    mdc_sched_decode u_decode (
-        .rank(queue.rank[entry]),
-        .bg(queue.bg[entry]),
-        .bank(queue.bank[entry]),
-        .bank_hot(bank_hot[entry]),
-        .group_hot(group_hot[entry]),
-        .rank_hot(rank_hot[entry])
-    );
-  end
+  // Take the entry locations from the queue, and decode the admitted line
+  assign bank_hot = queue.bank_hot;
+  assign group_hot = queue.group_hot;
+  assign rank_hot = queue.rank_hot;
 
   mdc_sched_decode u_new_decode (
       .rank(queue.new_rank),

@@ -47,6 +47,7 @@ module mdc_txq
   dram_loc_t [QDEPTH-1:0] loc_q;
   logic [QDEPTH-1:0][NUM_GROUPS-1:0] group_hot_q;
   logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_hot_q;
+  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot_q;
   logic [QDEPTH-1:0] ack_seen_q;
   logic [QDEPTH-1:0] out_seen_q;
   logic [QDEPTH-1:0] retry_q;
@@ -289,6 +290,7 @@ module mdc_txq
       loc_q <= '0;
       group_hot_q <= '0;
       rank_hot_q <= '0;
+      bank_hot_q <= '0;
     end else begin
       for (int entry = 0; entry < QDEPTH; entry++) begin
         if (admit_valid && admit_idx == QIDX_W'(entry)) begin
@@ -299,6 +301,7 @@ module mdc_txq
           loc_q[entry] <= admit_loc;
           group_hot_q[entry] <= NUM_GROUPS'(1) << admit_group;
           rank_hot_q[entry] <= NUM_RANKS'(1) << admit_loc.rank;
+          bank_hot_q[entry] <= NUM_BANKS_TOTAL'(1) << {admit_group, admit_loc.bank};
         end
       end
     end
@@ -646,6 +649,9 @@ module mdc_txq
   assign sched.merge = merge_q;
   assign sched.merge_idx = merge_idx_q;
   assign sched.retry = retry_q;
+  assign sched.bank_hot = bank_hot_q;
+  assign sched.group_hot = group_hot_q;
+  assign sched.rank_hot = rank_hot_q;
   assign sched.write_ready_count = write_ready_count_q;
   assign sched.read_waiting = read_waiting_q;
   assign sched.read_pressing = read_pressing_q;
