@@ -104,3 +104,17 @@ async def retire(bench, subch, rank, device, expect_error=False):
         env.scoreboard.error(f"RETIRE subch {subch} rank {rank} device {device}: the model "
                              f"{'accepts' if applied else 'refuses'} it, PSLVERR {int(expect_error)}")
     return value
+
+
+def data_under_stuck_device(rng, device, value):
+    """Random line data whose symbol of a data device differs from a stuck nibble in every codeword.
+
+    Every read through that stuck device is then corrected and localizes it.
+    """
+    assert device < 8, "check symbols follow from the data"
+    stuck = ((value & 0xF) << 4) | (value & 0xF)
+    data = bytearray(rng.getrandbits(8) for _ in range(LINE))
+    for codeword in range(8):
+        while data[8 * codeword + device] == stuck:
+            data[8 * codeword + device] = rng.getrandbits(8)
+    return bytes(data)

@@ -1,0 +1,147 @@
+"""Port writes beside a stream of write-backs."""
+
+import random
+
+import cocotb
+
+from mdc_tb.commands import CommandLog
+from mdc_tb.ddr5 import Cmd
+from mdc_tb.faults import LINE, data_under_stuck_device, line_at, start
+from mdc_tb.refmodel import RESP_OKAY
+from mdc_tb.regs import RegisterMap
+from mdc_tb.scoreboard import COMPLETION_LIMIT
+from mdc_tb.traffic import Outstanding, random_bytes
+
+FAULT_SUBCH = 0
+FAULT_RANK = 0
+WRITE_RANK = 1
+STUCK_DEVICE = 3
+STUCK_VALUE = 0x0
+READ_PORTS = (0, 1, 2)
+WRITE_PORT = 3
+READ_OUTSTANDING = 16
+WRITE_GAP = 32
+READ_COLUMNS = 32
+REPORT_CYCLES = 2000
+
+# Run the reads past the completion bound, so that a write held off for the whole stream is caught
+STREAM_CYCLES = COMPLETION_LIMIT + 1000
+
+
+def read_lines(env):
+    """Lines of the faulty rank, one open row per bank, so that the reads run as row hits."""
+    return [line_at(env, subch=FAULT_SUBCH, rank=FAULT_RANK, bg=bg, bank=bank, row=10 + bank, col=col)
+            for bg in range(8) for bank in range(4) for col in range(READ_COLUMNS)]
+
+
+def write_line(env, number):
+    """Line of the write stream on the other rank, each written once."""
+    return line_at(env, subch=FAULT_SUBCH, rank=WRITE_RANK, bg=number % 8, bank=(number // 8) % 4,
+                   row=200 + number // 4096, col=(number // 32) % 128)
+
+
+async def reader(env, port, rng, lines, stop, counts):
+    """Keep single-line reads in flight on one port until stop is set."""
+    window = Outstanding(READ_OUTSTANDING)
+    master = env.masters[port]
+    while not stop["now"]:
+        await window.admit()
+        window.add(master.init_read(rng.choice(lines) * LINE, LINE, arid=rng.randrange(4)))
+        counts["reads"] += 1
+    await window.finish()
+
+
+async def writer(env, rng, stop, written, counts):
+    """Send one single-line write at a time on the write port, a few cycles after the last B."""
+    master = env.masters[WRITE_PORT]
+    while not stop["now"]:
+        line = write_line(env, len(written))
+        data = random_bytes(rng, LINE)
+        written[line] = data
+        counts["writes"] += 1
+        await master.write(line * LINE, data, awid=rng.randrange(4))
+        await env.cycles(rng.randrange(WRITE_GAP))
+
+
+async def progress(env, stop, counts):
+    """Log the streams and the longest write so far every few thousand cycles."""
+    while not stop["now"]:
+        await env.cycles(REPORT_CYCLES)
+        latencies = env.scoreboard.write_latencies
+        env.log.info("cycle %d: %d reads and %d writes sent, %d B returned, longest write %d cycles",
+                     env.now(), counts["reads"], counts["writes"], len(latencies), max(latencies, default=0))
+
+
+@cocotb.test()
+async def writes_complete_beside_write_backs(dut):
+    """Three ports read a rank with a stuck device at full rate while a fourth port writes.
+
+    The high watermark and batch limits are set out of reach, so a read batch lasts until the queue
+    holds only write-backs or one of them presses, which keeps corrected lines arriving longest.
+    """
+    regmap = RegisterMap()
+    bench = await start(dut, "wb_stream", auto_retire=False, registers={
+        "BATCH": regmap.pack("BATCH", WR_HIGH=127, WR_LOW=4, BATCH_MIN=8),
+        "BATCH_LIMIT": regmap.pack("BATCH_LIMIT", RD_MAX=255, WR_MAX=32, CYCLES_MAX=4095),
+    })
+    env = bench.env
+    rng = random.Random(9101)
+    commands = CommandLog(env)
+
+    # Measure one write on an idle block
+    first = write_line(env, 0)
+    written = {first: random_bytes(rng, LINE)}
+    result = await env.write(WRITE_PORT, first * LINE, written[first], awid=0)
+    idle_write = env.scoreboard.write_latencies[-1]
+    env.log.info("idle write: B %d cycles after AW, %s", idle_write, result.resp)
+    if result.resp != RESP_OKAY:
+        env.scoreboard.error(f"idle write answered {result.resp}")
+
+    # Preload the read lines and stick the device
+    lines = read_lines(env)
+    for line in lines:
+        bench.preload(line, data_under_stuck_device(rng, STUCK_DEVICE, STUCK_VALUE))
+    env.phy.dimm.subch[FAULT_SUBCH].set_device_fault(FAULT_RANK, STUCK_DEVICE, "stuck", STUCK_VALUE)
+    env.log.info("%d lines preloaded, device %d of sub-channel %d rank %d stuck at %#x", len(lines),
+                 STUCK_DEVICE, FAULT_SUBCH, FAULT_RANK, STUCK_VALUE)
+
+    # Run the read and write streams
+    stop = {"now": False}
+    counts = {"reads": 0, "writes": 0}
+    began = env.now()
+    tasks = [cocotb.start_soon(reader(env, port, random.Random(rng.random()), lines, stop, counts))
+             for port in READ_PORTS]
+    tasks.append(cocotb.start_soon(writer(env, random.Random(rng.random()), stop, written, counts)))
+    tasks.append(cocotb.start_soon(progress(env, stop, counts)))
+    await env.cycles(STREAM_CYCLES)
+    stop["now"] = True
+    stream_end = env.now()
+    for task in tasks:
+        await task
+    await env.drain()
+    env.log.info("streams ran from cycle %d to %d and drained at cycle %d", began, stream_end, env.now())
+
+    # Check every write's completion
+    latencies = env.scoreboard.write_latencies[1:]
+    longest = max(latencies, default=0)
+    env.log.info("%d writes, longest %d cycles from AW to B, idle %d", len(latencies), longest, idle_write)
+    if longest > COMPLETION_LIMIT:
+        env.scoreboard.error(f"a write took {longest} cycles from AW to B, the completion bound is {COMPLETION_LIMIT}")
+    if len(latencies) < STREAM_CYCLES // 1000:
+        env.scoreboard.error(f"only {len(latencies)} writes completed in a stream of {STREAM_CYCLES} cycles")
+
+    # Check the verdicts, write-backs, log, counters and device slots
+    await bench.check_all(expect_overflow=True)
+    reads = commands.select((Cmd.RD,), FAULT_SUBCH, FAULT_RANK)
+    write_backs = commands.select((Cmd.WR,), FAULT_SUBCH, FAULT_RANK)
+    corrected = sum(1 for _, subch, _, _, outcome in bench.observer.outcomes
+                    if subch == FAULT_SUBCH and outcome.write_back)
+    env.log.info("sub-channel %d rank %d: %d RD, %d WR, %d lines corrected and written back", FAULT_SUBCH,
+                 FAULT_RANK, len(reads), len(write_backs), corrected)
+    if not len(reads) == len(write_backs) == corrected:
+        env.scoreboard.error(f"{len(reads)} reads of the faulty rank, {corrected} corrected, {len(write_backs)} "
+                             f"write-backs: every read must be corrected and written back once")
+
+    # Decode the written lines from the device model
+    env.check_device_contents(list(written))
+    env.finish()
