@@ -169,3 +169,36 @@ class StarvationCheck:
             scoreboard.error(text)
         for entry in self.unserved():
             scoreboard.error(f"no column command seen for {entry.describe()}")
+
+
+def cycles_of(tck):
+    """Controller cycles that the block uses for a rule of tck, never below 0."""
+    return max(-(-tck // PHASES), 0)
+
+
+def starved_issue_bound(timing, cycles_max, refresh=False, same_bank=False, sub_cycles=0, pipeline=8):
+    """W of the Starved requests section in cycles, from the timing values in tCK.
+
+    refresh is true while REFRESH.ENABLE is 1 or a RAA threshold is not 0, and sub_cycles is the
+    limiter's sub-window while the limiter is on, else 0. pipeline is the command-pipeline term.
+    """
+    t = timing
+    close = max(cycles_of(t.RAS), cycles_of(t.RTP - 2), cycles_of(t.CWL + 8 + t.WR - 2))
+    precharge = cycles_of(t.RP)
+    reopen_act = max(close + precharge, cycles_of(t.RC), cycles_of(t.RTP + t.RP - 2),
+                     cycles_of(t.CWL + 8 + t.WR + t.RP - 2))
+    turn = max(max(2, cycles_of(t.RDWR)), cycles_of(t.CWL + 8 + t.WTR_S), cycles_of(t.CWL + 8 + t.WTR_L),
+               max(2, cycles_of(t.CWL + 8 + t.RTRS - t.CL)), max(2, cycles_of(8 + t.RTRS)))
+    column = max(max(2, cycles_of(t.CCD_L)), max(2, cycles_of(t.CCD_L_WR)))
+    window = cycles_of(t.FAW)
+    activate_to_column = cycles_of(t.RCD + 2)
+    bound = reopen_act + window + activate_to_column + 2 * (turn + column) + cycles_max + pipeline
+    if refresh:
+        reopen = close + precharge + window + activate_to_column + pipeline
+        if same_bank:
+            refresh_term = (4 * (close + precharge + cycles_of(t.REFSBRD) + pipeline)
+                            + max(cycles_of(t.RFCSB), cycles_of(t.RFMSB)))
+        else:
+            refresh_term = max(cycles_of(t.RFC), cycles_of(t.RFM))
+        bound += 4 * (reopen + refresh_term)
+    return bound + 45 * sub_cycles
