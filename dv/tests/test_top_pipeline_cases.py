@@ -6,12 +6,13 @@ import cocotb
 
 from mdc_tb.activations import ActivationCounts
 from mdc_tb.commands import CommandLog, line_address
+from mdc_tb.directed import HitStream, bank_commands, send_schedule, wait_all
 from mdc_tb.ddr5 import PHASES, Cmd
 from mdc_tb.env import Env
 from mdc_tb.rcd import fit, on_command
 from mdc_tb.regs import RegisterMap
 from mdc_tb.scoreboard import COMPLETION_LIMIT
-from mdc_tb.starvation import ADMIT_SLACK, COLUMN_STEP, StarvationCheck, starved_issue_bound
+from mdc_tb.starvation import ADMIT_SLACK, StarvationCheck, starved_issue_bound
 from mdc_tb.traffic import Outstanding, random_bytes
 
 LINE = 64
@@ -34,40 +35,6 @@ async def started(dut, name, registers=None):
     env = Env(dut, name)
     await env.bring_up(registers=registers)
     return env
-
-
-async def wait_all(events):
-    for event in events:
-        await event.wait()
-
-
-async def send_schedule(env, schedule):
-    """Send (offset, port, kind, address) requests, each in the cycle of its offset; returns their events."""
-    events = []
-    elapsed = 0
-    for offset, port, kind, address in sorted(schedule, key=lambda item: item[0]):
-        if offset > elapsed:
-            await env.cycles(offset - elapsed)
-            elapsed = offset
-        master = env.masters[port]
-        if kind == Cmd.RD:
-            events.append(master.init_read(address, LINE, arid=port))
-        else:
-            events.append(master.init_write(address, random_bytes(random.Random(address + offset), LINE), awid=port))
-    return events
-
-
-def bank_commands(log, subch, rank, bg, bank, since=0):
-    """Commands that act on one bank, as (cycle, command), in issue order."""
-    found = []
-    for entry_subch, t, command in log.entries:
-        if entry_subch != subch or command.rank != rank or t < since:
-            continue
-        if command.kind == Cmd.PREAB or (command.kind == Cmd.PRESB and command.bank == bank):
-            found.append((t // PHASES, command))
-        elif command.kind in (Cmd.ACT, Cmd.PRE, Cmd.RD, Cmd.WR) and (command.bg, command.bank) == (bg, bank):
-            found.append((t // PHASES, command))
-    return found
 
 
 def closest_gaps(commands):
@@ -299,39 +266,6 @@ HIT_ROW = 40
 HITS_QUEUED = 6
 
 
-class HitStream:
-    """Read hits to one row of a bank from two ports, with a few of them always waiting.
-
-    The stream counts its own column commands on the DFI, so that its reads stay far younger
-    than the age cap while the bank always holds a waiting row hit.
-    """
-
-    def __init__(self, env, rng, where):
-        self.env = env
-        self.rng = rng
-        self.where = where
-        self.sent = 0
-        self.served = 0
-        self.events = []
-        env.phy.command_listeners.append(self.on_command)
-
-    def on_command(self, subch, t, command):
-        if (command.kind == Cmd.RD and subch == self.where["subch"] and command.rank == self.where["rank"]
-                and (command.bg, command.bank) == (self.where["bg"], self.where["bank"])
-                and command.col // COLUMN_STEP < 64):
-            self.served += 1
-
-    async def run(self, stop):
-        while not stop["now"]:
-            if self.sent - self.served < HITS_QUEUED:
-                port = self.sent % 2
-                address = line_address(row=HIT_ROW, col=self.sent % 64, **self.where)
-                self.events.append(self.env.masters[port].init_read(address, LINE, arid=self.rng.randrange(4)))
-                self.sent += 1
-            await self.env.cycles(1)
-        await wait_all(self.events)
-
-
 def judge_head(env, log, check, target, start, bound_end):
     """Column commands to another row of the head's bank stop from start, and the bank opens only its row."""
     key = target.bank_key
@@ -378,7 +312,7 @@ async def oldest_starved_keeps_row_and_bank_against_younger_hits(dut):
     bound = starved_issue_bound(env.phy.dimm.timing, STARVED_CYCLES_MAX)
     bank = {"subch": 0, "rank": 0, "bg": 2, "bank": 1}
     stop = {"now": False}
-    stream = HitStream(env, random.Random(4101), bank)
+    stream = HitStream(env, random.Random(4101), bank, HIT_ROW, HITS_QUEUED)
     task = cocotb.start_soon(stream.run(stop))
     await env.cycles(100)
     env.log.info("W is %d cycles", bound)
