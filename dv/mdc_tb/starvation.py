@@ -49,10 +49,15 @@ class StarvationCheck:
     an entry of the bank on the row that gains possibly is starved as well.
     """
 
-    def __init__(self, env, age_cap, slack=ADMIT_SLACK):
+    def __init__(self, env, age_cap, slack=ADMIT_SLACK, frozen=None, maintenance=False):
         self.env = env
         self.age_cap = age_cap
         self.slack = slack
+        self.frozen = frozen
+
+        # With refresh or refresh management on, PRESB and PREAB keep their precedence over
+        # starved rows, so only PRE and auto-precharge are judged
+        self.maintenance = maintenance
         self.entries = []
         self.pending = []
         self.open_rows = {}
@@ -84,7 +89,9 @@ class StarvationCheck:
         return record
 
     def surely_starved(self, entry, cycle):
-        return cycle > entry.accepted + self.age_cap + self.slack
+        # Leave out the cycles that a replay freeze holds, when the caller counts them
+        held = 0 if self.frozen is None else self.frozen(entry.accepted, cycle)
+        return cycle - held > entry.accepted + self.age_cap + self.slack
 
     def possibly_starved(self, entry, cycle):
         return cycle > entry.accepted + self.age_cap
@@ -102,10 +109,12 @@ class StarvationCheck:
         elif command.kind == Cmd.PRE:
             self.close(cycle, command, [(subch, command.rank, command.bg, command.bank)])
         elif command.kind == Cmd.PRESB:
-            self.close(cycle, command, [(subch, command.rank, bg, command.bank) for bg in range(NUM_BG)])
+            self.close(cycle, command, [(subch, command.rank, bg, command.bank) for bg in range(NUM_BG)],
+                       judged=not self.maintenance)
         elif command.kind == Cmd.PREAB:
             self.close(cycle, command, [(subch, command.rank, bg, bank)
-                                        for bg in range(NUM_BG) for bank in range(NUM_BANK)])
+                                        for bg in range(NUM_BG) for bank in range(NUM_BANK)],
+                       judged=not self.maintenance)
 
     def column(self, subch, t, command):
         key = (subch, command.rank, command.bg, command.bank)
@@ -135,10 +144,10 @@ class StarvationCheck:
                            starved)
         self.open_rows[key] = command.row
 
-    def close(self, cycle, command, keys):
+    def close(self, cycle, command, keys, judged=True):
         for key in keys:
             row = self.open_rows.pop(key, None)
-            if row is None:
+            if row is None or not judged:
                 continue
             self.closings += 1
             waiting = self.waiting(key, cycle)
