@@ -233,14 +233,35 @@ async def rp4_activates_of_one_group_back_to_back(dut):
     env.finish()
 
 
+def merge_lines_held(env, log, others, trial, since, cycle):
+    """Younger partial writes surely and possibly holding a merge line in a cycle.
+
+    A line is taken when the RMW read is picked, a few cycles before its RD, and given back when the
+    entry is freed at its acknowledgement, K cycles after its WR, with L at its reset value of 16 tCK.
+    """
+    acknowledge = max((16 + 3) // PHASES + 3, env.phy.dimm.timing.CWL // PHASES)
+    surely = possibly = 0
+    for index, other in enumerate(others):
+        commands = bank_commands(log, since=since, **other)
+        read = next((c for c, command in commands if command.kind == Cmd.RD and command.col // 16 == 8 + index), None)
+        write = next((c for c, command in commands if command.kind == Cmd.WR and command.col // 16 == 8 + index),
+                     None)
+        if read is None or write is None:
+            continue
+        if read <= cycle <= write + acknowledge:
+            surely += 1
+        if read - 4 <= cycle <= write + acknowledge + 2:
+            possibly += 1
+    return surely, possibly
+
+
 @cocotb.test()
 async def rp5_head_waiting_for_a_merge_line_keeps_its_row(dut):
-    """The oldest request, a partial write that hits the open row, keeps the row while younger ones hold the merge lines.
+    """The oldest request, a partial write that hits the open row, keeps the row while younger ones take merge lines.
 
     A read opens row X with a tRCD of 31 cycles, so the partial write to row X behind it waits for its
-    column command while eight younger partial writes to open rows take the eight merge lines. A
-    younger full write to row Y of the same bank then wants the bank in the write batch that the full
-    merge buffer starts.
+    column command while eight (then seven) younger partial writes to open rows take merge lines. A
+    younger full write to row Y of the same bank then wants the bank.
     """
     age_cap = 8
     env = await started(dut, "rp5", {
@@ -251,10 +272,11 @@ async def rp5_head_waiting_for_a_merge_line_keeps_its_row(dut):
     log = CommandLog(env)
     rng = random.Random(8501)
     bank = {"subch": 0, "rank": 0, "bg": 3, "bank": 2}
-    others = [{"subch": 0, "rank": 1, "bg": bg, "bank": 1} for bg in range(8)]
     broken = 0
 
+    # Fill every merge line in the first trials, and leave one free in the others
     for trial in range(8):
+        others = [{"subch": 0, "rank": 1, "bg": bg, "bank": 1} for bg in range(8 if trial < 4 else 7)]
         # Open the rows of the younger partial writes
         for other in others:
             await env.read(0, line_address(row=50 + trial, col=0, **other), LINE, arid=0)
@@ -271,7 +293,7 @@ async def rp5_head_waiting_for_a_merge_line_keeps_its_row(dut):
         for index, other in enumerate(others):
             address = line_address(row=50 + trial, col=8 + index, **other)
             events.append(env.masters[2 + index % 2].init_write(address + 16, random_bytes(rng, 8), awid=2))
-        await env.cycles(trial)
+        await env.cycles(trial % 4)
         events.append(env.masters[0].init_write(line_address(row=200 + trial, col=6, **bank),
                                                 random_bytes(rng, LINE), awid=3))
         await wait_all(events)
@@ -284,7 +306,8 @@ async def rp5_head_waiting_for_a_merge_line_keeps_its_row(dut):
                          for cycle, command in commands)
         opened = next((cycle for cycle, command in commands if command.kind == Cmd.RD and command.col // 16 == 0), None)
         head = next((cycle for cycle, command in commands if command.kind == Cmd.RD and command.col // 16 == 5), None)
-        env.log.info("trial %d: head's read %s cycles after the opening read: %s", trial,
+        env.log.info("trial %d, %d younger partial writes: head's read %s cycles after the opening read: %s", trial,
+                     len(others),
                      None if None in (opened, head) else head - opened, trace)
         if opened is None or head is None:
             env.scoreboard.error(f"trial {trial}: the opening read or the head's read is missing: {trace}")
@@ -292,9 +315,11 @@ async def rp5_head_waiting_for_a_merge_line_keeps_its_row(dut):
         closed = [cycle for cycle, command in commands if command.kind in CLOSING_KINDS and opened < cycle < head]
         if closed:
             broken += 1
+            surely, possibly = merge_lines_held(env, log, others, trial, since, closed[0])
             env.scoreboard.error(f"trial {trial}: the oldest request's open row {row} was closed in cycle "
                                  f"{closed[0]}, after the read before it in cycle {opened} and before its own read "
-                                 f"in cycle {head}")
+                                 f"in cycle {head}, with {surely} to {possibly} of the 8 merge lines held by "
+                                 f"{len(others)} younger partial writes")
     env.log.info("%d of 8 trials closed the head's row", broken)
     env.check_device_contents()
     env.finish()
