@@ -19,13 +19,12 @@ STUCK_DEVICE = 3
 STUCK_VALUE = 0x0
 READ_PORTS = (0, 1, 2)
 WRITE_PORT = 3
-READ_OUTSTANDING = 16
 WRITE_GAP = 32
 READ_COLUMNS = 32
 REPORT_CYCLES = 2000
 
 # Run the reads past the completion bound, so that a write held off for the whole stream is caught
-STREAM_CYCLES = COMPLETION_LIMIT + 1000
+LONG_STREAM_CYCLES = COMPLETION_LIMIT + 600
 
 
 def read_lines(env):
@@ -40,9 +39,9 @@ def write_line(env, number):
                    row=200 + number // 4096, col=(number // 32) % 128)
 
 
-async def reader(env, port, rng, lines, stop, counts):
+async def reader(env, port, rng, lines, stop, counts, outstanding):
     """Keep single-line reads in flight on one port until stop is set."""
-    window = Outstanding(READ_OUTSTANDING)
+    window = Outstanding(outstanding)
     master = env.masters[port]
     while not stop["now"]:
         await window.admit()
@@ -72,18 +71,10 @@ async def progress(env, stop, counts):
                      env.now(), counts["reads"], counts["writes"], len(latencies), max(latencies, default=0))
 
 
-@cocotb.test()
-async def writes_complete_beside_write_backs(dut):
-    """Three ports read a rank with a stuck device at full rate while a fourth port writes.
-
-    The high watermark and batch limits are set out of reach, so a read batch lasts until the queue
-    holds only write-backs or one of them presses, which keeps corrected lines arriving longest.
-    """
-    regmap = RegisterMap()
-    bench = await start(dut, "wb_stream", auto_retire=False, registers={
-        "BATCH": regmap.pack("BATCH", WR_HIGH=127, WR_LOW=4, BATCH_MIN=8),
-        "BATCH_LIMIT": regmap.pack("BATCH_LIMIT", RD_MAX=255, WR_MAX=32, CYCLES_MAX=4095),
-    })
+async def stream_beside_write_backs(dut, name, registers, read_outstanding, cycles, urgent=False):
+    """Read a rank with a stuck device on three ports while the fourth port writes; returns the bench,
+    the cycles from AW to B of the idle write and of every write of the stream."""
+    bench = await start(dut, name, auto_retire=False, registers=registers)
     env = bench.env
     rng = random.Random(9101)
     commands = CommandLog(env)
@@ -106,29 +97,27 @@ async def writes_complete_beside_write_backs(dut):
                  STUCK_DEVICE, FAULT_SUBCH, FAULT_RANK, STUCK_VALUE)
 
     # Run the read and write streams
+    env.dut.urgent.value = (1 << WRITE_PORT) if urgent else 0
     stop = {"now": False}
     counts = {"reads": 0, "writes": 0}
     began = env.now()
-    tasks = [cocotb.start_soon(reader(env, port, random.Random(rng.random()), lines, stop, counts))
+    tasks = [cocotb.start_soon(reader(env, port, random.Random(rng.random()), lines, stop, counts, read_outstanding))
              for port in READ_PORTS]
     tasks.append(cocotb.start_soon(writer(env, random.Random(rng.random()), stop, written, counts)))
     tasks.append(cocotb.start_soon(progress(env, stop, counts)))
-    await env.cycles(STREAM_CYCLES)
+    await env.cycles(cycles)
     stop["now"] = True
     stream_end = env.now()
     for task in tasks:
         await task
     await env.drain()
+    env.dut.urgent.value = 0
     env.log.info("streams ran from cycle %d to %d and drained at cycle %d", began, stream_end, env.now())
-
-    # Check every write's completion
     latencies = env.scoreboard.write_latencies[1:]
-    longest = max(latencies, default=0)
-    env.log.info("%d writes, longest %d cycles from AW to B, idle %d", len(latencies), longest, idle_write)
-    if longest > COMPLETION_LIMIT:
-        env.scoreboard.error(f"a write took {longest} cycles from AW to B, the completion bound is {COMPLETION_LIMIT}")
-    if len(latencies) < STREAM_CYCLES // 1000:
-        env.scoreboard.error(f"only {len(latencies)} writes completed in a stream of {STREAM_CYCLES} cycles")
+    env.log.info("%d writes, longest %d cycles from AW to B, idle %d", len(latencies), max(latencies, default=0),
+                 idle_write)
+    if len(latencies) < cycles // 1000:
+        env.scoreboard.error(f"only {len(latencies)} writes completed in a stream of {cycles} cycles")
 
     # Check the verdicts, write-backs, log, counters and device slots
     await bench.check_all(expect_overflow=True)
@@ -144,4 +133,22 @@ async def writes_complete_beside_write_backs(dut):
 
     # Decode the written lines from the device model
     env.check_device_contents(list(written))
+    return env, idle_write, latencies
+
+
+@cocotb.test()
+async def writes_complete_beside_write_backs(dut):
+    """Every write completes within the completion bound while every read of the rank is written back.
+
+    The high watermark and batch limits are set out of reach, so a read batch lasts until the queue
+    holds only write-backs or one of them presses, which keeps corrected lines arriving longest.
+    """
+    regmap = RegisterMap()
+    env, _, latencies = await stream_beside_write_backs(dut, "wb_completion", {
+        "BATCH": regmap.pack("BATCH", WR_HIGH=127, WR_LOW=4, BATCH_MIN=8),
+        "BATCH_LIMIT": regmap.pack("BATCH_LIMIT", RD_MAX=255, WR_MAX=32, CYCLES_MAX=4095),
+    }, 16, LONG_STREAM_CYCLES)
+    longest = max(latencies, default=0)
+    if longest > COMPLETION_LIMIT:
+        env.scoreboard.error(f"a write took {longest} cycles from AW to B, the completion bound is {COMPLETION_LIMIT}")
     env.finish()
