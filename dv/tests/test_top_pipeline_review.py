@@ -51,12 +51,6 @@ async def write_stream(env, ports, rng, where, stop, outstanding=16):
     return [cocotb.start_soon(one(port, random.Random(rng.random()))) for port in ports]
 
 
-def closings_between(log, bank, first, last):
-    """Closing commands of a bank from tCK first up to, not including, tCK last."""
-    return [(cycle, command) for cycle, command in bank_commands(log, since=first, **bank)
-            if command.kind in CLOSING_KINDS and PHASES * cycle < last]
-
-
 @cocotb.test()
 async def rp1_precharge_to_a_miss_once(dut):
     """A miss to a bank open at another row gets one PRE, as an ordinary request and past the age cap."""
