@@ -64,8 +64,12 @@ async def writer(env, rng, stop, written, counts):
 
 async def progress(env, stop, counts):
     """Log the streams and the longest write so far every few thousand cycles."""
+    next_report = env.now() + REPORT_CYCLES
     while not stop["now"]:
-        await env.cycles(REPORT_CYCLES)
+        await env.cycles(16)
+        if env.now() < next_report:
+            continue
+        next_report += REPORT_CYCLES
         latencies = env.scoreboard.write_latencies
         env.log.info("cycle %d: %d reads and %d writes sent, %d B returned, longest write %d cycles",
                      env.now(), counts["reads"], counts["writes"], len(latencies), max(latencies, default=0))
