@@ -15,7 +15,7 @@ class ActivationCounts:
     note each such row closed before any column command to it.
     """
 
-    def __init__(self, env, block, decrement):
+    def __init__(self, env, block, decrement, delivered=False):
         self.env = env
         self.block = block
         self.decrement = max(decrement, 1)
@@ -26,7 +26,10 @@ class ActivationCounts:
         self.managed = []
         self.unserved_blocks = {}
         self.closed_unserved = []
-        env.phy.command_listeners.append(self.on_command)
+
+        # Behind an RCD model, follow what reaches the DRAM, so a replayed ACT counts once
+        listeners = env.phy.dimm.delivered_listeners if delivered else env.phy.command_listeners
+        listeners.append(self.on_command)
 
     def on_command(self, subch, t, command):
         if command.kind == Cmd.ACT:

@@ -420,6 +420,54 @@ async def management_block_meets_pending_activate_same_bank(dut):
     await block_meets_pending_activate(dut, "block_same_bank", same_bank=True)
 
 
+@cocotb.test()
+async def management_block_across_an_alert(dut):
+    """A parity error on the first or the second ACT of a bank whose second ACT blocks it.
+
+    The copy of the ACT must count once, so the third row's ACT still waits for refresh management.
+    """
+    env = Env(dut, "block_alert")
+    rcd = fit(env, ALERT_LATENCY)
+    rcd.configure(latency=ALERT_LATENCY, limit=4)
+    await env.bring_up(registers={
+        "REPLAY_CFG": pack("REPLAY_CFG", ALERT_LATENCY=ALERT_LATENCY, ALERT_LIMIT=4),
+        "SCHED": pack("SCHED", AUTO_PRECHARGE=0),
+        "REFRESH": pack("REFRESH", ENABLE=0),
+        "RAA": pack("RAA", MANAGE=RAA_MANAGE, BLOCK=RAA_BLOCK),
+        "RAA_DECREMENT": pack("RAA_DECREMENT", VALUE=RAA_BLOCK),
+    })
+    counts = ActivationCounts(env, RAA_BLOCK, RAA_BLOCK, delivered=True)
+    bank = {"subch": 1, "rank": 1, "bg": 2, "bank": 3}
+    row = 600
+
+    # Put the parity error on the first or the second ACT, with the third row 0 to 3 cycles behind
+    for trial in range(8):
+        seen = len(rcd.events)
+        rcd.add_fault(on_command(kind=Cmd.ACT, subch=1, after=PHASES * env.now(), skip=trial % 2))
+        schedule = [(0, 0, Cmd.RD, line_address(row=row, col=trial, **bank)),
+                    (0, 1, Cmd.RD, line_address(row=row + 1, col=trial, **bank)),
+                    (trial // 2, 2, Cmd.RD, line_address(row=row + 2, col=trial, **bank))]
+        row += 3
+        await wait_all(await send_schedule(env, schedule))
+        for _ in range(2000):
+            if not rcd.replaying:
+                break
+            await env.cycles(1)
+        if len(rcd.events) == seen:
+            env.scoreboard.error(f"trial {trial}: no ALERT on ACT {trial % 2 + 1} of the bank")
+            rcd.clear_faults()
+        await env.cycles(100)
+
+    await env.drain()
+    await env.wait_idle()
+    rcd.check_done()
+    env.log.info("RCD: %s", rcd.summary())
+    counts.report(env.scoreboard)
+    if len(counts.managed) < 8:
+        env.scoreboard.error(f"{len(counts.managed)} refresh-management commands for 8 blocks")
+    env.finish()
+
+
 # Admission back to back with frees between
 def short_line(rng, subch=0):
     return line_address(subch=subch, rank=rng.randrange(2), bg=rng.randrange(8), bank=rng.randrange(4),
