@@ -301,8 +301,10 @@ equiv-%:
 	@echo "equiv: $*"
 	$(EQUIV_CMD) --top $(EQUIV_TOP_$*) $(EQUIV_ARGS_$*) --out $(BUILD)/equiv/$*
 
-# Equivalence of each routed layout with its RTL, outside CI
+# Equivalence of each routed layout with its RTL, outside CI. Every unit starts from one cycle of
+# its synchronous reset, because the queue and the sub-channel had no verdict without it.
 PNR_DIR ?= $(BUILD)/pnr
+EQUIV_ROUTED_RESET ?= rst_n=0
 ROUTED_UNITS ?= $(PNR_UNITS)
 
 .PHONY: equiv-routed equiv-routed-summary
@@ -326,7 +328,7 @@ equiv-routed-%:
 	@echo "equiv: routed $*"
 	@mkdir -p $(BUILD)/equiv_routed
 	$(EQUIV_CMD) --top "$$(cat $(PNR_DIR)/$*/top)" --files $(PNR_DIR)/$*/files.f \
-	  --netlist $(PNR_DIR)/$*/6_final.v --out $(BUILD)/equiv_routed/$*
+	  --netlist $(PNR_DIR)/$*/6_final.v --reset $(EQUIV_ROUTED_RESET) --out $(BUILD)/equiv_routed/$*
 
 # Gate-level runs of the synthesized netlist, outside CI
 GATE_NETLIST ?= $(BUILD)/synth/mdc_top.v
