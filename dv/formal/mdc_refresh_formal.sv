@@ -92,6 +92,40 @@ module mdc_refresh_formal
     assume (cfg.hammer_sub_cycles <= HAMMER_W'(MAX_SUB_CYCLES));
     assume (cfg.hammer_limit <= HAMMER_W'(MAX_LIMIT));
   end
+
+  // Check that the request and block flops hold the levels of the stored counts
+  // They are loaded from compares made a cycle ahead, so this shows that the command
+  // between the compare and the flop is counted.
+  localparam int WATCH_INDEX = WATCH_BG * NUM_BANK + WATCH_BANK;
+  localparam int SUM_W = HAMMER_W + 4;
+
+  logic [RAA_W-1:0] watch_count;
+  logic limiter_active;
+  logic [SUM_W-1:0] watch_sum;
+  logic [SUM_W-1:0] watch_kept;
+  logic [HAMMER_W-1:0] watch_oldest;
+
+  assign watch_count = u_refresh.u_raa.count_q[WATCH_RANK][WATCH_INDEX];
+  assign limiter_active = u_refresh.u_limiter.active;
+  assign watch_sum = u_refresh.u_limiter.sum_q[WATCH_RANK][WATCH_BG];
+  assign watch_kept = u_refresh.u_limiter.kept_q[WATCH_RANK][WATCH_BG];
+  assign watch_oldest = u_refresh.u_limiter.count_q[WATCH_RANK][WATCH_BG][8];
+
+  always_comb begin
+    if (started_q && rst_n) begin
+      if (CHECK_COUNT) begin
+        assert (req.bank_act_block[WATCH_RANK][WATCH_INDEX]
+            == (cfg.raa_block != '0 && watch_count >= cfg.raa_block));
+        assert (req.rfm_req[WATCH_RANK][WATCH_INDEX]
+            == (cfg.raa_manage != '0 && watch_count >= cfg.raa_manage));
+      end
+      if (CHECK_RATE) begin
+        assert (watch_kept == watch_sum - SUM_W'(watch_oldest));
+        assert (req.bg_act_block[WATCH_RANK][WATCH_BG]
+            == (limiter_active && watch_sum >= SUM_W'(cfg.hammer_limit)));
+      end
+    end
+  end
 `endif
 
 endmodule

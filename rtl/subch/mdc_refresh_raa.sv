@@ -17,10 +17,23 @@ module mdc_refresh_raa
 );
 
   localparam logic [RAA_W-1:0] COUNT_MAX = '1;
+  localparam int LEVEL_W = RAA_W + 1;
 
   logic [RAA_W-1:0] step;
   logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][RAA_W-1:0] count_q;
   logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][RAA_W-1:0] count_d;
+
+  // Threshold levels of the count before this cycle's command
+  logic manage_on;
+  logic block_on;
+  logic [LEVEL_W-1:0] manage_after_act;
+  logic [LEVEL_W-1:0] manage_after_rfm;
+  logic [LEVEL_W-1:0] block_after_act;
+  logic [LEVEL_W-1:0] block_after_rfm;
+
+  // Bank state after this cycle's command, compared ahead
+  logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] request_d;
+  logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] blocked_d;
 
   // Take off at least one, so that a blocked bank always leaves its block
   assign step = (decrement == '0) ? RAA_W'(1) : decrement;
@@ -47,7 +60,45 @@ module mdc_refresh_raa
     end
   end
 
-  // Compare with the thresholds; zero turns a threshold off
+  // Move each threshold to the stored count
+  // A count reaches threshold T after an activate when it is at T - 1, and after refresh
+  // management when it is at T + step. Zero turns a threshold off, so T - 1 never wraps in use.
+  assign manage_on = manage_threshold != '0;
+  assign block_on = block_threshold != '0;
+  assign manage_after_act = LEVEL_W'(manage_threshold) - 1'b1;
+  assign manage_after_rfm = LEVEL_W'(manage_threshold) + LEVEL_W'(step);
+  assign block_after_act = LEVEL_W'(block_threshold) - 1'b1;
+  assign block_after_rfm = LEVEL_W'(block_threshold) + LEVEL_W'(step);
+
+  // Compare every stored count three ways and let the command choose
+  // The compares read only registers, so the late activate and management bits
+  // only steer the result into the request and block flops.
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int i = 0; i < BANKS_PER_RANK; i++) begin
+        logic [LEVEL_W-1:0] count;
+        logic request_if_act;
+        logic request_if_rfm;
+        logic request_if_idle;
+        logic blocked_if_act;
+        logic blocked_if_rfm;
+        logic blocked_if_idle;
+        count = LEVEL_W'(count_q[r][i]);
+        request_if_act = count >= manage_after_act;
+        request_if_rfm = count >= manage_after_rfm;
+        request_if_idle = count >= LEVEL_W'(manage_threshold);
+        blocked_if_act = count >= block_after_act;
+        blocked_if_rfm = count >= block_after_rfm;
+        blocked_if_idle = count >= LEVEL_W'(block_threshold);
+        request_d[r][i] = manage_on
+            && (act[r][i] ? request_if_act : manage[r][i] ? request_if_rfm : request_if_idle);
+        blocked_d[r][i] = block_on
+            && (act[r][i] ? blocked_if_act : manage[r][i] ? blocked_if_rfm : blocked_if_idle);
+      end
+    end
+  end
+
+  // Register the requests and blocks, and sum the blocks per rank and bank index
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rfm_req <= '0;
@@ -59,15 +110,13 @@ module mdc_refresh_raa
         logic [NUM_BANK-1:0] index_any;
         index_any = '0;
         for (int i = 0; i < BANKS_PER_RANK; i++) begin
-          logic blocked;
-          blocked = (block_threshold != '0) && (count_d[r][i] >= block_threshold);
-          rfm_req[r][i] <= (manage_threshold != '0) && (count_d[r][i] >= manage_threshold);
-          act_block[r][i] <= blocked;
-          index_any[i%NUM_BANK] = index_any[i%NUM_BANK] || blocked;
+          index_any[i%NUM_BANK] = index_any[i%NUM_BANK] || blocked_d[r][i];
         end
         rank_block[r]  <= index_any != '0;
         index_block[r] <= index_any;
       end
+      rfm_req   <= request_d;
+      act_block <= blocked_d;
     end
   end
 

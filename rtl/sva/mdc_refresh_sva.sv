@@ -4,7 +4,8 @@ module mdc_refresh_sva
   import mdc_pkg::*;
 #(
     parameter int DEBT_W = 6,
-    parameter int SUM_W  = HAMMER_W + 4
+    parameter int SUM_W = HAMMER_W + 4,
+    parameter int SUB_WINDOWS = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,12 +19,35 @@ module mdc_refresh_sva
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_act,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_manage,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][RAA_W-1:0] raa_count,
+    input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] rfm_req,
+    input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_act_block,
     input logic [NUM_RANKS-1:0][NUM_BG-1:0] bg_act,
+    input logic [NUM_RANKS-1:0][NUM_BG-1:0] bg_act_block,
     input logic limiter_active,
-    input logic [NUM_RANKS-1:0][NUM_BG-1:0][SUM_W-1:0] limiter_sum
+    input logic [NUM_RANKS-1:0][NUM_BG-1:0][SUM_W-1:0] limiter_sum,
+    input logic [NUM_RANKS-1:0][NUM_BG-1:0][SUM_W-1:0] limiter_kept,
+    input logic [NUM_RANKS-1:0][NUM_BG-1:0][SUB_WINDOWS-1:0][HAMMER_W-1:0] limiter_counts
 );
 
   localparam int SHADOW_W = 16;
+
+  // Thresholds and limiter state of the previous cycle
+  logic [RAA_W-1:0] raa_manage_q;
+  logic [RAA_W-1:0] raa_block_q;
+  logic limiter_active_q;
+  logic [HAMMER_W-1:0] hammer_limit_q;
+  logic raa_held;
+  logic limiter_held;
+
+  always_ff @(posedge clk) begin
+    raa_manage_q <= cfg.raa_manage;
+    raa_block_q <= cfg.raa_block;
+    limiter_active_q <= limiter_active;
+    hammer_limit_q <= cfg.hammer_limit;
+  end
+
+  assign raa_held = cfg.raa_manage == raa_manage_q && cfg.raa_block == raa_block_q;
+  assign limiter_held = limiter_active == limiter_active_q && cfg.hammer_limit == hammer_limit_q;
 
   // Activates of each bank since its last refresh management
   logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][SHADOW_W-1:0] since_manage_q;
@@ -72,6 +96,39 @@ module mdc_refresh_sva
                 raa_count[r][i]
             )
         );
+
+      // Check that the flops loaded a cycle ahead hold the levels of the stored count
+      a_block_level :
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+          raa_held |-> bank_act_block[r][i] == (cfg.raa_block != '0 && raa_count[r][i] >= cfg.raa_block))
+      else
+        $error(
+            "rank %0d bank %0d block %0d with its counter at %0d",
+            r,
+            i,
+            $sampled(
+                bank_act_block[r][i]
+            ),
+            $sampled(
+                raa_count[r][i]
+            )
+        );
+
+      a_request_level :
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+          raa_held |-> rfm_req[r][i] == (cfg.raa_manage != '0 && raa_count[r][i] >= cfg.raa_manage))
+      else
+        $error(
+            "rank %0d bank %0d request %0d with its counter at %0d",
+            r,
+            i,
+            $sampled(
+                rfm_req[r][i]
+            ),
+            $sampled(
+                raa_count[r][i]
+            )
+        );
     end
 
     for (genvar g = 0; g < NUM_BG; g++) begin : g_bg
@@ -83,6 +140,28 @@ module mdc_refresh_sva
             "rank %0d bank group %0d activated after %0d activates in the window",
             r,
             g,
+            $sampled(
+                limiter_sum[r][g]
+            )
+        );
+
+      // Check the sum that a rollover keeps and the block against the sum
+      a_kept_sum :
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+          limiter_kept[r][g] == limiter_sum[r][g] - SUM_W'(limiter_counts[r][g][SUB_WINDOWS-1]))
+      else $error("rank %0d bank group %0d keeps a wrong sum", r, g);
+
+      a_group_level :
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+          limiter_held |-> bg_act_block[r][g] == (limiter_active && limiter_sum[r][g] >= SUM_W'(cfg.hammer_limit)))
+      else
+        $error(
+            "rank %0d bank group %0d block %0d after %0d activates in the window",
+            r,
+            g,
+            $sampled(
+                bg_act_block[r][g]
+            ),
             $sampled(
                 limiter_sum[r][g]
             )
@@ -147,7 +226,12 @@ bind mdc_refresh mdc_refresh_sva #(
     .bank_act(bank_act),
     .bank_manage(bank_manage),
     .raa_count(u_raa.count_q),
+    .rfm_req(req.rfm_req),
+    .bank_act_block(req.bank_act_block),
     .bg_act(bg_act),
+    .bg_act_block(req.bg_act_block),
     .limiter_active(u_limiter.active),
-    .limiter_sum(u_limiter.sum_q)
+    .limiter_sum(u_limiter.sum_q),
+    .limiter_kept(u_limiter.kept_q),
+    .limiter_counts(u_limiter.count_q)
 );
