@@ -98,25 +98,35 @@ module mdc_refresh_raa
     end
   end
 
-  // Register the requests and blocks, and sum the blocks per rank and bank index
+  // Register the requests and blocks
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rfm_req <= '0;
+      rfm_req   <= '0;
       act_block <= '0;
-      rank_block <= '0;
+    end else begin
+      rfm_req   <= request_d;
+      act_block <= blocked_d;
+    end
+  end
+
+  // Sum the registered blocks per rank and bank index, a cycle after the blocks
+  // The scheduler registers its check for queued hits on a blocked bank, so it sees a new
+  // block a cycle late. A sum taken with the block would let the rank or bank index be closed
+  // in that cycle, before the hits of the row that the blocking activate opened are seen.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rank_block  <= '0;
       index_block <= '0;
     end else begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         logic [NUM_BANK-1:0] index_any;
         index_any = '0;
         for (int i = 0; i < BANKS_PER_RANK; i++) begin
-          index_any[i%NUM_BANK] = index_any[i%NUM_BANK] || blocked_d[r][i];
+          index_any[i%NUM_BANK] = index_any[i%NUM_BANK] || act_block[r][i];
         end
         rank_block[r]  <= index_any != '0;
         index_block[r] <= index_any;
       end
-      rfm_req   <= request_d;
-      act_block <= blocked_d;
     end
   end
 

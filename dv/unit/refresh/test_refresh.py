@@ -32,6 +32,7 @@ class HammerModel:
         self.active_cycles = 0
         self.window = 0
         self.acts = {}
+        self.sums = (0, 0)
         self.outputs = (0, 0, 0, 0, 0)
 
     def cycle(self, config, kind, rank, bg, bank):
@@ -66,7 +67,9 @@ class HammerModel:
             for g in range(NUM_BG):
                 recent = sum(self.acts.get((r, g, w), 0) for w in range(self.window - 8, self.window + 1))
                 group_blocked |= (active and recent >= limit) << (r * NUM_BG + g)
-        self.outputs = (request, blocked, group_blocked, rank_blocked, index_blocked)
+        # The blocks summed per rank and bank index follow the blocks a cycle later
+        self.outputs = (request, blocked, group_blocked) + self.sums
+        self.sums = (rank_blocked, index_blocked)
 
 
 class RefreshModel:
