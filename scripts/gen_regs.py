@@ -146,6 +146,12 @@ def generic_desc(desc, prefix):
     )
 
 
+def timing_word(reg):
+    """A DDR5 timing register: one 16-bit VALUE field, listed in the timing table."""
+    fields = reg["fields"]
+    return len(fields) == 1 and fields[0]["name"] == "VALUE" and fields[0]["lsb"] == 0 and fields[0]["width"] == 16
+
+
 def group_of(name, groups):
     match = GROUP_NAME.match(name)
     if match and match.group(1) in groups:
@@ -413,9 +419,7 @@ def rst_tables(data, groups):
                 offset = f"0x{reg['offset']:04x} + 0x{group['stride']:x} * n"
                 summary.append([offset, f"`{name}`_", static, generic_desc(reg["desc"], prefix)])
             continue
-        fields = reg["fields"]
-        plain = len(fields) == 1 and fields[0]["name"] == "VALUE"
-        link = reg["name"] if plain else f"`{reg['name']}`_"
+        link = reg["name"] if timing_word(reg) else f"`{reg['name']}`_"
         summary.append([f"0x{reg['offset']:04x}", link, static, reg["desc"]])
     lines += list_table(["Offset", "Register", "Static", "Description"], summary, [22, 26, 8, 44])
     lines += rst_strobes(data, groups)
@@ -431,7 +435,7 @@ def rst_tables(data, groups):
             continue
         listed.add(name)
         fields = reg["fields"]
-        if not found and len(fields) == 1 and fields[0]["name"] == "VALUE":
+        if not found and timing_word(reg):
             single_value.append(reg)
             continue
         lines += heading(name, "~")
