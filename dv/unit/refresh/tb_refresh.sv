@@ -7,6 +7,7 @@ module tb_refresh
     input logic rst_n,
     input logic enable,
     input logic started,
+    input logic freeze,
     input logic refresh_enable,
     input logic same_bank,
     input logic [3:0] postpone_max,
@@ -75,7 +76,7 @@ module tb_refresh
       .cfg  (cfg),
       .tcyc (tcyc),
       .started(started),
-      .freeze(1'b0),
+      .freeze(freeze),
       .issue(issue.dst),
       .req  (req.manager)
   );

@@ -49,10 +49,12 @@ class HammerModel:
             for index in range(BANKS_PER_RANK):
                 if kind == RFMAB or index % NUM_BANK == bank:
                     self.raa[rank][index] = max(self.raa[rank][index] - max(decrement, 1), 0)
+        # A replay freeze stops the sub-window timer
         if active:
-            if (self.active_cycles + 1) % sub == 0:
-                self.window += 1
-            self.active_cycles += 1
+            if not config["freeze"]:
+                if (self.active_cycles + 1) % sub == 0:
+                    self.window += 1
+                self.active_cycles += 1
         else:
             self.active_cycles = 0
         request = blocked = group_blocked = rank_blocked = index_blocked = 0
@@ -137,6 +139,7 @@ class Bench:
         self.config = {
             "enable": 0,
             "started": 0,
+            "freeze": 0,
             "refresh_enable": 1,
             "same_bank": 0,
             "postpone_max": 4,
@@ -313,7 +316,7 @@ async def test_random_hammer(dut):
     bench = Bench(dut, seed=4)
     await bench.start()
     rng = bench.rng
-    for round_index, (sub, limit) in enumerate(((6, 20), (16, 40), (3, 9))):
+    for round_index, (sub, limit) in enumerate(((6, 20), (16, 40), (3, 9), (4, 3))):
         bench.config.update(
             enable=0,
             refresh_enable=0,
@@ -325,13 +328,21 @@ async def test_random_hammer(dut):
         bench.config["raa_block"] = bench.config["raa_manage"] + rng.randint(1, 6)
         await bench.step()
         bench.config["enable"] = 1
-        issued = {"act": 0, "rfm": 0, "bank_blocked": 0, "group_blocked": 0}
+        issued = {"act": 0, "rfm": 0, "bank_blocked": 0, "group_blocked": 0, "frozen": 0}
+        frozen = 0
         for _ in range(2000):
             request, blocked, group_blocked, _, _ = bench.hammer_outputs
             kind, rank, bg, bank = None, rng.randrange(NUM_RANKS), rng.randrange(3), rng.randrange(2)
             index = bg * NUM_BANK + bank
+            # Freeze now and then, as a replay does, with no command shown meanwhile
+            if frozen == 0 and rng.random() < 0.01:
+                frozen = rng.randint(1, 2 * sub)
+            bench.config["freeze"] = int(frozen > 0)
             # Activates to one bank group come at least three cycles apart, as tRRD_L makes them.
-            if request and rng.random() < 0.2:
+            if frozen:
+                frozen -= 1
+                issued["frozen"] += 1
+            elif request and rng.random() < 0.2:
                 bit = request.bit_length() - 1
                 rank, index = divmod(bit, BANKS_PER_RANK)
                 kind = rng.choice((RFMAB, RFMSB))
@@ -347,8 +358,9 @@ async def test_random_hammer(dut):
                     bench.last_act[(rank, bg)] = bench.cycle
                     issued["act"] += 1
             await bench.step(kind, rank, bg, bank)
+        bench.config["freeze"] = 0
         dut._log.info("round %d (sub-window %d, limit %d): %s", round_index, sub, limit, issued)
-        assert issued["act"] > 200 and issued["rfm"] > 10, issued
+        assert issued["act"] > 200 and issued["rfm"] > 10 and issued["frozen"] > 0, issued
 
 
 @cocotb.test()
