@@ -420,7 +420,8 @@ Tests
        and the spaced-activate bit
    * - ``dv/unit/refresh``
      - Refresh debt per rank and bank index in both modes, the same-bank
-       round, activation counters and the limiter against a model
+       round, activation counters and the limiter against a model, with
+       replay freezes of the limiter's sub-window timer
    * - ``dv/unit/replay``
      - The replay unit against a cycle model of the ALERT replay rules, with an
        RCD model that checks every command reaches the devices once and in
