@@ -39,6 +39,12 @@ module mdc_refresh_limiter
   (* keep *) logic [NUM_RANKS-1:0][NUM_BG-1:0][SUM_W-1:0] shifted;
   (* keep *) logic [NUM_RANKS-1:0][NUM_BG-1:0][SUM_W-1:0] shifted_plus;
 
+  // Limit compares for each outcome, kept as nets so that they stay ahead of the late choice
+  (* keep *) logic [NUM_RANKS-1:0][NUM_BG-1:0] sum_full;
+  (* keep *) logic [NUM_RANKS-1:0][NUM_BG-1:0] sum_full_after_act;
+  (* keep *) logic [NUM_RANKS-1:0][NUM_BG-1:0] kept_full;
+  (* keep *) logic [NUM_RANKS-1:0][NUM_BG-1:0] kept_full_after_act;
+
   assign active = run && (sub_cycles != '0) && (limit != '0);
 
   // Time one sub-window
@@ -59,7 +65,7 @@ module mdc_refresh_limiter
   // A sum reaches the limit after an activate when it stands one below it
   assign limit_after_act = limit - 1'b1;
 
-  // Form each count and sum that the cycle can leave
+  // Form each count, sum and compare that the cycle can leave
   // Beside the sum of all nine sub-windows, the sum of the eight that a rollover keeps is
   // held, so that no sum is taken apart in the cycle that compares it.
   always_comb begin
@@ -70,6 +76,12 @@ module mdc_refresh_limiter
         kept_plus[r][g] = kept_q[r][g] + 1'b1;
         shifted[r][g] = kept_q[r][g] - SUM_W'(count_q[r][g][SUB_WINDOWS-2]);
         shifted_plus[r][g] = kept_plus[r][g] - SUM_W'(count_q[r][g][SUB_WINDOWS-2]);
+
+        // Compare the sums ahead, one below the limit where an activate adds one
+        sum_full[r][g] = sum_q[r][g] >= SUM_W'(limit);
+        sum_full_after_act[r][g] = sum_q[r][g] >= SUM_W'(limit_after_act);
+        kept_full[r][g] = kept_q[r][g] >= SUM_W'(limit);
+        kept_full_after_act[r][g] = kept_q[r][g] >= SUM_W'(limit_after_act);
       end
     end
   end
@@ -83,16 +95,6 @@ module mdc_refresh_limiter
       for (int g = 0; g < NUM_BG; g++) begin
         logic counted;
         logic [HAMMER_W-1:0] current;
-        logic sum_full;
-        logic sum_full_after_act;
-        logic kept_full;
-        logic kept_full_after_act;
-
-        // Compare the sums ahead, one below the limit where an activate adds one
-        sum_full = sum_q[r][g] >= SUM_W'(limit);
-        sum_full_after_act = sum_q[r][g] >= SUM_W'(limit_after_act);
-        kept_full = kept_q[r][g] >= SUM_W'(limit);
-        kept_full_after_act = kept_q[r][g] >= SUM_W'(limit_after_act);
 
         // Choose by the rollover and the activate
         counted = act[r][g] && (count_q[r][g][0] != COUNT_MAX);
@@ -103,11 +105,11 @@ module mdc_refresh_limiter
           count_d[r][g] = {count_q[r][g][SUB_WINDOWS-2:1], current, HAMMER_W'(0)};
           sum_d[r][g] = counted ? kept_plus[r][g] : kept_q[r][g];
           kept_d[r][g] = counted ? shifted_plus[r][g] : shifted[r][g];
-          blocked_d[r][g] = active && (counted ? kept_full_after_act : kept_full);
+          blocked_d[r][g] = active && (counted ? kept_full_after_act[r][g] : kept_full[r][g]);
         end else begin
           sum_d[r][g] = counted ? sum_plus[r][g] : sum_q[r][g];
           kept_d[r][g] = counted ? kept_plus[r][g] : kept_q[r][g];
-          blocked_d[r][g] = active && (counted ? sum_full_after_act : sum_full);
+          blocked_d[r][g] = active && (counted ? sum_full_after_act[r][g] : sum_full[r][g]);
         end
       end
     end

@@ -23,6 +23,12 @@ module mdc_refresh_raa
   logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][RAA_W-1:0] count_q;
   logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][RAA_W-1:0] count_d;
 
+  // Counts after an activate and after refresh management
+  // They are kept as nets, because synthesis would otherwise fold the late command bits into
+  // the carry chain of one adder.
+  (* keep *) logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][RAA_W-1:0] count_plus;
+  (* keep *) logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][RAA_W-1:0] count_less;
+
   // Threshold levels of the count before this cycle's command
   logic manage_on;
   logic block_on;
@@ -32,21 +38,38 @@ module mdc_refresh_raa
   logic [LEVEL_W-1:0] block_after_rfm;
 
   // Bank state after this cycle's command, compared ahead
+  // The compares are kept as nets so that synthesis does not move them behind the late choice.
+  (* keep *) logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] request_if_act;
+  (* keep *) logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] request_if_rfm;
+  (* keep *) logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] request_if_idle;
+  (* keep *) logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] blocked_if_act;
+  (* keep *) logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] blocked_if_rfm;
+  (* keep *) logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] blocked_if_idle;
   logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] request_d;
   logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] blocked_d;
 
   // Take off at least one, so that a blocked bank always leaves its block
   assign step = (decrement == '0) ? RAA_W'(1) : decrement;
 
+  // Form the counts that the cycle can leave
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int i = 0; i < BANKS_PER_RANK; i++) begin
+        count_plus[r][i] = (count_q[r][i] != COUNT_MAX) ? count_q[r][i] + 1'b1 : count_q[r][i];
+        count_less[r][i] = (count_q[r][i] > step) ? count_q[r][i] - step : '0;
+      end
+    end
+  end
+
   // Count activates and take off the decrement at management
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       for (int i = 0; i < BANKS_PER_RANK; i++) begin
         count_d[r][i] = count_q[r][i];
-        if (act[r][i] && (count_q[r][i] != COUNT_MAX)) begin
-          count_d[r][i] = count_q[r][i] + 1'b1;
+        if (act[r][i]) begin
+          count_d[r][i] = count_plus[r][i];
         end else if (manage[r][i]) begin
-          count_d[r][i] = (count_q[r][i] > step) ? count_q[r][i] - step : '0;
+          count_d[r][i] = count_less[r][i];
         end
       end
     end
@@ -70,30 +93,30 @@ module mdc_refresh_raa
   assign block_after_act = LEVEL_W'(block_threshold) - 1'b1;
   assign block_after_rfm = LEVEL_W'(block_threshold) + LEVEL_W'(step);
 
-  // Compare every stored count three ways and let the command choose
-  // The compares read only registers, so the late activate and management bits
-  // only steer the result into the request and block flops.
+  // Compare every stored count three ways
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       for (int i = 0; i < BANKS_PER_RANK; i++) begin
         logic [LEVEL_W-1:0] count;
-        logic request_if_act;
-        logic request_if_rfm;
-        logic request_if_idle;
-        logic blocked_if_act;
-        logic blocked_if_rfm;
-        logic blocked_if_idle;
         count = LEVEL_W'(count_q[r][i]);
-        request_if_act = count >= manage_after_act;
-        request_if_rfm = count >= manage_after_rfm;
-        request_if_idle = count >= LEVEL_W'(manage_threshold);
-        blocked_if_act = count >= block_after_act;
-        blocked_if_rfm = count >= block_after_rfm;
-        blocked_if_idle = count >= LEVEL_W'(block_threshold);
-        request_d[r][i] = manage_on
-            && (act[r][i] ? request_if_act : manage[r][i] ? request_if_rfm : request_if_idle);
-        blocked_d[r][i] = block_on
-            && (act[r][i] ? blocked_if_act : manage[r][i] ? blocked_if_rfm : blocked_if_idle);
+        request_if_act[r][i] = count >= manage_after_act;
+        request_if_rfm[r][i] = count >= manage_after_rfm;
+        request_if_idle[r][i] = count >= LEVEL_W'(manage_threshold);
+        blocked_if_act[r][i] = count >= block_after_act;
+        blocked_if_rfm[r][i] = count >= block_after_rfm;
+        blocked_if_idle[r][i] = count >= LEVEL_W'(block_threshold);
+      end
+    end
+  end
+
+  // Let the command of the cycle choose
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int i = 0; i < BANKS_PER_RANK; i++) begin
+        request_d[r][i] = manage_on && (act[r][i] ? request_if_act[r][i]
+            : manage[r][i] ? request_if_rfm[r][i] : request_if_idle[r][i]);
+        blocked_d[r][i] = block_on && (act[r][i] ? blocked_if_act[r][i]
+            : manage[r][i] ? blocked_if_rfm[r][i] : blocked_if_idle[r][i]);
       end
     end
   end
