@@ -66,6 +66,21 @@ module mdc_txq
   logic [QDEPTH-1:0] free_d;
   logic alloc_valid_q;
   logic [QIDX_W-1:0] alloc_idx_q;
+  logic spare_valid_q;
+  logic [QIDX_W-1:0] spare_idx_q;
+  logic [QDEPTH-1:0] pool;
+  logic [QDEPTH-1:0] pool_low_hot;
+  logic [QDEPTH-1:0] pool_high_hot;
+  logic [QIDX_W-1:0] pool_low_idx;
+  logic [QIDX_W-1:0] pool_high_idx;
+  logic pool_any;
+  logic pool_two;
+  logic take_low;
+  logic take_high;
+  logic alloc_valid_d;
+  logic [QIDX_W-1:0] alloc_idx_d;
+  logic spare_valid_d;
+  logic [QIDX_W-1:0] spare_idx_d;
   logic [NUM_GROUPS-1:0][COUNT_W-1:0] group_count_q;
   logic [NUM_GROUPS-1:0][COUNT_W-1:0] group_count_d;
   logic [NUM_GROUPS-1:0] group_full_q;
@@ -141,13 +156,31 @@ module mdc_txq
   logic idle_q;
   logic [NUM_RANKS-1:0] rank_idle_q;
 
-  // Find the lowest set bit
-  function automatic logic [QIDX_W-1:0] lowest_set(input logic [QDEPTH-1:0] bits);
-    lowest_set = '0;
-    for (int entry = QDEPTH - 1; entry >= 0; entry--) begin
-      if (bits[entry]) begin
-        lowest_set = QIDX_W'(entry);
-      end
+  // Keep only the lowest set bit, with a prefix tree of the bits below each one
+  function automatic logic [QDEPTH-1:0] lowest_hot(input logic [QDEPTH-1:0] bits);
+    logic [QDEPTH-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < QDEPTH; span = span * 2) begin
+      below = below | (below << span);
+    end
+    lowest_hot = bits & ~below;
+  endfunction
+
+  // Keep only the highest set bit
+  function automatic logic [QDEPTH-1:0] highest_hot(input logic [QDEPTH-1:0] bits);
+    logic [QDEPTH-1:0] above;
+    above = bits >> 1;
+    for (int span = 1; span < QDEPTH; span = span * 2) begin
+      above = above | (above >> span);
+    end
+    highest_hot = bits & ~above;
+  endfunction
+
+  // Encode a one-hot vector with an OR per index bit
+  function automatic logic [QIDX_W-1:0] encode(input logic [QDEPTH-1:0] hot);
+    encode = '0;
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      encode = encode | (hot[entry] ? QIDX_W'(entry) : '0);
     end
   endfunction
 
@@ -307,25 +340,57 @@ module mdc_txq
     end
   end
 
-  // Keep a freed index out of the free list for one cycle
+  // Find the lowest and highest pool index
+  // A freed index joins the pool from its hold register, so it stays out of the free list for
+  // one cycle.
   always_comb begin
-    free_d = free_q | free_hold_q;
-    if (admit.grant) begin
-      free_d[alloc_idx_q] = 1'b0;
-    end
+    pool = free_q | free_hold_q;
+    pool_low_hot = lowest_hot(pool);
+    pool_high_hot = highest_hot(pool);
+    pool_low_idx = encode(pool_low_hot);
+    pool_high_idx = encode(pool_high_hot);
+    pool_any = pool != '0;
+    pool_two = (pool & ~pool_low_hot) != '0;
   end
 
+  // Refill the offered and spare indexes
+  // Both outcomes come from registers, and the grant, which ends the admission pick, only
+  // selects between them.
+  always_comb begin
+    if (admit.grant) begin
+      alloc_valid_d = spare_valid_q || pool_any;
+      alloc_idx_d = spare_valid_q ? spare_idx_q : pool_low_idx;
+      spare_valid_d = spare_valid_q ? pool_any : pool_two;
+      spare_idx_d = spare_valid_q ? pool_low_idx : pool_high_idx;
+      take_low = 1'b1;
+      take_high = !spare_valid_q;
+    end else begin
+      alloc_valid_d = alloc_valid_q || pool_any;
+      alloc_idx_d = alloc_valid_q ? alloc_idx_q : pool_low_idx;
+      spare_valid_d = spare_valid_q || (alloc_valid_q ? pool_any : pool_two);
+      spare_idx_d = spare_valid_q ? spare_idx_q : (alloc_valid_q ? pool_low_idx : pool_high_idx);
+      take_low = !spare_valid_q;
+      take_high = !alloc_valid_q;
+    end
+    free_d = pool & ~(take_low ? pool_low_hot : '0) & ~(take_high ? pool_high_hot : '0);
+  end
+
+  // Offer indexes 0 and 1 after reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      free_q <= '1;
+      free_q <= ~QDEPTH'(3);
       free_hold_q <= '0;
       alloc_valid_q <= 1'b1;
-      alloc_idx_q <= '0;
+      alloc_idx_q <= QIDX_W'(0);
+      spare_valid_q <= 1'b1;
+      spare_idx_q <= QIDX_W'(1);
     end else begin
       free_q <= free_d;
       free_hold_q <= free_now;
-      alloc_valid_q <= free_d != '0;
-      alloc_idx_q <= lowest_set(free_d);
+      alloc_valid_q <= alloc_valid_d;
+      alloc_idx_q <= alloc_idx_d;
+      spare_valid_q <= spare_valid_d;
+      spare_idx_q <= spare_idx_d;
     end
   end
 

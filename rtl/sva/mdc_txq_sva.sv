@@ -15,6 +15,8 @@ module mdc_txq_sva
     input logic [QDEPTH-1:0] free_now,
     input logic alloc_valid,
     input logic [QIDX_W-1:0] alloc_idx,
+    input logic spare_valid,
+    input logic [QIDX_W-1:0] spare_idx,
     input logic issue_col,
     input logic [QIDX_W-1:0] issue_idx,
     input logic issue_rmw_read,
@@ -61,11 +63,26 @@ module mdc_txq_sva
   assert property (@(posedge clk) disable iff (!rst_n) admit_valid |-> !valid[admit_idx])
   else $error("admission into a valid entry");
 
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_list[alloc_idx])
-  else $error("offered index not on the free list");
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> alloc_valid)
+  else $error("spare index without an offered one");
 
   assert property (@(posedge clk) disable iff (!rst_n) ((free_list | free_hold) & valid) == '0)
   else $error("valid entry on the free list");
+
+  // Check that every index is in exactly one place
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        int places;
+        places = int'(valid[entry]) + int'(admit_valid && admit_idx == QIDX_W'(entry))
+            + int'(free_hold[entry]) + int'(free_list[entry])
+            + int'(alloc_valid && alloc_idx == QIDX_W'(entry))
+            + int'(spare_valid && spare_idx == QIDX_W'(entry));
+        assert (places == 1)
+        else $error("index %0d is in %0d places of the free list and the queue", entry, places);
+      end
+    end
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) (free_now & ~valid) == '0)
   else $error("free of an entry that is not valid");
@@ -202,6 +219,8 @@ bind mdc_txq mdc_txq_sva u_txq_sva (
     .free_now(free_now),
     .alloc_valid(alloc_valid_q),
     .alloc_idx(alloc_idx_q),
+    .spare_valid(spare_valid_q),
+    .spare_idx(spare_idx_q),
     .issue_col(issue.col_valid),
     .issue_idx(issue.col_tag.qidx),
     .issue_rmw_read(issue.col_tag.kind == TAG_RMW_READ),
