@@ -515,9 +515,11 @@ Starved requests
 
 A queued request that waits for its column command is starved when it has been
 in the queue for more than ``SCHED.AGE_CAP`` cycles, counted from its
-admission, when a younger request to its line waits on it, or when it is a
-re-read. The block keeps the following rules for starved requests, in both
-batch directions:
+admission, when it was admitted in the first class (see Urgency and weights),
+when a younger request to its line waits on it, or when it is a re-read. A
+younger request waits on the request from the cycle in which it is admitted.
+The block keeps the following rules for starved requests, in both batch
+directions:
 
 * A bank whose open row holds a row hit of a starved request is not
   precharged for a request that is not starved.

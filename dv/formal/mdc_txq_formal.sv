@@ -122,6 +122,7 @@ module mdc_txq_formal
       .col_read(sched.col_read),
       .col_write(sched.col_write),
       .hazard_clear(sched.hazard_clear),
+      .starved(sched.starved),
       .tag_kind(sched.tag_kind),
       .merge_free_next(sched.merge_free_next),
       .merge_free_idx(sched.merge_free_idx),

@@ -26,6 +26,7 @@ module mdc_txq_props
     input logic [QDEPTH-1:0] col_read,
     input logic [QDEPTH-1:0] col_write,
     input logic [QDEPTH-1:0] hazard_clear,
+    input logic [QDEPTH-1:0] starved,
     input tag_kind_e [QDEPTH-1:0] tag_kind,
     input logic merge_free_next,
     input logic [MERGE_IDX_W-1:0] merge_free_idx,
@@ -76,6 +77,7 @@ module mdc_txq_props
   logic [QDEPTH-1:0] write_free;
   logic [QDEPTH-1:0] free_now;
   logic [QDEPTH-1:0] retry_now;
+  logic [QDEPTH-1:0] younger_queued;
   logic watched_issue;
   logic watched_ahead;
   logic issue_ok;
@@ -215,6 +217,16 @@ module mdc_txq_props
 
   assign watch_free = held == '0;
 
+  // Find watched entries that a younger queued entry of the line waits behind
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      younger_queued[entry] = 1'b0;
+      for (int other = 0; other < QDEPTH; other++) begin
+        younger_queued[entry] = younger_queued[entry] || (held[other] && ahead_q[other][entry]);
+      end
+    end
+  end
+
   // Check a column command of the watched line against older entries
   assign watched_issue = col_valid && watched_q[col_idx];
   assign watched_ahead = (ahead_q[col_idx] & held) != '0;
@@ -274,6 +286,7 @@ module mdc_txq_props
       for (int entry = 0; entry < QDEPTH; entry++) begin
         assert (col_read[entry] == (state_q[entry] == SHADOW_READ_WAIT));
         assert (col_write[entry] == (state_q[entry] == SHADOW_WRITE_WAIT));
+        assert (!(held[entry] && younger_queued[entry]) || starved[entry]);
       end
     end
   end
@@ -371,6 +384,12 @@ module mdc_txq_props
     a_col_write :
     assert property (@(posedge clk) disable iff (!rst_n)
         col_write[entry] == (state_q[entry] == SHADOW_WRITE_WAIT))
+    else $fatal(1, "%m failed");
+
+    // Mark an entry starved from the cycle after a younger line to it is written
+    a_waited_on_starved :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held[entry] && younger_queued[entry] |-> starved[entry])
     else $fatal(1, "%m failed");
   end
 `endif

@@ -132,10 +132,11 @@ module mdc_txq
 
   // Submodule results
   logic [QDEPTH-1:0][QDEPTH-1:0] older;
-  logic [QDEPTH-1:0] age_starved;
+  logic [QDEPTH-1:0] age_starved_next;
   logic [QDEPTH-1:0] hazard_clear;
-  logic [QDEPTH-1:0] waited_on;
-  logic [QDEPTH-1:0] starved;
+  logic [QDEPTH-1:0] waited_on_next;
+  logic [QDEPTH-1:0] retry_next;
+  logic [QDEPTH-1:0] starved_q;
   logic [QDEPTH-1:0] row_hit;
   logic [QDEPTH-1:0] entry_bank_open;
   logic [QDEPTH-1:0][BANK_ID_W-1:0] entry_bank_id;
@@ -553,7 +554,7 @@ module mdc_txq
       .admit_idx(admit_idx),
       .admit_starved(admit.line.starved),
       .older(older),
-      .starved(age_starved)
+      .starved_next(age_starved_next)
   );
 
   mdc_txq_link #(
@@ -573,11 +574,27 @@ module mdc_txq
       .free_valid(channel_free),
       .free_idx(channel_idx),
       .hazard_clear(hazard_clear),
-      .waited_on(waited_on)
+      .waited_on_next(waited_on_next)
   );
 
-  // Serve a re-read in the class of starved entries
-  assign starved = age_starved | waited_on | retry_q;
+  // Register the starved flag of each cause
+  // A re-read is served in the class of starved entries. The flag is formed a cycle ahead so
+  // that the scheduler reads it straight from a register.
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      retry_next[entry] = !(admit_valid && admit_idx == QIDX_W'(entry))
+          && (retry_q[entry] || retry_now[entry]);
+    end
+  end
+
+  // Reset to starved, as the age counters reset to zero
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      starved_q <= '1;
+    end else begin
+      starved_q <= age_starved_next | waited_on_next | retry_next;
+    end
+  end
 
   // Tell the bank counts where a decoded line waits next
   // A verdict names an issued read, which neither a free of a write nor an admission can touch,
@@ -619,7 +636,7 @@ module mdc_txq
       .col_write(sched.col_write),
       .col_read_next(col_read_d),
       .col_write_next(col_write_d),
-      .starved(starved),
+      .starved(starved_q),
       .row_hit(row_hit),
       .entry_bank_open(entry_bank_open),
       .bank_is_open(sched.bank_is_open),
@@ -655,8 +672,8 @@ module mdc_txq
     end else begin
       write_ready_count_q <= write_ready_count_d;
       read_waiting_q <= read_ready != '0;
-      read_pressing_q <= (read_ready & (starved | urgent_q)) != '0;
-      write_pressing_q <= (write_ready & starved) != '0;
+      read_pressing_q <= (read_ready & (starved_q | urgent_q)) != '0;
+      write_pressing_q <= (write_ready & starved_q) != '0;
       merge_pressing_q <= !merge_free_q && rmw_waiting != '0 && merge_writes != '0;
     end
   end
@@ -706,7 +723,7 @@ module mdc_txq
   assign sched.hazard_clear = hazard_clear;
   assign sched.row_hit = row_hit;
   assign sched.bank_open = entry_bank_open;
-  assign sched.starved = starved;
+  assign sched.starved = starved_q;
   assign sched.urgent = urgent_q;
   assign sched.older = older;
   assign sched.port = port_q;

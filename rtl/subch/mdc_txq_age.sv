@@ -15,7 +15,7 @@ module mdc_txq_age
     input logic admit_starved,
 
     output logic [QDEPTH-1:0][QDEPTH-1:0] older,
-    output logic [QDEPTH-1:0] starved
+    output logic [QDEPTH-1:0] starved_next
 );
 
   logic [QDEPTH-1:0][AGE_W-1:0] age_left_q;
@@ -57,9 +57,14 @@ module mdc_txq_age
     end
   end
 
+  // Find the entries whose count is zero in the next cycle
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
-      starved[entry] = age_left_q[entry] == '0;
+      if (admit_valid && admit_idx == QIDX_W'(entry)) begin
+        starved_next[entry] = admit_starved || age_cap == '0;
+      end else begin
+        starved_next[entry] = age_left_q[entry] <= AGE_W'(1);
+      end
     end
   end
 

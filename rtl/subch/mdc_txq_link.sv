@@ -26,7 +26,7 @@ module mdc_txq_link
     input logic [FREE_CHANNELS-1:0][QIDX_W-1:0] free_idx,
 
     output logic [QDEPTH-1:0] hazard_clear,
-    output logic [QDEPTH-1:0] waited_on
+    output logic [QDEPTH-1:0] waited_on_next
 );
 
   localparam int LOOKUP_LOW_W = (QIDX_W + 1) / 2;
@@ -40,13 +40,11 @@ module mdc_txq_link
   logic [QDEPTH-1:0] link_pending_q;
   logic [QDEPTH-1:0] link_valid_q;
   logic [QDEPTH-1:0][QIDX_W-1:0] link_idx_q;
-  logic [QDEPTH-1:0] waited_on_q;
 
   logic [QDEPTH-1:0] match_d;
   logic [QDEPTH-1:0] youngest;
   logic new_link_valid;
   logic [QIDX_W-1:0] new_link_idx;
-  logic [QDEPTH-1:0] waited_on_d;
   logic [QDEPTH-1:0] link_freed;
   logic [FREE_CHANNELS-1:0][LOOKUP_LOW-1:0] free_low;
   logic [FREE_CHANNELS-1:0][LOOKUP_HIGH-1:0] free_high;
@@ -145,23 +143,16 @@ module mdc_txq_link
   assign hazard_clear = ~link_pending_q & ~link_valid_q;
 
   // Mark entries that others wait on
+  // A line's matches are marked from the first admission stage and then from the second, until
+  // its link is set. The older entries of a line form a chain, so every match but the youngest
+  // is waited on already, and the youngest is the one the new line will wait on.
   always_comb begin
-    waited_on_d = '0;
+    waited_on_next = (admit_valid ? match_d : '0) | (match_q & ~free_now);
     for (int entry = 0; entry < QDEPTH; entry++) begin
       if (link_valid_q[entry]) begin
-        waited_on_d[link_idx_q[entry]] = 1'b1;
+        waited_on_next[link_idx_q[entry]] = 1'b1;
       end
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      waited_on_q <= '0;
-    end else begin
-      waited_on_q <= waited_on_d;
-    end
-  end
-
-  assign waited_on = waited_on_q;
 
 endmodule
