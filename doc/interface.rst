@@ -420,17 +420,19 @@ is scheduling (see Bring-up and initialization) and no ALERT replay has failed.
 Urgency and weights
 ~~~~~~~~~~~~~~~~~~~
 
-Each sub-channel admits at most one line per cycle. A line that has waited
-longer than ``SCHED.AGE_CAP`` cycles for admission goes first, then lines of
-ports whose ``urgent`` input is high, then the remaining ports share admission
-by deficit-weighted round robin with the ``PORT_WEIGHT`` values. Within the
-queue, urgent lines form a higher priority class than ordinary lines, and every
-entry older than ``SCHED.AGE_CAP`` cycles is served ahead of both (see Starved
-requests). The block registers ``urgent`` at its input, so a line offered in a
-cycle is urgent when its port's ``urgent`` input was high in the cycle before.
-A port compares the age of its lines with ``SCHED.AGE_CAP`` one cycle ahead,
-so a new cap applies to port lines from the second cycle after the register
-takes it.
+Each sub-channel admits at most one line per cycle. The arbiter grants a line
+in one cycle and writes it into the queue in the next, and that second cycle is
+the line's admission wherever this specification counts cycles from it. A line
+that has waited longer than ``SCHED.AGE_CAP`` cycles for admission goes first,
+then lines of ports whose ``urgent`` input is high, then the remaining ports
+share admission by deficit-weighted round robin with the ``PORT_WEIGHT``
+values. Within the queue, urgent lines form a higher priority class than
+ordinary lines, and every entry older than ``SCHED.AGE_CAP`` cycles is served
+ahead of both (see Starved requests). The block registers ``urgent`` at its
+input, so a line offered in a cycle is urgent when its port's ``urgent`` input
+was high in the cycle before. A port compares the age of its lines with
+``SCHED.AGE_CAP`` one cycle ahead, so a new cap applies to port lines from the
+second cycle after the register takes it.
 
 A sub-channel admits a line only while the line's rank and bank group holds
 fewer than ``ADMIT.OCC_CAP`` queue entries, so that traffic to one bank group

@@ -2,7 +2,9 @@
 
 module mdc_txq_sva
   import mdc_pkg::*;
-(
+#(
+    parameter int LINE_KEY_W = RANK_W + BG_W + BANK_W + ROW_W + COL_W
+) (
     input logic clk,
     input logic rst_n,
     input logic admit_grant,
@@ -37,6 +39,9 @@ module mdc_txq_sva
     input logic [QDEPTH-1:0] link_pending,
     input logic [QDEPTH-1:0] link_valid,
     input logic [QDEPTH-1:0][QIDX_W-1:0] link_idx,
+    input logic [LINE_KEY_W-1:0] admit_key,
+    input logic [QDEPTH-1:0][LINE_KEY_W-1:0] entry_key,
+    input logic [QDEPTH-1:0] starved,
     input logic second_valid,
     input logic [QIDX_W-1:0] second_idx,
     input logic second_link,
@@ -55,6 +60,7 @@ module mdc_txq_sva
   logic [NUM_BANKS_TOTAL-1:0][QIDX_W:0] write_hit_reference;
   logic [QIDX_W:0] occ_cap_q;
   logic counted_q;
+  logic [QDEPTH-1:0] waited_q;
 
   // Check the free list
   assert property (@(posedge clk) disable iff (!rst_n) admit_grant |-> alloc_valid)
@@ -199,6 +205,22 @@ module mdc_txq_sva
     else $error("entry %0d waits on a free or its own entry", entry);
   end
 
+  // Find the entries of the line written in this cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waited_q <= '0;
+    end else begin
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        waited_q[entry] <= admit_valid && valid[entry] && !free_now[entry]
+            && entry_key[entry] == admit_key;
+      end
+    end
+  end
+
+  // Check that they are starved from the next cycle
+  assert property (@(posedge clk) disable iff (!rst_n) (waited_q & valid & ~starved) == '0)
+  else $error("entries %b wait behind a younger line but are not starved", waited_q & ~starved);
+
   // Check that an entry cleared at admission finds no older line
   assert property (@(posedge clk) disable iff (!rst_n)
       second_valid && !link_pending[second_idx] |-> !second_link)
@@ -241,6 +263,9 @@ bind mdc_txq mdc_txq_sva u_txq_sva (
     .link_pending(u_link.link_pending_q),
     .link_valid(u_link.link_valid_q),
     .link_idx(u_link.link_idx_q),
+    .admit_key(admit_key),
+    .entry_key(entry_key),
+    .starved(starved_q),
     .second_valid(u_link.second_valid_q),
     .second_idx(u_link.second_idx_q),
     .second_link(u_link.new_link_valid),
