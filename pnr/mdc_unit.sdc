@@ -199,8 +199,11 @@ budget output 500 -30 {rdret.data* rdret.error}
 budget output 1200 0 {rdret.valid rdret.port* rdret.slot*}
 
 # Write buffer and its clients
-budget input 200 30 {wdb.adm_ready wdb.egr_r* wdb.egr_poison}
-budget input 400 30 {wdb.adm_* wdb.egr_valid wdb.egr_idx* wdb.egr_merge* wdb.mrg_* wdb.wb_*}
+# The buffer drives its admission ready from a register through one inverter.
+budget input 150 30 {wdb.adm_ready}
+budget input 200 30 {wdb.egr_r* wdb.egr_poison}
+budget input 400 30 {wdb.adm_valid wdb.adm_idx* wdb.adm_data* wdb.adm_mask* wdb.egr_valid wdb.egr_idx*}
+budget input 400 30 {wdb.egr_merge* wdb.mrg_* wdb.wb_*}
 budget output 900 0 {wdb.adm_ready wdb.egr_r* wdb.egr_poison}
 budget output 800 -25 {wdb.adm_* wdb.egr_valid wdb.egr_idx* wdb.egr_merge* wdb.mrg_* wdb.wb_*}
 
