@@ -96,8 +96,8 @@ budget output 1000 20 {ctrl_a.wr_ack_* ctrl_b.wr_ack_* ctrl_a.failed ctrl_b.fail
 budget output 1000 20 {ctrl_a.rollback_depth* ctrl_b.rollback_depth*}
 budget output 1200 0 {ctrl_a.freeze ctrl_b.freeze}
 
-# Queue state into the scheduler, registered in the queue but for the new-entry bits
-budget input 150 30 {queue.row_hit* queue.bank_open* queue.urgent* queue.col queue.port* queue.starved*}
+# Queue state into the scheduler, registered in the queue but for the age and new-entry bits
+budget input 150 30 {queue.row_hit* queue.bank_open* queue.urgent* queue.col queue.port*}
 budget input 150 30 {queue.slot* queue.merge queue.retry* queue.bank_is_open* queue.bank_*_hits*}
 budget input 150 30 {queue.bank_hit_shared* queue.bank_force_* queue.write_ready_count* queue.*_waiting}
 budget input 150 30 {queue.*_pressing queue.merge_free_idx* queue.new_valid queue.new_rank* queue.new_bg*}
@@ -105,6 +105,7 @@ budget input 150 30 {queue.new_bank queue.new_row* queue.rank_idle*}
 budget input 250 35 {queue.hazard_clear* queue.older* queue.rank}
 budget input 250 35 {queue.bg queue.bank queue.row queue.tag_kind* queue.merge_idx*}
 budget input 400 40 {queue.col_read* queue.col_write* queue.rmw_read*}
+budget input 600 30 {queue.starved*}
 # The next-cycle merge state is looked up from the write indexes of the data path and the replay unit.
 budget input 1100 50 {queue.merge_free_next}
 budget output 150 0 {sched.starved* sched.urgent* sched.merge_free_idx* sched.new_row*}
