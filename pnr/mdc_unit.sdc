@@ -200,8 +200,9 @@ budget output 500 -30 {rdret.data* rdret.error}
 budget output 1200 0 {rdret.valid rdret.port* rdret.slot*}
 
 # Write buffer and its clients
-# The buffer drives its admission ready from a register through one inverter.
-budget input 150 30 {wdb.adm_ready}
+# The admission ready comes from a register in the buffer, whose layout puts hold buffers on the
+# port, so it leaves the buffer at 218 ps at the slow corner.
+budget input 260 30 {wdb.adm_ready}
 budget input 200 30 {wdb.egr_r* wdb.egr_poison}
 budget input 400 30 {wdb.adm_valid wdb.adm_idx* wdb.adm_data* wdb.adm_mask* wdb.egr_valid wdb.egr_idx*}
 budget input 400 30 {wdb.egr_merge* wdb.mrg_* wdb.wb_*}
