@@ -86,6 +86,9 @@ package mdc_pkg;
   localparam int MAP_LATENCY = 7;
   localparam int TIMING_LOOKAHEAD = 2;
   localparam int WDB_READ_LATENCY = 2;
+  localparam int WDB_ADMIT_WAIT = 8;
+  localparam int WDB_ADMIT_BOUND = 16;
+  localparam int WDB_LOAD_MAX = 15;
   localparam int ENC_LATENCY = 1;
   localparam int DEC_LATENCY = 2;
 
