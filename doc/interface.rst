@@ -457,14 +457,31 @@ Write data buffer
 Each sub-channel keeps the data of its queued writes in a write data buffer,
 one line per queue entry. The buffer's line RAM has a single port. Reading a
 write's data out for the DFI takes it first, then writing a corrected line back
-(see Write-back), then writing an admitted line.
+(see Write-back), then writing an admitted line. A corrected line waits for the
+RAM in a store of two lines, and a read-out of its entry takes the line from
+the store. A corrected line is never lost, and it never overwrites a line that
+is admitted to its entry later.
 
-A write line admitted in a cycle in which write data is read out is parked and
-written into the RAM in the next cycle, and no write line is admitted in that
-next cycle. A parked line therefore waits exactly one cycle, whatever the mix
-of read-outs and write-backs that follows. Write lines are also not admitted
-while a corrected line is announced, arriving or waiting for the RAM. Read and
-scrub lines are admitted in all these cycles.
+The buffer opens write admission for single cycles, never two in a row, so a
+sub-channel admits at most one write line every other cycle. Read and scrub
+lines are admitted in every cycle. A write line admitted in a cycle in which
+write data is read out is parked and written into the RAM in the next cycle,
+and no write line is admitted in that next cycle. A parked line therefore waits
+exactly one cycle, whatever the mix of read-outs and write-backs that follows.
+
+Write admission stays closed while a corrected line is announced, arriving or
+waiting for the RAM, so that write-backs normally go first. Once it has been
+closed for 8 cycles in a row, it opens as soon as no more than one corrected
+line can be waiting in the cycle in which an admitted line would arrive. A
+write line admitted then is written ahead of the waiting corrected lines, which
+stay in the store.
+
+Outside reset, write admission is never closed for more than 16 cycles in a
+row, provided that the PHY returns the last read data phase of every burst
+within 2 cycles of its last ``dfi_rddata_en`` phase. Each further
+cycle of read data delay can lengthen this bound by one cycle, because read-outs
+and decoded lines crowd the RAM only around a change from reads to writes, for
+about as long as the read data takes to come back.
 
 The byte mask of each line is kept in a register file with one read port and
 one write port. The mask is written at admission and read with the line's data.
