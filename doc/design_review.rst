@@ -267,7 +267,7 @@ it. Tests named ``test_*`` are in ``dv/tests``.
    * - CR-4
      - The register-file macro leaves a read and a write of one address in one cycle undefined, and no check stops a user from doing it. The write data buffer can hold a parked admission for as long as egress reads and write-backs alternate.
      - Corruption, starvation
-     - An assertion in every simulation and in the buffer proof checks the macro's rule. A parked admission is written in the next cycle, in which neither an egress read nor a write-back can come.
+     - An assertion in every simulation and in the buffer proof checks the macro's rule. A parked admission is written in the next cycle, in which no egress read can come, ahead of any waiting write-back.
      - ``a_parked_admission_waits_one_cycle`` and the same-address assertion in every simulation; ``make formal-mdc_wdb``
    * - CR-5
      - The block inputs ``dfi_rddata_valid`` and ``urgent`` run into deep logic (the read-capture selects, the admission pick and the counters) and miss the block's 550 ps input budget in layout.

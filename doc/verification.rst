@@ -465,8 +465,10 @@ unreached fails the target.
      - Unbounded
    * - ``mdc_wdb``
      - Write data buffer contents at egress, line ownership, the one-cycle
-       wait of a parked admission and the mask RAM's same-word rule
-     - Bounded, 14 cycles for the contents, unbounded for the rest
+       wait of a parked admission, the mask RAM's same-word rule and the
+       16-cycle bound on closed write admission under the data-bus load limit
+     - Bounded, 14 cycles for the contents (also with an admission wait of 2
+       cycles), unbounded for the rest
    * - ``mdc_replay``
      - ALERT replay order and the replay buffer
      - Bounded, 20 cycles

@@ -25,7 +25,5 @@ bind mdc_wdb mdc_wdb_props u_wdb_props (
     .wb_data      (wdb.wb_data),
     .ram_ce       (ram_ce),
     .ram_we       (ram_we),
-    .ram_addr     (ram_addr),
-    .wb_parked    (wb_valid_q),
-    .wb_parked_idx(wb_idx_q)
+    .ram_addr     (ram_addr)
 );

@@ -43,7 +43,16 @@ module mdc_wdb_formal
   assign wdb.wb_idx = wb_idx;
   assign wdb.wb_data = wb_data;
 
-  mdc_wdb u_wdb (
+  // Shorten the admission wait so that the contents check reaches turns
+`ifdef SHORT_WAIT
+  localparam int ADMIT_WAIT = 2;
+`else
+  localparam int ADMIT_WAIT = WDB_ADMIT_WAIT;
+`endif
+
+  mdc_wdb #(
+      .ADMIT_WAIT(ADMIT_WAIT)
+  ) u_wdb (
       .clk  (clk),
       .rst_n(rst_n),
       .wdb  (wdb)
@@ -77,9 +86,7 @@ module mdc_wdb_formal
       .wb_data      (wdb.wb_data),
       .ram_ce       (u_wdb.ram_ce),
       .ram_we       (u_wdb.ram_we),
-      .ram_addr     (u_wdb.ram_addr),
-      .wb_parked    (u_wdb.wb_valid_q),
-      .wb_parked_idx(u_wdb.wb_idx_q)
+      .ram_addr     (u_wdb.ram_addr)
   );
 
   // Tie the watched RAM word to the watched entry
@@ -109,10 +116,25 @@ module mdc_wdb_formal
     end
   end
 
-  // Reach a read of the watched line forwarded from the write-back skid
+  // Reach a read of the watched line forwarded from the write-back store
   always_comb begin
     if (u_props.started_q && rst_n) begin
       cover (u_wdb.read_forward_wb_q && (u_props.care_q[0] == '1));
+    end
+  end
+
+  // Keep a free write-back slot for every arriving line
+  always_comb begin
+    if (u_props.started_q && rst_n) begin
+      assert (!(wb_valid && u_wdb.wb_kept == '1));
+    end
+  end
+
+  // Reach an admission beside a waiting write-back, and a full store
+  always_comb begin
+    if (u_props.started_q && rst_n) begin
+      cover (adm_valid && u_wdb.wb_valid_q != '0);
+      cover (u_wdb.wb_valid_q == '1);
     end
   end
 

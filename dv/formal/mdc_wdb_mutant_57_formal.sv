@@ -101,9 +101,7 @@ module mdc_wdb_mutant_57_formal
       .wb_data      (reference_wdb.wb_data),
       .ram_ce       (u_reference.ram_ce),
       .ram_we       (u_reference.ram_we),
-      .ram_addr     (u_reference.ram_addr),
-      .wb_parked    (u_reference.wb_valid_q),
-      .wb_parked_idx(u_reference.wb_idx_q)
+      .ram_addr     (u_reference.ram_addr)
   );
 
   // Tie the watched RAM words to the watched entry
@@ -158,16 +156,17 @@ module mdc_wdb_mutant_57_formal
   // Check that the copies differ only in the full-mask flags
   // These make the comparison inductive. A flag may differ only at an entry
   // that was neither admitted nor written back since reset, and the flag read
-  // for egress only when no egress was requested. Admission and write-back
-  // never meet, because adm_ready is low while a write-back is announced.
+  // for egress only when no egress was requested.
   always_comb begin
     if (u_props.started_q) begin
-      assert (!(u_props.adm_ready_q && u_props.wb_announce_q));
       assert ((u_mutant.full_mask_q ^ u_reference.full_mask_q) == ~u_props.entry_written_q);
       assert (!u_reference.read_valid_q
           || u_mutant.read_full_mask_q == u_reference.read_full_mask_q);
+      assert (u_mutant.adm_ready_q == u_reference.adm_ready_q);
+      assert (u_mutant.closed_count_q == u_reference.closed_count_q);
       assert (u_mutant.wb_valid_q == u_reference.wb_valid_q);
       assert (u_mutant.wb_idx_q == u_reference.wb_idx_q);
+      assert (u_mutant.wb_older_q == u_reference.wb_older_q);
       assert (u_mutant.wb_data_q == u_reference.wb_data_q);
       assert (u_mutant.skid_valid_q == u_reference.skid_valid_q);
       assert (u_mutant.skid_idx_q == u_reference.skid_idx_q);
@@ -176,6 +175,7 @@ module mdc_wdb_mutant_57_formal
       assert (u_mutant.merge_poison_q == u_reference.merge_poison_q);
       assert (u_mutant.read_valid_q == u_reference.read_valid_q);
       assert (u_mutant.read_forward_wb_q == u_reference.read_forward_wb_q);
+      assert (u_mutant.read_forward_slot_q == u_reference.read_forward_slot_q);
       assert (u_mutant.read_merge_q == u_reference.read_merge_q);
       assert (u_mutant.read_merge_idx_q == u_reference.read_merge_idx_q);
       assert (u_mutant.rvalid_q == u_reference.rvalid_q);

@@ -29,9 +29,7 @@ module mdc_wdb_props
     input logic [     LINE_W-1:0] wb_data,
     input logic                   ram_ce,
     input logic                   ram_we,
-    input logic [     QIDX_W-1:0] ram_addr,
-    input logic                   wb_parked,
-    input logic [     QIDX_W-1:0] wb_parked_idx
+    input logic [     QIDX_W-1:0] ram_addr
 );
 
   localparam int BYTE_W = 8;
@@ -118,8 +116,9 @@ module mdc_wdb_props
 
   // Count the lines each entry holds
   // A line is taken at admission or write-back and given up when the buffer
-  // writes it into the RAM. A held line must be given up in the first cycle in
-  // which the RAM is free of egress and of another entry's parked write-back.
+  // writes it into the RAM. An admission takes the place of a line that its
+  // entry still holds, and so does a write-back when the held line is not
+  // written in that cycle. The RAM must never sit idle while a line is held.
   logic [HOLD_W-1:0] held_q[LINE_SLOTS];
   logic [HOLD_W-1:0] taken[LINE_SLOTS];
   logic [HOLD_W-1:0] given[LINE_SLOTS];
@@ -135,14 +134,17 @@ module mdc_wdb_props
       taken[slot] = HOLD_W'(adm_valid && adm_idx == slot_idx[slot])
           + HOLD_W'(wb_valid && wb_idx == slot_idx[slot]);
       given[slot] = HOLD_W'(ram_ce && ram_we && ram_addr == slot_idx[slot]);
+      if (held_q[slot] != '0 && ((adm_valid && adm_idx == slot_idx[slot])
+          || (wb_valid && wb_idx == slot_idx[slot] && given[slot] == '0))) begin
+        given[slot] = given[slot] + 1'b1;
+      end
       if (given[slot] > held_q[slot] + taken[slot]) begin
         line_freed_twice = 1'b1;
       end
       if (given[slot] + 1 < held_q[slot] + taken[slot]) begin
         line_taken_twice = 1'b1;
       end
-      if (held_q[slot] != '0 && given[slot] == '0 && !egr_valid
-          && !(wb_parked && wb_parked_idx != slot_idx[slot])) begin
+      if (held_q[slot] != '0 && given[slot] == '0 && !egr_valid && !(ram_ce && ram_we)) begin
         line_not_freed = 1'b1;
       end
     end
@@ -350,6 +352,49 @@ module mdc_wdb_props
   assign poison_match = !poison_known_q[WDB_READ_LATENCY-1]
       || (egr_poison == poison_q[WDB_READ_LATENCY-1]);
 
+  // Count the cycles that admission has been closed
+  localparam int RUN_W = $clog2(WDB_ADMIT_BOUND + 1);
+  localparam int LOAD_W = $clog2(WDB_LOAD_MAX + 4);
+
+  logic [RUN_W-1:0] closed_run_q;
+  logic admission_reopened;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      closed_run_q <= '0;
+    end else if (adm_ready) begin
+      closed_run_q <= '0;
+    end else if (closed_run_q != RUN_W'(WDB_ADMIT_BOUND)) begin
+      closed_run_q <= closed_run_q + 1'b1;
+    end
+  end
+
+  assign admission_reopened = adm_ready || closed_run_q < RUN_W'(WDB_ADMIT_BOUND);
+
+  // Track the data-bus load of egress reads and decoded lines
+  // Each stands for one burst of two cycles on the sub-channel's data bus, and
+  // every decoded line that may be written back is announced.
+  logic [LOAD_W-1:0] load_q;
+  logic [LOAD_W-1:0] load_next;
+  logic load_in_limit;
+
+  always_comb begin
+    load_next = load_q + LOAD_W'(2 * egr_valid) + LOAD_W'(2 * wb_announce);
+    if (load_next != '0) begin
+      load_next = load_next - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_q <= '0;
+    end else begin
+      load_q <= load_next;
+    end
+  end
+
+  assign load_in_limit = load_next <= LOAD_W'(WDB_LOAD_MAX);
+
 `ifdef FORMAL
   logic started_q = 1'b0;
 
@@ -381,11 +426,14 @@ module mdc_wdb_props
       // decoded lines, and never meets the egress read of its own entry
       assume (!wb_valid || wb_announce_q);
       assume (!wb_valid || !wb_valid_q);
+      assume (!wb_announce || !wb_announce_q);
       assume (!(wb_valid && egr_valid && wb_idx == egr_idx));
       assume (egress_entry_written);
 
-      // An entry is admitted only after its last egress read, never with it
+      // An entry is admitted only after its last egress read, never with it,
+      // and a write-back comes for a queued read, never for an entry being admitted
       assume (!(adm_valid && egr_valid && adm_idx == egr_idx));
+      assume (!(adm_valid && wb_valid && adm_idx == wb_idx));
     end
   end
 
@@ -405,6 +453,23 @@ module mdc_wdb_props
       cover (parked_q && wb_valid && wb_idx == parked_idx_q && parked_idx_q == slot_idx[0]);
     end
   end
+
+`ifdef ADMISSION_BOUND
+  // Keep egress and write-backs within the data bus, and check the bound
+  always_comb begin
+    if (started_q && rst_n) begin
+      assume (load_in_limit);
+      assert (admission_reopened);
+    end
+  end
+
+  // Reach the longest closed run
+  always_comb begin
+    if (started_q && rst_n) begin
+      cover (!adm_ready && closed_run_q == RUN_W'(WDB_ADMIT_BOUND - 1));
+    end
+  end
+`endif
 
 `ifndef OWNERSHIP_ONLY
   // Check latency, data and poison
@@ -429,6 +494,10 @@ module mdc_wdb_props
   assert property (@(posedge clk) disable iff (!rst_n) !adm_valid || adm_ready_q)
   else $fatal(1, "%m failed");
 
+  a_announce_not_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n) !wb_announce || !wb_announce_q)
+  else $fatal(1, "%m failed");
+
   a_egress_not_back_to_back :
   assert property (@(posedge clk) disable iff (!rst_n) !egr_valid || !egr_valid_q)
   else $fatal(1, "%m failed");
@@ -440,6 +509,11 @@ module mdc_wdb_props
   a_admission_misses_egress_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(adm_valid && egr_valid && adm_idx == egr_idx))
+  else $fatal(1, "%m failed");
+
+  a_admission_misses_write_back_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(adm_valid && wb_valid && adm_idx == wb_idx))
   else $fatal(1, "%m failed");
 
   // Check latency, data and poison
@@ -471,6 +545,15 @@ module mdc_wdb_props
 
   a_parked_admission_written_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) parked_written)
+  else $fatal(1, "%m failed");
+
+  // Check the data-bus load and the admission bound
+  a_bus_load_in_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) load_in_limit)
+  else $fatal(1, "%m failed");
+
+  a_admission_reopened :
+  assert property (@(posedge clk) disable iff (!rst_n) admission_reopened)
   else $fatal(1, "%m failed");
 `endif
 
