@@ -463,8 +463,8 @@ the store. A corrected line is never lost, and it never overwrites a line that
 is admitted to its entry later.
 
 The buffer opens write admission for single cycles, never two in a row, so a
-sub-channel admits at most one write line every other cycle. Read and scrub
-lines are admitted in every cycle. A write line admitted in a cycle in which
+sub-channel admits at most one write line every other cycle. The buffer never
+holds back read and scrub lines. A write line admitted in a cycle in which
 write data is read out is parked and written into the RAM in the next cycle,
 and no write line is admitted in that next cycle. A parked line therefore waits
 exactly one cycle, whatever the mix of read-outs and write-backs that follows.
