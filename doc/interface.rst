@@ -478,10 +478,10 @@ stay in the store.
 
 Outside reset, write admission is never closed for more than 16 cycles in a
 row, provided that the PHY returns the last read data phase of every burst
-within 2 cycles of its last ``dfi_rddata_en`` phase. Each further
-cycle of read data delay can lengthen this bound by one cycle, because read-outs
-and decoded lines crowd the RAM only around a change from reads to writes, for
-about as long as the read data takes to come back.
+within 2 cycles of its last ``dfi_rddata_en`` phase. Each further cycle of read
+data delay can lengthen this bound by one cycle, because read-outs and decoded
+lines crowd the RAM only around a change from reads to writes, for about as
+long as the read data takes to come back.
 
 The byte mask of each line is kept in a register file with one read port and
 one write port. The mask is written at admission and read with the line's data.
