@@ -73,7 +73,7 @@ module mdc_wdb
   logic poison_q;
 
   // Take every admission; the queue checks adm_ready a cycle before it writes
-  assign adm_fire = wdb.adm_valid;
+  assign adm_fire  = wdb.adm_valid;
 
   // Park an admission that meets an egress read
   // Egress never comes twice in a row, so the parked line is written in the
