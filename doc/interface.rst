@@ -26,7 +26,8 @@ high. While it is in reset:
   ``dfi_wrdata_en`` and ``dfi_rddata_en`` is low,
 * ``dfi_reset_n`` and ``dfi_init_start`` are low,
 * every register returns to its reset value, and every request held in the
-  block is dropped without a response.
+  block is dropped without a response,
+* the default access bits of the firewalls follow ``fw_default``.
 
 The first AXI transfer can complete at the second rising edge after the one
 that samples ``rst_n`` high, and the first APB transfer at the third. The
@@ -68,8 +69,12 @@ Each has the full AW, W, B, AR and R channels.
    * - ``awlock``, ``arlock``
      - 1
      - Exclusive accesses are not supported (see Responses)
-   * - ``awcache``, ``awprot``, ``awqos``, ``arcache``, ``arprot``, ``arqos``
-     - 4, 3, 4
+   * - ``awprot``, ``arprot``
+     - 3
+     - Bit 1 marks a non-secure access (see Firewalls), bits 0 and 2 are
+       ignored
+   * - ``awcache``, ``awqos``, ``arcache``, ``arqos``
+     - 4
      - Ignored
    * - ``wdata``, ``rdata``
      - 256
@@ -127,7 +132,8 @@ Other ports
    * - ``pprot``
      - in
      - 3
-     - Ignored
+     - Bit 1 marks a non-secure access (see Secure registers), bits 0 and 2
+       are ignored
    * - ``pready``
      - out
      - 1
@@ -141,6 +147,15 @@ Other ports
      - out
      - 1
      - OR of the enabled ``INT_STATUS`` bits
+   * - ``fw_irq``
+     - out
+     - 1
+     - Secure firewall interrupt, ``FW_INT_STATUS.REFUSED`` with its enable
+   * - ``fw_default``
+     - in
+     - 16
+     - Default access bits of the firewalls at reset, bits ``4p + 3`` to
+       ``4p`` for port ``p`` (see Firewalls)
    * - ``dfi_cmd_kind``
      - out
      - [2][4][4]
@@ -377,6 +392,9 @@ Responses
        4 KB boundary
      - SLVERR on every R beat or on B
      - None (W beats are consumed)
+   * - Burst refused by the firewall of its port (see Firewalls)
+     - DECERR on every R beat or on B
+     - None (W beats are consumed)
    * - Any byte of the burst at or above the capacity
      - DECERR on every R beat or on B
      - None
@@ -612,6 +630,249 @@ refresh is forced, a bank or bank group is blocked for activates, a rank is
 held by the power manager, or every starved request is a read-modify-write
 read that finds every merge line held. A batch can keep a starved request
 waiting for up to ``CYCLES_MAX`` cycles, but only while it issues commands.
+
+Firewalls
+---------
+
+Each AXI port has its own firewall with eight windows. A window covers a range
+of 4 KB pages of the 40-bit address and grants any of four kinds of access:
+secure read, secure write, non-secure read and non-secure write. The firewall
+checks every burst that its port accepts once, against the page of the burst's
+start address, and the burst is then served or refused as a whole. Because an
+INCR burst that crosses a 4 KB boundary gets SLVERR (see Responses), every burst
+that reaches memory lies in that one page.
+
+Window rule
+~~~~~~~~~~~
+
+The page of an address is its bits 39 to 12. An enabled window contains every
+page from its base page to its limit page, both included. A window whose limit
+is below its base contains no page. The highest-numbered window of the port
+that contains the page decides, with its access bits, and a page that no window
+of the port contains takes the port's default access bits.
+
+An access is secure when AxPROT[1] is 0 and non-secure when it is 1. A read
+burst needs the read bit of its security, and a write burst the write bit. The
+other AxPROT bits, AxCACHE, AxLOCK and AxQOS play no part. Tenants that share
+one port are told apart only by AxPROT, so two masters of the same security on
+one port see the same pages. Keeping them apart is left to an SMMU or to the
+interconnect in front of the block.
+
+For example, let window 2 of port 1 cover pages 0x00100 to 0x001ff with secure
+access only, and window 5 of the same port cover page 0x00180 alone with all
+four access bits. A non-secure read of ``0x0018_0040`` is then served, because
+window 5 decides, while a non-secure read of ``0x0010_0000`` is refused.
+
+Refused bursts
+~~~~~~~~~~~~~~
+
+A refused burst is handled like a burst beyond the capacity:
+
+* it makes no memory access, and none of its lines reaches a sub-channel queue,
+* its W beats are accepted and dropped,
+* it gets DECERR on B or on every R beat, with R data 0,
+* its response takes its place in the response order of its ID, like any other
+  burst (see Response order).
+
+An illegal burst gets SLVERR whatever its window says, and a refusal takes
+precedence over the capacity check. Only the second row of the table counts as
+a refusal (see Refusal record and counts).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Burst
+     - Response
+     - Refusal
+   * - FIXED or WRAP, AxSIZE above 5, or INCR across a 4 KB boundary
+     - SLVERR
+     - No
+   * - Refused by the firewall of its port, inside or beyond the capacity
+     - DECERR
+     - Yes
+   * - Allowed, with a byte at or above the capacity
+     - DECERR
+     - No
+
+A burst is checked against the setting in force in the cycle after its address
+handshake (AR or AW) and keeps that verdict until its response, whatever commits
+follow. The check adds no cycle to any response. Scrub reads, re-reads,
+write-backs and the read of a read-modify-write are internal and are never
+checked.
+
+Shadow registers and commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+You program the windows (``WINDOWn_BASE``, ``WINDOWn_LIMIT`` and
+``WINDOWn_CFG``, where window ``w`` of port ``p`` is ``n = 8p + w``) and the
+default access bits (``FWPORTn_DEFAULT``) in shadow registers. A write to a
+shadow changes nothing at the ports, and a read returns the shadow. Writing
+``FW_CTRL`` with ``COMMIT`` set copies the shadows of all four ports into the
+active setting at one edge.
+
+If the commit's APB access phase completes at edge ``E``, every burst whose
+address handshake is at edge ``E + 1`` or later is checked against the new
+setting, and every burst whose address handshake is at edge ``E`` or earlier
+against the setting before it. No burst is therefore checked against a partly
+moved window or against different settings on two ports.
+
+Settled status
+~~~~~~~~~~~~~~
+
+A burst is in flight from its address handshake until its response handshake,
+which is the B handshake of a write or the handshake of the R beat with RLAST of
+a read. Refused and illegal bursts are in flight until their error response.
+``FW_STATUS.SETTLED`` has one bit per port, which tells you whether bursts
+checked under an earlier setting are still in flight.
+
+The register block samples the value of a read at the edge that ends its setup
+phase, one cycle before the access phase completes. Bit ``p`` of a read sampled
+at edge ``S`` is 1 exactly when every burst of port ``p`` with its address
+handshake at or before the completion edge of the last commit before ``S`` has
+had its response handshake before ``S``. Bursts accepted after that commit
+never hold the bit at 0. Every bit reads 1 after reset.
+
+A write whose AW has been accepted is in flight while its master holds back the
+W beats, so it keeps ``SETTLED`` at 0 until its B. A master that never sends the
+W beats keeps it at 0 until reset.
+
+Taking access away
+~~~~~~~~~~~~~~~~~~
+
+To take a page away from one owner and give it to another:
+
+#. Write the shadow windows and defaults of every port concerned so that the
+   old owner no longer reaches the page.
+#. Write ``FW_CTRL`` with ``COMMIT`` set.
+#. Poll ``FW_STATUS`` until the ``SETTLED`` bit of every port that the old owner
+   uses reads 1. No read or write of the old owner can touch the page after
+   that.
+#. Clear the page if the new owner must not see its contents. Neither the
+   firewall nor a reset clears DRAM.
+#. Give the page to the new owner with another commit.
+
+Granting access to a page that nobody else owns needs only the first two steps.
+
+Secure registers
+~~~~~~~~~~~~~~~~
+
+An APB access is secure when PPROT[1] is 0 and non-secure when it is 1. A
+register marked secure in the register reference refuses a non-secure write
+with ``PSLVERR``, and the write has no effect. Reads are open to every access.
+The secure registers are the following:
+
+* ``CTRL``,
+* every static register (geometry, refresh, timing, region, fold, row-hammer
+  thresholds and limiter, ``REPLAY_CFG`` and ``REPLAY_CLEAR``),
+* ``ERR_CTRL`` and ``RETIRE``,
+* ``INIT_CTRL``, ``SEQn_ENTRY`` and ``MRW_CMD``,
+* every firewall register.
+
+Non-secure software can therefore neither remap, retime, stop or reinitialize
+the DRAM nor change the firewall, and it cannot reach protected lines through
+another address.
+
+Locks
+~~~~~
+
+A lock bit is set by a secure write of 1 and is cleared only by reset. Bit
+``n`` of ``FW_LOCK.WINDOWS`` locks window ``n``, and ``WINDOWn_BASE``,
+``WINDOWn_LIMIT`` and ``WINDOWn_CFG`` then refuse every write with
+``PSLVERR``. ``FW_CTRL.LOCK`` is the global lock. Once it is set, every
+``FWPORTn_DEFAULT``, every window register and the mapping registers
+(``GEOMETRY``, ``REGIONn_BASE_LO``, ``REGIONn_BASE_HI``, ``REGIONn_SIZE``,
+``REGIONn_CFG`` and the six ``FOLD_`` registers) refuse every write with
+``PSLVERR``, whether the controller is enabled or not.
+
+A lock freezes the shadow registers, and a commit still copies them. Lock a
+window after the commit that applies the setting you want to keep, so that a
+later commit copies the same values again. After any lock, secure software can
+still write ``FW_CTRL`` (``COMMIT``, and ``LOCK`` itself), ``FW_LOCK``,
+``FW_INT_STATUS``, ``FW_INT_ENABLE`` and ``FW_CLEAR``.
+
+Refusal record and counts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``FWPORTn_REFUSED.COUNT`` counts the refused bursts of port ``n`` and stops at
+65,535. ``FW_RECORD`` keeps the first refusal since reset or since the record
+was last cleared, with its port, ID, direction and security, and
+``FW_RECORD_ADDR_LO`` and ``FW_RECORD_ADDR_HI`` its AxADDR as the master gave
+it. A refusal while ``FW_RECORD.VALID`` is 1 sets ``OVERFLOW`` and leaves the
+record unchanged.
+
+Writing ``FW_CLEAR`` with ``RECORD`` set clears ``VALID`` and ``OVERFLOW``, and
+with ``COUNTS`` set it sets every count to 0. A refusal that reaches the record
+or a count in the cycle of the clearing write is applied after the clear.
+
+Each refusal also sets ``FW_INT_STATUS.REFUSED``, which you clear by writing 1
+to it. An event in the cycle of the clearing write leaves the bit set. The
+output ``fw_irq`` is high while ``REFUSED`` and ``FW_INT_ENABLE.REFUSED`` are
+both 1. Both registers are secure, so non-secure software can neither mask nor
+clear the interrupt, and the firewall has no bit in ``INT_STATUS``.
+
+A refusal reaches the count, the record, ``REFUSED`` and ``fw_irq`` no later
+than the edge of the burst's response handshake, so every read sampled after
+that edge sees it. Within one port, refused reads reach the record in the order
+of their AR handshakes and refused writes in the order of their AW handshakes.
+Between ports, and between a read and a write of one port, the order is free.
+When several refusals reach the record in the same cycle, it keeps the one of
+the lowest port, and a read before a write of the same port, and the others set
+``OVERFLOW``.
+
+Reset
+~~~~~
+
+A reset of the block disables every window, sets its base, limit and access
+bits to 0, clears every lock, the record, the counts and both firewall
+interrupt registers, and sets every ``SETTLED`` bit. The default access bits of
+port ``p``, shadow and active alike, take ``fw_default[4p + 3:4p]`` at every
+edge of the reset, so the value at its last edge holds (see Clock and reset).
+Within each group of four, bit 0 is secure read, bit 1 secure write, bit 2
+non-secure read and bit 3 non-secure write. Tie ``fw_default`` to constants or
+hold it stable around the end of reset.
+
+With ``fw_default`` at all ones every port serves every burst, as a block
+without firewalls does. With a value that refuses non-secure access, a
+non-secure burst accepted in the first cycle after reset is refused, so a chip
+can keep protected DRAM contents out of reach until secure firmware has
+programmed the windows. Bursts held at the reset are dropped without a response
+like any other request.
+
+Firewall registers
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Offset
+     - Use
+   * - ``FW_CTRL``
+     - ``0x1100``
+     - ``COMMIT`` and the global ``LOCK``
+   * - ``FW_LOCK``
+     - ``0x1104``
+     - One lock bit per window
+   * - ``FW_STATUS``
+     - ``0x1108``
+     - ``SETTLED``, one bit per port
+   * - ``FW_INT_STATUS``, ``FW_INT_ENABLE``
+     - ``0x110c``, ``0x1110``
+     - ``REFUSED`` status and enable of ``fw_irq``
+   * - ``FW_CLEAR``
+     - ``0x1114``
+     - Clears of the record and of the counts
+   * - ``FW_RECORD``, ``FW_RECORD_ADDR_LO``, ``FW_RECORD_ADDR_HI``
+     - ``0x1118`` to ``0x1120``
+     - First refusal since the last clear
+   * - ``FWPORTn_DEFAULT``, ``FWPORTn_REFUSED``
+     - ``0x1140 + 0x10 * n``, ``0x1144 + 0x10 * n``
+     - Default access bits (shadow) and refusal count of port ``n``
+   * - ``WINDOWn_BASE``, ``WINDOWn_LIMIT``, ``WINDOWn_CFG``
+     - ``0x1200 + 0x10 * n`` and the next two words
+     - Base page, limit page, access bits and enable of window ``n`` (shadow)
+
+Every other address from ``0x1100`` to ``0x13ff`` is unmapped.
 
 Address mapping
 ---------------
@@ -2020,6 +2281,9 @@ description.
   write to a static register changes only the fields in its strobed byte lanes.
 * An access to an unmapped address is refused with ``PSLVERR``, and a read of
   one returns 0. An address that is not a multiple of 4 is unmapped.
+* A non-secure write (PPROT[1] = 1) to a register marked secure, and a write to
+  a register that a firewall lock holds, are refused with ``PSLVERR`` and have
+  no effect (see Secure registers and Locks).
 * A write that sets ``CTRL.ENABLE`` while ``STATUS.DIV_BUSY`` is 1 is refused
   with ``PSLVERR``.
 * Writes honour ``pstrb``, as APB4 requires. The Byte strobes section of the
@@ -2092,3 +2356,14 @@ resource, and what happens.
        MRW first.
    * - Two run-time MRWs or an MRW during the command list
      - The second write is refused.
+   * - A firewall commit while bursts of the port are in flight
+     - Each burst keeps the verdict of the setting in force in the cycle after
+       its address handshake, and ``SETTLED`` shows when the older ones are done.
+   * - A read and a write to one page are accepted by one port across a commit
+     - Each is checked on its own handshake, so one can be served and the other
+       refused.
+   * - Refusals of several ports reach the record in one cycle
+     - The lowest port is recorded, a read before a write, and ``OVERFLOW`` is
+       set.
+   * - A refusal meets a write to ``FW_CLEAR`` or to ``FW_INT_STATUS``
+     - The refusal is applied after the clear.

@@ -80,7 +80,20 @@
 #define MDC_PORT_LAT_SUM_HI_OFFSET(n) (0x0d94u + MDC_PORT_STRIDE * (n))
 #define MDC_PORT_LAT_MAX_OFFSET(n) (0x0d98u + MDC_PORT_STRIDE * (n))
 
-/* Controller control */
+/* FWPORTn registers, n = 0 to 3 */
+#define MDC_FWPORT_COUNT 4u
+#define MDC_FWPORT_STRIDE 0x0010u
+#define MDC_FWPORT_DEFAULT_OFFSET(n) (0x1140u + MDC_FWPORT_STRIDE * (n))
+#define MDC_FWPORT_REFUSED_OFFSET(n) (0x1144u + MDC_FWPORT_STRIDE * (n))
+
+/* WINDOWn registers, n = 0 to 31 */
+#define MDC_WINDOW_COUNT 32u
+#define MDC_WINDOW_STRIDE 0x0010u
+#define MDC_WINDOW_BASE_OFFSET(n) (0x1200u + MDC_WINDOW_STRIDE * (n))
+#define MDC_WINDOW_LIMIT_OFFSET(n) (0x1204u + MDC_WINDOW_STRIDE * (n))
+#define MDC_WINDOW_CFG_OFFSET(n) (0x1208u + MDC_WINDOW_STRIDE * (n))
+
+/* Controller control, secure */
 #define MDC_CTRL_OFFSET 0x0000u
 #define MDC_CTRL_RESET 0x00000000u
 #define MDC_CTRL_ENABLE_SHIFT 0u
@@ -148,7 +161,7 @@
 #define MDC_INT_ENABLE_DEV_CANDIDATE_SHIFT 8u
 #define MDC_INT_ENABLE_DEV_CANDIDATE_MASK 0x00000100u
 
-/* DRAM geometry, static */
+/* DRAM geometry, static, secure */
 #define MDC_GEOMETRY_OFFSET 0x0010u
 #define MDC_GEOMETRY_RESET 0x00001001u
 #define MDC_GEOMETRY_TWO_RANKS_SHIFT 0u
@@ -202,7 +215,7 @@
 #define MDC_PORT_WEIGHT_W3_SHIFT 24u
 #define MDC_PORT_WEIGHT_W3_MASK 0xff000000u
 
-/* Refresh control, static */
+/* Refresh control, static, secure */
 #define MDC_REFRESH_OFFSET 0x0028u
 #define MDC_REFRESH_RESET 0x00000441u
 #define MDC_REFRESH_ENABLE_SHIFT 0u
@@ -214,217 +227,217 @@
 #define MDC_REFRESH_PULLIN_MAX_SHIFT 8u
 #define MDC_REFRESH_PULLIN_MAX_MASK 0x00000f00u
 
-/* Read latency, in tCK, static */
+/* Read latency, in tCK, static, secure */
 #define MDC_T_CL_OFFSET 0x0100u
 #define MDC_T_CL_RESET 0x00000028u
 #define MDC_T_CL_VALUE_SHIFT 0u
 #define MDC_T_CL_VALUE_MASK 0x0000ffffu
 
-/* Write latency, in tCK, static */
+/* Write latency, in tCK, static, secure */
 #define MDC_T_CWL_OFFSET 0x0104u
 #define MDC_T_CWL_RESET 0x00000026u
 #define MDC_T_CWL_VALUE_SHIFT 0u
 #define MDC_T_CWL_VALUE_MASK 0x0000ffffu
 
-/* Activate to column command, same bank, in tCK, static */
+/* Activate to column command, same bank, in tCK, static, secure */
 #define MDC_T_RCD_OFFSET 0x0108u
 #define MDC_T_RCD_RESET 0x00000028u
 #define MDC_T_RCD_VALUE_SHIFT 0u
 #define MDC_T_RCD_VALUE_MASK 0x0000ffffu
 
-/* Precharge to activate, same bank, in tCK, static */
+/* Precharge to activate, same bank, in tCK, static, secure */
 #define MDC_T_RP_OFFSET 0x010cu
 #define MDC_T_RP_RESET 0x00000028u
 #define MDC_T_RP_VALUE_SHIFT 0u
 #define MDC_T_RP_VALUE_MASK 0x0000ffffu
 
-/* Activate to precharge, same bank, in tCK, static */
+/* Activate to precharge, same bank, in tCK, static, secure */
 #define MDC_T_RAS_OFFSET 0x0110u
 #define MDC_T_RAS_RESET 0x0000004du
 #define MDC_T_RAS_VALUE_SHIFT 0u
 #define MDC_T_RAS_VALUE_MASK 0x0000ffffu
 
-/* Activate to activate, same bank, in tCK, static */
+/* Activate to activate, same bank, in tCK, static, secure */
 #define MDC_T_RC_OFFSET 0x0114u
 #define MDC_T_RC_RESET 0x00000075u
 #define MDC_T_RC_VALUE_SHIFT 0u
 #define MDC_T_RC_VALUE_MASK 0x0000ffffu
 
-/* Activate to activate, other bank group of the rank, in tCK, static */
+/* Activate to activate, other bank group of the rank, in tCK, static, secure */
 #define MDC_T_RRD_S_OFFSET 0x0118u
 #define MDC_T_RRD_S_RESET 0x00000008u
 #define MDC_T_RRD_S_VALUE_SHIFT 0u
 #define MDC_T_RRD_S_VALUE_MASK 0x0000ffffu
 
-/* Activate to activate, same bank group, in tCK, static */
+/* Activate to activate, same bank group, in tCK, static, secure */
 #define MDC_T_RRD_L_OFFSET 0x011cu
 #define MDC_T_RRD_L_RESET 0x0000000cu
 #define MDC_T_RRD_L_VALUE_SHIFT 0u
 #define MDC_T_RRD_L_VALUE_MASK 0x0000ffffu
 
-/* Four-activate window of a rank, in tCK, static */
+/* Four-activate window of a rank, in tCK, static, secure */
 #define MDC_T_FAW_OFFSET 0x0120u
 #define MDC_T_FAW_RESET 0x00000020u
 #define MDC_T_FAW_VALUE_SHIFT 0u
 #define MDC_T_FAW_VALUE_MASK 0x0000ffffu
 
-/* Column to column, other bank group, in tCK, static */
+/* Column to column, other bank group, in tCK, static, secure */
 #define MDC_T_CCD_S_OFFSET 0x0124u
 #define MDC_T_CCD_S_RESET 0x00000008u
 #define MDC_T_CCD_S_VALUE_SHIFT 0u
 #define MDC_T_CCD_S_VALUE_MASK 0x0000ffffu
 
-/* Read to read, same bank group, in tCK, static */
+/* Read to read, same bank group, in tCK, static, secure */
 #define MDC_T_CCD_L_OFFSET 0x0128u
 #define MDC_T_CCD_L_RESET 0x0000000cu
 #define MDC_T_CCD_L_VALUE_SHIFT 0u
 #define MDC_T_CCD_L_VALUE_MASK 0x0000ffffu
 
-/* Write to write, same bank group, in tCK, static */
+/* Write to write, same bank group, in tCK, static, secure */
 #define MDC_T_CCD_L_WR_OFFSET 0x012cu
 #define MDC_T_CCD_L_WR_RESET 0x00000030u
 #define MDC_T_CCD_L_WR_VALUE_SHIFT 0u
 #define MDC_T_CCD_L_WR_VALUE_MASK 0x0000ffffu
 
-/* Read to write, any bank of the sub-channel, in tCK, static */
+/* Read to write, any bank of the sub-channel, in tCK, static, secure */
 #define MDC_T_RDWR_OFFSET 0x0130u
 #define MDC_T_RDWR_RESET 0x0000000eu
 #define MDC_T_RDWR_VALUE_SHIFT 0u
 #define MDC_T_RDWR_VALUE_MASK 0x0000ffffu
 
-/* End of write data to read, other bank group, in tCK, static */
+/* End of write data to read, other bank group, in tCK, static, secure */
 #define MDC_T_WTR_S_OFFSET 0x0134u
 #define MDC_T_WTR_S_RESET 0x00000006u
 #define MDC_T_WTR_S_VALUE_SHIFT 0u
 #define MDC_T_WTR_S_VALUE_MASK 0x0000ffffu
 
-/* End of write data to read, same bank group, in tCK, static */
+/* End of write data to read, same bank group, in tCK, static, secure */
 #define MDC_T_WTR_L_OFFSET 0x0138u
 #define MDC_T_WTR_L_RESET 0x00000018u
 #define MDC_T_WTR_L_VALUE_SHIFT 0u
 #define MDC_T_WTR_L_VALUE_MASK 0x0000ffffu
 
-/* Read to precharge, in tCK, static */
+/* Read to precharge, in tCK, static, secure */
 #define MDC_T_RTP_OFFSET 0x013cu
 #define MDC_T_RTP_RESET 0x00000012u
 #define MDC_T_RTP_VALUE_SHIFT 0u
 #define MDC_T_RTP_VALUE_MASK 0x0000ffffu
 
-/* End of write data to precharge, in tCK, static */
+/* End of write data to precharge, in tCK, static, secure */
 #define MDC_T_WR_OFFSET 0x0140u
 #define MDC_T_WR_RESET 0x00000048u
 #define MDC_T_WR_VALUE_SHIFT 0u
 #define MDC_T_WR_VALUE_MASK 0x0000ffffu
 
-/* Data bus gap between ranks, in tCK, static */
+/* Data bus gap between ranks, in tCK, static, secure */
 #define MDC_T_RTRS_OFFSET 0x0144u
 #define MDC_T_RTRS_RESET 0x00000002u
 #define MDC_T_RTRS_VALUE_SHIFT 0u
 #define MDC_T_RTRS_VALUE_MASK 0x0000ffffu
 
-/* All-bank refresh cycle, in tCK, static */
+/* All-bank refresh cycle, in tCK, static, secure */
 #define MDC_T_RFC_OFFSET 0x0148u
 #define MDC_T_RFC_RESET 0x000002c4u
 #define MDC_T_RFC_VALUE_SHIFT 0u
 #define MDC_T_RFC_VALUE_MASK 0x0000ffffu
 
-/* Same-bank refresh cycle, in tCK, static */
+/* Same-bank refresh cycle, in tCK, static, secure */
 #define MDC_T_RFCSB_OFFSET 0x014cu
 #define MDC_T_RFCSB_RESET 0x00000138u
 #define MDC_T_RFCSB_VALUE_SHIFT 0u
 #define MDC_T_RFCSB_VALUE_MASK 0x0000ffffu
 
-/* All-bank refresh management cycle, in tCK, static */
+/* All-bank refresh management cycle, in tCK, static, secure */
 #define MDC_T_RFM_OFFSET 0x0150u
 #define MDC_T_RFM_RESET 0x000002c4u
 #define MDC_T_RFM_VALUE_SHIFT 0u
 #define MDC_T_RFM_VALUE_MASK 0x0000ffffu
 
-/* Same-bank refresh management cycle, in tCK, static */
+/* Same-bank refresh management cycle, in tCK, static, secure */
 #define MDC_T_RFMSB_OFFSET 0x0154u
 #define MDC_T_RFMSB_RESET 0x00000138u
 #define MDC_T_RFMSB_VALUE_SHIFT 0u
 #define MDC_T_RFMSB_VALUE_MASK 0x0000ffffu
 
-/* Average refresh interval, in tCK, static */
+/* Average refresh interval, in tCK, static, secure */
 #define MDC_T_REFI_OFFSET 0x0158u
 #define MDC_T_REFI_RESET 0x00002490u
 #define MDC_T_REFI_VALUE_SHIFT 0u
 #define MDC_T_REFI_VALUE_MASK 0x0000ffffu
 
-/* Mode-register write to next command, in tCK, static */
+/* Mode-register write to next command, in tCK, static, secure */
 #define MDC_T_MRD_OFFSET 0x015cu
 #define MDC_T_MRD_RESET 0x00000022u
 #define MDC_T_MRD_VALUE_SHIFT 0u
 #define MDC_T_MRD_VALUE_MASK 0x0000ffffu
 
-/* Power-down exit to next command, in tCK, static */
+/* Power-down exit to next command, in tCK, static, secure */
 #define MDC_T_XP_OFFSET 0x0160u
 #define MDC_T_XP_RESET 0x00000012u
 #define MDC_T_XP_VALUE_SHIFT 0u
 #define MDC_T_XP_VALUE_MASK 0x0000ffffu
 
-/* Self-refresh exit to next command, in tCK, static */
+/* Self-refresh exit to next command, in tCK, static, secure */
 #define MDC_T_XS_OFFSET 0x0164u
 #define MDC_T_XS_RESET 0x000002dcu
 #define MDC_T_XS_VALUE_SHIFT 0u
 #define MDC_T_XS_VALUE_MASK 0x0000ffffu
 
-/* Minimum power-down time, in tCK, static */
+/* Minimum power-down time, in tCK, static, secure */
 #define MDC_T_PD_OFFSET 0x0168u
 #define MDC_T_PD_RESET 0x00000012u
 #define MDC_T_PD_VALUE_SHIFT 0u
 #define MDC_T_PD_VALUE_MASK 0x0000ffffu
 
-/* Minimum self-refresh time, in tCK, static */
+/* Minimum self-refresh time, in tCK, static, secure */
 #define MDC_T_CKSRE_OFFSET 0x016cu
 #define MDC_T_CKSRE_RESET 0x00000018u
 #define MDC_T_CKSRE_VALUE_SHIFT 0u
 #define MDC_T_CKSRE_VALUE_MASK 0x0000ffffu
 
-/* Same-bank refresh to activate or refresh of another bank index, in tCK, static */
+/* Same-bank refresh to activate or refresh of another bank index, in tCK, static, secure */
 #define MDC_T_REFSBRD_OFFSET 0x0170u
 #define MDC_T_REFSBRD_RESET 0x00000048u
 #define MDC_T_REFSBRD_VALUE_SHIFT 0u
 #define MDC_T_REFSBRD_VALUE_MASK 0x0000ffffu
 
-/* Power-down or self-refresh entry to the command bus idle, in tCK, static */
+/* Power-down or self-refresh entry to the command bus idle, in tCK, static, secure */
 #define MDC_T_CPDED_OFFSET 0x0174u
 #define MDC_T_CPDED_RESET 0x0000000cu
 #define MDC_T_CPDED_VALUE_SHIFT 0u
 #define MDC_T_CPDED_VALUE_MASK 0x0000ffffu
 
-/* Stable clock before self-refresh exit, in tCK, static */
+/* Stable clock before self-refresh exit, in tCK, static, secure */
 #define MDC_T_CKSRX_OFFSET 0x0178u
 #define MDC_T_CKSRX_RESET 0x0000000cu
 #define MDC_T_CKSRX_VALUE_SHIFT 0u
 #define MDC_T_CKSRX_VALUE_MASK 0x0000ffffu
 
-/* Mode-register write to mode-register write, in tCK, static */
+/* Mode-register write to mode-register write, in tCK, static, secure */
 #define MDC_T_MRW_OFFSET 0x017cu
 #define MDC_T_MRW_RESET 0x0000000cu
 #define MDC_T_MRW_VALUE_SHIFT 0u
 #define MDC_T_MRW_VALUE_MASK 0x0000ffffu
 
-/* Bits 31 to 6 of the region 0 base address, static */
+/* Bits 31 to 6 of the region 0 base address, static, secure */
 #define MDC_REGION0_BASE_LO_OFFSET 0x0200u
 #define MDC_REGION0_BASE_LO_RESET 0x00000000u
 #define MDC_REGION0_BASE_LO_ADDR_SHIFT 6u
 #define MDC_REGION0_BASE_LO_ADDR_MASK 0xffffffc0u
 
-/* Bits 39 to 32 of the region 0 base address, static */
+/* Bits 39 to 32 of the region 0 base address, static, secure */
 #define MDC_REGION0_BASE_HI_OFFSET 0x0204u
 #define MDC_REGION0_BASE_HI_RESET 0x00000000u
 #define MDC_REGION0_BASE_HI_ADDR_SHIFT 0u
 #define MDC_REGION0_BASE_HI_ADDR_MASK 0x000000ffu
 
-/* Region 0 size in lines, static */
+/* Region 0 size in lines, static, secure */
 #define MDC_REGION0_SIZE_OFFSET 0x0208u
 #define MDC_REGION0_SIZE_RESET 0x00000000u
 #define MDC_REGION0_SIZE_LINES_SHIFT 0u
 #define MDC_REGION0_SIZE_LINES_MASK 0x03ffffffu
 
-/* Region 0 mode and tile shape, checked when written, static */
+/* Region 0 mode and tile shape, checked when written, static, secure */
 #define MDC_REGION0_CFG_OFFSET 0x020cu
 #define MDC_REGION0_CFG_RESET 0x00000000u
 #define MDC_REGION0_CFG_ENABLE_SHIFT 0u
@@ -446,25 +459,25 @@
 #define MDC_REGION0_STATUS_CFG_ERR_SHIFT 1u
 #define MDC_REGION0_STATUS_CFG_ERR_MASK 0x00000002u
 
-/* Bits 31 to 6 of the region 1 base address, static */
+/* Bits 31 to 6 of the region 1 base address, static, secure */
 #define MDC_REGION1_BASE_LO_OFFSET 0x0220u
 #define MDC_REGION1_BASE_LO_RESET 0x00000000u
 #define MDC_REGION1_BASE_LO_ADDR_SHIFT 6u
 #define MDC_REGION1_BASE_LO_ADDR_MASK 0xffffffc0u
 
-/* Bits 39 to 32 of the region 1 base address, static */
+/* Bits 39 to 32 of the region 1 base address, static, secure */
 #define MDC_REGION1_BASE_HI_OFFSET 0x0224u
 #define MDC_REGION1_BASE_HI_RESET 0x00000000u
 #define MDC_REGION1_BASE_HI_ADDR_SHIFT 0u
 #define MDC_REGION1_BASE_HI_ADDR_MASK 0x000000ffu
 
-/* Region 1 size in lines, static */
+/* Region 1 size in lines, static, secure */
 #define MDC_REGION1_SIZE_OFFSET 0x0228u
 #define MDC_REGION1_SIZE_RESET 0x00000000u
 #define MDC_REGION1_SIZE_LINES_SHIFT 0u
 #define MDC_REGION1_SIZE_LINES_MASK 0x03ffffffu
 
-/* Region 1 mode and tile shape, checked when written, static */
+/* Region 1 mode and tile shape, checked when written, static, secure */
 #define MDC_REGION1_CFG_OFFSET 0x022cu
 #define MDC_REGION1_CFG_RESET 0x00000000u
 #define MDC_REGION1_CFG_ENABLE_SHIFT 0u
@@ -486,25 +499,25 @@
 #define MDC_REGION1_STATUS_CFG_ERR_SHIFT 1u
 #define MDC_REGION1_STATUS_CFG_ERR_MASK 0x00000002u
 
-/* Bits 31 to 6 of the region 2 base address, static */
+/* Bits 31 to 6 of the region 2 base address, static, secure */
 #define MDC_REGION2_BASE_LO_OFFSET 0x0240u
 #define MDC_REGION2_BASE_LO_RESET 0x00000000u
 #define MDC_REGION2_BASE_LO_ADDR_SHIFT 6u
 #define MDC_REGION2_BASE_LO_ADDR_MASK 0xffffffc0u
 
-/* Bits 39 to 32 of the region 2 base address, static */
+/* Bits 39 to 32 of the region 2 base address, static, secure */
 #define MDC_REGION2_BASE_HI_OFFSET 0x0244u
 #define MDC_REGION2_BASE_HI_RESET 0x00000000u
 #define MDC_REGION2_BASE_HI_ADDR_SHIFT 0u
 #define MDC_REGION2_BASE_HI_ADDR_MASK 0x000000ffu
 
-/* Region 2 size in lines, static */
+/* Region 2 size in lines, static, secure */
 #define MDC_REGION2_SIZE_OFFSET 0x0248u
 #define MDC_REGION2_SIZE_RESET 0x00000000u
 #define MDC_REGION2_SIZE_LINES_SHIFT 0u
 #define MDC_REGION2_SIZE_LINES_MASK 0x03ffffffu
 
-/* Region 2 mode and tile shape, checked when written, static */
+/* Region 2 mode and tile shape, checked when written, static, secure */
 #define MDC_REGION2_CFG_OFFSET 0x024cu
 #define MDC_REGION2_CFG_RESET 0x00000000u
 #define MDC_REGION2_CFG_ENABLE_SHIFT 0u
@@ -526,25 +539,25 @@
 #define MDC_REGION2_STATUS_CFG_ERR_SHIFT 1u
 #define MDC_REGION2_STATUS_CFG_ERR_MASK 0x00000002u
 
-/* Bits 31 to 6 of the region 3 base address, static */
+/* Bits 31 to 6 of the region 3 base address, static, secure */
 #define MDC_REGION3_BASE_LO_OFFSET 0x0260u
 #define MDC_REGION3_BASE_LO_RESET 0x00000000u
 #define MDC_REGION3_BASE_LO_ADDR_SHIFT 6u
 #define MDC_REGION3_BASE_LO_ADDR_MASK 0xffffffc0u
 
-/* Bits 39 to 32 of the region 3 base address, static */
+/* Bits 39 to 32 of the region 3 base address, static, secure */
 #define MDC_REGION3_BASE_HI_OFFSET 0x0264u
 #define MDC_REGION3_BASE_HI_RESET 0x00000000u
 #define MDC_REGION3_BASE_HI_ADDR_SHIFT 0u
 #define MDC_REGION3_BASE_HI_ADDR_MASK 0x000000ffu
 
-/* Region 3 size in lines, static */
+/* Region 3 size in lines, static, secure */
 #define MDC_REGION3_SIZE_OFFSET 0x0268u
 #define MDC_REGION3_SIZE_RESET 0x00000000u
 #define MDC_REGION3_SIZE_LINES_SHIFT 0u
 #define MDC_REGION3_SIZE_LINES_MASK 0x03ffffffu
 
-/* Region 3 mode and tile shape, checked when written, static */
+/* Region 3 mode and tile shape, checked when written, static, secure */
 #define MDC_REGION3_CFG_OFFSET 0x026cu
 #define MDC_REGION3_CFG_RESET 0x00000000u
 #define MDC_REGION3_CFG_ENABLE_SHIFT 0u
@@ -566,25 +579,25 @@
 #define MDC_REGION3_STATUS_CFG_ERR_SHIFT 1u
 #define MDC_REGION3_STATUS_CFG_ERR_MASK 0x00000002u
 
-/* Bits 31 to 6 of the region 4 base address, static */
+/* Bits 31 to 6 of the region 4 base address, static, secure */
 #define MDC_REGION4_BASE_LO_OFFSET 0x0280u
 #define MDC_REGION4_BASE_LO_RESET 0x00000000u
 #define MDC_REGION4_BASE_LO_ADDR_SHIFT 6u
 #define MDC_REGION4_BASE_LO_ADDR_MASK 0xffffffc0u
 
-/* Bits 39 to 32 of the region 4 base address, static */
+/* Bits 39 to 32 of the region 4 base address, static, secure */
 #define MDC_REGION4_BASE_HI_OFFSET 0x0284u
 #define MDC_REGION4_BASE_HI_RESET 0x00000000u
 #define MDC_REGION4_BASE_HI_ADDR_SHIFT 0u
 #define MDC_REGION4_BASE_HI_ADDR_MASK 0x000000ffu
 
-/* Region 4 size in lines, static */
+/* Region 4 size in lines, static, secure */
 #define MDC_REGION4_SIZE_OFFSET 0x0288u
 #define MDC_REGION4_SIZE_RESET 0x00000000u
 #define MDC_REGION4_SIZE_LINES_SHIFT 0u
 #define MDC_REGION4_SIZE_LINES_MASK 0x03ffffffu
 
-/* Region 4 mode and tile shape, checked when written, static */
+/* Region 4 mode and tile shape, checked when written, static, secure */
 #define MDC_REGION4_CFG_OFFSET 0x028cu
 #define MDC_REGION4_CFG_RESET 0x00000000u
 #define MDC_REGION4_CFG_ENABLE_SHIFT 0u
@@ -606,25 +619,25 @@
 #define MDC_REGION4_STATUS_CFG_ERR_SHIFT 1u
 #define MDC_REGION4_STATUS_CFG_ERR_MASK 0x00000002u
 
-/* Bits 31 to 6 of the region 5 base address, static */
+/* Bits 31 to 6 of the region 5 base address, static, secure */
 #define MDC_REGION5_BASE_LO_OFFSET 0x02a0u
 #define MDC_REGION5_BASE_LO_RESET 0x00000000u
 #define MDC_REGION5_BASE_LO_ADDR_SHIFT 6u
 #define MDC_REGION5_BASE_LO_ADDR_MASK 0xffffffc0u
 
-/* Bits 39 to 32 of the region 5 base address, static */
+/* Bits 39 to 32 of the region 5 base address, static, secure */
 #define MDC_REGION5_BASE_HI_OFFSET 0x02a4u
 #define MDC_REGION5_BASE_HI_RESET 0x00000000u
 #define MDC_REGION5_BASE_HI_ADDR_SHIFT 0u
 #define MDC_REGION5_BASE_HI_ADDR_MASK 0x000000ffu
 
-/* Region 5 size in lines, static */
+/* Region 5 size in lines, static, secure */
 #define MDC_REGION5_SIZE_OFFSET 0x02a8u
 #define MDC_REGION5_SIZE_RESET 0x00000000u
 #define MDC_REGION5_SIZE_LINES_SHIFT 0u
 #define MDC_REGION5_SIZE_LINES_MASK 0x03ffffffu
 
-/* Region 5 mode and tile shape, checked when written, static */
+/* Region 5 mode and tile shape, checked when written, static, secure */
 #define MDC_REGION5_CFG_OFFSET 0x02acu
 #define MDC_REGION5_CFG_RESET 0x00000000u
 #define MDC_REGION5_CFG_ENABLE_SHIFT 0u
@@ -646,25 +659,25 @@
 #define MDC_REGION5_STATUS_CFG_ERR_SHIFT 1u
 #define MDC_REGION5_STATUS_CFG_ERR_MASK 0x00000002u
 
-/* Bits 31 to 6 of the region 6 base address, static */
+/* Bits 31 to 6 of the region 6 base address, static, secure */
 #define MDC_REGION6_BASE_LO_OFFSET 0x02c0u
 #define MDC_REGION6_BASE_LO_RESET 0x00000000u
 #define MDC_REGION6_BASE_LO_ADDR_SHIFT 6u
 #define MDC_REGION6_BASE_LO_ADDR_MASK 0xffffffc0u
 
-/* Bits 39 to 32 of the region 6 base address, static */
+/* Bits 39 to 32 of the region 6 base address, static, secure */
 #define MDC_REGION6_BASE_HI_OFFSET 0x02c4u
 #define MDC_REGION6_BASE_HI_RESET 0x00000000u
 #define MDC_REGION6_BASE_HI_ADDR_SHIFT 0u
 #define MDC_REGION6_BASE_HI_ADDR_MASK 0x000000ffu
 
-/* Region 6 size in lines, static */
+/* Region 6 size in lines, static, secure */
 #define MDC_REGION6_SIZE_OFFSET 0x02c8u
 #define MDC_REGION6_SIZE_RESET 0x00000000u
 #define MDC_REGION6_SIZE_LINES_SHIFT 0u
 #define MDC_REGION6_SIZE_LINES_MASK 0x03ffffffu
 
-/* Region 6 mode and tile shape, checked when written, static */
+/* Region 6 mode and tile shape, checked when written, static, secure */
 #define MDC_REGION6_CFG_OFFSET 0x02ccu
 #define MDC_REGION6_CFG_RESET 0x00000000u
 #define MDC_REGION6_CFG_ENABLE_SHIFT 0u
@@ -686,25 +699,25 @@
 #define MDC_REGION6_STATUS_CFG_ERR_SHIFT 1u
 #define MDC_REGION6_STATUS_CFG_ERR_MASK 0x00000002u
 
-/* Bits 31 to 6 of the region 7 base address, static */
+/* Bits 31 to 6 of the region 7 base address, static, secure */
 #define MDC_REGION7_BASE_LO_OFFSET 0x02e0u
 #define MDC_REGION7_BASE_LO_RESET 0x00000000u
 #define MDC_REGION7_BASE_LO_ADDR_SHIFT 6u
 #define MDC_REGION7_BASE_LO_ADDR_MASK 0xffffffc0u
 
-/* Bits 39 to 32 of the region 7 base address, static */
+/* Bits 39 to 32 of the region 7 base address, static, secure */
 #define MDC_REGION7_BASE_HI_OFFSET 0x02e4u
 #define MDC_REGION7_BASE_HI_RESET 0x00000000u
 #define MDC_REGION7_BASE_HI_ADDR_SHIFT 0u
 #define MDC_REGION7_BASE_HI_ADDR_MASK 0x000000ffu
 
-/* Region 7 size in lines, static */
+/* Region 7 size in lines, static, secure */
 #define MDC_REGION7_SIZE_OFFSET 0x02e8u
 #define MDC_REGION7_SIZE_RESET 0x00000000u
 #define MDC_REGION7_SIZE_LINES_SHIFT 0u
 #define MDC_REGION7_SIZE_LINES_MASK 0x03ffffffu
 
-/* Region 7 mode and tile shape, checked when written, static */
+/* Region 7 mode and tile shape, checked when written, static, secure */
 #define MDC_REGION7_CFG_OFFSET 0x02ecu
 #define MDC_REGION7_CFG_RESET 0x00000000u
 #define MDC_REGION7_CFG_ENABLE_SHIFT 0u
@@ -726,43 +739,43 @@
 #define MDC_REGION7_STATUS_CFG_ERR_SHIFT 1u
 #define MDC_REGION7_STATUS_CFG_ERR_MASK 0x00000002u
 
-/* XOR fold into the subch bit, static */
+/* XOR fold into the subch bit, static, secure */
 #define MDC_FOLD_SUBCH_OFFSET 0x0300u
 #define MDC_FOLD_SUBCH_RESET 0x00000000u
 #define MDC_FOLD_SUBCH_MASK_SHIFT 0u
 #define MDC_FOLD_SUBCH_MASK_MASK 0x0007ffffu
 
-/* XOR fold into the bg0 bit, static */
+/* XOR fold into the bg0 bit, static, secure */
 #define MDC_FOLD_BG0_OFFSET 0x0304u
 #define MDC_FOLD_BG0_RESET 0x00000000u
 #define MDC_FOLD_BG0_MASK_SHIFT 0u
 #define MDC_FOLD_BG0_MASK_MASK 0x0007ffffu
 
-/* XOR fold into the bg1 bit, static */
+/* XOR fold into the bg1 bit, static, secure */
 #define MDC_FOLD_BG1_OFFSET 0x0308u
 #define MDC_FOLD_BG1_RESET 0x00000000u
 #define MDC_FOLD_BG1_MASK_SHIFT 0u
 #define MDC_FOLD_BG1_MASK_MASK 0x0007ffffu
 
-/* XOR fold into the bg2 bit, static */
+/* XOR fold into the bg2 bit, static, secure */
 #define MDC_FOLD_BG2_OFFSET 0x030cu
 #define MDC_FOLD_BG2_RESET 0x00000000u
 #define MDC_FOLD_BG2_MASK_SHIFT 0u
 #define MDC_FOLD_BG2_MASK_MASK 0x0007ffffu
 
-/* XOR fold into the bank0 bit, static */
+/* XOR fold into the bank0 bit, static, secure */
 #define MDC_FOLD_BANK0_OFFSET 0x0310u
 #define MDC_FOLD_BANK0_RESET 0x00000000u
 #define MDC_FOLD_BANK0_MASK_SHIFT 0u
 #define MDC_FOLD_BANK0_MASK_MASK 0x0007ffffu
 
-/* XOR fold into the bank1 bit, static */
+/* XOR fold into the bank1 bit, static, secure */
 #define MDC_FOLD_BANK1_OFFSET 0x0314u
 #define MDC_FOLD_BANK1_RESET 0x00000000u
 #define MDC_FOLD_BANK1_MASK_SHIFT 0u
 #define MDC_FOLD_BANK1_MASK_MASK 0x0007ffffu
 
-/* Rolling activation count thresholds per bank, static */
+/* Rolling activation count thresholds per bank, static, secure */
 #define MDC_RAA_OFFSET 0x0400u
 #define MDC_RAA_RESET 0x00000000u
 #define MDC_RAA_MANAGE_SHIFT 0u
@@ -770,25 +783,25 @@
 #define MDC_RAA_BLOCK_SHIFT 16u
 #define MDC_RAA_BLOCK_MASK 0x03ff0000u
 
-/* Count taken off a bank at each refresh management, static */
+/* Count taken off a bank at each refresh management, static, secure */
 #define MDC_RAA_DECREMENT_OFFSET 0x0404u
 #define MDC_RAA_DECREMENT_RESET 0x00000000u
 #define MDC_RAA_DECREMENT_VALUE_SHIFT 0u
 #define MDC_RAA_DECREMENT_VALUE_MASK 0x000003ffu
 
-/* Sub-window length of the bank-group activate limiter in controller cycles, static */
+/* Sub-window length of the bank-group activate limiter in controller cycles, static, secure */
 #define MDC_HAMMER_WINDOW_OFFSET 0x0408u
 #define MDC_HAMMER_WINDOW_RESET 0x00000000u
 #define MDC_HAMMER_WINDOW_SUB_CYCLES_SHIFT 0u
 #define MDC_HAMMER_WINDOW_SUB_CYCLES_MASK 0x0000ffffu
 
-/* Activates per bank group in the current and the last eight sub-windows, static */
+/* Activates per bank group in the current and the last eight sub-windows, static, secure */
 #define MDC_HAMMER_LIMIT_OFFSET 0x040cu
 #define MDC_HAMMER_LIMIT_RESET 0x00000000u
 #define MDC_HAMMER_LIMIT_ACTS_SHIFT 0u
 #define MDC_HAMMER_LIMIT_ACTS_MASK 0x0000ffffu
 
-/* ALERT replay configuration, static */
+/* ALERT replay configuration, static, secure */
 #define MDC_REPLAY_CFG_OFFSET 0x0600u
 #define MDC_REPLAY_CFG_RESET 0x00000410u
 #define MDC_REPLAY_CFG_ALERT_LATENCY_SHIFT 0u
@@ -796,7 +809,7 @@
 #define MDC_REPLAY_CFG_ALERT_LIMIT_SHIFT 8u
 #define MDC_REPLAY_CFG_ALERT_LIMIT_MASK 0x00000f00u
 
-/* RCD control word that clears a parity error, static */
+/* RCD control word that clears a parity error, static, secure */
 #define MDC_REPLAY_CLEAR_OFFSET 0x0604u
 #define MDC_REPLAY_CLEAR_RESET 0x00000101u
 #define MDC_REPLAY_CLEAR_ADDR_SHIFT 0u
@@ -826,7 +839,7 @@
 #define MDC_REPLAY_COMMANDS_COUNT_SHIFT 0u
 #define MDC_REPLAY_COMMANDS_COUNT_MASK 0xffffffffu
 
-/* Device fault marking */
+/* Device fault marking, secure */
 #define MDC_ERR_CTRL_OFFSET 0x0800u
 #define MDC_ERR_CTRL_RESET 0x00000010u
 #define MDC_ERR_CTRL_MARK_COUNT_SHIFT 0u
@@ -848,7 +861,7 @@
 #define MDC_SCRUB_ROWS_LAST_SHIFT 0u
 #define MDC_SCRUB_ROWS_LAST_MASK 0x0003ffffu
 
-/* Software device retirement, applied when written */
+/* Software device retirement, applied when written, secure */
 #define MDC_RETIRE_OFFSET 0x080cu
 #define MDC_RETIRE_RESET 0x00000000u
 #define MDC_RETIRE_DEVICE_SHIFT 0u
@@ -1188,7 +1201,7 @@
 #define MDC_POWER_STATUS_B_RANK1_SHIFT 6u
 #define MDC_POWER_STATUS_B_RANK1_MASK 0x000000c0u
 
-/* Initialization sequencer control, writable only while the sequencer is idle */
+/* Initialization sequencer control, writable only while the sequencer is idle, secure */
 #define MDC_INIT_CTRL_OFFSET 0x0a10u
 #define MDC_INIT_CTRL_RESET 0x00000000u
 #define MDC_INIT_CTRL_START_SHIFT 0u
@@ -1208,7 +1221,7 @@
 #define MDC_INIT_STATUS_POINTER_SHIFT 8u
 #define MDC_INIT_STATUS_POINTER_MASK 0x00003f00u
 
-/* Run-time mode-register write, issued when the register is written */
+/* Run-time mode-register write, issued when the register is written, secure */
 #define MDC_MRW_CMD_OFFSET 0x0a20u
 #define MDC_MRW_CMD_RESET 0x00000000u
 #define MDC_MRW_CMD_DATA_SHIFT 0u
@@ -1228,385 +1241,385 @@
 #define MDC_MRW_STATUS_BUSY_SHIFT 0u
 #define MDC_MRW_STATUS_BUSY_MASK 0x00000001u
 
-/* Command list entry 0, writable only while the sequencer is idle */
+/* Command list entry 0, writable only while the sequencer is idle, secure */
 #define MDC_SEQ0_ENTRY_OFFSET 0x0b00u
 #define MDC_SEQ0_ENTRY_RESET 0x00000000u
 #define MDC_SEQ0_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ0_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 1, writable only while the sequencer is idle */
+/* Command list entry 1, writable only while the sequencer is idle, secure */
 #define MDC_SEQ1_ENTRY_OFFSET 0x0b04u
 #define MDC_SEQ1_ENTRY_RESET 0x00000000u
 #define MDC_SEQ1_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ1_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 2, writable only while the sequencer is idle */
+/* Command list entry 2, writable only while the sequencer is idle, secure */
 #define MDC_SEQ2_ENTRY_OFFSET 0x0b08u
 #define MDC_SEQ2_ENTRY_RESET 0x00000000u
 #define MDC_SEQ2_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ2_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 3, writable only while the sequencer is idle */
+/* Command list entry 3, writable only while the sequencer is idle, secure */
 #define MDC_SEQ3_ENTRY_OFFSET 0x0b0cu
 #define MDC_SEQ3_ENTRY_RESET 0x00000000u
 #define MDC_SEQ3_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ3_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 4, writable only while the sequencer is idle */
+/* Command list entry 4, writable only while the sequencer is idle, secure */
 #define MDC_SEQ4_ENTRY_OFFSET 0x0b10u
 #define MDC_SEQ4_ENTRY_RESET 0x00000000u
 #define MDC_SEQ4_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ4_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 5, writable only while the sequencer is idle */
+/* Command list entry 5, writable only while the sequencer is idle, secure */
 #define MDC_SEQ5_ENTRY_OFFSET 0x0b14u
 #define MDC_SEQ5_ENTRY_RESET 0x00000000u
 #define MDC_SEQ5_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ5_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 6, writable only while the sequencer is idle */
+/* Command list entry 6, writable only while the sequencer is idle, secure */
 #define MDC_SEQ6_ENTRY_OFFSET 0x0b18u
 #define MDC_SEQ6_ENTRY_RESET 0x00000000u
 #define MDC_SEQ6_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ6_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 7, writable only while the sequencer is idle */
+/* Command list entry 7, writable only while the sequencer is idle, secure */
 #define MDC_SEQ7_ENTRY_OFFSET 0x0b1cu
 #define MDC_SEQ7_ENTRY_RESET 0x00000000u
 #define MDC_SEQ7_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ7_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 8, writable only while the sequencer is idle */
+/* Command list entry 8, writable only while the sequencer is idle, secure */
 #define MDC_SEQ8_ENTRY_OFFSET 0x0b20u
 #define MDC_SEQ8_ENTRY_RESET 0x00000000u
 #define MDC_SEQ8_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ8_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 9, writable only while the sequencer is idle */
+/* Command list entry 9, writable only while the sequencer is idle, secure */
 #define MDC_SEQ9_ENTRY_OFFSET 0x0b24u
 #define MDC_SEQ9_ENTRY_RESET 0x00000000u
 #define MDC_SEQ9_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ9_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 10, writable only while the sequencer is idle */
+/* Command list entry 10, writable only while the sequencer is idle, secure */
 #define MDC_SEQ10_ENTRY_OFFSET 0x0b28u
 #define MDC_SEQ10_ENTRY_RESET 0x00000000u
 #define MDC_SEQ10_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ10_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 11, writable only while the sequencer is idle */
+/* Command list entry 11, writable only while the sequencer is idle, secure */
 #define MDC_SEQ11_ENTRY_OFFSET 0x0b2cu
 #define MDC_SEQ11_ENTRY_RESET 0x00000000u
 #define MDC_SEQ11_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ11_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 12, writable only while the sequencer is idle */
+/* Command list entry 12, writable only while the sequencer is idle, secure */
 #define MDC_SEQ12_ENTRY_OFFSET 0x0b30u
 #define MDC_SEQ12_ENTRY_RESET 0x00000000u
 #define MDC_SEQ12_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ12_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 13, writable only while the sequencer is idle */
+/* Command list entry 13, writable only while the sequencer is idle, secure */
 #define MDC_SEQ13_ENTRY_OFFSET 0x0b34u
 #define MDC_SEQ13_ENTRY_RESET 0x00000000u
 #define MDC_SEQ13_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ13_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 14, writable only while the sequencer is idle */
+/* Command list entry 14, writable only while the sequencer is idle, secure */
 #define MDC_SEQ14_ENTRY_OFFSET 0x0b38u
 #define MDC_SEQ14_ENTRY_RESET 0x00000000u
 #define MDC_SEQ14_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ14_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 15, writable only while the sequencer is idle */
+/* Command list entry 15, writable only while the sequencer is idle, secure */
 #define MDC_SEQ15_ENTRY_OFFSET 0x0b3cu
 #define MDC_SEQ15_ENTRY_RESET 0x00000000u
 #define MDC_SEQ15_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ15_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 16, writable only while the sequencer is idle */
+/* Command list entry 16, writable only while the sequencer is idle, secure */
 #define MDC_SEQ16_ENTRY_OFFSET 0x0b40u
 #define MDC_SEQ16_ENTRY_RESET 0x00000000u
 #define MDC_SEQ16_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ16_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 17, writable only while the sequencer is idle */
+/* Command list entry 17, writable only while the sequencer is idle, secure */
 #define MDC_SEQ17_ENTRY_OFFSET 0x0b44u
 #define MDC_SEQ17_ENTRY_RESET 0x00000000u
 #define MDC_SEQ17_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ17_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 18, writable only while the sequencer is idle */
+/* Command list entry 18, writable only while the sequencer is idle, secure */
 #define MDC_SEQ18_ENTRY_OFFSET 0x0b48u
 #define MDC_SEQ18_ENTRY_RESET 0x00000000u
 #define MDC_SEQ18_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ18_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 19, writable only while the sequencer is idle */
+/* Command list entry 19, writable only while the sequencer is idle, secure */
 #define MDC_SEQ19_ENTRY_OFFSET 0x0b4cu
 #define MDC_SEQ19_ENTRY_RESET 0x00000000u
 #define MDC_SEQ19_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ19_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 20, writable only while the sequencer is idle */
+/* Command list entry 20, writable only while the sequencer is idle, secure */
 #define MDC_SEQ20_ENTRY_OFFSET 0x0b50u
 #define MDC_SEQ20_ENTRY_RESET 0x00000000u
 #define MDC_SEQ20_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ20_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 21, writable only while the sequencer is idle */
+/* Command list entry 21, writable only while the sequencer is idle, secure */
 #define MDC_SEQ21_ENTRY_OFFSET 0x0b54u
 #define MDC_SEQ21_ENTRY_RESET 0x00000000u
 #define MDC_SEQ21_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ21_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 22, writable only while the sequencer is idle */
+/* Command list entry 22, writable only while the sequencer is idle, secure */
 #define MDC_SEQ22_ENTRY_OFFSET 0x0b58u
 #define MDC_SEQ22_ENTRY_RESET 0x00000000u
 #define MDC_SEQ22_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ22_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 23, writable only while the sequencer is idle */
+/* Command list entry 23, writable only while the sequencer is idle, secure */
 #define MDC_SEQ23_ENTRY_OFFSET 0x0b5cu
 #define MDC_SEQ23_ENTRY_RESET 0x00000000u
 #define MDC_SEQ23_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ23_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 24, writable only while the sequencer is idle */
+/* Command list entry 24, writable only while the sequencer is idle, secure */
 #define MDC_SEQ24_ENTRY_OFFSET 0x0b60u
 #define MDC_SEQ24_ENTRY_RESET 0x00000000u
 #define MDC_SEQ24_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ24_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 25, writable only while the sequencer is idle */
+/* Command list entry 25, writable only while the sequencer is idle, secure */
 #define MDC_SEQ25_ENTRY_OFFSET 0x0b64u
 #define MDC_SEQ25_ENTRY_RESET 0x00000000u
 #define MDC_SEQ25_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ25_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 26, writable only while the sequencer is idle */
+/* Command list entry 26, writable only while the sequencer is idle, secure */
 #define MDC_SEQ26_ENTRY_OFFSET 0x0b68u
 #define MDC_SEQ26_ENTRY_RESET 0x00000000u
 #define MDC_SEQ26_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ26_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 27, writable only while the sequencer is idle */
+/* Command list entry 27, writable only while the sequencer is idle, secure */
 #define MDC_SEQ27_ENTRY_OFFSET 0x0b6cu
 #define MDC_SEQ27_ENTRY_RESET 0x00000000u
 #define MDC_SEQ27_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ27_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 28, writable only while the sequencer is idle */
+/* Command list entry 28, writable only while the sequencer is idle, secure */
 #define MDC_SEQ28_ENTRY_OFFSET 0x0b70u
 #define MDC_SEQ28_ENTRY_RESET 0x00000000u
 #define MDC_SEQ28_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ28_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 29, writable only while the sequencer is idle */
+/* Command list entry 29, writable only while the sequencer is idle, secure */
 #define MDC_SEQ29_ENTRY_OFFSET 0x0b74u
 #define MDC_SEQ29_ENTRY_RESET 0x00000000u
 #define MDC_SEQ29_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ29_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 30, writable only while the sequencer is idle */
+/* Command list entry 30, writable only while the sequencer is idle, secure */
 #define MDC_SEQ30_ENTRY_OFFSET 0x0b78u
 #define MDC_SEQ30_ENTRY_RESET 0x00000000u
 #define MDC_SEQ30_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ30_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 31, writable only while the sequencer is idle */
+/* Command list entry 31, writable only while the sequencer is idle, secure */
 #define MDC_SEQ31_ENTRY_OFFSET 0x0b7cu
 #define MDC_SEQ31_ENTRY_RESET 0x00000000u
 #define MDC_SEQ31_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ31_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 32, writable only while the sequencer is idle */
+/* Command list entry 32, writable only while the sequencer is idle, secure */
 #define MDC_SEQ32_ENTRY_OFFSET 0x0b80u
 #define MDC_SEQ32_ENTRY_RESET 0x00000000u
 #define MDC_SEQ32_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ32_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 33, writable only while the sequencer is idle */
+/* Command list entry 33, writable only while the sequencer is idle, secure */
 #define MDC_SEQ33_ENTRY_OFFSET 0x0b84u
 #define MDC_SEQ33_ENTRY_RESET 0x00000000u
 #define MDC_SEQ33_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ33_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 34, writable only while the sequencer is idle */
+/* Command list entry 34, writable only while the sequencer is idle, secure */
 #define MDC_SEQ34_ENTRY_OFFSET 0x0b88u
 #define MDC_SEQ34_ENTRY_RESET 0x00000000u
 #define MDC_SEQ34_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ34_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 35, writable only while the sequencer is idle */
+/* Command list entry 35, writable only while the sequencer is idle, secure */
 #define MDC_SEQ35_ENTRY_OFFSET 0x0b8cu
 #define MDC_SEQ35_ENTRY_RESET 0x00000000u
 #define MDC_SEQ35_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ35_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 36, writable only while the sequencer is idle */
+/* Command list entry 36, writable only while the sequencer is idle, secure */
 #define MDC_SEQ36_ENTRY_OFFSET 0x0b90u
 #define MDC_SEQ36_ENTRY_RESET 0x00000000u
 #define MDC_SEQ36_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ36_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 37, writable only while the sequencer is idle */
+/* Command list entry 37, writable only while the sequencer is idle, secure */
 #define MDC_SEQ37_ENTRY_OFFSET 0x0b94u
 #define MDC_SEQ37_ENTRY_RESET 0x00000000u
 #define MDC_SEQ37_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ37_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 38, writable only while the sequencer is idle */
+/* Command list entry 38, writable only while the sequencer is idle, secure */
 #define MDC_SEQ38_ENTRY_OFFSET 0x0b98u
 #define MDC_SEQ38_ENTRY_RESET 0x00000000u
 #define MDC_SEQ38_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ38_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 39, writable only while the sequencer is idle */
+/* Command list entry 39, writable only while the sequencer is idle, secure */
 #define MDC_SEQ39_ENTRY_OFFSET 0x0b9cu
 #define MDC_SEQ39_ENTRY_RESET 0x00000000u
 #define MDC_SEQ39_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ39_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 40, writable only while the sequencer is idle */
+/* Command list entry 40, writable only while the sequencer is idle, secure */
 #define MDC_SEQ40_ENTRY_OFFSET 0x0ba0u
 #define MDC_SEQ40_ENTRY_RESET 0x00000000u
 #define MDC_SEQ40_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ40_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 41, writable only while the sequencer is idle */
+/* Command list entry 41, writable only while the sequencer is idle, secure */
 #define MDC_SEQ41_ENTRY_OFFSET 0x0ba4u
 #define MDC_SEQ41_ENTRY_RESET 0x00000000u
 #define MDC_SEQ41_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ41_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 42, writable only while the sequencer is idle */
+/* Command list entry 42, writable only while the sequencer is idle, secure */
 #define MDC_SEQ42_ENTRY_OFFSET 0x0ba8u
 #define MDC_SEQ42_ENTRY_RESET 0x00000000u
 #define MDC_SEQ42_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ42_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 43, writable only while the sequencer is idle */
+/* Command list entry 43, writable only while the sequencer is idle, secure */
 #define MDC_SEQ43_ENTRY_OFFSET 0x0bacu
 #define MDC_SEQ43_ENTRY_RESET 0x00000000u
 #define MDC_SEQ43_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ43_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 44, writable only while the sequencer is idle */
+/* Command list entry 44, writable only while the sequencer is idle, secure */
 #define MDC_SEQ44_ENTRY_OFFSET 0x0bb0u
 #define MDC_SEQ44_ENTRY_RESET 0x00000000u
 #define MDC_SEQ44_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ44_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 45, writable only while the sequencer is idle */
+/* Command list entry 45, writable only while the sequencer is idle, secure */
 #define MDC_SEQ45_ENTRY_OFFSET 0x0bb4u
 #define MDC_SEQ45_ENTRY_RESET 0x00000000u
 #define MDC_SEQ45_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ45_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 46, writable only while the sequencer is idle */
+/* Command list entry 46, writable only while the sequencer is idle, secure */
 #define MDC_SEQ46_ENTRY_OFFSET 0x0bb8u
 #define MDC_SEQ46_ENTRY_RESET 0x00000000u
 #define MDC_SEQ46_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ46_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 47, writable only while the sequencer is idle */
+/* Command list entry 47, writable only while the sequencer is idle, secure */
 #define MDC_SEQ47_ENTRY_OFFSET 0x0bbcu
 #define MDC_SEQ47_ENTRY_RESET 0x00000000u
 #define MDC_SEQ47_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ47_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 48, writable only while the sequencer is idle */
+/* Command list entry 48, writable only while the sequencer is idle, secure */
 #define MDC_SEQ48_ENTRY_OFFSET 0x0bc0u
 #define MDC_SEQ48_ENTRY_RESET 0x00000000u
 #define MDC_SEQ48_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ48_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 49, writable only while the sequencer is idle */
+/* Command list entry 49, writable only while the sequencer is idle, secure */
 #define MDC_SEQ49_ENTRY_OFFSET 0x0bc4u
 #define MDC_SEQ49_ENTRY_RESET 0x00000000u
 #define MDC_SEQ49_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ49_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 50, writable only while the sequencer is idle */
+/* Command list entry 50, writable only while the sequencer is idle, secure */
 #define MDC_SEQ50_ENTRY_OFFSET 0x0bc8u
 #define MDC_SEQ50_ENTRY_RESET 0x00000000u
 #define MDC_SEQ50_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ50_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 51, writable only while the sequencer is idle */
+/* Command list entry 51, writable only while the sequencer is idle, secure */
 #define MDC_SEQ51_ENTRY_OFFSET 0x0bccu
 #define MDC_SEQ51_ENTRY_RESET 0x00000000u
 #define MDC_SEQ51_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ51_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 52, writable only while the sequencer is idle */
+/* Command list entry 52, writable only while the sequencer is idle, secure */
 #define MDC_SEQ52_ENTRY_OFFSET 0x0bd0u
 #define MDC_SEQ52_ENTRY_RESET 0x00000000u
 #define MDC_SEQ52_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ52_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 53, writable only while the sequencer is idle */
+/* Command list entry 53, writable only while the sequencer is idle, secure */
 #define MDC_SEQ53_ENTRY_OFFSET 0x0bd4u
 #define MDC_SEQ53_ENTRY_RESET 0x00000000u
 #define MDC_SEQ53_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ53_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 54, writable only while the sequencer is idle */
+/* Command list entry 54, writable only while the sequencer is idle, secure */
 #define MDC_SEQ54_ENTRY_OFFSET 0x0bd8u
 #define MDC_SEQ54_ENTRY_RESET 0x00000000u
 #define MDC_SEQ54_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ54_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 55, writable only while the sequencer is idle */
+/* Command list entry 55, writable only while the sequencer is idle, secure */
 #define MDC_SEQ55_ENTRY_OFFSET 0x0bdcu
 #define MDC_SEQ55_ENTRY_RESET 0x00000000u
 #define MDC_SEQ55_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ55_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 56, writable only while the sequencer is idle */
+/* Command list entry 56, writable only while the sequencer is idle, secure */
 #define MDC_SEQ56_ENTRY_OFFSET 0x0be0u
 #define MDC_SEQ56_ENTRY_RESET 0x00000000u
 #define MDC_SEQ56_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ56_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 57, writable only while the sequencer is idle */
+/* Command list entry 57, writable only while the sequencer is idle, secure */
 #define MDC_SEQ57_ENTRY_OFFSET 0x0be4u
 #define MDC_SEQ57_ENTRY_RESET 0x00000000u
 #define MDC_SEQ57_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ57_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 58, writable only while the sequencer is idle */
+/* Command list entry 58, writable only while the sequencer is idle, secure */
 #define MDC_SEQ58_ENTRY_OFFSET 0x0be8u
 #define MDC_SEQ58_ENTRY_RESET 0x00000000u
 #define MDC_SEQ58_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ58_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 59, writable only while the sequencer is idle */
+/* Command list entry 59, writable only while the sequencer is idle, secure */
 #define MDC_SEQ59_ENTRY_OFFSET 0x0becu
 #define MDC_SEQ59_ENTRY_RESET 0x00000000u
 #define MDC_SEQ59_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ59_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 60, writable only while the sequencer is idle */
+/* Command list entry 60, writable only while the sequencer is idle, secure */
 #define MDC_SEQ60_ENTRY_OFFSET 0x0bf0u
 #define MDC_SEQ60_ENTRY_RESET 0x00000000u
 #define MDC_SEQ60_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ60_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 61, writable only while the sequencer is idle */
+/* Command list entry 61, writable only while the sequencer is idle, secure */
 #define MDC_SEQ61_ENTRY_OFFSET 0x0bf4u
 #define MDC_SEQ61_ENTRY_RESET 0x00000000u
 #define MDC_SEQ61_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ61_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 62, writable only while the sequencer is idle */
+/* Command list entry 62, writable only while the sequencer is idle, secure */
 #define MDC_SEQ62_ENTRY_OFFSET 0x0bf8u
 #define MDC_SEQ62_ENTRY_RESET 0x00000000u
 #define MDC_SEQ62_ENTRY_COMMAND_SHIFT 0u
 #define MDC_SEQ62_ENTRY_COMMAND_MASK 0xffffffffu
 
-/* Command list entry 63, writable only while the sequencer is idle */
+/* Command list entry 63, writable only while the sequencer is idle, secure */
 #define MDC_SEQ63_ENTRY_OFFSET 0x0bfcu
 #define MDC_SEQ63_ENTRY_RESET 0x00000000u
 #define MDC_SEQ63_ENTRY_COMMAND_SHIFT 0u
@@ -2185,6 +2198,978 @@
 #define MDC_PORT3_LAT_MAX_RESET 0x00000000u
 #define MDC_PORT3_LAT_MAX_COUNT_SHIFT 0u
 #define MDC_PORT3_LAT_MAX_COUNT_MASK 0x0000ffffu
+
+/* Firewall commit and global lock, secure */
+#define MDC_FW_CTRL_OFFSET 0x1100u
+#define MDC_FW_CTRL_RESET 0x00000000u
+#define MDC_FW_CTRL_COMMIT_SHIFT 0u
+#define MDC_FW_CTRL_COMMIT_MASK 0x00000001u
+#define MDC_FW_CTRL_LOCK_SHIFT 1u
+#define MDC_FW_CTRL_LOCK_MASK 0x00000002u
+
+/* Firewall window locks, secure */
+#define MDC_FW_LOCK_OFFSET 0x1104u
+#define MDC_FW_LOCK_RESET 0x00000000u
+#define MDC_FW_LOCK_WINDOWS_SHIFT 0u
+#define MDC_FW_LOCK_WINDOWS_MASK 0xffffffffu
+
+/* Firewall status, secure */
+#define MDC_FW_STATUS_OFFSET 0x1108u
+#define MDC_FW_STATUS_RESET 0x0000000fu
+#define MDC_FW_STATUS_SETTLED_SHIFT 0u
+#define MDC_FW_STATUS_SETTLED_MASK 0x0000000fu
+
+/* Firewall interrupt status, secure */
+#define MDC_FW_INT_STATUS_OFFSET 0x110cu
+#define MDC_FW_INT_STATUS_RESET 0x00000000u
+#define MDC_FW_INT_STATUS_REFUSED_SHIFT 0u
+#define MDC_FW_INT_STATUS_REFUSED_MASK 0x00000001u
+
+/* Firewall interrupt enable, secure */
+#define MDC_FW_INT_ENABLE_OFFSET 0x1110u
+#define MDC_FW_INT_ENABLE_RESET 0x00000000u
+#define MDC_FW_INT_ENABLE_REFUSED_SHIFT 0u
+#define MDC_FW_INT_ENABLE_REFUSED_MASK 0x00000001u
+
+/* Firewall record and count clear, secure */
+#define MDC_FW_CLEAR_OFFSET 0x1114u
+#define MDC_FW_CLEAR_RESET 0x00000000u
+#define MDC_FW_CLEAR_RECORD_SHIFT 0u
+#define MDC_FW_CLEAR_RECORD_MASK 0x00000001u
+#define MDC_FW_CLEAR_COUNTS_SHIFT 1u
+#define MDC_FW_CLEAR_COUNTS_MASK 0x00000002u
+
+/* First refusal since the record was cleared, secure */
+#define MDC_FW_RECORD_OFFSET 0x1118u
+#define MDC_FW_RECORD_RESET 0x00000000u
+#define MDC_FW_RECORD_VALID_SHIFT 0u
+#define MDC_FW_RECORD_VALID_MASK 0x00000001u
+#define MDC_FW_RECORD_OVERFLOW_SHIFT 1u
+#define MDC_FW_RECORD_OVERFLOW_MASK 0x00000002u
+#define MDC_FW_RECORD_WRITE_SHIFT 2u
+#define MDC_FW_RECORD_WRITE_MASK 0x00000004u
+#define MDC_FW_RECORD_NONSECURE_SHIFT 3u
+#define MDC_FW_RECORD_NONSECURE_MASK 0x00000008u
+#define MDC_FW_RECORD_PORT_SHIFT 4u
+#define MDC_FW_RECORD_PORT_MASK 0x00000030u
+#define MDC_FW_RECORD_ID_SHIFT 8u
+#define MDC_FW_RECORD_ID_MASK 0x0000ff00u
+
+/* Address of the recorded refusal, low word, secure */
+#define MDC_FW_RECORD_ADDR_LO_OFFSET 0x111cu
+#define MDC_FW_RECORD_ADDR_LO_RESET 0x00000000u
+#define MDC_FW_RECORD_ADDR_LO_ADDR_SHIFT 0u
+#define MDC_FW_RECORD_ADDR_LO_ADDR_MASK 0xffffffffu
+
+/* Address of the recorded refusal, high bits, secure */
+#define MDC_FW_RECORD_ADDR_HI_OFFSET 0x1120u
+#define MDC_FW_RECORD_ADDR_HI_RESET 0x00000000u
+#define MDC_FW_RECORD_ADDR_HI_ADDR_SHIFT 0u
+#define MDC_FW_RECORD_ADDR_HI_ADDR_MASK 0x000000ffu
+
+/* Port 0 default access, shadow, secure */
+#define MDC_FWPORT0_DEFAULT_OFFSET 0x1140u
+#define MDC_FWPORT0_DEFAULT_RESET 0x0000000fu
+#define MDC_FWPORT0_DEFAULT_S_RD_SHIFT 0u
+#define MDC_FWPORT0_DEFAULT_S_RD_MASK 0x00000001u
+#define MDC_FWPORT0_DEFAULT_S_WR_SHIFT 1u
+#define MDC_FWPORT0_DEFAULT_S_WR_MASK 0x00000002u
+#define MDC_FWPORT0_DEFAULT_NS_RD_SHIFT 2u
+#define MDC_FWPORT0_DEFAULT_NS_RD_MASK 0x00000004u
+#define MDC_FWPORT0_DEFAULT_NS_WR_SHIFT 3u
+#define MDC_FWPORT0_DEFAULT_NS_WR_MASK 0x00000008u
+
+/* Port 0 refused bursts, secure */
+#define MDC_FWPORT0_REFUSED_OFFSET 0x1144u
+#define MDC_FWPORT0_REFUSED_RESET 0x00000000u
+#define MDC_FWPORT0_REFUSED_COUNT_SHIFT 0u
+#define MDC_FWPORT0_REFUSED_COUNT_MASK 0x0000ffffu
+
+/* Port 1 default access, shadow, secure */
+#define MDC_FWPORT1_DEFAULT_OFFSET 0x1150u
+#define MDC_FWPORT1_DEFAULT_RESET 0x0000000fu
+#define MDC_FWPORT1_DEFAULT_S_RD_SHIFT 0u
+#define MDC_FWPORT1_DEFAULT_S_RD_MASK 0x00000001u
+#define MDC_FWPORT1_DEFAULT_S_WR_SHIFT 1u
+#define MDC_FWPORT1_DEFAULT_S_WR_MASK 0x00000002u
+#define MDC_FWPORT1_DEFAULT_NS_RD_SHIFT 2u
+#define MDC_FWPORT1_DEFAULT_NS_RD_MASK 0x00000004u
+#define MDC_FWPORT1_DEFAULT_NS_WR_SHIFT 3u
+#define MDC_FWPORT1_DEFAULT_NS_WR_MASK 0x00000008u
+
+/* Port 1 refused bursts, secure */
+#define MDC_FWPORT1_REFUSED_OFFSET 0x1154u
+#define MDC_FWPORT1_REFUSED_RESET 0x00000000u
+#define MDC_FWPORT1_REFUSED_COUNT_SHIFT 0u
+#define MDC_FWPORT1_REFUSED_COUNT_MASK 0x0000ffffu
+
+/* Port 2 default access, shadow, secure */
+#define MDC_FWPORT2_DEFAULT_OFFSET 0x1160u
+#define MDC_FWPORT2_DEFAULT_RESET 0x0000000fu
+#define MDC_FWPORT2_DEFAULT_S_RD_SHIFT 0u
+#define MDC_FWPORT2_DEFAULT_S_RD_MASK 0x00000001u
+#define MDC_FWPORT2_DEFAULT_S_WR_SHIFT 1u
+#define MDC_FWPORT2_DEFAULT_S_WR_MASK 0x00000002u
+#define MDC_FWPORT2_DEFAULT_NS_RD_SHIFT 2u
+#define MDC_FWPORT2_DEFAULT_NS_RD_MASK 0x00000004u
+#define MDC_FWPORT2_DEFAULT_NS_WR_SHIFT 3u
+#define MDC_FWPORT2_DEFAULT_NS_WR_MASK 0x00000008u
+
+/* Port 2 refused bursts, secure */
+#define MDC_FWPORT2_REFUSED_OFFSET 0x1164u
+#define MDC_FWPORT2_REFUSED_RESET 0x00000000u
+#define MDC_FWPORT2_REFUSED_COUNT_SHIFT 0u
+#define MDC_FWPORT2_REFUSED_COUNT_MASK 0x0000ffffu
+
+/* Port 3 default access, shadow, secure */
+#define MDC_FWPORT3_DEFAULT_OFFSET 0x1170u
+#define MDC_FWPORT3_DEFAULT_RESET 0x0000000fu
+#define MDC_FWPORT3_DEFAULT_S_RD_SHIFT 0u
+#define MDC_FWPORT3_DEFAULT_S_RD_MASK 0x00000001u
+#define MDC_FWPORT3_DEFAULT_S_WR_SHIFT 1u
+#define MDC_FWPORT3_DEFAULT_S_WR_MASK 0x00000002u
+#define MDC_FWPORT3_DEFAULT_NS_RD_SHIFT 2u
+#define MDC_FWPORT3_DEFAULT_NS_RD_MASK 0x00000004u
+#define MDC_FWPORT3_DEFAULT_NS_WR_SHIFT 3u
+#define MDC_FWPORT3_DEFAULT_NS_WR_MASK 0x00000008u
+
+/* Port 3 refused bursts, secure */
+#define MDC_FWPORT3_REFUSED_OFFSET 0x1174u
+#define MDC_FWPORT3_REFUSED_RESET 0x00000000u
+#define MDC_FWPORT3_REFUSED_COUNT_SHIFT 0u
+#define MDC_FWPORT3_REFUSED_COUNT_MASK 0x0000ffffu
+
+/* Window 0 base page, shadow, secure */
+#define MDC_WINDOW0_BASE_OFFSET 0x1200u
+#define MDC_WINDOW0_BASE_RESET 0x00000000u
+#define MDC_WINDOW0_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW0_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 0 limit page, shadow, secure */
+#define MDC_WINDOW0_LIMIT_OFFSET 0x1204u
+#define MDC_WINDOW0_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW0_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW0_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 0 enable and access, shadow, secure */
+#define MDC_WINDOW0_CFG_OFFSET 0x1208u
+#define MDC_WINDOW0_CFG_RESET 0x00000000u
+#define MDC_WINDOW0_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW0_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW0_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW0_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW0_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW0_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW0_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW0_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW0_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW0_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 1 base page, shadow, secure */
+#define MDC_WINDOW1_BASE_OFFSET 0x1210u
+#define MDC_WINDOW1_BASE_RESET 0x00000000u
+#define MDC_WINDOW1_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW1_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 1 limit page, shadow, secure */
+#define MDC_WINDOW1_LIMIT_OFFSET 0x1214u
+#define MDC_WINDOW1_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW1_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW1_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 1 enable and access, shadow, secure */
+#define MDC_WINDOW1_CFG_OFFSET 0x1218u
+#define MDC_WINDOW1_CFG_RESET 0x00000000u
+#define MDC_WINDOW1_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW1_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW1_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW1_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW1_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW1_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW1_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW1_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW1_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW1_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 2 base page, shadow, secure */
+#define MDC_WINDOW2_BASE_OFFSET 0x1220u
+#define MDC_WINDOW2_BASE_RESET 0x00000000u
+#define MDC_WINDOW2_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW2_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 2 limit page, shadow, secure */
+#define MDC_WINDOW2_LIMIT_OFFSET 0x1224u
+#define MDC_WINDOW2_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW2_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW2_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 2 enable and access, shadow, secure */
+#define MDC_WINDOW2_CFG_OFFSET 0x1228u
+#define MDC_WINDOW2_CFG_RESET 0x00000000u
+#define MDC_WINDOW2_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW2_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW2_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW2_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW2_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW2_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW2_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW2_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW2_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW2_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 3 base page, shadow, secure */
+#define MDC_WINDOW3_BASE_OFFSET 0x1230u
+#define MDC_WINDOW3_BASE_RESET 0x00000000u
+#define MDC_WINDOW3_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW3_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 3 limit page, shadow, secure */
+#define MDC_WINDOW3_LIMIT_OFFSET 0x1234u
+#define MDC_WINDOW3_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW3_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW3_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 3 enable and access, shadow, secure */
+#define MDC_WINDOW3_CFG_OFFSET 0x1238u
+#define MDC_WINDOW3_CFG_RESET 0x00000000u
+#define MDC_WINDOW3_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW3_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW3_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW3_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW3_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW3_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW3_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW3_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW3_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW3_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 4 base page, shadow, secure */
+#define MDC_WINDOW4_BASE_OFFSET 0x1240u
+#define MDC_WINDOW4_BASE_RESET 0x00000000u
+#define MDC_WINDOW4_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW4_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 4 limit page, shadow, secure */
+#define MDC_WINDOW4_LIMIT_OFFSET 0x1244u
+#define MDC_WINDOW4_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW4_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW4_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 4 enable and access, shadow, secure */
+#define MDC_WINDOW4_CFG_OFFSET 0x1248u
+#define MDC_WINDOW4_CFG_RESET 0x00000000u
+#define MDC_WINDOW4_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW4_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW4_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW4_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW4_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW4_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW4_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW4_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW4_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW4_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 5 base page, shadow, secure */
+#define MDC_WINDOW5_BASE_OFFSET 0x1250u
+#define MDC_WINDOW5_BASE_RESET 0x00000000u
+#define MDC_WINDOW5_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW5_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 5 limit page, shadow, secure */
+#define MDC_WINDOW5_LIMIT_OFFSET 0x1254u
+#define MDC_WINDOW5_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW5_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW5_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 5 enable and access, shadow, secure */
+#define MDC_WINDOW5_CFG_OFFSET 0x1258u
+#define MDC_WINDOW5_CFG_RESET 0x00000000u
+#define MDC_WINDOW5_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW5_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW5_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW5_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW5_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW5_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW5_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW5_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW5_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW5_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 6 base page, shadow, secure */
+#define MDC_WINDOW6_BASE_OFFSET 0x1260u
+#define MDC_WINDOW6_BASE_RESET 0x00000000u
+#define MDC_WINDOW6_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW6_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 6 limit page, shadow, secure */
+#define MDC_WINDOW6_LIMIT_OFFSET 0x1264u
+#define MDC_WINDOW6_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW6_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW6_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 6 enable and access, shadow, secure */
+#define MDC_WINDOW6_CFG_OFFSET 0x1268u
+#define MDC_WINDOW6_CFG_RESET 0x00000000u
+#define MDC_WINDOW6_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW6_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW6_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW6_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW6_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW6_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW6_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW6_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW6_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW6_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 7 base page, shadow, secure */
+#define MDC_WINDOW7_BASE_OFFSET 0x1270u
+#define MDC_WINDOW7_BASE_RESET 0x00000000u
+#define MDC_WINDOW7_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW7_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 7 limit page, shadow, secure */
+#define MDC_WINDOW7_LIMIT_OFFSET 0x1274u
+#define MDC_WINDOW7_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW7_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW7_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 7 enable and access, shadow, secure */
+#define MDC_WINDOW7_CFG_OFFSET 0x1278u
+#define MDC_WINDOW7_CFG_RESET 0x00000000u
+#define MDC_WINDOW7_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW7_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW7_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW7_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW7_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW7_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW7_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW7_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW7_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW7_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 8 base page, shadow, secure */
+#define MDC_WINDOW8_BASE_OFFSET 0x1280u
+#define MDC_WINDOW8_BASE_RESET 0x00000000u
+#define MDC_WINDOW8_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW8_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 8 limit page, shadow, secure */
+#define MDC_WINDOW8_LIMIT_OFFSET 0x1284u
+#define MDC_WINDOW8_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW8_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW8_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 8 enable and access, shadow, secure */
+#define MDC_WINDOW8_CFG_OFFSET 0x1288u
+#define MDC_WINDOW8_CFG_RESET 0x00000000u
+#define MDC_WINDOW8_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW8_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW8_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW8_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW8_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW8_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW8_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW8_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW8_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW8_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 9 base page, shadow, secure */
+#define MDC_WINDOW9_BASE_OFFSET 0x1290u
+#define MDC_WINDOW9_BASE_RESET 0x00000000u
+#define MDC_WINDOW9_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW9_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 9 limit page, shadow, secure */
+#define MDC_WINDOW9_LIMIT_OFFSET 0x1294u
+#define MDC_WINDOW9_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW9_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW9_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 9 enable and access, shadow, secure */
+#define MDC_WINDOW9_CFG_OFFSET 0x1298u
+#define MDC_WINDOW9_CFG_RESET 0x00000000u
+#define MDC_WINDOW9_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW9_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW9_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW9_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW9_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW9_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW9_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW9_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW9_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW9_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 10 base page, shadow, secure */
+#define MDC_WINDOW10_BASE_OFFSET 0x12a0u
+#define MDC_WINDOW10_BASE_RESET 0x00000000u
+#define MDC_WINDOW10_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW10_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 10 limit page, shadow, secure */
+#define MDC_WINDOW10_LIMIT_OFFSET 0x12a4u
+#define MDC_WINDOW10_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW10_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW10_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 10 enable and access, shadow, secure */
+#define MDC_WINDOW10_CFG_OFFSET 0x12a8u
+#define MDC_WINDOW10_CFG_RESET 0x00000000u
+#define MDC_WINDOW10_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW10_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW10_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW10_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW10_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW10_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW10_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW10_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW10_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW10_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 11 base page, shadow, secure */
+#define MDC_WINDOW11_BASE_OFFSET 0x12b0u
+#define MDC_WINDOW11_BASE_RESET 0x00000000u
+#define MDC_WINDOW11_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW11_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 11 limit page, shadow, secure */
+#define MDC_WINDOW11_LIMIT_OFFSET 0x12b4u
+#define MDC_WINDOW11_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW11_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW11_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 11 enable and access, shadow, secure */
+#define MDC_WINDOW11_CFG_OFFSET 0x12b8u
+#define MDC_WINDOW11_CFG_RESET 0x00000000u
+#define MDC_WINDOW11_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW11_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW11_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW11_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW11_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW11_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW11_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW11_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW11_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW11_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 12 base page, shadow, secure */
+#define MDC_WINDOW12_BASE_OFFSET 0x12c0u
+#define MDC_WINDOW12_BASE_RESET 0x00000000u
+#define MDC_WINDOW12_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW12_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 12 limit page, shadow, secure */
+#define MDC_WINDOW12_LIMIT_OFFSET 0x12c4u
+#define MDC_WINDOW12_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW12_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW12_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 12 enable and access, shadow, secure */
+#define MDC_WINDOW12_CFG_OFFSET 0x12c8u
+#define MDC_WINDOW12_CFG_RESET 0x00000000u
+#define MDC_WINDOW12_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW12_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW12_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW12_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW12_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW12_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW12_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW12_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW12_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW12_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 13 base page, shadow, secure */
+#define MDC_WINDOW13_BASE_OFFSET 0x12d0u
+#define MDC_WINDOW13_BASE_RESET 0x00000000u
+#define MDC_WINDOW13_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW13_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 13 limit page, shadow, secure */
+#define MDC_WINDOW13_LIMIT_OFFSET 0x12d4u
+#define MDC_WINDOW13_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW13_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW13_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 13 enable and access, shadow, secure */
+#define MDC_WINDOW13_CFG_OFFSET 0x12d8u
+#define MDC_WINDOW13_CFG_RESET 0x00000000u
+#define MDC_WINDOW13_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW13_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW13_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW13_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW13_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW13_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW13_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW13_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW13_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW13_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 14 base page, shadow, secure */
+#define MDC_WINDOW14_BASE_OFFSET 0x12e0u
+#define MDC_WINDOW14_BASE_RESET 0x00000000u
+#define MDC_WINDOW14_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW14_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 14 limit page, shadow, secure */
+#define MDC_WINDOW14_LIMIT_OFFSET 0x12e4u
+#define MDC_WINDOW14_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW14_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW14_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 14 enable and access, shadow, secure */
+#define MDC_WINDOW14_CFG_OFFSET 0x12e8u
+#define MDC_WINDOW14_CFG_RESET 0x00000000u
+#define MDC_WINDOW14_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW14_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW14_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW14_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW14_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW14_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW14_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW14_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW14_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW14_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 15 base page, shadow, secure */
+#define MDC_WINDOW15_BASE_OFFSET 0x12f0u
+#define MDC_WINDOW15_BASE_RESET 0x00000000u
+#define MDC_WINDOW15_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW15_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 15 limit page, shadow, secure */
+#define MDC_WINDOW15_LIMIT_OFFSET 0x12f4u
+#define MDC_WINDOW15_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW15_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW15_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 15 enable and access, shadow, secure */
+#define MDC_WINDOW15_CFG_OFFSET 0x12f8u
+#define MDC_WINDOW15_CFG_RESET 0x00000000u
+#define MDC_WINDOW15_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW15_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW15_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW15_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW15_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW15_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW15_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW15_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW15_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW15_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 16 base page, shadow, secure */
+#define MDC_WINDOW16_BASE_OFFSET 0x1300u
+#define MDC_WINDOW16_BASE_RESET 0x00000000u
+#define MDC_WINDOW16_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW16_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 16 limit page, shadow, secure */
+#define MDC_WINDOW16_LIMIT_OFFSET 0x1304u
+#define MDC_WINDOW16_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW16_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW16_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 16 enable and access, shadow, secure */
+#define MDC_WINDOW16_CFG_OFFSET 0x1308u
+#define MDC_WINDOW16_CFG_RESET 0x00000000u
+#define MDC_WINDOW16_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW16_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW16_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW16_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW16_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW16_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW16_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW16_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW16_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW16_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 17 base page, shadow, secure */
+#define MDC_WINDOW17_BASE_OFFSET 0x1310u
+#define MDC_WINDOW17_BASE_RESET 0x00000000u
+#define MDC_WINDOW17_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW17_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 17 limit page, shadow, secure */
+#define MDC_WINDOW17_LIMIT_OFFSET 0x1314u
+#define MDC_WINDOW17_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW17_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW17_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 17 enable and access, shadow, secure */
+#define MDC_WINDOW17_CFG_OFFSET 0x1318u
+#define MDC_WINDOW17_CFG_RESET 0x00000000u
+#define MDC_WINDOW17_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW17_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW17_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW17_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW17_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW17_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW17_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW17_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW17_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW17_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 18 base page, shadow, secure */
+#define MDC_WINDOW18_BASE_OFFSET 0x1320u
+#define MDC_WINDOW18_BASE_RESET 0x00000000u
+#define MDC_WINDOW18_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW18_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 18 limit page, shadow, secure */
+#define MDC_WINDOW18_LIMIT_OFFSET 0x1324u
+#define MDC_WINDOW18_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW18_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW18_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 18 enable and access, shadow, secure */
+#define MDC_WINDOW18_CFG_OFFSET 0x1328u
+#define MDC_WINDOW18_CFG_RESET 0x00000000u
+#define MDC_WINDOW18_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW18_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW18_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW18_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW18_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW18_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW18_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW18_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW18_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW18_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 19 base page, shadow, secure */
+#define MDC_WINDOW19_BASE_OFFSET 0x1330u
+#define MDC_WINDOW19_BASE_RESET 0x00000000u
+#define MDC_WINDOW19_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW19_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 19 limit page, shadow, secure */
+#define MDC_WINDOW19_LIMIT_OFFSET 0x1334u
+#define MDC_WINDOW19_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW19_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW19_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 19 enable and access, shadow, secure */
+#define MDC_WINDOW19_CFG_OFFSET 0x1338u
+#define MDC_WINDOW19_CFG_RESET 0x00000000u
+#define MDC_WINDOW19_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW19_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW19_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW19_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW19_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW19_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW19_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW19_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW19_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW19_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 20 base page, shadow, secure */
+#define MDC_WINDOW20_BASE_OFFSET 0x1340u
+#define MDC_WINDOW20_BASE_RESET 0x00000000u
+#define MDC_WINDOW20_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW20_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 20 limit page, shadow, secure */
+#define MDC_WINDOW20_LIMIT_OFFSET 0x1344u
+#define MDC_WINDOW20_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW20_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW20_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 20 enable and access, shadow, secure */
+#define MDC_WINDOW20_CFG_OFFSET 0x1348u
+#define MDC_WINDOW20_CFG_RESET 0x00000000u
+#define MDC_WINDOW20_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW20_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW20_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW20_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW20_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW20_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW20_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW20_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW20_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW20_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 21 base page, shadow, secure */
+#define MDC_WINDOW21_BASE_OFFSET 0x1350u
+#define MDC_WINDOW21_BASE_RESET 0x00000000u
+#define MDC_WINDOW21_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW21_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 21 limit page, shadow, secure */
+#define MDC_WINDOW21_LIMIT_OFFSET 0x1354u
+#define MDC_WINDOW21_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW21_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW21_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 21 enable and access, shadow, secure */
+#define MDC_WINDOW21_CFG_OFFSET 0x1358u
+#define MDC_WINDOW21_CFG_RESET 0x00000000u
+#define MDC_WINDOW21_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW21_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW21_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW21_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW21_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW21_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW21_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW21_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW21_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW21_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 22 base page, shadow, secure */
+#define MDC_WINDOW22_BASE_OFFSET 0x1360u
+#define MDC_WINDOW22_BASE_RESET 0x00000000u
+#define MDC_WINDOW22_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW22_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 22 limit page, shadow, secure */
+#define MDC_WINDOW22_LIMIT_OFFSET 0x1364u
+#define MDC_WINDOW22_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW22_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW22_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 22 enable and access, shadow, secure */
+#define MDC_WINDOW22_CFG_OFFSET 0x1368u
+#define MDC_WINDOW22_CFG_RESET 0x00000000u
+#define MDC_WINDOW22_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW22_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW22_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW22_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW22_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW22_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW22_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW22_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW22_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW22_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 23 base page, shadow, secure */
+#define MDC_WINDOW23_BASE_OFFSET 0x1370u
+#define MDC_WINDOW23_BASE_RESET 0x00000000u
+#define MDC_WINDOW23_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW23_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 23 limit page, shadow, secure */
+#define MDC_WINDOW23_LIMIT_OFFSET 0x1374u
+#define MDC_WINDOW23_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW23_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW23_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 23 enable and access, shadow, secure */
+#define MDC_WINDOW23_CFG_OFFSET 0x1378u
+#define MDC_WINDOW23_CFG_RESET 0x00000000u
+#define MDC_WINDOW23_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW23_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW23_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW23_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW23_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW23_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW23_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW23_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW23_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW23_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 24 base page, shadow, secure */
+#define MDC_WINDOW24_BASE_OFFSET 0x1380u
+#define MDC_WINDOW24_BASE_RESET 0x00000000u
+#define MDC_WINDOW24_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW24_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 24 limit page, shadow, secure */
+#define MDC_WINDOW24_LIMIT_OFFSET 0x1384u
+#define MDC_WINDOW24_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW24_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW24_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 24 enable and access, shadow, secure */
+#define MDC_WINDOW24_CFG_OFFSET 0x1388u
+#define MDC_WINDOW24_CFG_RESET 0x00000000u
+#define MDC_WINDOW24_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW24_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW24_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW24_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW24_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW24_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW24_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW24_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW24_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW24_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 25 base page, shadow, secure */
+#define MDC_WINDOW25_BASE_OFFSET 0x1390u
+#define MDC_WINDOW25_BASE_RESET 0x00000000u
+#define MDC_WINDOW25_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW25_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 25 limit page, shadow, secure */
+#define MDC_WINDOW25_LIMIT_OFFSET 0x1394u
+#define MDC_WINDOW25_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW25_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW25_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 25 enable and access, shadow, secure */
+#define MDC_WINDOW25_CFG_OFFSET 0x1398u
+#define MDC_WINDOW25_CFG_RESET 0x00000000u
+#define MDC_WINDOW25_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW25_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW25_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW25_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW25_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW25_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW25_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW25_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW25_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW25_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 26 base page, shadow, secure */
+#define MDC_WINDOW26_BASE_OFFSET 0x13a0u
+#define MDC_WINDOW26_BASE_RESET 0x00000000u
+#define MDC_WINDOW26_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW26_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 26 limit page, shadow, secure */
+#define MDC_WINDOW26_LIMIT_OFFSET 0x13a4u
+#define MDC_WINDOW26_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW26_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW26_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 26 enable and access, shadow, secure */
+#define MDC_WINDOW26_CFG_OFFSET 0x13a8u
+#define MDC_WINDOW26_CFG_RESET 0x00000000u
+#define MDC_WINDOW26_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW26_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW26_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW26_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW26_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW26_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW26_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW26_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW26_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW26_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 27 base page, shadow, secure */
+#define MDC_WINDOW27_BASE_OFFSET 0x13b0u
+#define MDC_WINDOW27_BASE_RESET 0x00000000u
+#define MDC_WINDOW27_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW27_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 27 limit page, shadow, secure */
+#define MDC_WINDOW27_LIMIT_OFFSET 0x13b4u
+#define MDC_WINDOW27_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW27_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW27_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 27 enable and access, shadow, secure */
+#define MDC_WINDOW27_CFG_OFFSET 0x13b8u
+#define MDC_WINDOW27_CFG_RESET 0x00000000u
+#define MDC_WINDOW27_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW27_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW27_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW27_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW27_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW27_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW27_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW27_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW27_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW27_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 28 base page, shadow, secure */
+#define MDC_WINDOW28_BASE_OFFSET 0x13c0u
+#define MDC_WINDOW28_BASE_RESET 0x00000000u
+#define MDC_WINDOW28_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW28_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 28 limit page, shadow, secure */
+#define MDC_WINDOW28_LIMIT_OFFSET 0x13c4u
+#define MDC_WINDOW28_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW28_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW28_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 28 enable and access, shadow, secure */
+#define MDC_WINDOW28_CFG_OFFSET 0x13c8u
+#define MDC_WINDOW28_CFG_RESET 0x00000000u
+#define MDC_WINDOW28_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW28_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW28_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW28_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW28_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW28_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW28_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW28_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW28_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW28_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 29 base page, shadow, secure */
+#define MDC_WINDOW29_BASE_OFFSET 0x13d0u
+#define MDC_WINDOW29_BASE_RESET 0x00000000u
+#define MDC_WINDOW29_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW29_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 29 limit page, shadow, secure */
+#define MDC_WINDOW29_LIMIT_OFFSET 0x13d4u
+#define MDC_WINDOW29_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW29_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW29_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 29 enable and access, shadow, secure */
+#define MDC_WINDOW29_CFG_OFFSET 0x13d8u
+#define MDC_WINDOW29_CFG_RESET 0x00000000u
+#define MDC_WINDOW29_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW29_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW29_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW29_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW29_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW29_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW29_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW29_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW29_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW29_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 30 base page, shadow, secure */
+#define MDC_WINDOW30_BASE_OFFSET 0x13e0u
+#define MDC_WINDOW30_BASE_RESET 0x00000000u
+#define MDC_WINDOW30_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW30_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 30 limit page, shadow, secure */
+#define MDC_WINDOW30_LIMIT_OFFSET 0x13e4u
+#define MDC_WINDOW30_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW30_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW30_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 30 enable and access, shadow, secure */
+#define MDC_WINDOW30_CFG_OFFSET 0x13e8u
+#define MDC_WINDOW30_CFG_RESET 0x00000000u
+#define MDC_WINDOW30_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW30_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW30_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW30_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW30_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW30_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW30_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW30_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW30_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW30_CFG_ENABLE_MASK 0x00000100u
+
+/* Window 31 base page, shadow, secure */
+#define MDC_WINDOW31_BASE_OFFSET 0x13f0u
+#define MDC_WINDOW31_BASE_RESET 0x00000000u
+#define MDC_WINDOW31_BASE_PAGE_SHIFT 0u
+#define MDC_WINDOW31_BASE_PAGE_MASK 0x0fffffffu
+
+/* Window 31 limit page, shadow, secure */
+#define MDC_WINDOW31_LIMIT_OFFSET 0x13f4u
+#define MDC_WINDOW31_LIMIT_RESET 0x00000000u
+#define MDC_WINDOW31_LIMIT_PAGE_SHIFT 0u
+#define MDC_WINDOW31_LIMIT_PAGE_MASK 0x0fffffffu
+
+/* Window 31 enable and access, shadow, secure */
+#define MDC_WINDOW31_CFG_OFFSET 0x13f8u
+#define MDC_WINDOW31_CFG_RESET 0x00000000u
+#define MDC_WINDOW31_CFG_S_RD_SHIFT 0u
+#define MDC_WINDOW31_CFG_S_RD_MASK 0x00000001u
+#define MDC_WINDOW31_CFG_S_WR_SHIFT 1u
+#define MDC_WINDOW31_CFG_S_WR_MASK 0x00000002u
+#define MDC_WINDOW31_CFG_NS_RD_SHIFT 2u
+#define MDC_WINDOW31_CFG_NS_RD_MASK 0x00000004u
+#define MDC_WINDOW31_CFG_NS_WR_SHIFT 3u
+#define MDC_WINDOW31_CFG_NS_WR_MASK 0x00000008u
+#define MDC_WINDOW31_CFG_ENABLE_SHIFT 8u
+#define MDC_WINDOW31_CFG_ENABLE_MASK 0x00000100u
 
 /* Block version */
 #define MDC_VERSION_OFFSET 0xfff8u

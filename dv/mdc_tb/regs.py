@@ -27,6 +27,7 @@ class Register:
     offset: int
     static: bool
     fields: tuple
+    secure: bool = False
 
     def field(self, name):
         for field in self.fields:
@@ -134,7 +135,8 @@ class RegisterMap:
                 for f in entry["fields"]
             )
             self.registers[entry["name"]] = Register(
-                entry["name"], entry["offset"], bool(entry.get("static", False)), fields
+                entry["name"], entry["offset"], bool(entry.get("static", False)), fields,
+                bool(entry.get("secure", False))
             )
         self.by_offset = {reg.offset: reg for reg in self.registers.values()}
         self.formats = {}

@@ -1956,6 +1956,831 @@ package mdc_reg_pkg;
   localparam logic [3:0] LANES_PORT3_LAT_MAX = 4'b0011;
   localparam logic [15:0] RESET_PORT3_LAT_MAX_COUNT = 16'd0;
 
+  // Firewall commit and global lock
+  localparam logic [15:0] ADDR_FW_CTRL = 16'h1100;
+  localparam logic [31:0] RESET_FW_CTRL = 32'h00000000;
+  localparam logic [3:0] LANES_FW_CTRL = 4'b0001;
+  localparam logic [0:0] RESET_FW_CTRL_COMMIT = 1'd0;
+  localparam logic [0:0] RESET_FW_CTRL_LOCK = 1'd0;
+
+  // Firewall window locks
+  localparam logic [15:0] ADDR_FW_LOCK = 16'h1104;
+  localparam logic [31:0] RESET_FW_LOCK = 32'h00000000;
+  localparam logic [3:0] LANES_FW_LOCK = 4'b1111;
+  localparam logic [31:0] RESET_FW_LOCK_WINDOWS = 32'd0;
+
+  // Firewall status
+  localparam logic [15:0] ADDR_FW_STATUS = 16'h1108;
+  localparam logic [31:0] RESET_FW_STATUS = 32'h0000000f;
+  localparam logic [3:0] LANES_FW_STATUS = 4'b0001;
+  localparam logic [3:0] RESET_FW_STATUS_SETTLED = 4'd15;
+
+  // Firewall interrupt status
+  localparam logic [15:0] ADDR_FW_INT_STATUS = 16'h110c;
+  localparam logic [31:0] RESET_FW_INT_STATUS = 32'h00000000;
+  localparam logic [3:0] LANES_FW_INT_STATUS = 4'b0001;
+  localparam logic [0:0] RESET_FW_INT_STATUS_REFUSED = 1'd0;
+
+  // Firewall interrupt enable
+  localparam logic [15:0] ADDR_FW_INT_ENABLE = 16'h1110;
+  localparam logic [31:0] RESET_FW_INT_ENABLE = 32'h00000000;
+  localparam logic [3:0] LANES_FW_INT_ENABLE = 4'b0001;
+  localparam logic [0:0] RESET_FW_INT_ENABLE_REFUSED = 1'd0;
+
+  // Firewall record and count clear
+  localparam logic [15:0] ADDR_FW_CLEAR = 16'h1114;
+  localparam logic [31:0] RESET_FW_CLEAR = 32'h00000000;
+  localparam logic [3:0] LANES_FW_CLEAR = 4'b0001;
+  localparam logic [0:0] RESET_FW_CLEAR_RECORD = 1'd0;
+  localparam logic [0:0] RESET_FW_CLEAR_COUNTS = 1'd0;
+
+  // First refusal since the record was cleared
+  localparam logic [15:0] ADDR_FW_RECORD = 16'h1118;
+  localparam logic [31:0] RESET_FW_RECORD = 32'h00000000;
+  localparam logic [3:0] LANES_FW_RECORD = 4'b0011;
+  localparam logic [0:0] RESET_FW_RECORD_VALID = 1'd0;
+  localparam logic [0:0] RESET_FW_RECORD_OVERFLOW = 1'd0;
+  localparam logic [0:0] RESET_FW_RECORD_WRITE = 1'd0;
+  localparam logic [0:0] RESET_FW_RECORD_NONSECURE = 1'd0;
+  localparam logic [1:0] RESET_FW_RECORD_PORT = 2'd0;
+  localparam logic [7:0] RESET_FW_RECORD_ID = 8'd0;
+
+  // Address of the recorded refusal, low word
+  localparam logic [15:0] ADDR_FW_RECORD_ADDR_LO = 16'h111c;
+  localparam logic [31:0] RESET_FW_RECORD_ADDR_LO = 32'h00000000;
+  localparam logic [3:0] LANES_FW_RECORD_ADDR_LO = 4'b1111;
+  localparam logic [31:0] RESET_FW_RECORD_ADDR_LO_ADDR = 32'd0;
+
+  // Address of the recorded refusal, high bits
+  localparam logic [15:0] ADDR_FW_RECORD_ADDR_HI = 16'h1120;
+  localparam logic [31:0] RESET_FW_RECORD_ADDR_HI = 32'h00000000;
+  localparam logic [3:0] LANES_FW_RECORD_ADDR_HI = 4'b0001;
+  localparam logic [7:0] RESET_FW_RECORD_ADDR_HI_ADDR = 8'd0;
+
+  // Port 0 default access, shadow
+  localparam logic [15:0] ADDR_FWPORT0_DEFAULT = 16'h1140;
+  localparam logic [31:0] RESET_FWPORT0_DEFAULT = 32'h0000000f;
+  localparam logic [3:0] LANES_FWPORT0_DEFAULT = 4'b0001;
+  localparam logic [0:0] RESET_FWPORT0_DEFAULT_S_RD = 1'd1;
+  localparam logic [0:0] RESET_FWPORT0_DEFAULT_S_WR = 1'd1;
+  localparam logic [0:0] RESET_FWPORT0_DEFAULT_NS_RD = 1'd1;
+  localparam logic [0:0] RESET_FWPORT0_DEFAULT_NS_WR = 1'd1;
+
+  // Port 0 refused bursts
+  localparam logic [15:0] ADDR_FWPORT0_REFUSED = 16'h1144;
+  localparam logic [31:0] RESET_FWPORT0_REFUSED = 32'h00000000;
+  localparam logic [3:0] LANES_FWPORT0_REFUSED = 4'b0011;
+  localparam logic [15:0] RESET_FWPORT0_REFUSED_COUNT = 16'd0;
+
+  // Port 1 default access, shadow
+  localparam logic [15:0] ADDR_FWPORT1_DEFAULT = 16'h1150;
+  localparam logic [31:0] RESET_FWPORT1_DEFAULT = 32'h0000000f;
+  localparam logic [3:0] LANES_FWPORT1_DEFAULT = 4'b0001;
+  localparam logic [0:0] RESET_FWPORT1_DEFAULT_S_RD = 1'd1;
+  localparam logic [0:0] RESET_FWPORT1_DEFAULT_S_WR = 1'd1;
+  localparam logic [0:0] RESET_FWPORT1_DEFAULT_NS_RD = 1'd1;
+  localparam logic [0:0] RESET_FWPORT1_DEFAULT_NS_WR = 1'd1;
+
+  // Port 1 refused bursts
+  localparam logic [15:0] ADDR_FWPORT1_REFUSED = 16'h1154;
+  localparam logic [31:0] RESET_FWPORT1_REFUSED = 32'h00000000;
+  localparam logic [3:0] LANES_FWPORT1_REFUSED = 4'b0011;
+  localparam logic [15:0] RESET_FWPORT1_REFUSED_COUNT = 16'd0;
+
+  // Port 2 default access, shadow
+  localparam logic [15:0] ADDR_FWPORT2_DEFAULT = 16'h1160;
+  localparam logic [31:0] RESET_FWPORT2_DEFAULT = 32'h0000000f;
+  localparam logic [3:0] LANES_FWPORT2_DEFAULT = 4'b0001;
+  localparam logic [0:0] RESET_FWPORT2_DEFAULT_S_RD = 1'd1;
+  localparam logic [0:0] RESET_FWPORT2_DEFAULT_S_WR = 1'd1;
+  localparam logic [0:0] RESET_FWPORT2_DEFAULT_NS_RD = 1'd1;
+  localparam logic [0:0] RESET_FWPORT2_DEFAULT_NS_WR = 1'd1;
+
+  // Port 2 refused bursts
+  localparam logic [15:0] ADDR_FWPORT2_REFUSED = 16'h1164;
+  localparam logic [31:0] RESET_FWPORT2_REFUSED = 32'h00000000;
+  localparam logic [3:0] LANES_FWPORT2_REFUSED = 4'b0011;
+  localparam logic [15:0] RESET_FWPORT2_REFUSED_COUNT = 16'd0;
+
+  // Port 3 default access, shadow
+  localparam logic [15:0] ADDR_FWPORT3_DEFAULT = 16'h1170;
+  localparam logic [31:0] RESET_FWPORT3_DEFAULT = 32'h0000000f;
+  localparam logic [3:0] LANES_FWPORT3_DEFAULT = 4'b0001;
+  localparam logic [0:0] RESET_FWPORT3_DEFAULT_S_RD = 1'd1;
+  localparam logic [0:0] RESET_FWPORT3_DEFAULT_S_WR = 1'd1;
+  localparam logic [0:0] RESET_FWPORT3_DEFAULT_NS_RD = 1'd1;
+  localparam logic [0:0] RESET_FWPORT3_DEFAULT_NS_WR = 1'd1;
+
+  // Port 3 refused bursts
+  localparam logic [15:0] ADDR_FWPORT3_REFUSED = 16'h1174;
+  localparam logic [31:0] RESET_FWPORT3_REFUSED = 32'h00000000;
+  localparam logic [3:0] LANES_FWPORT3_REFUSED = 4'b0011;
+  localparam logic [15:0] RESET_FWPORT3_REFUSED_COUNT = 16'd0;
+
+  // Window 0 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW0_BASE = 16'h1200;
+  localparam logic [31:0] RESET_WINDOW0_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW0_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW0_BASE_PAGE = 28'd0;
+
+  // Window 0 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW0_LIMIT = 16'h1204;
+  localparam logic [31:0] RESET_WINDOW0_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW0_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW0_LIMIT_PAGE = 28'd0;
+
+  // Window 0 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW0_CFG = 16'h1208;
+  localparam logic [31:0] RESET_WINDOW0_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW0_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW0_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW0_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW0_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW0_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW0_CFG_ENABLE = 1'd0;
+
+  // Window 1 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW1_BASE = 16'h1210;
+  localparam logic [31:0] RESET_WINDOW1_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW1_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW1_BASE_PAGE = 28'd0;
+
+  // Window 1 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW1_LIMIT = 16'h1214;
+  localparam logic [31:0] RESET_WINDOW1_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW1_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW1_LIMIT_PAGE = 28'd0;
+
+  // Window 1 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW1_CFG = 16'h1218;
+  localparam logic [31:0] RESET_WINDOW1_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW1_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW1_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW1_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW1_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW1_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW1_CFG_ENABLE = 1'd0;
+
+  // Window 2 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW2_BASE = 16'h1220;
+  localparam logic [31:0] RESET_WINDOW2_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW2_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW2_BASE_PAGE = 28'd0;
+
+  // Window 2 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW2_LIMIT = 16'h1224;
+  localparam logic [31:0] RESET_WINDOW2_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW2_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW2_LIMIT_PAGE = 28'd0;
+
+  // Window 2 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW2_CFG = 16'h1228;
+  localparam logic [31:0] RESET_WINDOW2_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW2_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW2_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW2_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW2_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW2_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW2_CFG_ENABLE = 1'd0;
+
+  // Window 3 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW3_BASE = 16'h1230;
+  localparam logic [31:0] RESET_WINDOW3_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW3_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW3_BASE_PAGE = 28'd0;
+
+  // Window 3 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW3_LIMIT = 16'h1234;
+  localparam logic [31:0] RESET_WINDOW3_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW3_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW3_LIMIT_PAGE = 28'd0;
+
+  // Window 3 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW3_CFG = 16'h1238;
+  localparam logic [31:0] RESET_WINDOW3_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW3_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW3_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW3_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW3_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW3_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW3_CFG_ENABLE = 1'd0;
+
+  // Window 4 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW4_BASE = 16'h1240;
+  localparam logic [31:0] RESET_WINDOW4_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW4_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW4_BASE_PAGE = 28'd0;
+
+  // Window 4 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW4_LIMIT = 16'h1244;
+  localparam logic [31:0] RESET_WINDOW4_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW4_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW4_LIMIT_PAGE = 28'd0;
+
+  // Window 4 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW4_CFG = 16'h1248;
+  localparam logic [31:0] RESET_WINDOW4_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW4_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW4_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW4_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW4_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW4_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW4_CFG_ENABLE = 1'd0;
+
+  // Window 5 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW5_BASE = 16'h1250;
+  localparam logic [31:0] RESET_WINDOW5_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW5_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW5_BASE_PAGE = 28'd0;
+
+  // Window 5 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW5_LIMIT = 16'h1254;
+  localparam logic [31:0] RESET_WINDOW5_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW5_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW5_LIMIT_PAGE = 28'd0;
+
+  // Window 5 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW5_CFG = 16'h1258;
+  localparam logic [31:0] RESET_WINDOW5_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW5_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW5_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW5_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW5_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW5_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW5_CFG_ENABLE = 1'd0;
+
+  // Window 6 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW6_BASE = 16'h1260;
+  localparam logic [31:0] RESET_WINDOW6_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW6_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW6_BASE_PAGE = 28'd0;
+
+  // Window 6 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW6_LIMIT = 16'h1264;
+  localparam logic [31:0] RESET_WINDOW6_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW6_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW6_LIMIT_PAGE = 28'd0;
+
+  // Window 6 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW6_CFG = 16'h1268;
+  localparam logic [31:0] RESET_WINDOW6_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW6_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW6_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW6_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW6_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW6_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW6_CFG_ENABLE = 1'd0;
+
+  // Window 7 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW7_BASE = 16'h1270;
+  localparam logic [31:0] RESET_WINDOW7_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW7_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW7_BASE_PAGE = 28'd0;
+
+  // Window 7 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW7_LIMIT = 16'h1274;
+  localparam logic [31:0] RESET_WINDOW7_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW7_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW7_LIMIT_PAGE = 28'd0;
+
+  // Window 7 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW7_CFG = 16'h1278;
+  localparam logic [31:0] RESET_WINDOW7_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW7_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW7_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW7_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW7_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW7_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW7_CFG_ENABLE = 1'd0;
+
+  // Window 8 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW8_BASE = 16'h1280;
+  localparam logic [31:0] RESET_WINDOW8_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW8_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW8_BASE_PAGE = 28'd0;
+
+  // Window 8 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW8_LIMIT = 16'h1284;
+  localparam logic [31:0] RESET_WINDOW8_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW8_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW8_LIMIT_PAGE = 28'd0;
+
+  // Window 8 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW8_CFG = 16'h1288;
+  localparam logic [31:0] RESET_WINDOW8_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW8_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW8_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW8_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW8_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW8_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW8_CFG_ENABLE = 1'd0;
+
+  // Window 9 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW9_BASE = 16'h1290;
+  localparam logic [31:0] RESET_WINDOW9_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW9_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW9_BASE_PAGE = 28'd0;
+
+  // Window 9 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW9_LIMIT = 16'h1294;
+  localparam logic [31:0] RESET_WINDOW9_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW9_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW9_LIMIT_PAGE = 28'd0;
+
+  // Window 9 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW9_CFG = 16'h1298;
+  localparam logic [31:0] RESET_WINDOW9_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW9_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW9_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW9_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW9_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW9_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW9_CFG_ENABLE = 1'd0;
+
+  // Window 10 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW10_BASE = 16'h12a0;
+  localparam logic [31:0] RESET_WINDOW10_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW10_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW10_BASE_PAGE = 28'd0;
+
+  // Window 10 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW10_LIMIT = 16'h12a4;
+  localparam logic [31:0] RESET_WINDOW10_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW10_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW10_LIMIT_PAGE = 28'd0;
+
+  // Window 10 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW10_CFG = 16'h12a8;
+  localparam logic [31:0] RESET_WINDOW10_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW10_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW10_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW10_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW10_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW10_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW10_CFG_ENABLE = 1'd0;
+
+  // Window 11 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW11_BASE = 16'h12b0;
+  localparam logic [31:0] RESET_WINDOW11_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW11_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW11_BASE_PAGE = 28'd0;
+
+  // Window 11 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW11_LIMIT = 16'h12b4;
+  localparam logic [31:0] RESET_WINDOW11_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW11_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW11_LIMIT_PAGE = 28'd0;
+
+  // Window 11 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW11_CFG = 16'h12b8;
+  localparam logic [31:0] RESET_WINDOW11_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW11_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW11_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW11_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW11_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW11_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW11_CFG_ENABLE = 1'd0;
+
+  // Window 12 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW12_BASE = 16'h12c0;
+  localparam logic [31:0] RESET_WINDOW12_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW12_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW12_BASE_PAGE = 28'd0;
+
+  // Window 12 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW12_LIMIT = 16'h12c4;
+  localparam logic [31:0] RESET_WINDOW12_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW12_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW12_LIMIT_PAGE = 28'd0;
+
+  // Window 12 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW12_CFG = 16'h12c8;
+  localparam logic [31:0] RESET_WINDOW12_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW12_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW12_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW12_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW12_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW12_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW12_CFG_ENABLE = 1'd0;
+
+  // Window 13 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW13_BASE = 16'h12d0;
+  localparam logic [31:0] RESET_WINDOW13_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW13_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW13_BASE_PAGE = 28'd0;
+
+  // Window 13 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW13_LIMIT = 16'h12d4;
+  localparam logic [31:0] RESET_WINDOW13_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW13_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW13_LIMIT_PAGE = 28'd0;
+
+  // Window 13 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW13_CFG = 16'h12d8;
+  localparam logic [31:0] RESET_WINDOW13_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW13_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW13_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW13_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW13_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW13_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW13_CFG_ENABLE = 1'd0;
+
+  // Window 14 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW14_BASE = 16'h12e0;
+  localparam logic [31:0] RESET_WINDOW14_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW14_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW14_BASE_PAGE = 28'd0;
+
+  // Window 14 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW14_LIMIT = 16'h12e4;
+  localparam logic [31:0] RESET_WINDOW14_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW14_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW14_LIMIT_PAGE = 28'd0;
+
+  // Window 14 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW14_CFG = 16'h12e8;
+  localparam logic [31:0] RESET_WINDOW14_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW14_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW14_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW14_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW14_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW14_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW14_CFG_ENABLE = 1'd0;
+
+  // Window 15 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW15_BASE = 16'h12f0;
+  localparam logic [31:0] RESET_WINDOW15_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW15_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW15_BASE_PAGE = 28'd0;
+
+  // Window 15 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW15_LIMIT = 16'h12f4;
+  localparam logic [31:0] RESET_WINDOW15_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW15_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW15_LIMIT_PAGE = 28'd0;
+
+  // Window 15 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW15_CFG = 16'h12f8;
+  localparam logic [31:0] RESET_WINDOW15_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW15_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW15_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW15_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW15_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW15_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW15_CFG_ENABLE = 1'd0;
+
+  // Window 16 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW16_BASE = 16'h1300;
+  localparam logic [31:0] RESET_WINDOW16_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW16_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW16_BASE_PAGE = 28'd0;
+
+  // Window 16 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW16_LIMIT = 16'h1304;
+  localparam logic [31:0] RESET_WINDOW16_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW16_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW16_LIMIT_PAGE = 28'd0;
+
+  // Window 16 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW16_CFG = 16'h1308;
+  localparam logic [31:0] RESET_WINDOW16_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW16_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW16_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW16_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW16_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW16_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW16_CFG_ENABLE = 1'd0;
+
+  // Window 17 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW17_BASE = 16'h1310;
+  localparam logic [31:0] RESET_WINDOW17_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW17_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW17_BASE_PAGE = 28'd0;
+
+  // Window 17 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW17_LIMIT = 16'h1314;
+  localparam logic [31:0] RESET_WINDOW17_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW17_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW17_LIMIT_PAGE = 28'd0;
+
+  // Window 17 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW17_CFG = 16'h1318;
+  localparam logic [31:0] RESET_WINDOW17_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW17_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW17_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW17_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW17_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW17_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW17_CFG_ENABLE = 1'd0;
+
+  // Window 18 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW18_BASE = 16'h1320;
+  localparam logic [31:0] RESET_WINDOW18_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW18_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW18_BASE_PAGE = 28'd0;
+
+  // Window 18 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW18_LIMIT = 16'h1324;
+  localparam logic [31:0] RESET_WINDOW18_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW18_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW18_LIMIT_PAGE = 28'd0;
+
+  // Window 18 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW18_CFG = 16'h1328;
+  localparam logic [31:0] RESET_WINDOW18_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW18_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW18_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW18_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW18_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW18_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW18_CFG_ENABLE = 1'd0;
+
+  // Window 19 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW19_BASE = 16'h1330;
+  localparam logic [31:0] RESET_WINDOW19_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW19_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW19_BASE_PAGE = 28'd0;
+
+  // Window 19 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW19_LIMIT = 16'h1334;
+  localparam logic [31:0] RESET_WINDOW19_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW19_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW19_LIMIT_PAGE = 28'd0;
+
+  // Window 19 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW19_CFG = 16'h1338;
+  localparam logic [31:0] RESET_WINDOW19_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW19_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW19_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW19_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW19_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW19_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW19_CFG_ENABLE = 1'd0;
+
+  // Window 20 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW20_BASE = 16'h1340;
+  localparam logic [31:0] RESET_WINDOW20_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW20_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW20_BASE_PAGE = 28'd0;
+
+  // Window 20 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW20_LIMIT = 16'h1344;
+  localparam logic [31:0] RESET_WINDOW20_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW20_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW20_LIMIT_PAGE = 28'd0;
+
+  // Window 20 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW20_CFG = 16'h1348;
+  localparam logic [31:0] RESET_WINDOW20_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW20_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW20_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW20_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW20_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW20_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW20_CFG_ENABLE = 1'd0;
+
+  // Window 21 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW21_BASE = 16'h1350;
+  localparam logic [31:0] RESET_WINDOW21_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW21_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW21_BASE_PAGE = 28'd0;
+
+  // Window 21 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW21_LIMIT = 16'h1354;
+  localparam logic [31:0] RESET_WINDOW21_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW21_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW21_LIMIT_PAGE = 28'd0;
+
+  // Window 21 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW21_CFG = 16'h1358;
+  localparam logic [31:0] RESET_WINDOW21_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW21_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW21_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW21_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW21_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW21_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW21_CFG_ENABLE = 1'd0;
+
+  // Window 22 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW22_BASE = 16'h1360;
+  localparam logic [31:0] RESET_WINDOW22_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW22_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW22_BASE_PAGE = 28'd0;
+
+  // Window 22 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW22_LIMIT = 16'h1364;
+  localparam logic [31:0] RESET_WINDOW22_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW22_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW22_LIMIT_PAGE = 28'd0;
+
+  // Window 22 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW22_CFG = 16'h1368;
+  localparam logic [31:0] RESET_WINDOW22_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW22_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW22_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW22_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW22_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW22_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW22_CFG_ENABLE = 1'd0;
+
+  // Window 23 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW23_BASE = 16'h1370;
+  localparam logic [31:0] RESET_WINDOW23_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW23_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW23_BASE_PAGE = 28'd0;
+
+  // Window 23 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW23_LIMIT = 16'h1374;
+  localparam logic [31:0] RESET_WINDOW23_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW23_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW23_LIMIT_PAGE = 28'd0;
+
+  // Window 23 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW23_CFG = 16'h1378;
+  localparam logic [31:0] RESET_WINDOW23_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW23_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW23_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW23_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW23_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW23_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW23_CFG_ENABLE = 1'd0;
+
+  // Window 24 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW24_BASE = 16'h1380;
+  localparam logic [31:0] RESET_WINDOW24_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW24_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW24_BASE_PAGE = 28'd0;
+
+  // Window 24 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW24_LIMIT = 16'h1384;
+  localparam logic [31:0] RESET_WINDOW24_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW24_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW24_LIMIT_PAGE = 28'd0;
+
+  // Window 24 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW24_CFG = 16'h1388;
+  localparam logic [31:0] RESET_WINDOW24_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW24_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW24_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW24_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW24_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW24_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW24_CFG_ENABLE = 1'd0;
+
+  // Window 25 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW25_BASE = 16'h1390;
+  localparam logic [31:0] RESET_WINDOW25_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW25_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW25_BASE_PAGE = 28'd0;
+
+  // Window 25 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW25_LIMIT = 16'h1394;
+  localparam logic [31:0] RESET_WINDOW25_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW25_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW25_LIMIT_PAGE = 28'd0;
+
+  // Window 25 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW25_CFG = 16'h1398;
+  localparam logic [31:0] RESET_WINDOW25_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW25_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW25_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW25_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW25_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW25_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW25_CFG_ENABLE = 1'd0;
+
+  // Window 26 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW26_BASE = 16'h13a0;
+  localparam logic [31:0] RESET_WINDOW26_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW26_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW26_BASE_PAGE = 28'd0;
+
+  // Window 26 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW26_LIMIT = 16'h13a4;
+  localparam logic [31:0] RESET_WINDOW26_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW26_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW26_LIMIT_PAGE = 28'd0;
+
+  // Window 26 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW26_CFG = 16'h13a8;
+  localparam logic [31:0] RESET_WINDOW26_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW26_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW26_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW26_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW26_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW26_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW26_CFG_ENABLE = 1'd0;
+
+  // Window 27 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW27_BASE = 16'h13b0;
+  localparam logic [31:0] RESET_WINDOW27_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW27_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW27_BASE_PAGE = 28'd0;
+
+  // Window 27 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW27_LIMIT = 16'h13b4;
+  localparam logic [31:0] RESET_WINDOW27_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW27_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW27_LIMIT_PAGE = 28'd0;
+
+  // Window 27 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW27_CFG = 16'h13b8;
+  localparam logic [31:0] RESET_WINDOW27_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW27_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW27_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW27_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW27_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW27_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW27_CFG_ENABLE = 1'd0;
+
+  // Window 28 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW28_BASE = 16'h13c0;
+  localparam logic [31:0] RESET_WINDOW28_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW28_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW28_BASE_PAGE = 28'd0;
+
+  // Window 28 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW28_LIMIT = 16'h13c4;
+  localparam logic [31:0] RESET_WINDOW28_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW28_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW28_LIMIT_PAGE = 28'd0;
+
+  // Window 28 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW28_CFG = 16'h13c8;
+  localparam logic [31:0] RESET_WINDOW28_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW28_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW28_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW28_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW28_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW28_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW28_CFG_ENABLE = 1'd0;
+
+  // Window 29 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW29_BASE = 16'h13d0;
+  localparam logic [31:0] RESET_WINDOW29_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW29_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW29_BASE_PAGE = 28'd0;
+
+  // Window 29 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW29_LIMIT = 16'h13d4;
+  localparam logic [31:0] RESET_WINDOW29_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW29_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW29_LIMIT_PAGE = 28'd0;
+
+  // Window 29 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW29_CFG = 16'h13d8;
+  localparam logic [31:0] RESET_WINDOW29_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW29_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW29_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW29_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW29_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW29_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW29_CFG_ENABLE = 1'd0;
+
+  // Window 30 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW30_BASE = 16'h13e0;
+  localparam logic [31:0] RESET_WINDOW30_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW30_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW30_BASE_PAGE = 28'd0;
+
+  // Window 30 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW30_LIMIT = 16'h13e4;
+  localparam logic [31:0] RESET_WINDOW30_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW30_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW30_LIMIT_PAGE = 28'd0;
+
+  // Window 30 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW30_CFG = 16'h13e8;
+  localparam logic [31:0] RESET_WINDOW30_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW30_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW30_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW30_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW30_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW30_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW30_CFG_ENABLE = 1'd0;
+
+  // Window 31 base page, shadow
+  localparam logic [15:0] ADDR_WINDOW31_BASE = 16'h13f0;
+  localparam logic [31:0] RESET_WINDOW31_BASE = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW31_BASE = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW31_BASE_PAGE = 28'd0;
+
+  // Window 31 limit page, shadow
+  localparam logic [15:0] ADDR_WINDOW31_LIMIT = 16'h13f4;
+  localparam logic [31:0] RESET_WINDOW31_LIMIT = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW31_LIMIT = 4'b1111;
+  localparam logic [27:0] RESET_WINDOW31_LIMIT_PAGE = 28'd0;
+
+  // Window 31 enable and access, shadow
+  localparam logic [15:0] ADDR_WINDOW31_CFG = 16'h13f8;
+  localparam logic [31:0] RESET_WINDOW31_CFG = 32'h00000000;
+  localparam logic [3:0] LANES_WINDOW31_CFG = 4'b0011;
+  localparam logic [0:0] RESET_WINDOW31_CFG_S_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW31_CFG_S_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW31_CFG_NS_RD = 1'd0;
+  localparam logic [0:0] RESET_WINDOW31_CFG_NS_WR = 1'd0;
+  localparam logic [0:0] RESET_WINDOW31_CFG_ENABLE = 1'd0;
+
   // Block version
   localparam logic [15:0] ADDR_VERSION = 16'hfff8;
   localparam logic [31:0] RESET_VERSION = 32'h00000100;
@@ -2749,6 +3574,90 @@ package mdc_reg_pkg;
     logic [15:0] reserved0;
     logic [15:0] count;
   } port_lat_max_layout_t;
+
+  typedef struct packed {
+    logic [29:0] reserved0;
+    logic lock;
+    logic commit;
+  } fw_ctrl_layout_t;
+
+  typedef struct packed {
+    logic [31:0] windows;
+  } fw_lock_layout_t;
+
+  typedef struct packed {
+    logic [27:0] reserved0;
+    logic [3:0] settled;
+  } fw_status_layout_t;
+
+  typedef struct packed {
+    logic [30:0] reserved0;
+    logic refused;
+  } fw_int_status_layout_t;
+
+  typedef struct packed {
+    logic [30:0] reserved0;
+    logic refused;
+  } fw_int_enable_layout_t;
+
+  typedef struct packed {
+    logic [29:0] reserved0;
+    logic counts;
+    logic record;
+  } fw_clear_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [7:0] id;
+    logic [1:0] reserved1;
+    logic [1:0] port;
+    logic nonsecure;
+    logic write;
+    logic overflow;
+    logic valid;
+  } fw_record_layout_t;
+
+  typedef struct packed {
+    logic [31:0] addr;
+  } fw_record_addr_lo_layout_t;
+
+  typedef struct packed {
+    logic [23:0] reserved0;
+    logic [7:0] addr;
+  } fw_record_addr_hi_layout_t;
+
+  typedef struct packed {
+    logic [27:0] reserved0;
+    logic ns_wr;
+    logic ns_rd;
+    logic s_wr;
+    logic s_rd;
+  } fwport_default_layout_t;
+
+  typedef struct packed {
+    logic [15:0] reserved0;
+    logic [15:0] count;
+  } fwport_refused_layout_t;
+
+  typedef struct packed {
+    logic [3:0] reserved0;
+    logic [27:0] page;
+  } window_base_layout_t;
+
+  typedef struct packed {
+    logic [3:0] reserved0;
+    logic [27:0] page;
+  } window_limit_layout_t;
+
+  typedef struct packed {
+    logic [22:0] reserved0;
+    logic enable;
+    logic [3:0] reserved1;
+    logic ns_wr;
+    logic ns_rd;
+    logic s_wr;
+    logic s_rd;
+  } window_cfg_layout_t;
 
   typedef struct packed {
     logic [15:0] reserved0;
