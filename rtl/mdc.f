@@ -22,6 +22,7 @@ rtl/regs/mdc_regs_timing.sv
 rtl/regs/mdc_regs_region_check.sv
 rtl/regs/mdc_regs_timing_file.sv
 rtl/regs/mdc_regs_map_file.sv
+rtl/regs/mdc_regs_firewall.sv
 rtl/regs/mdc_regs.sv
 rtl/regs/mdc_init_seq.sv
 rtl/regs/mdc_perf_counter.sv
@@ -36,6 +37,7 @@ rtl/port/mdc_port_read_split.sv
 rtl/port/mdc_port_write.sv
 rtl/port/mdc_port_stage.sv
 rtl/port/mdc_port_rob.sv
+rtl/port/mdc_port_firewall.sv
 rtl/port/mdc_axi_port.sv
 rtl/subch/mdc_admit.sv
 rtl/subch/mdc_txq_age.sv

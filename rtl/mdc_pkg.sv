@@ -387,6 +387,40 @@ package mdc_pkg;
     logic [4:0] row_bits;
   } map_cfg_t;
 
+  // Firewall windows, one set per port
+  localparam int FW_WINDOWS = 8;
+  localparam int FW_PAGE_LSB = 12;
+  localparam int FW_PAGE_W = AXI_ADDR_W - FW_PAGE_LSB;
+  localparam int FW_ACCESS_W = 4;
+  localparam int FW_OUTSTANDING_W = 8;
+
+  // Access bits, indexed by {non-secure, write}
+  localparam int FW_SECURE_READ = 0;
+  localparam int FW_SECURE_WRITE = 1;
+  localparam int FW_NONSECURE_READ = 2;
+  localparam int FW_NONSECURE_WRITE = 3;
+
+  typedef struct packed {
+    logic enable;
+    logic [FW_PAGE_W-1:0] base;
+    logic [FW_PAGE_W-1:0] limit;
+    logic [FW_ACCESS_W-1:0] access;
+  } fw_window_t;
+
+  typedef struct packed {
+    fw_window_t [FW_WINDOWS-1:0] window;
+    logic [FW_ACCESS_W-1:0] default_access;
+  } fw_port_cfg_t;
+
+  // One refused burst, as the record keeps it
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic nonsecure;
+    logic [7:0] id;
+    logic [AXI_ADDR_W-1:0] addr;
+  } fw_refusal_t;
+
   // Scheduling and queue configuration of both sub-channels
   typedef struct packed {
     logic enable;

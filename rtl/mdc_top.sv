@@ -176,8 +176,12 @@ module mdc_top
     output logic pready,
     output logic pslverr,
 
-    // Interrupt
+    // Interrupts
     output logic irq,
+    output logic fw_irq,
+
+    // Firewall access bits at reset, per port
+    input logic [NUM_PORTS-1:0][FW_ACCESS_W-1:0] fw_default,
 
     // DFI command, per sub-channel and phase
     output logic [NUM_SUBCH-1:0][NUM_PHASES-1:0][3:0] dfi_cmd_kind,
@@ -217,6 +221,12 @@ module mdc_top
   logic block_idle;
   logic [NUM_INTERRUPTS-1:0] int_set;
   logic cfg_refused;
+
+  // Firewall setting and refusals
+  fw_port_cfg_t [NUM_PORTS-1:0] fw_shadow;
+  logic fw_commit;
+  fw_refusal_t [NUM_PORTS-1:0][1:0] fw_refusal;
+  logic [NUM_PORTS-1:0] fw_settled;
 
   mdc_map_if map_if[NUM_PORTS] ();
   mdc_admit_if admit_a_if[NUM_PORTS] ();
@@ -285,6 +295,12 @@ module mdc_top
       .int_set          (int_set),
       .irq              (irq),
       .cfg_refused      (cfg_refused),
+      .fw_default       (fw_default),
+      .fw_shadow        (fw_shadow),
+      .fw_commit        (fw_commit),
+      .fw_refusal       (fw_refusal),
+      .fw_settled       (fw_settled),
+      .fw_irq           (fw_irq),
       .csr              (csr_if)
   );
 
@@ -461,6 +477,11 @@ module mdc_top
       .rdret0   (rdret_if[0]),
       .rdret1   (rdret_if[1]),
       .replay_failed(replay_failed),
+      .fw_shadow(fw_shadow[0]),
+      .fw_commit(fw_commit),
+      .fw_reset_access(fw_default[0]),
+      .fw_refusal(fw_refusal[0]),
+      .fw_settled(fw_settled[0]),
       .idle     (port_idle[0])
   );
 
@@ -517,6 +538,11 @@ module mdc_top
       .rdret0   (rdret_if[0]),
       .rdret1   (rdret_if[1]),
       .replay_failed(replay_failed),
+      .fw_shadow(fw_shadow[1]),
+      .fw_commit(fw_commit),
+      .fw_reset_access(fw_default[1]),
+      .fw_refusal(fw_refusal[1]),
+      .fw_settled(fw_settled[1]),
       .idle     (port_idle[1])
   );
 
@@ -573,6 +599,11 @@ module mdc_top
       .rdret0   (rdret_if[0]),
       .rdret1   (rdret_if[1]),
       .replay_failed(replay_failed),
+      .fw_shadow(fw_shadow[2]),
+      .fw_commit(fw_commit),
+      .fw_reset_access(fw_default[2]),
+      .fw_refusal(fw_refusal[2]),
+      .fw_settled(fw_settled[2]),
       .idle     (port_idle[2])
   );
 
@@ -629,6 +660,11 @@ module mdc_top
       .rdret0   (rdret_if[0]),
       .rdret1   (rdret_if[1]),
       .replay_failed(replay_failed),
+      .fw_shadow(fw_shadow[3]),
+      .fw_commit(fw_commit),
+      .fw_reset_access(fw_default[3]),
+      .fw_refusal(fw_refusal[3]),
+      .fw_settled(fw_settled[3]),
       .idle     (port_idle[3])
   );
   // Sub-channel A engine

@@ -46,6 +46,7 @@ module mdc_port_write_formal
   logic [NUM_SUBCH-1:0][LINE_W-1:0] read_data;
   logic [NUM_SUBCH-1:0][LINE_MASK_W-1:0] read_mask;
   logic busy;
+  fw_refusal_t refused;
 
   mdc_port_write #(
       .AXI_ID_W  (AXI_ID_W),
@@ -59,6 +60,7 @@ module mdc_port_write_formal
       .axi_awlen(axi_awlen),
       .axi_awsize(axi_awsize),
       .axi_awburst(axi_awburst),
+      .axi_aw_nonsecure(1'b0),
       .axi_awvalid(axi_awvalid),
       .axi_awready(axi_awready),
       .axi_wdata(axi_wdata),
@@ -71,6 +73,8 @@ module mdc_port_write_formal
       .axi_bready(axi_bready),
       .two_ranks(two_ranks),
       .row_bits(row_bits),
+      .fw_refuse(1'b0),
+      .refused(refused),
       .read_accepted(read_accepted),
       .read_split_done(read_split_done),
       .line_valid(line_valid),

@@ -19,6 +19,7 @@ from .scoreboard import COMPLETION_LIMIT, Scoreboard
 
 PERIOD_PS = 1666
 NUM_PORTS = 4
+FW_DEFAULT_ALL = 0xFFFF
 RAW_ID_BASE = 0xF0
 
 AXI_OUTPUTS = ("awready", "wready", "bvalid", "arready", "rvalid")
@@ -64,6 +65,8 @@ class Env:
         cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start())
         dut.rst_n.value = 0
         dut.urgent.value = 0
+        # Grant every access at reset, so the firewalls serve everything until a test commits windows
+        dut.fw_default.value = FW_DEFAULT_ALL
         for name, value in (("psel", 0), ("penable", 0), ("pwrite", 0), ("paddr", 0), ("pwdata", 0),
                             ("pstrb", 0), ("pprot", 0)):
             getattr(dut, name).value = value

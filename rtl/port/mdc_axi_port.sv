@@ -61,6 +61,13 @@ module mdc_axi_port
     // Answer SLVERR to everything after a failed ALERT replay
     input logic replay_failed,
 
+    // Firewall setting, refusals and settled status
+    input fw_port_cfg_t fw_shadow,
+    input logic fw_commit,
+    input logic [FW_ACCESS_W-1:0] fw_reset_access,
+    output fw_refusal_t [1:0] fw_refusal,
+    output logic fw_settled,
+
     output logic idle
 );
 
@@ -94,7 +101,8 @@ module mdc_axi_port
     logic drop;
   } verdict_t;
 
-  // Exclusives are plain accesses and the cache, protection and QoS attributes are ignored.
+  // Exclusives are plain accesses and the cache and QoS attributes are ignored. Of the protection
+  // attributes only the security bit counts.
   // The mapper's region and tag outputs, the fold and the queue settings are not used by the port.
   // WLAST is only checked by the assertions, because the burst length counts the beats.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -102,11 +110,13 @@ module mdc_axi_port
   assign unused_inputs = ^{
           axi_awlock,
           axi_awcache,
-          axi_awprot,
+          axi_awprot[0],
+          axi_awprot[2],
           axi_awqos,
           axi_arlock,
           axi_arcache,
-          axi_arprot,
+          axi_arprot[0],
+          axi_arprot[2],
           axi_arqos,
           axi_wlast,
           map_cfg,
@@ -136,6 +146,21 @@ module mdc_axi_port
   logic read_accepted;
   logic read_split_done;
   logic read_busy;
+
+  // Firewall verdicts
+  logic write_accepted;
+  logic read_done;
+  logic write_done;
+  logic fw_read_refuse;
+  logic fw_write_refuse;
+  fw_refusal_t read_refused;
+  fw_refusal_t write_refused;
+  // The decode stages take the verdicts from their own handshake registers, so only the checker
+  // reads the check strobes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic fw_read_check;
+  logic fw_write_check;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Write side outputs
   logic write_line_valid;
@@ -207,10 +232,13 @@ module mdc_axi_port
       .axi_arlen(axi_arlen),
       .axi_arsize(axi_arsize),
       .axi_arburst(axi_arburst),
+      .axi_ar_nonsecure(axi_arprot[1]),
       .axi_arvalid(axi_arvalid),
       .axi_arready(axi_arready),
       .two_ranks(map_cfg.two_ranks),
       .row_bits(map_cfg.row_bits),
+      .fw_refuse(fw_read_refuse),
+      .refused(read_refused),
       .line_valid(read_line_valid),
       .line_queued(read_line_queued),
       .line_addr(read_line_addr),
@@ -245,6 +273,7 @@ module mdc_axi_port
       .axi_awlen(axi_awlen),
       .axi_awsize(axi_awsize),
       .axi_awburst(axi_awburst),
+      .axi_aw_nonsecure(axi_awprot[1]),
       .axi_awvalid(axi_awvalid),
       .axi_awready(axi_awready),
       .axi_wdata(axi_wdata),
@@ -257,6 +286,8 @@ module mdc_axi_port
       .axi_bready(axi_bready),
       .two_ranks(map_cfg.two_ranks),
       .row_bits(map_cfg.row_bits),
+      .fw_refuse(fw_write_refuse),
+      .refused(write_refused),
       .read_accepted(read_accepted),
       .read_split_done(read_split_done),
       .line_valid(write_line_valid),
@@ -270,6 +301,35 @@ module mdc_axi_port
       .read_data(offer_wdata),
       .read_mask(offer_wmask),
       .busy(write_busy)
+  );
+
+  // Check bursts against the port's windows
+  assign write_accepted = axi_awvalid && axi_awready;
+  assign read_done = axi_rvalid && axi_rready && axi_rlast;
+  assign write_done = axi_bvalid && axi_bready;
+
+  mdc_port_firewall u_firewall (
+      .clk(clk),
+      .rst_n(rst_n),
+      .shadow(fw_shadow),
+      .commit(fw_commit),
+      .reset_access(fw_reset_access),
+      .read_accept(read_accepted),
+      .read_page(axi_araddr[AXI_ADDR_W-1:FW_PAGE_LSB]),
+      .read_nonsecure(axi_arprot[1]),
+      .write_accept(write_accepted),
+      .write_page(axi_awaddr[AXI_ADDR_W-1:FW_PAGE_LSB]),
+      .write_nonsecure(axi_awprot[1]),
+      .read_check(fw_read_check),
+      .read_refuse(fw_read_refuse),
+      .write_check(fw_write_check),
+      .write_refuse(fw_write_refuse),
+      .read_refused(read_refused),
+      .write_refused(write_refused),
+      .read_done(read_done),
+      .write_done(write_done),
+      .refusal(fw_refusal),
+      .settled(fw_settled)
   );
 
   // Share the mapper between reads and writes

@@ -16,12 +16,17 @@ module mdc_port_read_split
     input logic [7:0] axi_arlen,
     input logic [2:0] axi_arsize,
     input logic [1:0] axi_arburst,
+    input logic axi_ar_nonsecure,
     input logic axi_arvalid,
     output logic axi_arready,
 
     // Capacity
     input logic two_ranks,
     input logic [4:0] row_bits,
+
+    // Firewall verdict of the AR accepted in the previous cycle
+    input logic fw_refuse,
+    output fw_refusal_t refused,
 
     // Lines toward the mapper
     output logic line_valid,
@@ -59,6 +64,7 @@ module mdc_port_read_split
     logic [7:0] len;
     logic [2:0] size;
     logic [1:0] burst;
+    logic nonsecure;
   } ar_entry_t;
 
   ar_entry_t incoming;
@@ -74,11 +80,24 @@ module mdc_port_read_split
   logic next_short;
   logic [LINE_ADDR_W-1:0] next_line_addr;
 
+  // Firewall verdicts of queued bursts
+  logic queued_q;
+  logic verdict_head;
+  // The AR queue bounds the verdicts, and every pop has a verdict, so only the checker reads these.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic verdict_empty;
+  logic verdict_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Burst under decode
   logic check_q;
   ar_entry_t check_burst_q;
   logic check_short_q;
   logic check_sent_q;
+  logic check_from_queue_q;
+  logic [1:0] decode_resp;
+  logic check_refuse;
+  logic check_refused;
   logic [1:0] check_resp;
   logic [PAGE_LINE_W-1:0] check_last_line;
   logic check_okay;
@@ -95,7 +114,8 @@ module mdc_port_read_split
           addr: axi_araddr,
           len: axi_arlen,
           size: axi_arsize,
-          burst: axi_arburst
+          burst: axi_arburst,
+          nonsecure: axi_ar_nonsecure
       };
   assign axi_arready = rst_n && !queue_full;
   assign accepted = axi_arvalid && axi_arready;
@@ -138,15 +158,42 @@ module mdc_port_read_split
       check_burst_q <= '0;
       check_short_q <= 1'b0;
       check_sent_q <= 1'b0;
+      check_from_queue_q <= 1'b0;
     end else begin
       check_q <= take;
       if (take) begin
         check_burst_q <= next_burst;
         check_short_q <= next_short;
-        check_sent_q  <= line_accept;
+        check_sent_q <= line_accept;
+        check_from_queue_q <= !queue_empty;
       end
     end
   end
+
+  // Keep the verdict of each queued AR until its decode
+  // The firewall checks every AR in the cycle after its handshake. A burst that went straight to
+  // the decode meets its verdict there, and a queued one finds it in this FIFO.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued_q <= 1'b0;
+    end else begin
+      queued_q <= queue_push;
+    end
+  end
+
+  mdc_port_fifo #(
+      .WIDTH(1),
+      .DEPTH(2 * AR_DEPTH)
+  ) u_verdict (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(queued_q),
+      .push_data(fw_refuse),
+      .pop(check_q && check_from_queue_q),
+      .pop_data(verdict_head),
+      .empty(verdict_empty),
+      .full(verdict_full)
+  );
 
   // Decode the burst a cycle after it was taken
   mdc_port_decode u_decode (
@@ -156,9 +203,22 @@ module mdc_port_read_split
       .burst(check_burst_q.burst),
       .two_ranks(two_ranks),
       .row_bits(row_bits),
-      .resp(check_resp),
+      .resp(decode_resp),
       .last_line(check_last_line)
   );
+
+  // Answer DECERR for a refusal unless the burst is illegal
+  assign check_refuse = check_from_queue_q ? verdict_head : fw_refuse;
+  assign check_refused = check_refuse && (decode_resp != RESP_SLVERR);
+  assign check_resp = check_refused ? RESP_DECERR : decode_resp;
+
+  assign refused = '{
+          valid: check_q && check_refused,
+          write: 1'b0,
+          nonsecure: check_burst_q.nonsecure,
+          id: 8'(check_burst_q.id),
+          addr: check_burst_q.addr
+      };
 
   assign check_okay = (check_resp == RESP_OKAY);
   assign check_line_addr = check_burst_q.addr[AXI_ADDR_W-1:LINE_OFFSET_W];

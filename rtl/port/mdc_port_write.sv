@@ -18,6 +18,7 @@ module mdc_port_write
     input logic [7:0] axi_awlen,
     input logic [2:0] axi_awsize,
     input logic [1:0] axi_awburst,
+    input logic axi_aw_nonsecure,
     input logic axi_awvalid,
     output logic axi_awready,
 
@@ -36,6 +37,10 @@ module mdc_port_write
     // Capacity
     input logic two_ranks,
     input logic [4:0] row_bits,
+
+    // Firewall verdict of the AW accepted in the previous cycle
+    input logic fw_refuse,
+    output fw_refusal_t refused,
 
     // Read progress, to keep older reads ahead of a write
     input logic read_accepted,
@@ -79,6 +84,7 @@ module mdc_port_write
     logic [7:0] len;
     logic [2:0] size;
     logic [1:0] burst;
+    logic nonsecure;
   } aw_request_t;
 
   typedef struct packed {
@@ -112,6 +118,8 @@ module mdc_port_write
   logic [LINE_MASK_W-1:0] wbuf_mask_q[WBUF_DEPTH];
 
   aw_entry_t incoming;
+  logic [1:0] decode_resp;
+  logic incoming_refused;
   logic [1:0] incoming_resp;
   logic aw_fire;
   logic aw_pending_q;
@@ -175,7 +183,8 @@ module mdc_port_write
           addr: axi_awaddr,
           len: axi_awlen,
           size: axi_awsize,
-          burst: axi_awburst
+          burst: axi_awburst,
+          nonsecure: axi_aw_nonsecure
       };
     end
   end
@@ -187,9 +196,21 @@ module mdc_port_write
       .burst(aw_q.burst),
       .two_ranks(two_ranks),
       .row_bits(row_bits),
-      .resp(incoming_resp),
+      .resp(decode_resp),
       .last_line(unused_last_line)
   );
+
+  // Answer DECERR for a refusal unless the burst is illegal
+  assign incoming_refused = fw_refuse && (decode_resp != RESP_SLVERR);
+  assign incoming_resp = incoming_refused ? RESP_DECERR : decode_resp;
+
+  assign refused = '{
+          valid: aw_pending_q && incoming_refused,
+          write: 1'b1,
+          nonsecure: aw_q.nonsecure,
+          id: 8'(aw_q.id),
+          addr: aw_q.addr
+      };
 
   assign incoming = '{
           id: aw_q.id,

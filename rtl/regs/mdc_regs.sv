@@ -14,7 +14,7 @@ module mdc_regs
     input logic pwrite,
     input logic [31:0] pwdata,
     input logic [3:0] pstrb,
-    // Protection attributes do not restrict any register.
+    // Only the security bit of the protection attributes restricts a register.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [2:0] pprot,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -38,6 +38,14 @@ module mdc_regs
     input logic [NUM_INTERRUPTS-1:0] int_set,
     output logic irq,
     output logic cfg_refused,
+
+    // Firewalls
+    input logic [NUM_PORTS-1:0][FW_ACCESS_W-1:0] fw_default,
+    output fw_port_cfg_t [NUM_PORTS-1:0] fw_shadow,
+    output logic fw_commit,
+    input fw_refusal_t [NUM_PORTS-1:0][1:0] fw_refusal,
+    input logic [NUM_PORTS-1:0] fw_settled,
+    output logic fw_irq,
 
     // Register windows of the units
     mdc_csr_if.host csr[NUM_CSR_WINDOWS]
@@ -136,6 +144,8 @@ module mdc_regs
   logic sel_hammer_limit;
   logic sel_version;
   logic sel_id;
+  logic sel_firewall;
+  logic sel_secure_unit;
   logic [NUM_WINDOWS-1:0] sel_window;
   logic [NUM_WINDOWS-1:0] window_hit;
   logic [NUM_WINDOWS-1:0][DATA_W-1:0] window_rdata;
@@ -160,6 +170,7 @@ module mdc_regs
     logic raa_decrement;
     logic hammer_window;
     logic hammer_limit;
+    logic firewall;
     logic [NUM_WINDOWS-1:0] window;
   } select_t;
 
@@ -167,6 +178,8 @@ module mdc_regs
 
   logic addr_mapped;
   logic addr_static;
+  logic addr_secure;
+  logic addr_locked;
   logic [DATA_W-1:0] read_word;
 
   // Transfer state
@@ -174,6 +187,8 @@ module mdc_regs
   logic [15:0] addr_q;
   logic mapped_q;
   logic static_q;
+  logic secure_q;
+  logic locked_q;
   logic stopping;
   logic [DATA_W-1:0] held_word;
   logic access;
@@ -208,6 +223,12 @@ module mdc_regs
   logic region_refused;
   logic running;
 
+  // Firewall registers
+  logic [DATA_W-1:0] firewall_rdata;
+  logic firewall_locked;
+  logic firewall_write;
+  logic global_lock;
+
   // Decode the address
   always_comb begin
     sel_ctrl = paddr == ADDR_CTRL;
@@ -227,6 +248,8 @@ module mdc_regs
     sel_hammer_limit = paddr == ADDR_HAMMER_LIMIT;
     sel_version = paddr == ADDR_VERSION;
     sel_id = paddr == ADDR_ID;
+    sel_secure_unit = paddr == ADDR_ERR_CTRL || paddr == ADDR_RETIRE || paddr == ADDR_INIT_CTRL ||
+        paddr == ADDR_MRW_CMD || paddr[15:8] == ADDR_SEQ0_ENTRY[15:8];
     for (int w = 0; w < NUM_WINDOWS; w++) begin
       sel_window[w] = (paddr >> WINDOW_SHIFT) == (WINDOW_BASE[w] >> WINDOW_SHIFT);
     end
@@ -245,7 +268,11 @@ module mdc_regs
       || sel_raa_decrement || sel_hammer_window || sel_hammer_limit || window_static != '0;
   assign addr_mapped = addr_static || sel_ctrl || sel_status || sel_int_status || sel_int_enable
       || sel_sched || sel_batch || sel_batch_limit || sel_admit || sel_port_weight || sel_map
-      || sel_version || sel_id || window_hit != '0;
+      || sel_version || sel_id || sel_firewall || window_hit != '0;
+
+  // Keep non-secure software off the mapping, timing, DRAM control and firewall registers
+  assign addr_secure = addr_static || sel_ctrl || sel_firewall || sel_secure_unit;
+  assign addr_locked = firewall_locked || (global_lock && (sel_geometry || sel_map_static));
 
   // Assemble the addressed word
   always_comb begin
@@ -332,6 +359,7 @@ module mdc_regs
     if (sel_map) read_word |= map_rdata;
     if (sel_version) read_word |= RESET_VERSION;
     if (sel_id) read_word |= RESET_ID;
+    if (sel_firewall) read_word |= firewall_rdata;
     for (int w = 0; w < NUM_WINDOWS; w++) begin
       if (window_hit[w]) read_word |= window_rdata[w];
     end
@@ -346,6 +374,8 @@ module mdc_regs
       addr_q    <= '0;
       mapped_q  <= 1'b0;
       static_q  <= 1'b0;
+      secure_q  <= 1'b0;
+      locked_q  <= 1'b0;
       selected  <= '0;
       held_word <= '0;
     end else begin
@@ -354,6 +384,8 @@ module mdc_regs
         addr_q <= paddr;
         mapped_q <= addr_mapped;
         static_q <= addr_static;
+        secure_q <= addr_secure;
+        locked_q <= addr_locked;
         selected.ctrl <= sel_ctrl;
         selected.int_status <= sel_int_status;
         selected.int_enable <= sel_int_enable;
@@ -370,6 +402,7 @@ module mdc_regs
         selected.raa_decrement <= sel_raa_decrement;
         selected.hammer_window <= sel_hammer_window;
         selected.hammer_limit <= sel_hammer_limit;
+        selected.firewall <= sel_firewall;
         selected.window <= window_hit;
         held_word <= read_word;
       end
@@ -390,6 +423,8 @@ module mdc_regs
       if (pwrite && static_q && (ctrl_enable || stopping)) pslverr = 1'b1;
       if (pwrite && selected.ctrl && enable_request && div_busy) pslverr = 1'b1;
       if ((selected.window & window_refuse) != '0) pslverr = 1'b1;
+      if (pwrite && secure_q && pprot[1]) pslverr = 1'b1;
+      if (pwrite && locked_q) pslverr = 1'b1;
     end
   end
 
@@ -556,6 +591,29 @@ module mdc_regs
       .map_cfg   (map_cfg),
       .busy      (div_busy),
       .refused   (region_refused)
+  );
+
+  // Firewall registers
+  assign firewall_write = write_commit && selected.firewall;
+
+  mdc_regs_firewall u_firewall (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .reset_access(fw_default),
+      .addr        (paddr),
+      .hit         (sel_firewall),
+      .hit_locked  (firewall_locked),
+      .rdata       (firewall_rdata),
+      .write       (firewall_write),
+      .access_addr (addr_q),
+      .wdata       (write_word),
+      .written_ones(written_ones),
+      .shadow      (fw_shadow),
+      .commit      (fw_commit),
+      .refusal     (fw_refusal),
+      .settled     (fw_settled),
+      .global_lock (global_lock),
+      .irq         (fw_irq)
   );
 
   // Refuse static writes until every rank has reached self-refresh after a disable
