@@ -202,7 +202,7 @@ mutant-%:
 
 
 # Proofs on small sizes, then the same properties bound in the simulator
-FORMAL_JOBS := mdc_port_fifo mdc_wdb mdc_replay mdc_txq mdc_port_rob mdc_port_write mdc_refresh mdc_progress
+FORMAL_JOBS := mdc_port_fifo mdc_wdb mdc_replay mdc_txq mdc_port_rob mdc_port_write mdc_refresh mdc_progress mdc_port_firewall
 
 .PHONY: formal formal-sim
 formal: $(addprefix formal-,$(FORMAL_JOBS)) formal-sim

@@ -13,3 +13,5 @@ dv/formal/mdc_refresh_props.sv
 dv/formal/mdc_refresh_bind.sv
 dv/formal/mdc_progress_props.sv
 dv/formal/mdc_progress_bind.sv
+dv/formal/mdc_port_firewall_props.sv
+dv/formal/mdc_port_firewall_bind.sv

@@ -1,0 +1,31 @@
+// Port firewall properties in the simulator
+
+bind mdc_axi_port mdc_port_firewall_props u_firewall_props (
+    .clk(clk),
+    .rst_n(rst_n),
+    .shadow(fw_shadow),
+    .commit(fw_commit),
+    .reset_access(fw_reset_access),
+    .settled(fw_settled),
+    .ar_fire(axi_arvalid && axi_arready),
+    .ar_page(axi_araddr[AXI_ADDR_W-1:FW_PAGE_LSB]),
+    .ar_nonsecure(axi_arprot[1]),
+    .aw_fire(axi_awvalid && axi_awready),
+    .aw_page(axi_awaddr[AXI_ADDR_W-1:FW_PAGE_LSB]),
+    .aw_nonsecure(axi_awprot[1]),
+    .r_last_fire(axi_rvalid && axi_rready && axi_rlast),
+    .b_fire(axi_bvalid && axi_bready),
+    .take(u_read_split.take),
+    .check(u_read_split.check_q),
+    .decode_resp(u_read_split.decode_resp),
+    .check_resp(burst_resp),
+    .line_accept(read_line_accept),
+    .line_first(read_line_first),
+    .verdict_push(verdict_push),
+    .verdict_drop(verdict_in.drop),
+    .aw_pending(u_write.aw_pending_q),
+    .write_decode_resp(u_write.decode_resp),
+    .write_resp(u_write.incoming_resp),
+    .fill(u_write.fill),
+    .w_last_fire(u_write.w_fire && u_write.beat_last)
+);
