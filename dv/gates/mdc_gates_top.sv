@@ -69,6 +69,8 @@ module mdc_gates_top
     output logic pready,
     output logic pslverr,
     output logic irq,
+    output logic fw_irq,
+    input logic [NUM_PORTS-1:0][FW_ACCESS_W-1:0] fw_default,
 
     output logic [NUM_SUBCH-1:0][NUM_PHASES-1:0][3:0] dfi_cmd_kind,
     output logic [NUM_SUBCH-1:0][NUM_PHASES-1:0][RANK_W-1:0] dfi_cmd_rank,

@@ -115,6 +115,7 @@
     scope.pwdata, \
     scope.pstrb, \
     scope.pprot, \
+    scope.fw_default, \
     scope.dfi_rddata_valid, \
     scope.dfi_rddata, \
     scope.dfi_init_complete, \
@@ -170,6 +171,7 @@
     scope.pready, \
     scope.pslverr, \
     scope.irq, \
+    scope.fw_irq, \
     scope.dfi_cmd_kind, \
     scope.dfi_cmd_rank, \
     scope.dfi_cmd_bg, \

@@ -56,6 +56,8 @@
   logic pready;
   logic pslverr;
   logic irq;
+  logic fw_irq;
+  logic [NUM_PORTS-1:0][FW_ACCESS_W-1:0] fw_default;
 
   logic [NUM_SUBCH-1:0][NUM_PHASES-1:0][3:0] dfi_cmd_kind;
   logic [NUM_SUBCH-1:0][NUM_PHASES-1:0][RANK_W-1:0] dfi_cmd_rank;
