@@ -801,7 +801,8 @@ it. A refusal while ``FW_RECORD.VALID`` is 1 sets ``OVERFLOW`` and leaves the
 record unchanged.
 
 Writing ``FW_CLEAR`` with ``RECORD`` set clears ``VALID`` and ``OVERFLOW``, and
-with ``COUNTS`` set it sets every count to 0. A refusal that reaches the record
+the other fields keep the last refusal until the next one is recorded. Writing
+it with ``COUNTS`` set sets every count to 0. A refusal that reaches the record
 or a count in the cycle of the clearing write is applied after the clear.
 
 Each refusal also sets ``FW_INT_STATUS.REFUSED``, which you clear by writing 1

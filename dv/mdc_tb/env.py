@@ -236,7 +236,21 @@ class Env:
         ctrl = self.regmap.pack("CTRL", DRAM_RESET_N=1, INIT_START=1)
         await self.write_reg("CTRL", ctrl)
         await self.poll_field("STATUS", "INIT_COMPLETE", 1)
+        if os.environ.get("MDC_FIREWALL_WINDOW") == "1":
+            await self.open_firewall_window()
         await self.enable(skip_init=skip_init)
+
+    async def open_firewall_window(self):
+        """Serve every page through the last window of each port, with nothing granted by default."""
+        self.log.info("firewall: window 7 of every port covers every page, default access none")
+        for port in range(NUM_PORTS):
+            window = 8 * port + 7
+            await self.write_reg(f"FWPORT{port}_DEFAULT", 0)
+            await self.write_reg(f"WINDOW{window}_BASE", 0)
+            await self.write_reg(f"WINDOW{window}_LIMIT", self.regmap.pack(f"WINDOW{window}_LIMIT", PAGE=0xFFFFFFF))
+            await self.write_reg(f"WINDOW{window}_CFG",
+                                 self.regmap.pack(f"WINDOW{window}_CFG", ENABLE=1, S_RD=1, S_WR=1, NS_RD=1, NS_WR=1))
+        await self.write_reg("FW_CTRL", self.regmap.pack("FW_CTRL", COMMIT=1))
 
     def configure_hammer_checks(self):
         """Check the activate limits that the row-hammer registers program, when they are set."""
