@@ -84,6 +84,7 @@ module mdc_regs_firewall
   window_cfg_layout_t cfg_word;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  fw_refusal_t [NUM_PORTS-1:0][1:0] refusal_q;
   logic [EVENTS-1:0] event_valid;
   fw_refusal_t [EVENTS-1:0] event_refusal;
   logic clear_record;
@@ -258,13 +259,24 @@ module mdc_regs_firewall
     end
   end
 
+  // Register the refusals where they arrive
+  // They come from flops in the four ports, and the count and record logic behind them would not
+  // fit the cycle together with the wires from the farthest port.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refusal_q <= '0;
+    end else begin
+      refusal_q <= refusal;
+    end
+  end
+
   // Gather the refusals of every port, reads first
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      event_refusal[2*port] = refusal[port][0];
-      event_refusal[2*port+1] = refusal[port][1];
-      event_valid[2*port] = refusal[port][0].valid;
-      event_valid[2*port+1] = refusal[port][1].valid;
+      event_refusal[2*port] = refusal_q[port][0];
+      event_refusal[2*port+1] = refusal_q[port][1];
+      event_valid[2*port] = refusal_q[port][0].valid;
+      event_valid[2*port+1] = refusal_q[port][1].valid;
     end
   end
 
@@ -315,7 +327,7 @@ module mdc_regs_firewall
       for (int port = 0; port < NUM_PORTS; port++) begin
         logic [COUNT_W:0] sum;
         sum = (clear_counts ? (COUNT_W + 1)'(0) : {1'b0, count_q[port]}) +
-            (COUNT_W + 1)'(refusal[port][0].valid) + (COUNT_W + 1)'(refusal[port][1].valid);
+            (COUNT_W + 1)'(refusal_q[port][0].valid) + (COUNT_W + 1)'(refusal_q[port][1].valid);
         count_q[port] <= sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
       end
     end
