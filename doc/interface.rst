@@ -768,9 +768,9 @@ The secure registers are the following:
 * ``INIT_CTRL``, ``SEQn_ENTRY`` and ``MRW_CMD``,
 * every firewall register.
 
-Non-secure software can therefore neither remap, retime, stop or reinitialize
-the DRAM nor change the firewall, and it cannot reach protected lines through
-another address.
+Non-secure software therefore cannot remap, retime, stop or reinitialize the
+DRAM or change the firewall, and it cannot reach protected lines through another
+address.
 
 Locks
 ~~~~~
