@@ -489,6 +489,11 @@ unreached fails the target.
      - The oldest queue entry issues within the bound of Starved requests once
        it passes the age cap, with 4 entries
      - Bounded, 28 cycles
+   * - ``mdc_port_firewall``
+     - Each burst gets the verdict of the setting in the cycle after its
+       handshake, no line or staging line of a refused burst goes on, and the
+       settled status is exact, with 2 windows
+     - Bounded, 16 cycles for the verdicts and lines, unbounded for settled
 
 Sizes, assumptions, run times and what the proofs leave out are in
 ``dv/formal/README.rst``. The properties are written twice in each property
@@ -1285,6 +1290,13 @@ none.
    * - A promoted scrub line granted
      - ``c_promoted`` in ``mdc_scrub_sva``
      - ``test_top_scrub_rate.promoted_scrubber_beside_aged_port_lines``
+   * - A refused read and a refused write, a refused read that waited in the
+       AR queue, an illegal burst to a refused page, a commit with bursts of
+       the port in flight, and the settled status rising after it
+     - ``c_read_refused``, ``c_write_refused``, ``c_queued_read_refused``,
+       ``c_illegal_over_refusal``, ``c_commit_in_flight``,
+       ``c_settled_after_commit`` in ``mdc_port_firewall_sva``
+     - ``test_top_fw_smoke.firewall_smoke``
    * - A full queue with all four ports offering
      - ``c_queue_full_all_ports`` in ``mdc_admit_cover``
      - ``test_top_ordering.ids_and_same_id_order``

@@ -3,10 +3,11 @@
 module mdc_port_firewall_formal
   import mdc_pkg::*;
 #(
-    parameter  int AXI_ID_W   = 1,
-    parameter  int AR_DEPTH   = 2,
-    parameter  int WR_BURSTS  = 2,
-    parameter  int WBUF_DEPTH = 2,
+    parameter int AXI_ID_W = 1,
+    parameter int AR_DEPTH = 2,
+    parameter int WR_BURSTS = 2,
+    parameter int WBUF_DEPTH = 2,
+    parameter bit SETTLED_ONLY = 1'b0,
     localparam int WBUF_IDX_W = $clog2(WBUF_DEPTH)
 ) (
     input logic clk,
@@ -195,13 +196,19 @@ module mdc_port_firewall_formal
       .busy(write_busy)
   );
 
-  mdc_port_firewall_props u_props (
+  mdc_port_firewall_props #(
+      .SETTLED_ONLY(SETTLED_ONLY)
+  ) u_props (
       .clk(clk),
       .rst_n(rst_n),
       .shadow(shadow),
       .commit(commit),
       .reset_access(reset_access),
       .settled(settled),
+      .reads_open(u_firewall.reads_open_q),
+      .writes_open(u_firewall.writes_open_q),
+      .reads_old(u_firewall.reads_old_q),
+      .writes_old(u_firewall.writes_old_q),
       .ar_fire(axi_arvalid && axi_arready),
       .ar_page(axi_araddr[AXI_ADDR_W-1:FW_PAGE_LSB]),
       .ar_nonsecure(axi_ar_nonsecure),

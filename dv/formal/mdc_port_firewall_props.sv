@@ -2,7 +2,9 @@
 
 module mdc_port_firewall_props
   import mdc_pkg::*;
-(
+#(
+    parameter bit SETTLED_ONLY = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -11,6 +13,10 @@ module mdc_port_firewall_props
     input logic commit,
     input logic [FW_ACCESS_W-1:0] reset_access,
     input logic settled,
+    input logic [FW_OUTSTANDING_W-1:0] reads_open,
+    input logic [FW_OUTSTANDING_W-1:0] writes_open,
+    input logic [FW_OUTSTANDING_W-1:0] reads_old,
+    input logic [FW_OUTSTANDING_W-1:0] writes_old,
 
     // Address handshakes and responses
     input logic ar_fire,
@@ -73,7 +79,9 @@ module mdc_port_firewall_props
   logic write_refused_now;
   logic [1:0] write_resp_expect;
   logic settled_expect;
-  // Bursts before the last commit still without a response, negative once all have answered
+  logic counts_ok;
+  // Bursts before the last commit still without a response
+  // The boundary follows the responses once all of them have answered, so the counts never wrap.
   logic [COUNT_W-1:0] old_reads;
   logic [COUNT_W-1:0] old_writes;
   logic line_ok;
@@ -170,6 +178,13 @@ module mdc_port_firewall_props
       if (commit) begin
         read_boundary_q  <= ar_count_q;
         write_boundary_q <= aw_count_q;
+      end else begin
+        if (old_reads == '0 || (old_reads == COUNT_W'(1) && r_last_fire)) begin
+          read_boundary_q <= r_done_q + COUNT_W'(r_last_fire);
+        end
+        if (old_writes == '0 || (old_writes == COUNT_W'(1) && b_fire)) begin
+          write_boundary_q <= b_done_q + COUNT_W'(b_fire);
+        end
       end
     end
   end
@@ -177,7 +192,17 @@ module mdc_port_firewall_props
   assign old_reads = read_boundary_q - r_done_q;
   assign old_writes = write_boundary_q - b_done_q;
   assign settled_expect = commit ? (r_done_q == ar_count_q && b_done_q == aw_count_q) :
-      ((old_reads == '0 || old_reads[COUNT_W-1]) && (old_writes == '0 || old_writes[COUNT_W-1]));
+      (old_reads == '0 && old_writes == '0);
+
+  // Relate the firewall's counts to the bursts in flight
+  // These make the settled property inductive, so the proof needs no depth.
+  assign counts_ok =
+      reads_open == FW_OUTSTANDING_W'(ar_count_q - COUNT_W'(ar_pending_q) - r_done_q) &&
+      writes_open == FW_OUTSTANDING_W'(aw_count_q - COUNT_W'(aw_pending) - b_done_q) &&
+      reads_old == FW_OUTSTANDING_W'(old_reads) && writes_old == FW_OUTSTANDING_W'(old_writes) &&
+      ar_count_q - COUNT_W'(ar_pending_q) - r_done_q <= IN_FLIGHT_MAX &&
+      aw_count_q - COUNT_W'(aw_pending) - b_done_q <= IN_FLIGHT_MAX &&
+      old_reads <= ar_count_q - r_done_q && old_writes <= aw_count_q - b_done_q;
 
 `ifdef FORMAL
   logic started_q = 1'b0;
@@ -208,12 +233,15 @@ module mdc_port_firewall_props
 
   always_comb begin
     if (started_q && rst_n) begin
-      assert (!check || check_resp == read_resp_expect);
-      assert (!aw_pending || write_resp == write_resp_expect);
-      assert (line_ok);
-      assert (first_ok);
-      assert (fill_ok);
+      if (!SETTLED_ONLY) begin
+        assert (!check || check_resp == read_resp_expect);
+        assert (!aw_pending || write_resp == write_resp_expect);
+        assert (line_ok);
+        assert (first_ok);
+        assert (fill_ok);
+      end
       assert (settled == settled_expect);
+      assert (counts_ok);
     end
   end
 
@@ -248,6 +276,10 @@ module mdc_port_firewall_props
 
   a_settled_exact :
   assert property (@(posedge clk) disable iff (!rst_n) settled == settled_expect)
+  else $fatal(1, "%m failed");
+
+  a_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) counts_ok)
   else $fatal(1, "%m failed");
 `endif
 
