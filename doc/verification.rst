@@ -1297,6 +1297,11 @@ none.
        ``c_illegal_over_refusal``, ``c_commit_in_flight``,
        ``c_settled_after_commit`` in ``mdc_port_firewall_sva``
      - ``test_top_fw_smoke.firewall_smoke``
+   * - A non-secure write to a secure register, a write to a locked firewall
+       register, and a refusal while the record is full
+     - ``c_nonsecure_refused``, ``c_locked_refused``, ``c_record_overflow`` in
+       ``mdc_regs_firewall_sva``
+     - ``test_top_fw_smoke.firewall_smoke``
    * - A full queue with all four ports offering
      - ``c_queue_full_all_ports`` in ``mdc_admit_cover``
      - ``test_top_ordering.ids_and_same_id_order``

@@ -15,6 +15,7 @@ rtl/sva/mdc_perf_probe_sva.sv
 rtl/sva/mdc_power_sva.sv
 rtl/sva/mdc_refresh_sva.sv
 rtl/sva/mdc_regs_sva.sv
+rtl/sva/mdc_regs_firewall_sva.sv
 rtl/sva/mdc_regs_map_sva.sv
 rtl/sva/mdc_trigger_sva.sv
 rtl/sva/mdc_sched_sva.sv

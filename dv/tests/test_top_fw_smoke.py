@@ -121,4 +121,15 @@ async def firewall_smoke(dut):
     if result.resp != RESP_DECERR:
         env.scoreboard.error(f"read after the commit answered {result.resp}, expected DECERR")
     await env.drain()
+
+    # Lock one window, then everything, and check that the record can still be cleared
+    env.log.info("lock window %d, then the global lock", 8 * PORT)
+    await env.write_reg("FW_LOCK", 1 << (8 * PORT))
+    await env.write_reg(f"WINDOW{8 * PORT}_BASE", 0, expect_error=True)
+    await env.write_reg(f"WINDOW{8 * PORT + 2}_BASE", 0)
+    await env.write_reg("FW_CTRL", env.regmap.pack("FW_CTRL", LOCK=1))
+    await env.write_reg(f"WINDOW{8 * PORT + 2}_BASE", 0, expect_error=True)
+    await env.write_reg("FWPORT0_DEFAULT", 0, expect_error=True)
+    await env.write_reg("FW_CLEAR", env.regmap.pack("FW_CLEAR", RECORD=1, COUNTS=1))
+    await commit(env)
     env.finish()
