@@ -8,7 +8,7 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
-from cocotbext.axi import AxiBus, AxiMaster
+from cocotbext.axi import AxiBus, AxiMaster, AxiProt
 from cocotbext.axi.axi_channels import AxiARTransaction, AxiAWTransaction, AxiWTransaction
 
 from . import ecc, mapping
@@ -84,6 +84,11 @@ class Env:
         for master in self.masters:
             for channel in (master.write_if, master.read_if):
                 channel.log.setLevel(logging.WARNING)
+        # Give AxPROT the masters' own default before their first burst, because the firewalls read
+        # it and some tests drive an AR by hand
+        for p in range(NUM_PORTS):
+            for name in ("awprot", "arprot"):
+                getattr(dut, f"s{p}_axi_{name}").value = int(AxiProt.NONSECURE)
         self._watchdog = cocotb.start_soon(self.watchdog())
 
     # Time
