@@ -1,8 +1,10 @@
 """Firewall smoke test: one refused page, a commit over held reads, the record and the secure registers."""
 
 import cocotb
+from cocotbext.axi import AxiProt
+from cocotbext.axi.axi_channels import AxiARTransaction
 
-from mdc_tb.env import Env
+from mdc_tb.env import RAW_ID_BASE, Env
 from mdc_tb.refmodel import BURST_FIXED, RESP_DECERR, RESP_OKAY, RESP_SLVERR
 
 LINE = 64
@@ -22,6 +24,20 @@ def window_registers(env, window, first, last, access, enable=1):
 
 async def commit(env):
     await env.write_reg("FW_CTRL", env.regmap.pack("FW_CTRL", COMMIT=1))
+
+
+async def nonsecure_raw_read(env, port, address, length, size, burst):
+    """Send one non-secure AR with any field values; the scoreboard checks the answer."""
+    channel = env.masters[port].read_if
+    transfer = AxiARTransaction()
+    transfer.arid = RAW_ID_BASE
+    transfer.araddr = address
+    transfer.arlen = length
+    transfer.arsize = size
+    transfer.arburst = burst
+    transfer.arprot = int(AxiProt.NONSECURE)
+    channel.active_id[RAW_ID_BASE] += 1
+    await channel.ar_channel.send(transfer)
 
 
 async def settled_bit(env, port):
@@ -68,7 +84,7 @@ async def firewall_smoke(dut):
 
     # An illegal burst to the refused page keeps SLVERR and is not counted
     env.log.info("FIXED burst to the refused page")
-    await env.raw_read(PORT, address, 1, 5, BURST_FIXED)
+    await nonsecure_raw_read(env, PORT, address, 1, 5, BURST_FIXED)
     await env.drain()
 
     # Check the record, the count and the secure interrupt
