@@ -227,6 +227,7 @@ module mdc_top
   logic fw_commit;
   fw_refusal_t [NUM_PORTS-1:0][1:0] fw_refusal;
   logic [NUM_PORTS-1:0] fw_settled;
+  logic [NUM_PORTS-1:0] fw_quiet;
 
   mdc_map_if map_if[NUM_PORTS] ();
   mdc_admit_if admit_a_if[NUM_PORTS] ();
@@ -300,6 +301,7 @@ module mdc_top
       .fw_commit        (fw_commit),
       .fw_refusal       (fw_refusal),
       .fw_settled       (fw_settled),
+      .fw_quiet         (fw_quiet),
       .fw_irq           (fw_irq),
       .csr              (csr_if)
   );
@@ -482,6 +484,7 @@ module mdc_top
       .fw_reset_access(fw_default[0]),
       .fw_refusal(fw_refusal[0]),
       .fw_settled(fw_settled[0]),
+      .fw_quiet(fw_quiet[0]),
       .idle     (port_idle[0])
   );
 
@@ -543,6 +546,7 @@ module mdc_top
       .fw_reset_access(fw_default[1]),
       .fw_refusal(fw_refusal[1]),
       .fw_settled(fw_settled[1]),
+      .fw_quiet(fw_quiet[1]),
       .idle     (port_idle[1])
   );
 
@@ -604,6 +608,7 @@ module mdc_top
       .fw_reset_access(fw_default[2]),
       .fw_refusal(fw_refusal[2]),
       .fw_settled(fw_settled[2]),
+      .fw_quiet(fw_quiet[2]),
       .idle     (port_idle[2])
   );
 
@@ -665,6 +670,7 @@ module mdc_top
       .fw_reset_access(fw_default[3]),
       .fw_refusal(fw_refusal[3]),
       .fw_settled(fw_settled[3]),
+      .fw_quiet(fw_quiet[3]),
       .idle     (port_idle[3])
   );
   // Sub-channel A engine

@@ -6,7 +6,7 @@ bind mdc_axi_port mdc_port_firewall_props u_firewall_props (
     .shadow(fw_shadow),
     .commit(fw_commit),
     .reset_access(fw_reset_access),
-    .settled(fw_settled),
+    .settled(fw_commit ? fw_quiet : fw_settled),
     .reads_open(u_firewall.reads_open_q),
     .writes_open(u_firewall.writes_open_q),
     .reads_old(u_firewall.reads_old_q),

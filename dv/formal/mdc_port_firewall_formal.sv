@@ -63,6 +63,7 @@ module mdc_port_firewall_formal
   fw_refusal_t write_refused;
   fw_refusal_t [1:0] refusal;
   logic settled;
+  logic quiet;
 
   logic read_line_valid;
   logic read_line_queued;
@@ -111,7 +112,8 @@ module mdc_port_firewall_formal
       .read_done(read_done),
       .write_done(write_done),
       .refusal(refusal),
-      .settled(settled)
+      .settled(settled),
+      .quiet(quiet)
   );
 
   mdc_port_read_split #(
@@ -204,7 +206,7 @@ module mdc_port_firewall_formal
       .shadow(shadow),
       .commit(commit),
       .reset_access(reset_access),
-      .settled(settled),
+      .settled(commit ? quiet : settled),
       .reads_open(u_firewall.reads_open_q),
       .writes_open(u_firewall.writes_open_q),
       .reads_old(u_firewall.reads_old_q),

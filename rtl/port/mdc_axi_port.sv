@@ -67,6 +67,7 @@ module mdc_axi_port
     input logic [FW_ACCESS_W-1:0] fw_reset_access,
     output fw_refusal_t [1:0] fw_refusal,
     output logic fw_settled,
+    output logic fw_quiet,
 
     output logic idle
 );
@@ -329,7 +330,8 @@ module mdc_axi_port
       .read_done(read_done),
       .write_done(write_done),
       .refusal(fw_refusal),
-      .settled(fw_settled)
+      .settled(fw_settled),
+      .quiet(fw_quiet)
   );
 
   // Share the mapper between reads and writes

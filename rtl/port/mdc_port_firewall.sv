@@ -35,7 +35,8 @@ module mdc_port_firewall
 
     // Register block
     output fw_refusal_t [1:0] refusal,
-    output logic settled
+    output logic settled,
+    output logic quiet
 );
 
   fw_port_cfg_t active_q;
@@ -145,11 +146,10 @@ module mdc_port_firewall
     end
   end
 
-  // Report settled as a read sampled in this cycle must see it
+  // Report the bursts before the last commit, and whether any burst is in flight at all
   // In the commit cycle the counts still hold the bursts before the commit, and a burst checked in
-  // this cycle falls under the old setting too.
-  assign settled = commit ?
-      (reads_open_q == '0 && writes_open_q == '0 && !read_check_q && !write_check_q) :
-      (reads_old_q == '0 && writes_old_q == '0);
+  // this cycle falls under the old setting too, so the register block reads quiet then.
+  assign settled = reads_old_q == '0 && writes_old_q == '0;
+  assign quiet   = reads_open_q == '0 && writes_open_q == '0 && !read_check_q && !write_check_q;
 
 endmodule

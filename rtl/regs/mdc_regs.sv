@@ -45,6 +45,7 @@ module mdc_regs
     output logic fw_commit,
     input fw_refusal_t [NUM_PORTS-1:0][1:0] fw_refusal,
     input logic [NUM_PORTS-1:0] fw_settled,
+    input logic [NUM_PORTS-1:0] fw_quiet,
     output logic fw_irq,
 
     // Register windows of the units
@@ -612,6 +613,7 @@ module mdc_regs
       .commit      (fw_commit),
       .refusal     (fw_refusal),
       .settled     (fw_settled),
+      .quiet       (fw_quiet),
       .global_lock (global_lock),
       .irq         (fw_irq)
   );

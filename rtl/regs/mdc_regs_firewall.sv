@@ -25,6 +25,7 @@ module mdc_regs_firewall
     output logic commit,
     input fw_refusal_t [NUM_PORTS-1:0][1:0] refusal,
     input logic [NUM_PORTS-1:0] settled,
+    input logic [NUM_PORTS-1:0] quiet,
 
     output logic global_lock,
     output logic irq
@@ -138,7 +139,8 @@ module mdc_regs_firewall
     ctrl_read.lock = global_lock_q;
     lock_read.windows = window_lock_q;
     status_read = '0;
-    status_read.settled = settled;
+    // A port copies the commit at the end of this cycle, so every burst it holds is older.
+    status_read.settled = commit_q ? quiet : settled;
     int_status_read = '0;
     int_status_read.refused = int_status_q;
     int_enable_read = '0;

@@ -288,7 +288,7 @@ bind mdc_axi_port mdc_port_firewall_sva u_port_firewall_sva (
     .shadow(fw_shadow),
     .commit(fw_commit),
     .active(u_firewall.active_q),
-    .settled(fw_settled),
+    .settled(fw_commit ? fw_quiet : fw_settled),
     .reads_open(u_firewall.reads_open_q),
     .writes_open(u_firewall.writes_open_q),
     .reads_old(u_firewall.reads_old_q),
