@@ -5,6 +5,7 @@ rtl/sva/mdc_sva_pkg.sv
 rtl/sva/mdc_sva_gate.sv
 rtl/sva/mdc_addr_map_sva.sv
 rtl/sva/mdc_axi_port_sva.sv
+rtl/sva/mdc_port_firewall_sva.sv
 rtl/sva/mdc_port_fifo_head_sva.sv
 rtl/sva/mdc_dfi_subch_sva.sv
 rtl/sva/mdc_ecc_dec_sva.sv
@@ -14,6 +15,7 @@ rtl/sva/mdc_perf_probe_sva.sv
 rtl/sva/mdc_power_sva.sv
 rtl/sva/mdc_refresh_sva.sv
 rtl/sva/mdc_regs_sva.sv
+rtl/sva/mdc_regs_firewall_sva.sv
 rtl/sva/mdc_regs_map_sva.sv
 rtl/sva/mdc_trigger_sva.sv
 rtl/sva/mdc_sched_sva.sv

@@ -8,7 +8,7 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
-from cocotbext.axi import AxiBus, AxiMaster
+from cocotbext.axi import AxiBus, AxiMaster, AxiProt
 from cocotbext.axi.axi_channels import AxiARTransaction, AxiAWTransaction, AxiWTransaction
 
 from . import ecc, mapping
@@ -19,6 +19,7 @@ from .scoreboard import COMPLETION_LIMIT, Scoreboard
 
 PERIOD_PS = 1666
 NUM_PORTS = 4
+FW_DEFAULT_ALL = 0xFFFF
 RAW_ID_BASE = 0xF0
 
 AXI_OUTPUTS = ("awready", "wready", "bvalid", "arready", "rvalid")
@@ -64,6 +65,8 @@ class Env:
         cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start())
         dut.rst_n.value = 0
         dut.urgent.value = 0
+        # Grant every access at reset, so the firewalls serve everything until a test commits windows
+        dut.fw_default.value = FW_DEFAULT_ALL
         for name, value in (("psel", 0), ("penable", 0), ("pwrite", 0), ("paddr", 0), ("pwdata", 0),
                             ("pstrb", 0), ("pprot", 0)):
             getattr(dut, name).value = value
@@ -81,6 +84,11 @@ class Env:
         for master in self.masters:
             for channel in (master.write_if, master.read_if):
                 channel.log.setLevel(logging.WARNING)
+        # Give AxPROT the masters' own default before their first burst, because the firewalls read
+        # it and some tests drive an AR by hand
+        for p in range(NUM_PORTS):
+            for name in ("awprot", "arprot"):
+                getattr(dut, f"s{p}_axi_{name}").value = int(AxiProt.NONSECURE)
         self._watchdog = cocotb.start_soon(self.watchdog())
 
     # Time
@@ -233,7 +241,21 @@ class Env:
         ctrl = self.regmap.pack("CTRL", DRAM_RESET_N=1, INIT_START=1)
         await self.write_reg("CTRL", ctrl)
         await self.poll_field("STATUS", "INIT_COMPLETE", 1)
+        if os.environ.get("MDC_FIREWALL_WINDOW") == "1":
+            await self.open_firewall_window()
         await self.enable(skip_init=skip_init)
+
+    async def open_firewall_window(self):
+        """Serve every page through the last window of each port, with nothing granted by default."""
+        self.log.info("firewall: window 7 of every port covers every page, default access none")
+        for port in range(NUM_PORTS):
+            window = 8 * port + 7
+            await self.write_reg(f"FWPORT{port}_DEFAULT", 0)
+            await self.write_reg(f"WINDOW{window}_BASE", 0)
+            await self.write_reg(f"WINDOW{window}_LIMIT", self.regmap.pack(f"WINDOW{window}_LIMIT", PAGE=0xFFFFFFF))
+            await self.write_reg(f"WINDOW{window}_CFG",
+                                 self.regmap.pack(f"WINDOW{window}_CFG", ENABLE=1, S_RD=1, S_WR=1, NS_RD=1, NS_WR=1))
+        await self.write_reg("FW_CTRL", self.regmap.pack("FW_CTRL", COMMIT=1))
 
     def configure_hammer_checks(self):
         """Check the activate limits that the row-hammer registers program, when they are set."""
