@@ -20,6 +20,8 @@ from .scoreboard import COMPLETION_LIMIT, Scoreboard
 PERIOD_PS = 1666
 NUM_PORTS = 4
 FW_DEFAULT_ALL = 0xFFFF
+PROT_SECURE = 0b000
+PROT_NONSECURE = 0b010
 RAW_ID_BASE = 0xF0
 
 AXI_OUTPUTS = ("awready", "wready", "bvalid", "arready", "rvalid")
@@ -59,6 +61,7 @@ class Env:
         self.reset_errors = []
         self.epoch = 0
         self.enabled = False
+        self.fw_default = FW_DEFAULT_ALL
         self.build = Path(os.environ.get("COCOTB_RESULTS_FILE", "build/results.xml")).resolve().parent
 
         # Start the clock and park the inputs
@@ -76,6 +79,7 @@ class Env:
             dut, self.regmap.timing_tck(), self.log, PERIOD_PS, read_delay_cycles=read_delay_cycles
         )
         self.model = RefModel()
+        self.model.firewall.regmap = self.regmap
         self.scoreboard = Scoreboard(dut, self.model, PERIOD_PS, self.log, reset=dut.rst_n)
         self.masters = [
             AxiMaster(AxiBus.from_prefix(dut, f"s{p}_axi"), dut.clk, dut.rst_n, reset_active_level=False)
@@ -121,6 +125,7 @@ class Env:
         self.epoch += 1
         self.enabled = False
         self.dut.rst_n.value = 0
+        self.dut.fw_default.value = self.fw_default
         self.phy.enter_reset()
         await edge
         self.scoreboard.flush()
@@ -134,20 +139,25 @@ class Env:
         self.check_quiet("edge that samples rst_n high")
         await edge
         self.check_quiet("edge after the one that samples rst_n high")
+
+        # Take the firewall defaults from the last edge in reset, as the block does
+        self.model.firewall.reset(resolve(self.dut.fw_default))
         self.phy.leave_reset()
         self.log.info("reset released at cycle %d", self.now())
 
     # APB
-    async def apb_access(self, address, write, value=0, strobe=0xF):
+    async def apb_access(self, address, write, value=0, strobe=0xF, secure=True):
         dut = self.dut
         edge = RisingEdge(dut.clk)
         dut.paddr.value = address
         dut.pwrite.value = int(write)
         dut.pwdata.value = value if write else 0
         dut.pstrb.value = strobe if write else 0
+        dut.pprot.value = PROT_SECURE if secure else PROT_NONSECURE
         dut.psel.value = 1
         dut.penable.value = 0
         await edge
+        setup_end = self.now()
         dut.penable.value = 1
         for _ in range(16):
             await edge
@@ -164,20 +174,38 @@ class Env:
         dut.psel.value = 0
         dut.penable.value = 0
         dut.pwrite.value = 0
+        dut.pprot.value = PROT_SECURE
+        self.check_firewall_access(address, write, value, strobe, secure, setup_end, data, error)
         return data, error
 
-    async def write_reg(self, name, value, expect_error=False, strobe=0xF):
+    def check_firewall_access(self, address, write, value, strobe, secure, setup_end, data, error):
+        """Compare an APB access with the firewall model and apply it there."""
+        firewall = self.model.firewall
+        kind = "secure" if secure else "non-secure"
+        if write:
+            refused = firewall.apb_write(address, value, strobe, secure, self.now())
+            if refused is not None and refused != bool(error):
+                self.scoreboard.error(
+                    f"{kind} APB write {value:#x} at {address:#06x}: PSLVERR {error}, expected {int(refused)}"
+                )
+            return
+        allowed = firewall.read_check(address, setup_end)
+        if allowed is not None and data not in allowed:
+            shown = ", ".join(f"{v:#x}" for v in sorted(allowed)[:6])
+            self.scoreboard.error(f"{kind} APB read at {address:#06x} returns {data:#x}, expected one of {shown}")
+
+    async def write_reg(self, name, value, expect_error=False, strobe=0xF, secure=True):
         address = self.regmap.offset(name) if isinstance(name, str) else name
-        _, error = await self.apb_access(address, True, value, strobe)
+        _, error = await self.apb_access(address, True, value, strobe, secure)
         if bool(error) != expect_error:
             raise TestbenchError(f"APB write {name} = {value:#x}: PSLVERR {error}, expected {int(expect_error)}")
         if isinstance(name, str) and not error:
             self.reg_values[name] = value
         return error
 
-    async def read_reg(self, name, expect_error=False):
+    async def read_reg(self, name, expect_error=False, secure=True):
         address = self.regmap.offset(name) if isinstance(name, str) else name
-        data, error = await self.apb_access(address, False)
+        data, error = await self.apb_access(address, False, secure=secure)
         if bool(error) != expect_error:
             raise TestbenchError(f"APB read {name}: PSLVERR {error}, expected {int(expect_error)}")
         return data
@@ -280,13 +308,14 @@ class Env:
         self.enabled = True
 
     # AXI helpers
-    async def write(self, port, address, data, awid=0, size=None, lock=0):
-        return await self.masters[port].write(address, data, awid=awid, size=size, lock=lock)
+    # The masters' own default AxPROT is non-secure
+    async def write(self, port, address, data, awid=0, size=None, lock=0, prot=PROT_NONSECURE):
+        return await self.masters[port].write(address, data, awid=awid, size=size, lock=lock, prot=prot)
 
-    async def read(self, port, address, length, arid=0, size=None, lock=0):
-        return await self.masters[port].read(address, length, arid=arid, size=size, lock=lock)
+    async def read(self, port, address, length, arid=0, size=None, lock=0, prot=PROT_NONSECURE):
+        return await self.masters[port].read(address, length, arid=arid, size=size, lock=lock, prot=prot)
 
-    async def raw_read(self, port, address, length, size, burst, arid=RAW_ID_BASE):
+    async def raw_read(self, port, address, length, size, burst, arid=RAW_ID_BASE, prot=PROT_NONSECURE):
         """Send one AR with any field values; the scoreboard checks the answer."""
         channel = self.masters[port].read_if
         transfer = AxiARTransaction()
@@ -295,11 +324,17 @@ class Env:
         transfer.arlen = length
         transfer.arsize = size
         transfer.arburst = burst
+        transfer.arprot = prot
         channel.active_id[arid] += 1
         await channel.ar_channel.send(transfer)
 
-    async def raw_write(self, port, address, length, size, burst, beats, awid=RAW_ID_BASE):
+    async def raw_write(self, port, address, length, size, burst, beats, awid=RAW_ID_BASE, prot=PROT_NONSECURE):
         """Send one AW and its W beats with any field values; beats is [(data, strobe)]."""
+        await self.send_aw(port, address, length, size, burst, awid, prot)
+        await self.send_w(port, beats)
+
+    async def send_aw(self, port, address, length, size=5, burst=1, awid=RAW_ID_BASE, prot=PROT_NONSECURE):
+        """Queue one AW alone, so that a test can hold or lead with its W beats."""
         channel = self.masters[port].write_if
         transfer = AxiAWTransaction()
         transfer.awid = awid
@@ -307,8 +342,12 @@ class Env:
         transfer.awlen = length
         transfer.awsize = size
         transfer.awburst = burst
+        transfer.awprot = prot
         channel.active_id[awid] += 1
         await channel.aw_channel.send(transfer)
+
+    async def send_w(self, port, beats):
+        channel = self.masters[port].write_if
         for index, (data, strobe) in enumerate(beats):
             beat = AxiWTransaction()
             beat.wdata = data

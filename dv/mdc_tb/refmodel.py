@@ -77,9 +77,12 @@ class RefModel:
     """Predicts responses and the data every read line may return."""
 
     def __init__(self, two_ranks=True, row_bits=16):
+        from .firewall import FirewallModel
+
         self.capacity = capacity_bytes(two_ranks, row_bits)
         self.lines = {}
         self.sequence = 0
+        self.firewall = FirewallModel()
 
     # Response rules
     def burst_response(self, address, length, size, burst):
@@ -198,6 +201,7 @@ class RefModel:
 
     def clear(self):
         self.lines.clear()
+        self.firewall.reset()
 
 
 # Error manager

@@ -64,6 +64,7 @@ class WriteBurst:
     beats: list = field(default_factory=list)
     records: list = field(default_factory=list)
     data_done: bool = False
+    flight: object = None
 
 
 @dataclass
@@ -78,6 +79,7 @@ class ReadBurst:
     beats: list
     received: int = 0
     first_beat: object = None
+    flight: object = None
 
 
 class PortScoreboard:
@@ -104,8 +106,11 @@ class PortScoreboard:
         length = known(transfer.awlen, "awlen", self.error)
         size = known(transfer.awsize, "awsize", self.error)
         kind = known(transfer.awburst, "awburst", self.error)
-        expected = self.parent.model.burst_response(address, length, size, kind)
-        burst = WriteBurst(awid, address, length, size, kind, now, expected)
+        prot = known(transfer.awprot, "awprot", self.error)
+        model = self.parent.model
+        expected = model.burst_response(address, length, size, kind)
+        flight, expected = model.firewall.accept(self.index, True, awid, address, prot, now, expected)
+        burst = WriteBurst(awid, address, length, size, kind, now, expected, flight=flight)
         self.writes.append(burst)
         self.attach_write_data()
 
@@ -162,6 +167,7 @@ class PortScoreboard:
                 f"burst {burst.burst}, expected {RESP_NAMES[expected]}"
             )
         self.parent.model.end_write(burst.records, now)
+        self.parent.model.firewall.respond(burst.flight, now)
         self.completed_writes += 1
         self.parent.write_latencies.append(now - burst.accepted)
 
@@ -172,12 +178,13 @@ class PortScoreboard:
         length = known(transfer.arlen, "arlen", self.error)
         size = known(transfer.arsize, "arsize", self.error)
         kind = known(transfer.arburst, "arburst", self.error)
+        arid = known(transfer.arid, "arid", self.error)
+        prot = known(transfer.arprot, "arprot", self.error)
         model = self.parent.model
         expected = model.burst_response(address, length, size, kind)
+        flight, expected = model.firewall.accept(self.index, False, arid, address, prot, now, expected)
         beats = burst_beats(address, length, min(size, 5)) if expected is None else [None] * (length + 1)
-        self.reads.append(
-            ReadBurst(known(transfer.arid, "arid", self.error), address, length, size, kind, now, expected, beats)
-        )
+        self.reads.append(ReadBurst(arid, address, length, size, kind, now, expected, beats, flight=flight))
 
     def on_r(self, transfer):
         now = self.parent.now()
@@ -206,6 +213,7 @@ class PortScoreboard:
         data = known(transfer.rdata, "rdata", self.error)
         self.check_beat(burst, index, data, resp, now)
         if expected_last or burst.received > burst.length:
+            self.parent.model.firewall.respond(burst.flight, now)
             self.reads.remove(burst)
             self.current_read = None
             self.completed_reads += 1
