@@ -5,6 +5,7 @@ import random
 import cocotb
 
 from mdc_tb.env import PROT_NONSECURE, PROT_SECURE, Env, TestbenchError
+from mdc_tb.refmodel import BURST_INCR
 from mdc_tb.firewall import (
     MAPPING_NAME,
     NS_RD,
@@ -100,6 +101,41 @@ async def commit_with_held_read_and_write(dut):
     expect(env, mine.data == secret, "the secure page does not hold what secure software wrote")
     await env.drain()
     await check_state(env)
+    env.finish()
+
+
+@cocotb.test()
+async def settled_at_the_commit_edge(dut):
+    """A read and a write whose address handshakes fall around a commit edge, held in flight over a status read."""
+    env = await started(dut, "settled_edge")
+    firewall = env.model.firewall
+    receiver = env.masters[1].read_if.r_channel
+    offsets = set()
+    for delay in range(6):
+
+        async def send():
+            await env.cycles(delay)
+            await env.raw_read(1, 0x30400000, 0, 5, BURST_INCR, prot=PROT_SECURE)
+            await env.send_aw(2, 0x30401000, 0, prot=PROT_SECURE)
+
+        # Hold the R beat and the W beat, so that both bursts stay in flight
+        receiver.pause = True
+        task = cocotb.start_soon(send())
+        await commit(env)
+        edge = firewall.commits[-1]
+        await task
+        await env.cycles(8)
+        await read_settled(env)
+        offsets.update(f.accepted - edge for f in firewall.in_flight())
+
+        # Release both and read the status again
+        receiver.pause = False
+        await env.send_w(2, [(0x5A5A, 0xF)])
+        await env.drain()
+        await read_settled(env)
+    env.log.info("held bursts handshaken at %s cycles from the commit edge", sorted(offsets))
+    if not {0, 1} <= offsets:
+        env.scoreboard.error(f"no held burst at the commit edge or the edge after it ({sorted(offsets)})")
     env.finish()
 
 
