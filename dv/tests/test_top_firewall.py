@@ -181,9 +181,36 @@ async def exclusive_illegal_and_beyond_capacity(dut):
     await env.read(port, high_page * PAGE, LINE, arid=3, prot=PROT_SECURE)
     await env.write(port, high_page * PAGE + LINE, random_bytes(rng, LINE), awid=3, prot=PROT_SECURE)
     await env.drain()
-    values = await check_state(env)
-    count = env.regmap.get_field("FWPORT1_REFUSED", "COUNT", values["FWPORT1_REFUSED"])
-    env.log.info("port %d counted %d refusals", port, count)
+    await check_state(env)
+
+    # Record a narrow refused read at an unaligned address after a clear
+    env.log.info("recording an unaligned refusal after a clear")
+    await env.write_reg("FW_CLEAR", env.regmap.pack("FW_CLEAR", RECORD=1))
+    await env.read(port, refused_page * PAGE + 0x7A6, 3, arid=0x2C, size=0, prot=PROT_NONSECURE)
+    await check_state(env)
+    env.finish()
+
+
+@cocotb.test()
+async def partial_write_to_write_only_page(dut):
+    """A partial write on a page that grants writes but not reads, whose read-modify-write is internal."""
+    env = await started(dut, "write_only")
+    rng = random.Random(4107)
+    port = 0
+    page = 0x20500
+    address = page * PAGE
+    await env.write(port, address, random_bytes(rng, 2 * LINE), awid=1)
+    await program_window(env, port, 2, page, page, NS_WR | S_RD)
+    await commit(env)
+
+    # Write part of two lines, read them back from secure software and check the refusal of a non-secure read
+    env.log.info("partial non-secure writes to a write-only page")
+    await env.write(port, address + 5, random_bytes(rng, 20), awid=2)
+    await env.write(port, address + LINE + 40, random_bytes(rng, 3), awid=3)
+    await env.read(port, address, 2 * LINE, arid=4, prot=PROT_SECURE)
+    await env.read(port, address, LINE, arid=5)
+    await env.drain()
+    await check_state(env)
     env.finish()
 
 
