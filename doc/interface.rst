@@ -768,9 +768,9 @@ The secure registers are the following:
 * ``INIT_CTRL``, ``SEQn_ENTRY`` and ``MRW_CMD``,
 * every firewall register.
 
-Non-secure software can therefore neither remap, retime, stop or reinitialize
-the DRAM nor change the firewall, and it cannot reach protected lines through
-another address.
+Non-secure software therefore cannot remap, retime, stop or reinitialize the
+DRAM or change the firewall, and it cannot reach protected lines through another
+address.
 
 Locks
 ~~~~~
@@ -801,7 +801,8 @@ it. A refusal while ``FW_RECORD.VALID`` is 1 sets ``OVERFLOW`` and leaves the
 record unchanged.
 
 Writing ``FW_CLEAR`` with ``RECORD`` set clears ``VALID`` and ``OVERFLOW``, and
-with ``COUNTS`` set it sets every count to 0. A refusal that reaches the record
+the other fields keep the last refusal until the next one is recorded. Writing
+it with ``COUNTS`` set sets every count to 0. A refusal that reaches the record
 or a count in the cycle of the clearing write is applied after the clear.
 
 Each refusal also sets ``FW_INT_STATUS.REFUSED``, which you clear by writing 1
