@@ -146,18 +146,22 @@ class Env:
         self.log.info("reset released at cycle %d", self.now())
 
     # APB
-    async def apb_access(self, address, write, value=0, strobe=0xF, secure=True):
+    async def apb_access(self, address, write, value=0, strobe=0xF, secure=None):
+        """One APB access; secure True or False drives PPROT for this access alone, None keeps the pin."""
         dut = self.dut
         edge = RisingEdge(dut.clk)
+        explicit = secure is not None
         dut.paddr.value = address
         dut.pwrite.value = int(write)
         dut.pwdata.value = value if write else 0
         dut.pstrb.value = strobe if write else 0
-        dut.pprot.value = PROT_SECURE if secure else PROT_NONSECURE
+        if explicit:
+            dut.pprot.value = PROT_SECURE if secure else PROT_NONSECURE
         dut.psel.value = 1
         dut.penable.value = 0
         await edge
         setup_end = self.now()
+        secure = not ((resolve(dut.pprot) or 0) & PROT_NONSECURE)
         dut.penable.value = 1
         for _ in range(16):
             await edge
@@ -174,7 +178,9 @@ class Env:
         dut.psel.value = 0
         dut.penable.value = 0
         dut.pwrite.value = 0
-        dut.pprot.value = PROT_SECURE
+        # Return PPROT to secure rather than to the pin's value, which can still show a write not yet applied
+        if explicit:
+            dut.pprot.value = PROT_SECURE
         self.check_firewall_access(address, write, value, strobe, secure, setup_end, data, error)
         return data, error
 
@@ -194,7 +200,7 @@ class Env:
             shown = ", ".join(f"{v:#x}" for v in sorted(allowed)[:6])
             self.scoreboard.error(f"{kind} APB read at {address:#06x} returns {data:#x}, expected one of {shown}")
 
-    async def write_reg(self, name, value, expect_error=False, strobe=0xF, secure=True):
+    async def write_reg(self, name, value, expect_error=False, strobe=0xF, secure=None):
         address = self.regmap.offset(name) if isinstance(name, str) else name
         _, error = await self.apb_access(address, True, value, strobe, secure)
         if bool(error) != expect_error:
@@ -203,7 +209,7 @@ class Env:
             self.reg_values[name] = value
         return error
 
-    async def read_reg(self, name, expect_error=False, secure=True):
+    async def read_reg(self, name, expect_error=False, secure=None):
         address = self.regmap.offset(name) if isinstance(name, str) else name
         data, error = await self.apb_access(address, False, secure=secure)
         if bool(error) != expect_error:
