@@ -69,7 +69,7 @@ async def window_rule_on_every_port(dut):
         await program_window(env, port, 7, base + 30, base + 2, ALL)
     await commit(env)
 
-    # Try every access kind at each probe page, the four ports at once
+    # Try every access kind at each probe page, the four ports at once, with random AxPROT bits 0 and 2
     env.log.info("probing ten pages with four access kinds on each port")
     events = []
     for port in range(4):
@@ -78,6 +78,7 @@ async def window_rule_on_every_port(dut):
         for page in pages:
             for index, (write, prot) in enumerate(KINDS):
                 offset = rng.randrange(0, PAGE, LINE)
+                prot |= rng.choice((0b000, 0b001, 0b100, 0b101))
                 events.append(issue(env, port, write, prot, page * PAGE + offset, LINE, index, rng))
     await wait_all(events)
     await env.drain()

@@ -140,6 +140,31 @@ async def settled_at_the_commit_edge(dut):
 
 
 @cocotb.test()
+async def refused_and_illegal_writes_held_over_commit(dut):
+    """A refused and an illegal write whose W beats are held keep SETTLED at 0 until their error responses."""
+    env = await started(dut, "held_errors")
+    page = 0x30500
+    await program_window(env, 3, 0, page, page, S_RD | S_WR)
+    await commit(env)
+    await env.send_aw(3, page * PAGE, 1, awid=1)
+    await env.send_aw(0, page * PAGE, 1, burst=0, awid=2)
+    await env.cycles(16)
+
+    # Commit and check that both ports wait for their error responses
+    await commit(env)
+    settled = await read_settled(env)
+    expect(env, settled & 0b1001 == 0, f"SETTLED {settled:#x} with a refused and an illegal write held")
+    beats = [(index, (1 << 32) - 1) for index in range(2)]
+    await env.send_w(3, beats)
+    await env.send_w(0, beats)
+    await env.drain()
+    settled = await read_settled(env)
+    expect(env, settled == 0xF, f"SETTLED {settled:#x} after both error responses")
+    await check_state(env)
+    env.finish()
+
+
+@cocotb.test()
 async def nonsecure_writes_to_secure_registers(dut):
     """Every secure register refuses a non-secure write and keeps its value, while reads stay open."""
     env = Env(dut, "secure_registers")
@@ -147,12 +172,17 @@ async def nonsecure_writes_to_secure_registers(dut):
     regmap = env.regmap
     secure = [reg for reg in regmap.registers.values() if reg.secure]
     env.log.info("writing %d secure registers from non-secure software", len(secure))
-    for reg in secure:
-        before = await env.read_reg(reg.name, secure=False)
-        await env.write_reg(reg.name, (before ^ 0xFFFFFFFF) | 1, expect_error=True, secure=False)
+
+    # Drive PPROT on the pin, so that bits 0 and 2 vary and only bit 1 decides
+    for index, reg in enumerate(secure):
+        dut.pprot.value = (0b010, 0b111, 0b011, 0b110)[index % 4]
+        before = await env.read_reg(reg.name)
+        await env.write_reg(reg.name, (before ^ 0xFFFFFFFF) | 1, expect_error=True)
+        dut.pprot.value = (0b000, 0b101)[index % 2]
         after = await env.read_reg(reg.name)
         if after != before:
             env.scoreboard.error(f"{reg.name} reads {after:#x} after a refused non-secure write, {before:#x} before")
+    dut.pprot.value = 0
 
     # Check that a non-secure register still takes a non-secure write
     weights = regmap.pack("PORT_WEIGHT", W0=3, W1=5, W2=7, W3=9)
