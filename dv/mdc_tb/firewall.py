@@ -1,7 +1,7 @@
 """Firewall reference model."""
 
 import re
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 from .refmodel import RESP_DECERR, RESP_SLVERR
 
@@ -71,14 +71,6 @@ class Flight:
     accepted: int
     refused: bool
     response: object = None
-
-
-@dataclass
-class ReadCheck:
-    """What a register read may return: exact fields, or a set of allowed words."""
-
-    exact: dict = field(default_factory=dict)
-    choices: object = None
 
 
 class FirewallModel:
