@@ -189,6 +189,11 @@ async def exclusive_illegal_and_beyond_capacity(dut):
     await env.write_reg("FW_CLEAR", env.regmap.pack("FW_CLEAR", RECORD=1))
     await env.read(port, refused_page * PAGE + 0x7A6, 3, arid=0x2C, size=0, prot=PROT_NONSECURE)
     await check_state(env)
+
+    # Record a refused write above 4 GB
+    await env.write_reg("FW_CLEAR", env.regmap.pack("FW_CLEAR", RECORD=1))
+    await env.write(port, high_page * PAGE + 0x240, random_bytes(rng, 8), awid=0x6E, size=3)
+    await check_state(env)
     env.finish()
 
 

@@ -352,4 +352,45 @@ async def locks_record_and_secure_interrupt(dut):
     await env.cycles(2)
     expect(env, int(dut.fw_irq.value) == 0, "fw_irq stayed high after a secure clear")
     await check_state(env)
+
+    # Check that a reset frees every lock
+    env.log.info("resetting and writing the locked registers again")
+    await env.apply_reset()
+    for name in ("FW_CTRL", "FW_LOCK", "FW_INT_ENABLE", "WINDOW9_CFG"):
+        await env.read_reg(name)
+    await check_state(env)
+    await program_window(env, 1, 1, page, page, ALL)
+    await set_default(env, 0, S_RD)
+    await env.write_reg("GEOMETRY", regmap["GEOMETRY"].reset)
+    env.finish()
+
+
+@cocotb.test()
+async def firewall_register_strobes(dut):
+    """Commit, lock, clear and interrupt writes act only through their strobed lanes."""
+    env = await started(dut, "strobes")
+    regmap = env.regmap
+    page = 0x30600
+    await program_window(env, 2, 0, page, page, S_RD | S_WR)
+    await env.write_reg("FW_INT_ENABLE", 1)
+
+    # A commit without lane 0 applies nothing, so the page stays open
+    env.log.info("writes with the lanes of their fields unstrobed")
+    await env.write_reg("FW_CTRL", regmap.pack("FW_CTRL", COMMIT=1, LOCK=1), strobe=0b1110)
+    await env.read(2, page * PAGE, LINE, arid=1)
+    await commit(env)
+    await env.read(2, page * PAGE, LINE, arid=2)
+    await env.write_reg("FW_INT_STATUS", 0xFFFFFFFF, strobe=0b1110)
+    await env.write_reg("FW_CLEAR", 0xFFFFFFFF, strobe=0b1110)
+    await check_state(env)
+
+    # Lock only the windows of one lane, and write the neighbours on both sides
+    await env.write_reg("FW_LOCK", 0xFFFFFFFF, strobe=0b0100)
+    for number, refused in ((15, False), (16, True), (23, True), (24, False)):
+        await env.write_reg(f"WINDOW{number}_CFG", 0, expect_error=refused)
+    await env.write_reg("WINDOW3_BASE", 0x0ABCDEF, strobe=0b0101)
+    await env.write_reg("WINDOW3_LIMIT", 0xFFFFFFF, strobe=0b1000)
+    for name in ("FW_CTRL", "FW_LOCK", "WINDOW3_BASE", "WINDOW3_LIMIT", "WINDOW16_CFG"):
+        await env.read_reg(name)
+    await check_state(env)
     env.finish()
