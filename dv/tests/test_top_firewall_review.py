@@ -45,10 +45,22 @@ async def wait_for(env, predicate, what, limit=4000):
     raise TestbenchError(f"{what} did not happen within {limit} cycles")
 
 
-@cocotb.test()
-async def commit_with_held_read_and_write(dut):
-    """An allowed read held in its queue and an allowed write with held W beats across a refusing commit."""
-    env = await started(dut, "held_across_commit")
+async def hold_reads(env, where):
+    if where == "staging":
+        await env.write_reg("ADMIT", env.regmap.pack("ADMIT", OCC_CAP=0))
+    else:
+        await env.stop_scheduling()
+
+
+async def release_reads(env, where):
+    if where == "staging":
+        await env.write_reg("ADMIT", env.regmap["ADMIT"].reset)
+    else:
+        await env.resume_scheduling()
+
+
+async def held_across_commit(dut, name, where):
+    env = await started(dut, name)
     rng = random.Random(4201)
     port = 1
     page = 0x30100
@@ -56,9 +68,9 @@ async def commit_with_held_read_and_write(dut):
     old = random_bytes(rng, 2 * LINE)
     await env.write(port, address, old, awid=1)
 
-    # Hold a read in the queue and a write without its beats
-    env.log.info("stopping the scheduler and sending a read and an AW without W beats")
-    await env.stop_scheduling()
+    # Hold a read and a write without its beats
+    env.log.info("holding a read in the %s and sending an AW without W beats", where)
+    await hold_reads(env, where)
     board = env.scoreboard.ports[port]
     read_task = cocotb.start_soon(env.read(port, address, LINE, arid=2))
     await env.send_aw(port, address + LINE, 1, awid=3)
@@ -72,10 +84,11 @@ async def commit_with_held_read_and_write(dut):
     await commit(env)
     settled = await read_settled(env)
     expect(env, not settled >> port & 1, f"SETTLED {settled:#x} shows port {port} settled with two bursts held")
+    expect(env, not read_task.done(), f"the read was not held in the {where} over the commit")
     refused_task = cocotb.start_soon(env.read(port, address, LINE, arid=4))
 
     # Let the read finish, then the write
-    await env.resume_scheduling()
+    await release_reads(env, where)
     result = await read_task
     expect(env, result.data == old[:LINE], "the read held across the commit did not return the old data")
     await refused_task
@@ -102,6 +115,18 @@ async def commit_with_held_read_and_write(dut):
     await env.drain()
     await check_state(env)
     env.finish()
+
+
+@cocotb.test()
+async def commit_with_read_in_staging(dut):
+    """An allowed read held in staging by an occupancy cap of 0 and an allowed write with held W beats."""
+    await held_across_commit(dut, "held_in_staging", "staging")
+
+
+@cocotb.test()
+async def commit_with_read_in_stopped_queue(dut):
+    """An allowed read held in the queue of a stopped scheduler and an allowed write with held W beats."""
+    await held_across_commit(dut, "held_in_queue", "queue")
 
 
 @cocotb.test()
