@@ -288,3 +288,37 @@ async def commit_edge_under_back_to_back_bursts(dut):
         env.scoreboard.error(f"only {near} bursts met a commit edge, the test does not reach its case")
     await check_state(env)
     env.finish()
+
+
+@cocotb.test()
+async def refused_bursts_wait_behind_held_ones(dut):
+    """Refused bursts queue behind an allowed read of their ID held in a stopped queue and a write with held beats."""
+    env = await started(dut, "behind_held")
+    rng = random.Random(4108)
+    port = 2
+    secure_page = 0x20600
+    open_page = 0x20601
+    await program_window(env, port, 0, secure_page, secure_page, S_RD | S_WR)
+    await commit(env)
+    await env.write(port, open_page * PAGE, random_bytes(rng, 2 * LINE), awid=1)
+
+    # Hold an allowed read and an allowed write, then send refused ones of the same IDs
+    env.log.info("refused bursts behind a held read of their ID and a write without its beats")
+    await env.stop_scheduling()
+    held_read = issue(env, port, False, PROT_NONSECURE, open_page * PAGE, 2 * LINE, 5, rng)
+    await env.send_aw(port, open_page * PAGE + 2 * LINE, 1, awid=6)
+    refused = [issue(env, port, False, PROT_NONSECURE, secure_page * PAGE + LINE * index, LINE, 5, rng)
+               for index in range(3)]
+    await env.send_aw(port, secure_page * PAGE, 0, awid=7)
+    await env.cycles(200)
+    done = sum(event.is_set() for event in refused)
+    env.log.info("%d of 3 refused reads answered while the allowed read was held", done)
+
+    # Release both, and let the scoreboard check the order of the answers
+    await env.resume_scheduling()
+    await env.send_w(port, [(rng.getrandbits(256), (1 << 32) - 1) for _ in range(2)])
+    await env.send_w(port, [(rng.getrandbits(256), (1 << 32) - 1)])
+    await wait_all([held_read] + refused)
+    await env.drain()
+    await check_state(env)
+    env.finish()

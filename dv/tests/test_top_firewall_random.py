@@ -7,7 +7,7 @@ from cocotb.triggers import Combine
 
 from mdc_tb.env import PROT_NONSECURE, PROT_SECURE, Env
 from mdc_tb.firewall import NUM_PORTS, check_state, commit, program_window, read_settled, set_default
-from mdc_tb.traffic import Outstanding, random_bytes
+from mdc_tb.traffic import Outstanding, pause_pattern, random_bytes
 
 PAGE = 4096
 FIRST_PAGE = 0x40000
@@ -70,6 +70,11 @@ async def random_windows_under_traffic(dut):
     await env.bring_up()
     rng = random.Random(SEED)
     env.log.info("seed %d, %d bursts per port over %d pages", SEED, BURSTS_PER_PORT, PAGES)
+
+    # Slow the R, B and W channels at random, so that bursts stay in flight across commits
+    for master in env.masters:
+        for channel in (master.read_if.r_channel, master.write_if.b_channel, master.write_if.w_channel):
+            channel.set_pause_generator(pause_pattern(random.Random(rng.random()), 0.3))
 
     # Run the traffic and the commits together
     traffic = [
