@@ -175,6 +175,11 @@ async def exclusive_illegal_and_beyond_capacity(dut):
     await env.raw_read(port, refused_page * PAGE, 0, 6, BURST_INCR, arid=0xF2, prot=PROT_NONSECURE)
     await env.drain()
 
+    # Send refused bursts of 256 beats
+    env.log.info("refused bursts of 256 beats")
+    await env.read(port, refused_page * PAGE, PAGE, arid=4, size=4)
+    await env.write(port, refused_page * PAGE, random_bytes(rng, PAGE), awid=4, size=4)
+
     # Send bursts beyond the capacity, refused and allowed
     env.log.info("bursts beyond the capacity")
     await env.read(port, high_page * PAGE, LINE, arid=3, prot=PROT_NONSECURE)
