@@ -399,7 +399,7 @@ async def firewall_register_strobes(dut):
     await program_window(env, 2, 0, page, page, S_RD | S_WR)
     await env.write_reg("FW_INT_ENABLE", 1)
 
-    # A commit without lane 0 applies nothing, so the page stays open
+    # Commit without lane 0, which applies nothing and leaves the page open
     env.log.info("writes with the lanes of their fields unstrobed")
     await env.write_reg("FW_CTRL", regmap.pack("FW_CTRL", COMMIT=1, LOCK=1), strobe=0b1110)
     await env.read(2, page * PAGE, LINE, arid=1)
