@@ -156,3 +156,26 @@ async def writes_complete_beside_write_backs(dut):
     if longest > COMPLETION_LIMIT:
         env.scoreboard.error(f"a write took {longest} cycles from AW to B, the completion bound is {COMPLETION_LIMIT}")
     env.finish()
+
+
+# Longest run of cycles with write admission closed, from Write data buffer
+WRITE_CLOSED_MAX = 16
+BOUND_STREAM_CYCLES = 4000
+
+
+@cocotb.test()
+async def writes_admitted_within_the_buffer_bound(dut):
+    """An urgent write waits for admission no longer than write admission can stay closed.
+
+    Each read port keeps six reads in flight, so the queue never fills, and the write port is urgent,
+    so that nothing but the write data buffer holds its line back from admission.
+    """
+    env, idle, latencies = await stream_beside_write_backs(dut, "wb_bound", {}, 6, BOUND_STREAM_CYCLES, urgent=True)
+    waits = sorted(latency - idle for latency in latencies)
+    late = [wait for wait in waits if wait > WRITE_CLOSED_MAX]
+    env.log.info("%d writes, waits beyond the idle write: median %d, longest %d cycles, %d above %d", len(waits),
+                 waits[len(waits) // 2] if waits else 0, waits[-1] if waits else 0, len(late), WRITE_CLOSED_MAX)
+    if late:
+        env.scoreboard.error(f"{len(late)} writes waited longer than {WRITE_CLOSED_MAX} cycles beyond the idle "
+                             f"write, the longest {late[-1]} cycles")
+    env.finish()
