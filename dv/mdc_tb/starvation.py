@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-from cocotbext.axi.axi_channels import AxiARBus, AxiARMonitor, AxiAWBus, AxiAWMonitor
+from cocotbext.axi.axi_channels import AxiARBus, AxiARMonitor, AxiAWBus, AxiAWMonitor, AxiBBus, AxiBMonitor
 
 from . import mapping
 from .ddr5 import NUM_BG, NUM_BANK, PHASES, Cmd
@@ -30,6 +30,7 @@ class Entry:
     col: int
     accepted: int
     served: int = None
+    answered: int = None
 
     @property
     def bank_key(self):
@@ -49,11 +50,16 @@ class StarvationCheck:
     an entry of the bank on the row that gains possibly is starved as well.
     """
 
-    def __init__(self, env, age_cap, slack=ADMIT_SLACK, frozen=None, maintenance=False):
+    def __init__(self, env, age_cap, slack=ADMIT_SLACK, frozen=None, maintenance=False, writes_from_b=False):
         self.env = env
         self.age_cap = age_cap
         self.slack = slack
         self.frozen = frozen
+
+        # A write's B comes once its line is admitted, so with writes_from_b a write is surely
+        # starved from the fourth cycle after B plus the cap, however late its admission came
+        self.writes_from_b = writes_from_b
+        self.unanswered = [[] for _ in range(4)]
 
         # With refresh or refresh management on, PRESB and PREAB keep their precedence over
         # starved rows, so only PRE and auto-precharge are judged
@@ -74,6 +80,10 @@ class StarvationCheck:
                 monitor = monitor_class(bus, dut.clk, dut.rst_n, reset_active_level=False)
                 monitor.queue = Tap(self.handshake(port, kind))
                 self.monitors.append(monitor)
+            if writes_from_b:
+                monitor = AxiBMonitor(AxiBBus.from_prefix(dut, prefix), dut.clk, dut.rst_n, reset_active_level=False)
+                monitor.queue = Tap(self.answer(port))
+                self.monitors.append(monitor)
         env.phy.command_listeners.append(self.on_command)
 
     # Requests seen at the ports
@@ -85,12 +95,23 @@ class StarvationCheck:
                           location.row, location.col, self.env.now())
             self.entries.append(entry)
             self.pending.append(entry)
+            if kind == Cmd.WR:
+                self.unanswered[port].append(entry)
+
+        return record
+
+    def answer(self, port):
+        def record(transfer):
+            if self.unanswered[port]:
+                self.unanswered[port].pop(0).answered = self.env.now()
 
         return record
 
     def surely_starved(self, entry, cycle):
         # Leave out the cycles that a replay freeze holds, when the caller counts them
         held = 0 if self.frozen is None else self.frozen(entry.accepted, cycle)
+        if self.writes_from_b and entry.kind == Cmd.WR:
+            return entry.answered is not None and cycle - held >= entry.answered + self.age_cap + 5
         return cycle - held > entry.accepted + self.age_cap + self.slack
 
     def possibly_starved(self, entry, cycle):

@@ -308,7 +308,7 @@ async def oldest_starved_keeps_row_and_bank_against_younger_hits(dut):
         "REFRESH": pack("REFRESH", ENABLE=0),
     })
     log = CommandLog(env)
-    check = StarvationCheck(env, STARVED_AGE_CAP)
+    check = StarvationCheck(env, STARVED_AGE_CAP, writes_from_b=True)
     bound = starved_issue_bound(env.phy.dimm.timing, STARVED_CYCLES_MAX)
     bank = {"subch": 0, "rank": 0, "bg": 2, "bank": 1}
     stop = {"now": False}

@@ -88,7 +88,7 @@ async def rp2_forced_precharge_at_a_batch_turn(dut):
         "BATCH_LIMIT": pack("BATCH_LIMIT", RD_MAX=16, WR_MAX=1, CYCLES_MAX=64),
         **refresh_off(),
     })
-    check = StarvationCheck(env, age_cap)
+    check = StarvationCheck(env, age_cap, writes_from_b=True)
     rng = random.Random(8201)
     bank_b = {"subch": 0, "rank": 0, "bg": 1, "bank": 2}
     bank_c = {"subch": 0, "rank": 0, "bg": 6, "bank": 0}
@@ -121,7 +121,7 @@ async def head_beside_group_activates(env, same_bank):
     timing = env.phy.dimm.timing
     refresh = env.regmap.get_field("REFRESH", "ENABLE", env.reg_values["REFRESH"])
     bound = starved_issue_bound(timing, cycles_max, refresh=bool(refresh), same_bank=same_bank)
-    check = StarvationCheck(env, age_cap, maintenance=bool(refresh))
+    check = StarvationCheck(env, age_cap, maintenance=bool(refresh), writes_from_b=True)
     rng = random.Random(8301 + same_bank)
     bank = {"subch": 1, "rank": 0, "bg": 4, "bank": 0}
     stop = {"now": False}
@@ -148,6 +148,8 @@ async def head_beside_group_activates(env, same_bank):
         address = line_address(row=71 + number, col=100 + number, **bank)
         await env.write(3, address, random_bytes(rng, LINE), awid=1)
         passed = env.now() + age_cap + 1
+        env.log.info("miss %d: B in cycle %d, AW %d cycles before", number, env.now(),
+                     env.scoreboard.write_latencies[-1])
         target = None
         while env.now() < passed + COMPLETION_LIMIT:
             found = [e for e in check.entries if e.address == address and e.kind == Cmd.WR]
@@ -341,7 +343,7 @@ async def rp6_alerts_while_entries_pass_the_age_cap(dut):
             held += max(0, min(end, last) - max(start, first) + 1)
         return held
 
-    check = StarvationCheck(env, age_cap, frozen=frozen)
+    check = StarvationCheck(env, age_cap, frozen=frozen, writes_from_b=True)
     rng = random.Random(8601)
     rcd.add_fault(at_random(8602, 0.02, limit=40, after=PHASES * (env.now() + 200), min_gap=400), repeat=True)
     stop = {"now": False}
@@ -394,7 +396,7 @@ async def rp7_first_class_line_beside_starved_hit(dut):
         "BATCH_LIMIT": pack("BATCH_LIMIT", RD_MAX=64, WR_MAX=255, CYCLES_MAX=4095),
         **refresh_off(),
     })
-    check = StarvationCheck(env, age_cap)
+    check = StarvationCheck(env, age_cap, writes_from_b=True)
     log = CommandLog(env)
     rng = random.Random(8701)
     bank = {"subch": 0, "rank": 0, "bg": 2, "bank": 1}
