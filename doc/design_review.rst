@@ -285,24 +285,24 @@ in ``dv/tests``.
      - A non-secure port's allowed read waits in staging behind a capped bank group and its allowed write waits for held W beats. Software makes the page secure-only and gives it to the secure decoder, and the old read returns the new frame while the old write later overwrites it. Window registers also change one at a time, so a burst can meet a half-moved window.
      - Data leak, corruption
      - Shadow registers applied to all ports by one commit. Each burst keeps the verdict of the setting in the cycle after its handshake. A per-port settled bit reads 1 once every burst checked under an earlier setting has sent its response, and the specification gives the take-away sequence.
-     - ``test_top_fw_smoke.firewall_smoke`` (reads held in staging across a commit); ``a_settled_exact`` and ``a_commit_applies`` in ``mdc_port_firewall_sva`` in every top-level simulation; ``make formal-mdc_port_firewall`` (settled unbounded)
+     - ``test_top_firewall_review.commit_with_read_in_staging``, ``commit_with_read_in_stopped_queue``, ``settled_at_the_commit_edge`` and ``refused_and_illegal_writes_held_over_commit``; ``test_top_firewall.commit_edge_under_back_to_back_bursts``; ``test_top_firewall_random``; ``test_top_fw_smoke.firewall_smoke``; ``a_settled_exact`` and ``a_commit_applies`` in ``mdc_port_firewall_sva`` in every top-level simulation; ``make formal-mdc_port_firewall`` (settled unbounded)
    * - FW-2
      - Non-secure software disables the block, clears ``GEOMETRY.TWO_RANKS`` or changes the fold, enables it again and reads a protected frame through an unprotected address that now maps to the same lines.
      - Data leak
      - Every register that changes the mapping, the timing, the enable, the DRAM's mode registers or its initialization, retirement and replay settings, and the firewall, refuses a non-secure write with ``PSLVERR``. The global lock also freezes the mapping registers.
-     - ``test_top_fw_smoke.firewall_smoke`` (``CTRL`` and ``FW_CLEAR``); ``a_nonsecure_refused`` and ``a_locked_refused`` in ``mdc_regs_firewall_sva``
+     - ``test_top_firewall_review.nonsecure_writes_to_secure_registers`` and ``nonsecure_remap_attempt``; ``test_top_fw_smoke.firewall_smoke``; ``a_nonsecure_refused`` and ``a_locked_refused`` in ``mdc_regs_firewall_sva``
    * - FW-3
      - A reset in mid-traffic leaves every window disabled with a default that grants everything, and a non-secure AR in the first cycle after reset reads a protected frame still held in DRAM.
      - Data leak
      - The default access bits come from the ``fw_default`` input at every edge of reset.
-     - ``a_read_verdict`` and ``a_write_verdict`` in ``mdc_port_firewall_sva``; the reset test with a refusing ``fw_default`` is not written yet
+     - ``test_top_firewall_review.reset_with_secure_only_default``; ``a_read_verdict`` and ``a_write_verdict`` in ``mdc_port_firewall_sva``
    * - FW-4
      - A check of the raw address in the AR handshake cycle does not fit the cycle, and registering the address first adds a cycle of idle latency.
      - Latency target at risk
      - The check runs on the registered address beside the burst decode, and its verdict is applied at the mapper's exit and in the decode, before a line takes a slot or a staging line.
-     - ``make perf-latency`` with ``MDC_FIREWALL_WINDOW=1`` (18 cycles); ``make pnr-axi_port``
+     - ``make perf-latency`` with ``MDC_FIREWALL_WINDOW=1`` (18 cycles); ``test_top_firewall.covering_window_adds_no_latency``; ``make pnr-axi_port``
    * - FW-5
      - After a lock the refusal record could not be cleared, one lock forbade run-time window moves, and the refusal status sat in the shared interrupt registers, which non-secure software can mask or clear.
      - Monitoring lost
      - A lock per window and a global lock, with the record, the counts and their clear outside the locks, and a separate secure interrupt output with secure-only status and enable.
-     - ``test_top_fw_smoke.firewall_smoke`` (locks, then a clear); ``a_irq`` in ``mdc_regs_firewall_sva``
+     - ``test_top_firewall_review.locks_record_and_secure_interrupt`` and ``firewall_register_strobes``; ``test_top_fw_smoke.firewall_smoke``; ``a_irq`` in ``mdc_regs_firewall_sva``
