@@ -476,8 +476,9 @@ Write data buffer
 
 Each sub-channel keeps the data of its queued writes in a write data buffer,
 one line per queue entry. The buffer's line RAM has a single port. Reading a
-write's data out for the DFI takes it first, then writing a corrected line back
-(see Write-back), then writing an admitted line. A corrected line waits for the
+write's data out for the DFI takes it first, then writing a parked line (see
+below), then writing a corrected line back (see Write-back), then writing an
+admitted line, except in a turn (see below). A corrected line waits for the
 RAM in a store of two lines, and a read-out of its entry takes the line from
 the store. A corrected line is never lost, and it never overwrites a line that
 is admitted to its entry later.
@@ -489,12 +490,13 @@ write data is read out is parked and written into the RAM in the next cycle,
 and no write line is admitted in that next cycle. A parked line therefore waits
 exactly one cycle, whatever the mix of read-outs and write-backs that follows.
 
-Write admission stays closed while a corrected line is announced, arriving or
-waiting for the RAM, so that write-backs normally go first. Once it has been
-closed for 8 cycles in a row, it opens as soon as no more than one corrected
-line can be waiting in the cycle in which an admitted line would arrive. A
-write line admitted then is written ahead of the waiting corrected lines, which
-stay in the store.
+Write admission stays closed from the cycle after a corrected line is
+announced, and while it is arriving or waiting for the RAM, so that write-backs
+normally go first. A corrected line arrives in the cycle after its
+announcement. Once admission has been closed for 8 cycles in a row, it opens as
+soon as no more than one corrected line can be waiting in the cycle in which an
+admitted line would arrive. This opening is a turn. A write line admitted in a
+turn is written ahead of the waiting corrected lines, which stay in the store.
 
 Outside reset, write admission is never closed for more than 16 cycles in a
 row, provided that the PHY returns the last read data phase of every burst
