@@ -216,19 +216,20 @@ formal-%:
 	@echo "formal: $*"
 	sby -f --prefix $(BUILD)/formal/$* dv/formal/$*.sby
 
-# Mutant 57 against the buffer under the users' rules, outside CI
-MUTANT_57_WORK := $(BUILD)/formal/mdc_wdb_mutant_57
+# A planted fault of the write data buffer against the buffer under the users' rules,
+# outside CI, for example make mutant-equiv-57
+MUTANT_EQUIV_WORK = $(BUILD)/formal/mdc_wdb_mutant_$*
 
-.PHONY: mutant-equiv-57
-mutant-equiv-57:
+mutant-equiv-%:
 	@mkdir -p $(BUILD)/formal
-	@echo "formal: mutant 57 against mdc_wdb"
-	sby -f --setup -d $(MUTANT_57_WORK) dv/formal/mdc_wdb_mutant_57.sby
-	python3 scripts/mutants.py show 57 > $(MUTANT_57_WORK)/mdc_wdb_row_57.sv
-	sed 's/^module mdc_wdb$$/module mdc_wdb_mutant_57/' $(MUTANT_57_WORK)/mdc_wdb_row_57.sv \
-	    > $(MUTANT_57_WORK)/src/mdc_wdb_mutant_57.sv
-	grep -q '^module mdc_wdb_mutant_57$$' $(MUTANT_57_WORK)/src/mdc_wdb_mutant_57.sv
-	sby $(MUTANT_57_WORK)
+	@echo "formal: mutant $* against mdc_wdb"
+	sby -f --setup -d $(MUTANT_EQUIV_WORK) dv/formal/mdc_wdb_mutant.sby
+	python3 scripts/mutants.py show $* > $(MUTANT_EQUIV_WORK)/mdc_wdb_row_$*.sv
+	sed 's/^module mdc_wdb$$/module mdc_wdb_mutant/' $(MUTANT_EQUIV_WORK)/mdc_wdb_row_$*.sv \
+	    > $(MUTANT_EQUIV_WORK)/src/mdc_wdb_mutant.sv
+	grep -q '^module mdc_wdb_mutant$$' $(MUTANT_EQUIV_WORK)/src/mdc_wdb_mutant.sv
+	printf '`define MUTANT_ROW %s\n' $* > $(MUTANT_EQUIV_WORK)/src/mdc_wdb_mutant_row.svh
+	sby $(MUTANT_EQUIV_WORK)
 
 # Release scheduler and reorder buffer against their RTL before the starvation head and
 # the spare R beat, outside CI, because a shallow clone may lack that commit

@@ -1,6 +1,8 @@
-// Write data buffer mutant 57 miter
+// Write data buffer mutant miter
 
-module mdc_wdb_mutant_57_formal
+`include "mdc_wdb_mutant_row.svh"
+
+module mdc_wdb_mutant_formal
   import mdc_pkg::*;
 (
     input logic                   clk,
@@ -22,6 +24,8 @@ module mdc_wdb_mutant_57_formal
     input logic [     QIDX_W-1:0] wb_idx,
     input logic [     LINE_W-1:0] wb_data
 );
+
+  localparam int ROW = `MUTANT_ROW;
 
   mdc_wdb_if reference_wdb ();
   mdc_wdb_if mutant_wdb ();
@@ -67,7 +71,7 @@ module mdc_wdb_mutant_57_formal
       .wdb  (reference_wdb)
   );
 
-  mdc_wdb_mutant_57 u_mutant (
+  mdc_wdb_mutant u_mutant (
       .clk  (clk),
       .rst_n(rst_n),
       .wdb  (mutant_wdb)
@@ -153,17 +157,31 @@ module mdc_wdb_mutant_57_formal
     end
   end
 
-  // Check that the copies differ only in the full-mask flags
-  // These make the comparison inductive. A flag may differ only at an entry
-  // that was neither admitted nor written back since reset, and the flag read
-  // for egress only when no egress was requested.
+  // Count the cycles since reset, up to two
+  logic [1:0] since_reset_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset_q <= '0;
+    end else if (since_reset_q < 2'd2) begin
+      since_reset_q <= since_reset_q + 1'b1;
+    end
+  end
+
+  // Announce no write-back in the first cycle after reset
+  // The block raises wb_announce only from a decoded read line, and its
+  // decoder holds two reset stages, so the first announce comes long after
+  // the first read has been admitted and issued.
+  always_comb begin
+    if (u_props.started_q && since_reset_q == '0) begin
+      assume (!wb_announce);
+    end
+  end
+
+  // Check that every register the row leaves alone is equal in both copies
   always_comb begin
     if (u_props.started_q) begin
-      assert ((u_mutant.full_mask_q ^ u_reference.full_mask_q) == ~u_props.entry_written_q);
-      assert (!u_reference.read_valid_q
-          || u_mutant.read_full_mask_q == u_reference.read_full_mask_q);
       assert (u_mutant.adm_ready_q == u_reference.adm_ready_q);
-      assert (u_mutant.closed_count_q == u_reference.closed_count_q);
       assert (u_mutant.wb_valid_q == u_reference.wb_valid_q);
       assert (u_mutant.wb_idx_q == u_reference.wb_idx_q);
       assert (u_mutant.wb_older_q == u_reference.wb_older_q);
@@ -187,6 +205,53 @@ module mdc_wdb_mutant_57_formal
           == u_reference.u_mask_ram.g_macro.g_column[0].u_macro.other_word_q);
       assert (u_mutant.u_mask_ram.g_macro.g_column[0].u_macro.rdata_out
           == u_reference.u_mask_ram.g_macro.g_column[0].u_macro.rdata_out);
+    end
+  end
+
+  // Row 57, full-mask flags reset to ones
+  // A flag may differ only at an entry that was neither admitted nor written
+  // back since reset, and the flag read for egress only when no egress was
+  // requested.
+  if (ROW == 57) begin : g_row_57
+    always_comb begin
+      if (u_props.started_q) begin
+        assert ((u_mutant.full_mask_q ^ u_reference.full_mask_q) == ~u_props.entry_written_q);
+        assert (!u_reference.read_valid_q
+            || u_mutant.read_full_mask_q == u_reference.read_full_mask_q);
+      end
+    end
+  end else begin : g_full_mask_equal
+    always_comb begin
+      if (u_props.started_q) begin
+        assert (u_mutant.full_mask_q == u_reference.full_mask_q);
+        assert (u_mutant.read_full_mask_q == u_reference.read_full_mask_q);
+      end
+    end
+  end
+
+  // Row 92, closed count reset to its last value
+  // Nothing waits for the RAM in the first cycle after reset, so admission
+  // opens in both copies whatever the count, and both counts clear in the
+  // cycle after.
+  if (ROW == 92) begin : g_row_92
+    always_comb begin
+      if (u_props.started_q) begin
+        if (since_reset_q == 2'd0) begin
+          assert (!u_reference.adm_ready_q);
+          assert (u_reference.wb_valid_q == '0);
+          assert (!u_props.wb_announce_q);
+        end else if (since_reset_q == 2'd1) begin
+          assert (u_reference.adm_ready_q);
+        end else begin
+          assert (u_mutant.closed_count_q == u_reference.closed_count_q);
+        end
+      end
+    end
+  end else begin : g_closed_count_equal
+    always_comb begin
+      if (u_props.started_q) begin
+        assert (u_mutant.closed_count_q == u_reference.closed_count_q);
+      end
     end
   end
 
