@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-from cocotbext.axi.axi_channels import AxiARBus, AxiARMonitor, AxiAWBus, AxiAWMonitor
+from cocotbext.axi.axi_channels import AxiARBus, AxiARMonitor, AxiAWBus, AxiAWMonitor, AxiBBus, AxiBMonitor
 
 from . import mapping
 from .ddr5 import NUM_BG, NUM_BANK, PHASES, Cmd
@@ -30,6 +30,7 @@ class Entry:
     col: int
     accepted: int
     served: int = None
+    answered: int = None
 
     @property
     def bank_key(self):
@@ -49,10 +50,20 @@ class StarvationCheck:
     an entry of the bank on the row that gains possibly is starved as well.
     """
 
-    def __init__(self, env, age_cap, slack=ADMIT_SLACK):
+    def __init__(self, env, age_cap, slack=ADMIT_SLACK, frozen=None, maintenance=False, writes_from_b=False):
         self.env = env
         self.age_cap = age_cap
         self.slack = slack
+        self.frozen = frozen
+
+        # A write's B comes once its line is admitted, so with writes_from_b a write is surely
+        # starved from the fourth cycle after B plus the cap, however late its admission came
+        self.writes_from_b = writes_from_b
+        self.unanswered = [[] for _ in range(4)]
+
+        # With refresh or refresh management on, PRESB and PREAB keep their precedence over
+        # starved rows, so only PRE and auto-precharge are judged
+        self.maintenance = maintenance
         self.entries = []
         self.pending = []
         self.open_rows = {}
@@ -69,6 +80,10 @@ class StarvationCheck:
                 monitor = monitor_class(bus, dut.clk, dut.rst_n, reset_active_level=False)
                 monitor.queue = Tap(self.handshake(port, kind))
                 self.monitors.append(monitor)
+            if writes_from_b:
+                monitor = AxiBMonitor(AxiBBus.from_prefix(dut, prefix), dut.clk, dut.rst_n, reset_active_level=False)
+                monitor.queue = Tap(self.answer(port))
+                self.monitors.append(monitor)
         env.phy.command_listeners.append(self.on_command)
 
     # Requests seen at the ports
@@ -80,11 +95,24 @@ class StarvationCheck:
                           location.row, location.col, self.env.now())
             self.entries.append(entry)
             self.pending.append(entry)
+            if kind == Cmd.WR:
+                self.unanswered[port].append(entry)
+
+        return record
+
+    def answer(self, port):
+        def record(transfer):
+            if self.unanswered[port]:
+                self.unanswered[port].pop(0).answered = self.env.now()
 
         return record
 
     def surely_starved(self, entry, cycle):
-        return cycle > entry.accepted + self.age_cap + self.slack
+        # Leave out the cycles that a replay freeze holds, when the caller counts them
+        held = 0 if self.frozen is None else self.frozen(entry.accepted, cycle)
+        if self.writes_from_b and entry.kind == Cmd.WR:
+            return entry.answered is not None and cycle - held >= entry.answered + self.age_cap + 5
+        return cycle - held > entry.accepted + self.age_cap + self.slack
 
     def possibly_starved(self, entry, cycle):
         return cycle > entry.accepted + self.age_cap
@@ -102,10 +130,12 @@ class StarvationCheck:
         elif command.kind == Cmd.PRE:
             self.close(cycle, command, [(subch, command.rank, command.bg, command.bank)])
         elif command.kind == Cmd.PRESB:
-            self.close(cycle, command, [(subch, command.rank, bg, command.bank) for bg in range(NUM_BG)])
+            self.close(cycle, command, [(subch, command.rank, bg, command.bank) for bg in range(NUM_BG)],
+                       judged=not self.maintenance)
         elif command.kind == Cmd.PREAB:
             self.close(cycle, command, [(subch, command.rank, bg, bank)
-                                        for bg in range(NUM_BG) for bank in range(NUM_BANK)])
+                                        for bg in range(NUM_BG) for bank in range(NUM_BANK)],
+                       judged=not self.maintenance)
 
     def column(self, subch, t, command):
         key = (subch, command.rank, command.bg, command.bank)
@@ -135,10 +165,10 @@ class StarvationCheck:
                            starved)
         self.open_rows[key] = command.row
 
-    def close(self, cycle, command, keys):
+    def close(self, cycle, command, keys, judged=True):
         for key in keys:
             row = self.open_rows.pop(key, None)
-            if row is None:
+            if row is None or not judged:
                 continue
             self.closings += 1
             waiting = self.waiting(key, cycle)
@@ -169,3 +199,36 @@ class StarvationCheck:
             scoreboard.error(text)
         for entry in self.unserved():
             scoreboard.error(f"no column command seen for {entry.describe()}")
+
+
+def cycles_of(tck):
+    """Controller cycles that the block uses for a rule of tck, never below 0."""
+    return max(-(-tck // PHASES), 0)
+
+
+def starved_issue_bound(timing, cycles_max, refresh=False, same_bank=False, sub_cycles=0, pipeline=8):
+    """W of the Starved requests section in cycles, from the timing values in tCK.
+
+    refresh is true while REFRESH.ENABLE is 1 or a RAA threshold is not 0, and sub_cycles is the
+    limiter's sub-window while the limiter is on, else 0. pipeline is the command-pipeline term.
+    """
+    t = timing
+    close = max(cycles_of(t.RAS), cycles_of(t.RTP - 2), cycles_of(t.CWL + 8 + t.WR - 2))
+    precharge = cycles_of(t.RP)
+    reopen_act = max(close + precharge, cycles_of(t.RC), cycles_of(t.RTP + t.RP - 2),
+                     cycles_of(t.CWL + 8 + t.WR + t.RP - 2))
+    turn = max(max(2, cycles_of(t.RDWR)), cycles_of(t.CWL + 8 + t.WTR_S), cycles_of(t.CWL + 8 + t.WTR_L),
+               max(2, cycles_of(t.CWL + 8 + t.RTRS - t.CL)), max(2, cycles_of(8 + t.RTRS)))
+    column = max(max(2, cycles_of(t.CCD_L)), max(2, cycles_of(t.CCD_L_WR)))
+    window = cycles_of(t.FAW)
+    activate_to_column = cycles_of(t.RCD + 2)
+    bound = reopen_act + window + activate_to_column + 2 * (turn + column) + cycles_max + pipeline
+    if refresh:
+        reopen = close + precharge + window + activate_to_column + pipeline
+        if same_bank:
+            refresh_term = (4 * (close + precharge + cycles_of(t.REFSBRD) + pipeline)
+                            + max(cycles_of(t.RFCSB), cycles_of(t.RFMSB)))
+        else:
+            refresh_term = max(cycles_of(t.RFC), cycles_of(t.RFM))
+        bound += 4 * (reopen + refresh_term)
+    return bound + 45 * sub_cycles
