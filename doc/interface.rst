@@ -514,10 +514,15 @@ Starved requests
 ~~~~~~~~~~~~~~~~
 
 A queued request that waits for its column command is starved when it has been
-in the queue for more than ``SCHED.AGE_CAP`` cycles, counted from its
-admission, when a younger request to its line waits on it, or when it is a
-re-read. The block keeps the following rules for starved requests, in both
-batch directions:
+in the queue for more than ``SCHED.AGE_CAP`` cycles, when a younger request to
+its line waits on it, when it is a re-read, or when it was admitted in the
+first class of Urgency and weights (a port line or a promoted scrub line past
+the age cap). In this section a request is admitted in the cycle in which it is
+written to the queue, which is the cycle after the admission arbiter grants it.
+Its queue age counts from that cycle, a younger request to its line waits on it
+from the younger request's own admission, and a request admitted in the first
+class is starved from the cycle after its admission. The block keeps the
+following rules for starved requests, in both batch directions:
 
 * A bank whose open row holds a row hit of a starved request is not
   precharged for a request that is not starved.
@@ -545,10 +550,18 @@ batch directions:
 * While the oldest starved request is a read-modify-write read, no other
   read-modify-write read takes a merge line.
 
+While the oldest starved request is a read-modify-write read that finds every
+merge line held, the fourth and fifth rules are suspended for it, and it is
+treated as any other starved request. Keeping its row or its batch then could
+hold the younger write that frees a merge line.
+
 Refresh, refresh management and the row-hammer blocks keep their precedence
 (see Row command slot), so a PREAB or PRESB still closes such a row. The
 order among starved requests is otherwise free. The rules hold for every
-command issued from the fourth cycle after the request became starved.
+command issued from the fourth cycle after the request became starved. The
+cycles in which an ALERT replay freezes the scheduler (``A + 2`` to
+``A + 1 + S``, see Clear word and replay) are not counted, and the command held
+through a freeze counts as issued in cycle ``A + 2``.
 
 The oldest request in a sub-channel queue issues its column command within
 ``W`` cycles after it has passed the age cap. Cycles in which the block is
@@ -574,7 +587,7 @@ rules (see Timing rules):
      - The larger of RD to RD and WR to WR of the bank group
    * - ``C_reopen``
      - ``C_close`` plus PRE to ACT, the four-activate window, ACT to RD or WR
-       and 8
+       and 10
    * - ``C_refresh``
      - In all-bank mode, the larger of REFAB to any and RFMAB to any. In
        same-bank mode, 4 times the sum of ``C_close``, PRE to ACT, REFSB to
@@ -584,7 +597,7 @@ rules (see Timing rules):
 With ``F`` the four-activate window and ``R`` the ACT to RD or WR cycles, the
 bound is
 
-``W = C_open + F + R + 2 * (C_turn + C_column) + CYCLES_MAX + 8 + 4 * (C_reopen + C_refresh) + 45 * SUB_CYCLES``
+``W = C_open + F + R + 2 * (C_turn + C_column) + CYCLES_MAX + 10 + 4 * (C_reopen + C_refresh) + 45 * SUB_CYCLES``
 
 The ``C_reopen`` and ``C_refresh`` term counts only while ``REFRESH.ENABLE`` is
 1 or ``RAA.MANAGE`` or ``RAA.BLOCK`` is not 0. It allows one forced refresh and
@@ -596,12 +609,13 @@ and ``HAMMER_LIMIT.ACTS`` both not 0), and it allows one full limiter window of
 direction, which the request may have to wait for after its own batch reached
 the cycle limit, and the second turnaround and column spacing are those of
 its own next batch. The row is opened in either batch, so it is never counted
-twice. The 8 cycles are the command pipeline.
+twice. The 10 cycles are the command pipeline, in which each ACT and PRE of
+the request's own path is shown one cycle after its timing rules allow it.
 
 While a starved request waits for its column command, the block issues a
 column or row command at least once every ``S`` cycles, with
 
-``S = C_open + F + R + 2 * (C_turn + C_column) + 8 + C_refresh + X``
+``S = C_open + F + R + 2 * (C_turn + C_column) + 10 + C_refresh + X``
 
 The ``C_refresh`` term counts under the same condition as in ``W``, and ``X``
 is SRX to any command (``T_XS``) in cycles, because a stop and restart wakes
@@ -820,7 +834,7 @@ offset of the two commands of the rule (``cdiv(n) = ceil(n / 4)``, never below
      - ACT
      - bank group
      - ``T_RRD_L``
-     - ``max(3, cdiv(RRD_L))``
+     - ``max(4, cdiv(RRD_L))``
    * - First of five ACT
      - Fifth ACT
      - rank
@@ -973,8 +987,11 @@ table gives to a following command of any kind. No command but PDX goes to a
 rank between its PDE and PDX, and none but SRX between its SRE and SRX. REFSB
 or RFMSB is issued only when every bank of its index in the rank has been
 closed for at least ``T_RP`` (or the recovery of an auto-precharge, as for
-ACT). The block keeps an ACT that follows another ACT of its rank by two cycles
-in another bank group, which is where the 3 in the ``T_RRD_L`` row comes from.
+ACT). An ACT that follows another ACT of its rank by two or three cycles goes
+to another bank group, and only when ``cdiv(RRD_S)`` is at most 2 and the
+four-activate window leaves room for an ACT two cycles after the first. Two
+ACTs of one bank group are therefore at least 4 cycles apart, which is where
+the 4 in the ``T_RRD_L`` row comes from.
 After a REFSB or RFMSB it waits ``cdiv(REFSBRD)`` cycles before any ACT, REFSB or
 RFMSB of the rank, its own bank index included.
 
@@ -1615,8 +1632,8 @@ bank closed for ``T_RP``, ``T_RFC`` after REFAB, ``T_RFCSB`` after REFSB,
 ``T_RFM`` after RFMAB and ``T_RFMSB`` after RFMSB), PDX follows PDE by
 ``max(T_PD, T_CPDED)``, SRX follows SRE by ``max(T_CKSRE + T_CKSRX, T_CPDED)``,
 and the first command after PDX or SRX comes ``T_XP`` or ``T_XS`` later. A
-read that wakes a rank therefore waits about 2 cycles plus ``cdiv(T_XP)`` more
-than an idle read from power-down, and 2 cycles plus ``cdiv(T_XS)`` more from
+read that wakes a rank therefore waits about 3 cycles plus ``cdiv(T_XP)`` more
+than an idle read from power-down, and 3 cycles plus ``cdiv(T_XS)`` more from
 self-refresh. A request that is admitted in the cycle the entry command issues
 waits for the exit and is never issued before it.
 
@@ -1893,7 +1910,9 @@ specification's limit of 64 cycles, and only NOP is shown between the clear
 word and it. The schedulers resume after
 the replay. The command that they would have issued in cycle ``A + 2`` appears
 in cycle ``A + 2 + S``, and no new command follows it in the next cycle, because
-the choices made while frozen are dropped. The timing counters of both
+the choices made while frozen are dropped. ACT and PRE for queued requests
+resume one cycle after the other commands, in cycle ``A + 5 + S`` at the
+earliest. The timing counters of both
 sub-channels are frozen for exactly ``S`` cycles, so a rule that held for an
 original command also holds for its copy. Refresh interval counters keep running
 during the replay. The bounds on power entry and exit in Entry and exit, and

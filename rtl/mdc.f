@@ -42,7 +42,7 @@ rtl/subch/mdc_txq_age.sv
 rtl/subch/mdc_txq_link.sv
 rtl/subch/mdc_txq_bank.sv
 rtl/subch/mdc_txq.sv
-rtl/subch/mdc_sched_decode.sv
+rtl/subch/mdc_sched_bank.sv
 rtl/subch/mdc_sched_oldest.sv
 rtl/subch/mdc_sched_col.sv
 rtl/subch/mdc_sched_row.sv

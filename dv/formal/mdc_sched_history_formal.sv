@@ -185,18 +185,16 @@ module mdc_sched_history_formal
   assign queue_old.new_row = queue.new_row;
   assign queue_old.rank_idle = queue.rank_idle;
 
-  // Decode the one-hot vectors that the earlier queue sent
+  // Decode each entry's location into the one-hot vectors of both interfaces
   for (genvar entry = 0; entry < QDEPTH; entry++) begin : g_decode
-    mdc_sched_decode u_decode (
-        .rank(rank[entry]),
-        .bg(bg[entry]),
-        .bank(bank[entry]),
-        .bank_hot(queue_old.bank_hot[entry]),
-        .group_hot(queue_old.group_hot[entry]),
-        .rank_hot(queue_old.rank_hot[entry])
-    );
+    assign queue.bank_hot[entry] = NUM_BANKS_TOTAL'(1) << {rank[entry], bg[entry], bank[entry]};
+    assign queue.group_hot[entry] = (NUM_RANKS * NUM_BG)'(1) << {rank[entry], bg[entry]};
+    assign queue.rank_hot[entry] = NUM_RANKS'(1) << rank[entry];
   end
 
+  assign queue_old.bank_hot = queue.bank_hot;
+  assign queue_old.group_hot = queue.group_hot;
+  assign queue_old.rank_hot = queue.rank_hot;
   assign queue_old.new_bank_hot = NUM_BANKS_TOTAL'(1) << {new_rank, new_bg, new_bank};
 
   // Drive timing, refresh and power alike for both

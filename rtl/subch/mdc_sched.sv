@@ -29,14 +29,10 @@ module mdc_sched
   logic [QDEPTH-1:0][NUM_GROUPS-1:0] group_hot;
   logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_hot;
   logic [NUM_BANKS_TOTAL-1:0] new_bank_hot;
-  // The admitted line needs only its bank.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_GROUPS-1:0] new_group_hot;
-  logic [NUM_RANKS-1:0] new_rank_hot;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Command register
   logic thaw_q;
+  logic thaw_row_q;
   logic inject_held_q;
   dfi_cmd_t inject_held_cmd_q;
   logic inject_wait;
@@ -64,40 +60,36 @@ module mdc_sched
   logic [NUM_GROUPS-1:0] row_act_groups;
   logic [NUM_GROUPS-1:0] last_group_q;
 
-  // Per-bank stage one eligibility
+  // Column rules of this cycle and row rules of the cycle before
   logic run;
   logic write_mode;
   logic [NUM_BANKS_TOTAL-1:0] bank_col_ok;
-  logic [NUM_BANKS_TOTAL-1:0] bank_act_ok;
-  logic [NUM_BANKS_TOTAL-1:0] bank_row_ok;
-  logic [NUM_BANKS_TOTAL-1:0] bank_row_ok_starved;
-  logic [NUM_BANKS_TOTAL-1:0] bank_row_ok_head;
+  logic [NUM_BANKS_TOTAL-1:0] bank_col_free;
   logic [NUM_BANKS_TOTAL-1:0] bank_auto_pre;
+  logic [NUM_BANKS_TOTAL-1:0] bank_open_q;
+  logic [NUM_BANKS_TOTAL-1:0] rule_head_q;
+  logic [NUM_BANKS_TOTAL-1:0] rule_starved_q;
+  logic [NUM_BANKS_TOTAL-1:0] rule_free_q;
+  logic [NUM_BANKS_TOTAL-1:0] bank_new_ok;
+  logic [NUM_BANKS_TOTAL-1:0] bank_new_released;
 
   // Oldest starved entry
   logic [QDEPTH-1:0] head;
+  logic [QDEPTH-1:0] head_able;
   logic head_write;
   logic head_hit;
   logic head_ready;
   logic head_ready_early;
   logic head_yield;
   logic [NUM_BANKS_TOTAL-1:0] head_bank;
+  logic [NUM_BANKS_TOTAL-1:0] head_claim;
+  logic [NUM_BANKS_TOTAL-1:0] head_reserve;
   logic [NUM_BANKS_TOTAL-1:0] bank_starved_hit;
   logic [NUM_BANKS_TOTAL-1:0] bank_starved_miss;
-  logic [NUM_BANKS_TOTAL-1:0] head_keeps;
-  logic [NUM_BANKS_TOTAL-1:0] head_wants;
 
-  // Banks given back when the head yields late
-  logic [NUM_BANKS_TOTAL-1:0] bank_col_free;
-  logic [NUM_BANKS_TOTAL-1:0] bank_row_free;
-  logic [NUM_BANKS_TOTAL-1:0] bank_row_free_starved;
+  // Head's bank given back to the column picker when the head yields late
   logic release_col;
-  logic release_row;
-  logic release_row_starved;
-  logic release_new;
   logic [QDEPTH-1:0] col_released;
-  logic [QDEPTH-1:0] row_released;
-  logic [QDEPTH-1:0] row_released_starved;
 
   // Refresh drains
   logic same_bank;
@@ -150,19 +142,11 @@ module mdc_sched
   assign run = cfg.enable;
   assign same_bank = cfg.refresh_same_bank;
 
-  // Take the entry locations from the queue, and decode the admitted line
+  // Take the entry locations from the queue, and decode the admitted line's bank
   assign bank_hot = queue.bank_hot;
   assign group_hot = queue.group_hot;
   assign rank_hot = queue.rank_hot;
-
-  mdc_sched_decode u_new_decode (
-      .rank(queue.new_rank),
-      .bg(queue.new_bg),
-      .bank(queue.new_bank),
-      .bank_hot(new_bank_hot),
-      .group_hot(new_group_hot),
-      .rank_hot(new_rank_hot)
-  );
+  assign new_bank_hot = NUM_BANKS_TOTAL'(1) << {queue.new_rank, queue.new_bg, queue.new_bank};
 
   // Find the oldest starved entry and the banks that starved entries hold or want
   mdc_sched_head u_head (
@@ -171,24 +155,18 @@ module mdc_sched
       .queue(queue),
       .bank_hot(bank_hot),
       .head(head),
+      .head_able(head_able),
       .head_write(head_write),
       .head_hit(head_hit),
       .head_ready(head_ready),
       .head_ready_early(head_ready_early),
       .head_yield(head_yield),
       .head_bank(head_bank),
+      .head_claim(head_claim),
+      .head_reserve(head_reserve),
       .bank_starved_hit(bank_starved_hit),
       .bank_starved_miss(bank_starved_miss)
   );
-
-  // Give the head its bank
-  // The head's open row is kept from every other entry, and its bank is closed for it and
-  // then opened only for it. Without this a starved entry can lose its row or its activate
-  // to other starved entries for as long as any remain.
-  // The bank masks take the head ahead of its late merge check, and a head that yields in
-  // that check gives its bank back to the pickers below.
-  assign head_keeps = head_ready_early && head_hit ? head_bank : '0;
-  assign head_wants = head_ready_early && !head_hit ? head_bank : '0;
 
   // Combine the decoded command register
   always_comb begin
@@ -207,76 +185,47 @@ module mdc_sched
     end
   end
 
-  // Stage one: combine timing, blind-cycle and refresh limits per bank
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
-      int   rank;
-      int   group;
-      int   in_rank;
-      logic [BANK_W-1:0] index;
-      logic timing_col;
-      logic timing_act;
-      logic col_spaced;
-      logic col_blocked;
-      logic act_blocked;
-      logic pre_blocked;
-      logic pre_base;
-      logic pre_ok;
-      logic pre_free;
-      logic force_pre;
-      rank = bank >> BANK_IN_RANK_W;
-      in_rank = bank & (BANKS_PER_RANK - 1);
-      group = in_rank >> BANK_W;
-      index = BANK_W'(bank);
-      timing_col = write_mode ?
-          timing.bank_wr_ok[rank][in_rank] && timing.bg_wr_ok[rank][group] && timing.rank_wr_ok[rank]
-          : timing.bank_rd_ok[rank][in_rank] && timing.bg_rd_ok[rank][group]
-          && timing.rank_rd_ok[rank];
-      timing_act = timing.bank_act_ok[rank][in_rank] && timing.bg_act_ok[rank][group]
-          && timing.rank_act_ok[rank] && !refresh.bank_act_block[rank][in_rank]
-          && !refresh.bg_act_block[rank][group];
-
-      // Allow a column two cycles after another only in the same direction and rank, other group
-      col_spaced = col_cmd_q.kind == (write_mode ? CMD_WR : CMD_RD) && col_rank_hot_q[rank]
-          && !last_group_q[rank*NUM_BG+group];
-      col_blocked = (col_valid_q && !col_spaced) || issued_closing_banks[bank];
-      // An activate issuing now is not yet in the timing counters. Another may follow it in
-      // two cycles only in another bank group, where the timing engine has checked tRRD_S and
-      // the four-activate window for the pair.
-      act_blocked = (issued_act_ranks[rank] && (!timing.rank_act_spaced_ok[rank]
-          || row_sb_ranks_q[rank] || row_act_groups[rank*NUM_BG+group]))
-          || issued_all_bank_ranks[rank] || row_pre_banks_q[bank];
-      pre_blocked = issued_banks[bank] || issued_all_bank_ranks[rank] || row_act_banks_q[bank];
-
-      force_pre = write_mode ? queue.bank_force_write[bank] : queue.bank_force_read[bank];
-      bank_col_free[bank] = run && timing_col && !col_blocked && !drain[rank]
-          && !index_drain[rank][index] && !force_pre && !power.rank_hold[rank];
-      bank_col_ok[bank] = bank_col_free[bank] && !(head_wants[bank] && queue.bank_is_open[bank]);
-      bank_act_ok[bank] = run && timing_act && !act_blocked && !drain[rank]
-          && !index_drain[rank][index] && !power.rank_hold[rank];
-      pre_base = run && timing.bank_pre_ok[rank][in_rank] && !pre_blocked && !power.rank_hold[rank];
-      // Hits of the current direction keep a row open, so a batch is never held by the other
-      pre_free = pre_base
-          && (!(write_mode ? queue.bank_write_hits[bank] : queue.bank_read_hits[bank])
-          || force_pre);
-      pre_ok = pre_free && !head_keeps[bank];
-
-      // Stage one: row commands by the class of the entry
-      // A row holding a starved hit is closed only for a starved entry, and a closed bank that
-      // a starved miss waits for is opened only for a starved entry.
-      bank_row_ok_head[bank] = queue.bank_is_open[bank] ? pre_base : bank_act_ok[bank];
-      bank_row_ok_starved[bank] = queue.bank_is_open[bank] ? pre_ok
-          : bank_act_ok[bank] && !head_wants[bank];
-      bank_row_ok[bank] = bank_row_ok_starved[bank]
-          && !(queue.bank_is_open[bank] ? bank_starved_hit[bank] : bank_starved_miss[bank]);
-      bank_row_free_starved[bank] = queue.bank_is_open[bank] ? pre_free : bank_act_ok[bank];
-      bank_row_free[bank] = bank_row_free_starved[bank]
-          && !(queue.bank_is_open[bank] ? bank_starved_hit[bank] : bank_starved_miss[bank]);
-      // The implicit precharge must also meet tRAS and the write recovery of the bank
-      bank_auto_pre[bank] = cfg.auto_precharge && !queue.bank_hit_shared[bank]
-          && timing.bank_pre_ok[rank][in_rank];
-    end
-  end
+  // Rule each bank for column commands now and row commands three cycles on
+  // Give the head its bank: its open row is kept from every other entry, and its bank is
+  // closed for it and then opened only for it. Without this a starved entry can lose its row
+  // or its activate to other starved entries for as long as any remain.
+  mdc_sched_bank u_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run(run),
+      .auto_precharge(cfg.auto_precharge),
+      .write_mode(write_mode),
+      .timing(timing),
+      .refresh(refresh),
+      .queue(queue),
+      .rank_hold(power.rank_hold),
+      .drain(drain),
+      .index_drain(index_drain),
+      .head_ready_early(head_ready_early),
+      .head_hit(head_hit),
+      .head_bank(head_bank),
+      .bank_starved_hit(bank_starved_hit),
+      .bank_starved_miss(bank_starved_miss),
+      .col_valid(col_valid_q),
+      .col_kind(col_cmd_q.kind),
+      .col_rank_hot(col_rank_hot_q),
+      .last_group(last_group_q),
+      .issued_banks(issued_banks),
+      .issued_closing_banks(issued_closing_banks),
+      .issued_act_ranks(issued_act_ranks),
+      .issued_all_bank_ranks(issued_all_bank_ranks),
+      .issued_sb_ranks(row_sb_ranks_q),
+      .issued_act_groups(row_act_groups),
+      .issued_act_banks(row_act_banks_q),
+      .issued_pre_banks(row_pre_banks_q),
+      .bank_col_ok(bank_col_ok),
+      .bank_col_free(bank_col_free),
+      .bank_auto_pre(bank_auto_pre),
+      .bank_open_q(bank_open_q),
+      .rule_head_q(rule_head_q),
+      .rule_starved_q(rule_starved_q),
+      .rule_free_q(rule_free_q)
+  );
 
   // Choose refresh and refresh-management commands a cycle ahead
   mdc_sched_maint u_maint (
@@ -302,26 +251,20 @@ module mdc_sched
       .maint_rank_hot_q(maint_rank_hot_q)
   );
 
-  // Give the head's bank back to the entries in it when the head yields
+  // Give the head's bank back to the column picker when the head yields
   // The head yields when it is a read-modify-write read and no merge line is free next cycle,
   // which is known late. Its bank is then ruled as if there were no head, and because the head
-  // holds one bank, the release is joined per entry after the pickers' bank reductions.
+  // holds one bank, the release is joined per entry after the picker's bank reduction.
   assign release_col = (head_bank & bank_col_free) != '0;
-  assign release_row = (head_bank & bank_row_free) != '0;
-  assign release_row_starved = (head_bank & bank_row_free_starved) != '0;
-  assign release_new = (new_bank_hot & head_bank & bank_act_ok & ~bank_starved_miss) != '0;
 
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
-      logic in_head_bank;
-      in_head_bank = (bank_hot[entry] & head_bank) != '0;
-      col_released[entry] = in_head_bank && release_col && head_yield;
-      row_released[entry] = in_head_bank && release_row && head_yield;
-      row_released_starved[entry] = in_head_bank && release_row_starved && head_yield;
+      col_released[entry] = (bank_hot[entry] & head_bank) != '0 && release_col && head_yield;
     end
   end
 
-  // Stage one: the line in admission may take an activate at once
+  // Request an early activate for the line in admission
+  // The class-stage bank rules already exclude the commands of this cycle and the one before.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       new_act_q <= 1'b0;
@@ -332,8 +275,8 @@ module mdc_sched
       new_row_q <= '0;
     end else begin
       new_act_q <= queue.new_valid && (new_bank_hot & queue.bank_is_open) == '0
-          && ((new_bank_hot & bank_act_ok & ~bank_starved_miss & ~head_wants) != '0
-          || (release_new && head_yield));
+          && ((new_bank_hot & bank_new_ok) != '0
+          || ((new_bank_hot & bank_new_released) != '0 && head_yield));
       new_bank_hot_q <= new_bank_hot;
       new_rank_q <= queue.new_rank;
       new_bg_q <= queue.new_bg;
@@ -370,15 +313,28 @@ module mdc_sched
       .bank_hot(bank_hot),
       .rank_hot(rank_hot),
       .write_mode(write_mode),
-      .bank_row_ok(bank_row_ok),
-      .bank_row_ok_starved(bank_row_ok_starved),
-      .bank_row_ok_head(bank_row_ok_head),
-      .bank_released(row_released),
-      .bank_released_starved(row_released_starved),
-      .head(head),
+      .act_spaced_ok(timing.rank_act_spaced_ok),
+      .bank_open_q(bank_open_q),
+      .rule_head_q(rule_head_q),
+      .rule_starved_q(rule_starved_q),
+      .rule_free_q(rule_free_q),
+      .head_able(head_able),
+      .head_yield(head_yield),
+      .head_bank(head_bank),
+      .head_claim(head_claim),
+      .head_reserve(head_reserve),
+      .drain(drain),
+      .index_drain(index_drain),
+      .rank_hold(power.rank_hold),
       .issued_act_ranks(issued_act_ranks),
       .issued_all_bank_ranks(issued_all_bank_ranks),
+      .issued_sb_ranks(row_sb_ranks_q),
+      .issued_act_groups(row_act_groups),
+      .issued_act_banks(row_act_banks_q),
+      .issued_pre_banks(row_pre_banks_q),
       .issued_banks(issued_banks),
+      .bank_new_ok(bank_new_ok),
+      .bank_new_released(bank_new_released),
       .pick_valid(row_pick_valid),
       .pick(row_pick),
       .pick_act(row_pick_act)
@@ -437,7 +393,7 @@ module mdc_sched
       row_cmd_d = maint_cmd_q;
       row_bank_hot_d = maint_banks_q;
       row_rank_hot_d = maint_rank_hot_q;
-    end else if (row_pick_valid) begin
+    end else if (row_pick_valid && !thaw_row_q) begin
       row_valid_d = 1'b1;
       row_cmd_d.kind = row_pick_act ? CMD_ACT : CMD_PRE;
       for (int entry = 0; entry < QDEPTH; entry++) begin
@@ -453,8 +409,8 @@ module mdc_sched
       if (!row_pick_act) begin
         row_cmd_d.row = '0;
       end
-    end else if (new_act_q && !issued_act_ranks[new_rank_q] && !issued_all_bank_ranks[new_rank_q]
-                 && (new_bank_hot_q & issued_banks) == '0) begin
+    end else if (new_act_q && !thaw_row_q && !issued_act_ranks[new_rank_q]
+                 && !issued_all_bank_ranks[new_rank_q] && (new_bank_hot_q & issued_banks) == '0) begin
       row_valid_d = 1'b1;
       row_cmd_d.kind = CMD_ACT;
       row_bank_hot_d = new_bank_hot_q;
@@ -509,15 +465,18 @@ module mdc_sched
     end
   end
 
-  // Drop the picks of the first cycle after a freeze
+  // Drop the picks of the first cycle after a freeze, and the queued row commands of the second
   // Stage one ran on frozen readiness during the freeze, and the counters
   // assume that picks take the pipeline's own cycles, so those picks could
-  // issue a cycle early in frozen time.
+  // issue a cycle early in frozen time. Row picks and early activates of the
+  // second cycle still come from bank rules sampled in the freeze.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       thaw_q <= 1'b0;
+      thaw_row_q <= 1'b0;
     end else begin
       thaw_q <= freeze;
+      thaw_row_q <= thaw_q;
     end
   end
 

@@ -13,14 +13,19 @@ module mdc_sched_head
 
     // Oldest waiting entry past the age cap
     output logic [QDEPTH-1:0] head,
+    output logic [QDEPTH-1:0] head_able,
     output logic head_write,
     output logic head_hit,
     output logic head_ready,
     output logic head_ready_early,
     output logic head_yield,
     output logic [NUM_BANKS_TOTAL-1:0] head_bank,
+    // Head's bank while it holds a hit there or waits for it to open, and its bank group
+    // while it waits for the activate
+    output logic [NUM_BANKS_TOTAL-1:0] head_claim,
+    output logic [NUM_BANKS_TOTAL-1:0] head_reserve,
 
-    // Banks holding a starved row hit, and closed banks wanted by a starved miss
+    // Banks holding a starved row hit, and banks wanted by a starved miss, this cycle
     output logic [NUM_BANKS_TOTAL-1:0] bank_starved_hit,
     output logic [NUM_BANKS_TOTAL-1:0] bank_starved_miss
 );
@@ -29,11 +34,10 @@ module mdc_sched_head
   logic [QDEPTH-1:0] starved_waiting;
   logic [QDEPTH-1:0] oldest;
   logic oldest_any;
-  logic [QDEPTH-1:0] first_q;
   logic [QDEPTH-1:0] head_q;
   logic [NUM_BANKS_TOTAL-1:0] head_bank_q;
-  logic [NUM_BANKS_TOTAL-1:0] starved_hit_q;
-  logic [NUM_BANKS_TOTAL-1:0] starved_miss_q;
+  logic [NUM_BANKS_TOTAL-1:0] head_claim_q;
+  logic [NUM_BANKS_TOTAL-1:0] head_reserve_q;
   logic merge_free_q;
   logic head_valid;
   logic head_rmw;
@@ -41,7 +45,7 @@ module mdc_sched_head
   assign waiting = queue.col_read | queue.col_write;
   assign starved_waiting = waiting & queue.starved;
 
-  // Stage one: find the oldest starved entry
+  // Find the oldest starved entry
   mdc_sched_oldest u_oldest (
       .candidate(starved_waiting),
       .older(queue.older),
@@ -49,47 +53,58 @@ module mdc_sched_head
       .any(oldest_any)
   );
 
-  // Stage two: register the entry together with its bank
-  // The bank is taken from the first stage so that both registers always name one entry.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      first_q <= '0;
-      head_q <= '0;
-      head_bank_q <= '0;
-    end else begin
-      logic [NUM_BANKS_TOTAL-1:0] bank;
-      bank = '0;
-      for (int entry = 0; entry < QDEPTH; entry++) begin
-        if (first_q[entry]) begin
-          bank = bank | bank_hot[entry];
-        end
+  // Summarize starved hits and misses per bank
+  always_comb begin
+    bank_starved_hit  = '0;
+    bank_starved_miss = '0;
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      if (starved_waiting[entry] && queue.row_hit[entry]) begin
+        bank_starved_hit = bank_starved_hit | bank_hot[entry];
       end
-      first_q <= oldest_any ? oldest : '0;
-      head_q <= first_q;
-      head_bank_q <= bank;
+      if (starved_waiting[entry] && !queue.row_hit[entry]) begin
+        bank_starved_miss = bank_starved_miss | bank_hot[entry];
+      end
     end
   end
 
-  // Summarize starved hits and misses per bank
+  // Register the head together with its bank and claim
+  // The claim is taken with the merge state of the next cycle, so the row picker's class
+  // stage reads it as a flop. A head that is issuing its column keeps its claim one cycle
+  // longer, which only holds the other entries back. While the head waits for its activate,
+  // the other banks of its group are not activated either, because each such activate would
+  // push the head's one back by the group's spacing.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      starved_hit_q <= '0;
-      starved_miss_q <= '0;
+      head_q <= '0;
+      head_bank_q <= '0;
+      head_claim_q <= '0;
+      head_reserve_q <= '0;
     end else begin
-      logic [NUM_BANKS_TOTAL-1:0] hits;
-      logic [NUM_BANKS_TOTAL-1:0] misses;
-      hits = '0;
-      misses = '0;
+      logic [NUM_BANKS_TOTAL-1:0] bank;
+      logic [NUM_BANKS_TOTAL-1:0] group;
+      logic hit;
+      logic rmw;
+      logic closed;
+      logic ready;
+      bank = '0;
+      hit  = 1'b0;
+      rmw  = 1'b0;
       for (int entry = 0; entry < QDEPTH; entry++) begin
-        if (starved_waiting[entry] && queue.row_hit[entry]) begin
-          hits = hits | bank_hot[entry];
-        end
-        if (starved_waiting[entry] && !queue.row_hit[entry]) begin
-          misses = misses | bank_hot[entry];
+        if (oldest[entry]) begin
+          bank = bank | bank_hot[entry];
+          hit  = hit | queue.row_hit[entry];
+          rmw  = rmw | queue.rmw_read[entry];
         end
       end
-      starved_hit_q <= hits;
-      starved_miss_q <= misses;
+      for (int index = 0; index < NUM_BANKS_TOTAL; index++) begin
+        group[index] = bank[(index/NUM_BANK)*NUM_BANK+:NUM_BANK] != '0;
+      end
+      closed = (bank & queue.bank_is_open) == '0;
+      ready  = !rmw || queue.merge_free_next;
+      head_q <= oldest_any ? oldest : '0;
+      head_bank_q <= bank;
+      head_claim_q <= (hit || closed) && ready ? bank : '0;
+      head_reserve_q <= !hit && closed && ready ? group : '0;
     end
   end
 
@@ -105,6 +120,7 @@ module mdc_sched_head
   // A read-modify-write read that finds no free merge line gives up the head's rights, because
   // the line it waits for is freed only by a younger write.
   assign head = head_q & waiting;
+  assign head_able = head & (merge_free_q ? '1 : ~queue.rmw_read);
   assign head_valid = head != '0;
   assign head_write = (head & queue.col_write) != '0;
   assign head_hit = (head & queue.row_hit) != '0;
@@ -114,7 +130,7 @@ module mdc_sched_head
   assign head_yield = head_rmw && !queue.merge_free_next;
   assign head_ready = head_ready_early && !head_yield;
   assign head_bank = head_bank_q;
-  assign bank_starved_hit = starved_hit_q;
-  assign bank_starved_miss = starved_miss_q;
+  assign head_claim = head_claim_q;
+  assign head_reserve = head_reserve_q;
 
 endmodule

@@ -8,26 +8,47 @@ module mdc_sched_row
     mdc_qsched_if.sched queue,
     input logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot,
     input logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_hot,
-
-    // Stage one inputs
     input logic write_mode,
-    input logic [NUM_BANKS_TOTAL-1:0] bank_row_ok,
-    input logic [NUM_BANKS_TOTAL-1:0] bank_row_ok_starved,
-    input logic [NUM_BANKS_TOTAL-1:0] bank_row_ok_head,
-    // Entries whose bank the head gives back this cycle
-    input logic [QDEPTH-1:0] bank_released,
-    input logic [QDEPTH-1:0] bank_released_starved,
-    input logic [QDEPTH-1:0] head,
+    input logic [NUM_RANKS-1:0] act_spaced_ok,
 
-    // Commands issued this cycle
+    // Bank rules sampled in the cycle before
+    input logic [NUM_BANKS_TOTAL-1:0] bank_open_q,
+    input logic [NUM_BANKS_TOTAL-1:0] rule_head_q,
+    input logic [NUM_BANKS_TOTAL-1:0] rule_starved_q,
+    input logic [NUM_BANKS_TOTAL-1:0] rule_free_q,
+
+    // Oldest starved entry, registered with the rules
+    input logic [QDEPTH-1:0] head_able,
+    input logic head_yield,
+    input logic [NUM_BANKS_TOTAL-1:0] head_bank,
+    input logic [NUM_BANKS_TOTAL-1:0] head_claim,
+    input logic [NUM_BANKS_TOTAL-1:0] head_reserve,
+
+    // Refresh drains and power holds as they stand now
+    input logic [NUM_RANKS-1:0] drain,
+    input logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_drain,
+    input logic [NUM_RANKS-1:0] rank_hold,
+
+    // Command now issuing, decoded
     input logic [NUM_RANKS-1:0] issued_act_ranks,
     input logic [NUM_RANKS-1:0] issued_all_bank_ranks,
+    input logic [NUM_RANKS-1:0] issued_sb_ranks,
+    input logic [NUM_RANKS*NUM_BG-1:0] issued_act_groups,
+    input logic [NUM_BANKS_TOTAL-1:0] issued_act_banks,
+    input logic [NUM_BANKS_TOTAL-1:0] issued_pre_banks,
     input logic [NUM_BANKS_TOTAL-1:0] issued_banks,
+
+    // Closed banks that a line in admission may activate, and the head's one if it yields
+    output logic [NUM_BANKS_TOTAL-1:0] bank_new_ok,
+    output logic [NUM_BANKS_TOTAL-1:0] bank_new_released,
 
     output logic pick_valid,
     output logic [QDEPTH-1:0] pick,
     output logic pick_act
 );
+
+  localparam int BANK_IN_RANK_W = BG_W + BANK_W;
+  localparam int GROUP_W = RANK_W + BG_W;
 
   typedef enum logic [1:0] {
     CLASS_STARVED,
@@ -38,6 +59,17 @@ module mdc_sched_row
 
   localparam int NUM_CLASSES = 4;
 
+  logic [NUM_BANKS_TOTAL-1:0] blind;
+  logic [NUM_BANKS_TOTAL-1:0] hits_kept;
+  logic [NUM_BANKS_TOTAL-1:0] stopped;
+  logic [NUM_BANKS_TOTAL-1:0] taken;
+  logic [NUM_BANKS_TOTAL-1:0] head_ok;
+  logic [NUM_BANKS_TOTAL-1:0] starved_ok;
+  logic [NUM_BANKS_TOTAL-1:0] free_ok;
+  logic [NUM_BANKS_TOTAL-1:0] starved_free;
+  logic [NUM_BANKS_TOTAL-1:0] free;
+  logic release_row;
+  logic release_row_starved;
   logic [NUM_CLASSES-1:0][QDEPTH-1:0] class_d;
   logic [NUM_CLASSES-1:0][QDEPTH-1:0] class_q;
   logic [QDEPTH-1:0] act_q;
@@ -45,24 +77,84 @@ module mdc_sched_row
   logic [NUM_CLASSES-1:0][QDEPTH-1:0] oldest;
   logic [NUM_CLASSES-1:0] class_any;
 
-  // Stage one: register eligibility and class of each entry
+  // Class stage: withhold banks that meet the command now issuing
+  // The rules were sampled a cycle ago, so they already exclude that cycle's command. This
+  // one is two cycles ahead of the pick, where an activate in another bank group of the rank
+  // is allowed by the same spaced test as in the bank stage.
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
+      logic [RANK_W-1:0] rank;
+      logic [GROUP_W-1:0] group;
+      logic act_blocked;
+      logic pre_blocked;
+      rank = RANK_W'(bank >> BANK_IN_RANK_W);
+      group = GROUP_W'(bank >> BANK_W);
+      act_blocked = (issued_act_ranks[rank] && (!act_spaced_ok[rank] || issued_sb_ranks[rank]
+          || issued_act_groups[group])) || issued_all_bank_ranks[rank] || issued_pre_banks[bank];
+      pre_blocked = issued_banks[bank] || issued_all_bank_ranks[rank] || issued_act_banks[bank];
+      blind[bank] = bank_open_q[bank] ? pre_blocked : act_blocked;
+    end
+  end
+
+  // Class stage: stop activates for a drain and every row command for a power hold
+  // Both are flops that can rise after the rules were sampled. Reading them here keeps the
+  // last row command after their rise in the cycle after it, as in the bank stage's own cycle.
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
+      logic [RANK_W-1:0] rank;
+      logic [BANK_W-1:0] index;
+      rank = RANK_W'(bank >> BANK_IN_RANK_W);
+      index = BANK_W'(bank);
+      stopped[bank] = rank_hold[rank]
+          || (!bank_open_q[bank] && (drain[rank] || index_drain[rank][index]));
+    end
+  end
+
+  // Class stage: keep open the rows that the column picker may serve in this cycle
+  // Its stage one decides now for the cycle of this pick, with these summaries, and a hit or
+  // a batch turn may have appeared since the rules were sampled. The head's own precharge is
+  // kept from the column picker by the head's bank instead.
+  assign hits_kept = bank_open_q & (write_mode ? queue.bank_write_hits : queue.bank_read_hits)
+      & ~(write_mode ? queue.bank_force_write : queue.bank_force_read);
+
+  // Class stage: apply the head's claim and reserved group to every other entry
+  assign taken = head_claim | (head_reserve & ~bank_open_q);
+  assign head_ok = rule_head_q & ~blind & ~stopped;
+  assign starved_free = rule_starved_q & ~blind & ~hits_kept & ~stopped;
+  assign free = rule_free_q & ~blind & ~hits_kept & ~stopped;
+  assign starved_ok = starved_free & ~taken;
+  assign free_ok = free & ~taken;
+
+  // Give the head's bank back to the entries in it when the head yields
+  // The head yields when it is a read-modify-write read and no merge line is free next cycle,
+  // which is known late, so the release is joined per entry after the bank reductions.
+  assign release_row = (head_bank & free) != '0;
+  assign release_row_starved = (head_bank & starved_free) != '0;
+
+  assign bank_new_ok = free_ok & ~bank_open_q;
+  assign bank_new_released = free & ~bank_open_q & head_bank;
+
+  // Class stage: register eligibility and class of each entry
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
       logic eligible;
       logic same_direction;
+      logic in_head_bank;
       logic bank_ok;
       // Entries of the other direction may only open closed banks, to avoid row thrashing.
       // The head may also close its bank in either batch.
       same_direction = write_mode ? queue.col_write[entry] : queue.col_read[entry];
-      if (head[entry]) begin
-        bank_ok = (bank_hot[entry] & bank_row_ok_head) != '0;
+      in_head_bank   = (bank_hot[entry] & head_bank) != '0;
+      if (head_able[entry]) begin
+        bank_ok = (bank_hot[entry] & head_ok) != '0;
       end else if (queue.starved[entry]) begin
-        bank_ok = (bank_hot[entry] & bank_row_ok_starved) != '0 || bank_released_starved[entry];
+        bank_ok = (bank_hot[entry] & starved_ok) != '0
+            || (in_head_bank && release_row_starved && head_yield);
       end else begin
-        bank_ok = (bank_hot[entry] & bank_row_ok) != '0 || bank_released[entry];
+        bank_ok = (bank_hot[entry] & free_ok) != '0 || (in_head_bank && release_row && head_yield);
       end
       eligible = (queue.col_read[entry] || queue.col_write[entry]) && !queue.row_hit[entry]
-          && bank_ok && (same_direction || !queue.bank_open[entry] || head[entry]);
+          && bank_ok && (same_direction || !queue.bank_open[entry] || head_able[entry]);
       class_d[CLASS_STARVED][entry] = eligible && queue.starved[entry];
       class_d[CLASS_URGENT][entry] = eligible && same_direction && queue.urgent[entry];
       class_d[CLASS_DIRECTION][entry] = eligible && same_direction;
@@ -80,7 +172,7 @@ module mdc_sched_row
     end
   end
 
-  // Stage two: drop entries that meet the command now issuing
+  // Pick stage: drop entries that meet the command now issuing
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
       drop[entry] = (rank_hot[entry] & issued_all_bank_ranks) != '0

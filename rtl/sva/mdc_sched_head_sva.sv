@@ -1,4 +1,4 @@
-// Starved-bank summary checks
+// Starved-bank rule checks
 
 module mdc_sched_head_sva
   import mdc_pkg::*;
@@ -8,9 +8,11 @@ module mdc_sched_head_sva
     input logic [QDEPTH-1:0] starved_waiting,
     input logic [QDEPTH-1:0] row_hit,
     input logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot,
-    input logic [NUM_BANKS_TOTAL-1:0] bank_starved_hit,
-    input logic [NUM_BANKS_TOTAL-1:0] bank_starved_miss,
-    input logic [NUM_BANKS_TOTAL-1:0] head_bank
+    input logic [NUM_BANKS_TOTAL-1:0] bank_open_q,
+    input logic [NUM_BANKS_TOTAL-1:0] rule_starved_q,
+    input logic [NUM_BANKS_TOTAL-1:0] rule_free_q,
+    input logic [NUM_BANKS_TOTAL-1:0] head_bank,
+    input logic [NUM_BANKS_TOTAL-1:0] head_claim
 );
 
   logic [NUM_BANKS_TOTAL-1:0] hits;
@@ -18,7 +20,7 @@ module mdc_sched_head_sva
 
   // Gather the starved entries per bank
   always_comb begin
-    hits = '0;
+    hits   = '0;
     misses = '0;
     for (int entry = 0; entry < QDEPTH; entry++) begin
       if (starved_waiting[entry] && row_hit[entry]) begin
@@ -30,27 +32,39 @@ module mdc_sched_head_sva
     end
   end
 
-  // Summaries are the entries of the cycle before, from the first cycle after reset on
+  // Rules of entries that are not starved leave out the starved banks of the sampled cycle
   // The first cycle compares against the reset state, which holds no starved entry.
-  a_starved_hit_summary :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_starved_hit == $past(hits));
+  a_starved_hit_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) (rule_free_q & bank_open_q & $past(
+      hits
+  )) == '0);
 
-  a_starved_miss_summary :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_starved_miss == $past(misses));
+  a_starved_miss_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) (rule_free_q & ~bank_open_q & $past(
+      misses
+  )) == '0);
+
+  a_free_within_starved :
+  assert property (@(posedge clk) disable iff (!rst_n) (rule_free_q & ~rule_starved_q) == '0);
 
   // The scheduler gives back the head's bank by its single bit
   a_head_bank_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(head_bank));
 
+  a_head_claim_in_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) (head_claim & ~head_bank) == '0);
+
 endmodule
 
-bind mdc_sched_head mdc_sched_head_sva u_sched_head_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .starved_waiting  (starved_waiting),
-    .row_hit          (queue.row_hit),
-    .bank_hot         (bank_hot),
-    .bank_starved_hit (bank_starved_hit),
-    .bank_starved_miss(bank_starved_miss),
-    .head_bank        (head_bank)
+bind mdc_sched mdc_sched_head_sva u_sched_head_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .starved_waiting((queue.col_read | queue.col_write) & queue.starved),
+    .row_hit        (queue.row_hit),
+    .bank_hot       (bank_hot),
+    .bank_open_q    (bank_open_q),
+    .rule_starved_q (rule_starved_q),
+    .rule_free_q    (rule_free_q),
+    .head_bank      (head_bank),
+    .head_claim     (head_claim)
 );

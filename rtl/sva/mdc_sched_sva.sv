@@ -27,6 +27,7 @@ module mdc_sched_sva
   logic row_all_bank;
   logic row_presb;
   logic row_maint;
+  logic [NUM_BANKS_TOTAL-1:0] open_q;
 
   assign col_bank = {col_cmd.rank, col_cmd.bg, col_cmd.bank};
   assign row_bank = {row_cmd.rank, row_cmd.bg, row_cmd.bank};
@@ -161,6 +162,57 @@ module mdc_sched_sva
         row_cmd.rank, back
     ) == row_cmd.rank))
     else $error("refresh or rank precharge inside the blind window of a command to its rank");
+  end
+
+  // Follow the bank state from the issued commands
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else begin
+      logic [NUM_BANKS_TOTAL-1:0] open;
+      open = open_q;
+      if (col_valid && col_cmd.ap) begin
+        open[col_bank] = 1'b0;
+      end
+      if (row_valid) begin
+        for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
+          logic same_rank;
+          same_rank = (bank >> (BG_W + BANK_W)) == int'(row_cmd.rank);
+          if ((row_pre && bank == int'(row_bank)) || (row_all_bank && same_rank)
+              || (row_presb && same_rank && BANK_W'(bank) == row_cmd.bank)) begin
+            open[bank] = 1'b0;
+          end
+        end
+        if (row_act) begin
+          open[row_bank] = 1'b1;
+        end
+      end
+      open_q <= open;
+    end
+  end
+
+  // Check row commands against the bank state
+  assert property (@(posedge clk) disable iff (!rst_n) row_pre |-> open_q[row_bank])
+  else $error("precharge of a closed bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n) row_act |-> !open_q[row_bank])
+  else $error("activate of an open bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n) col_valid |-> open_q[col_bank])
+  else $error("column command to a closed bank");
+
+  // Keep activates of one bank group four cycles apart
+  // The row picker's bank rules are sampled three cycles before issue, and the activation
+  // counters and limiters that they read must already hold the earlier activate.
+  for (genvar back = 1; back <= TIMING_LOOKAHEAD + 1; back++) begin : g_group
+    assert property (@(posedge clk) disable iff (!rst_n) row_act && $past(
+        row_act, back
+    ) |-> !($past(
+        row_cmd.rank, back
+    ) == row_cmd.rank && $past(
+        row_cmd.bg, back
+    ) == row_cmd.bg))
+    else $error("activate within %0d cycles of an activate of its bank group", back);
   end
 
 endmodule
