@@ -82,6 +82,37 @@ free-entry allocation, which moves commands by a cycle. The release does not
 have it. The same paths are the misses of the scheduler and sub-channel layouts
 (see Layout).
 
+Row-pick pipeline
+~~~~~~~~~~~~~~~~~
+
+The scheduler's row pick now has that stage. Each bank's row rules (timing
+readiness, refresh and hammer blocks, drains, the batch rule and the starved
+banks) are registered in ``mdc_sched_bank`` before the per-entry class is
+formed, so the class register is fed by the queue's registered ``bank_hot``,
+the registered rules and a few gates per bank. The starvation head is found
+and registered in one stage. A row command for a queued request leaves one
+cycle later than before, and the admitted line's early activate keeps its
+depth. ``make synth`` on that tree, with the rest of the design as in the
+release, gives these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Result
+   * - Clock
+     - met with 3 ps to spare (1,663 ps, 601 MHz)
+   * - Cells
+     - 895,224, of them 148,293 registers
+   * - Area
+     - 152,225 um\ :sup:`2`
+   * - Latest path
+     - Port 1's staging pick (``pick_q``) into sub-channel B's queue free
+       index (``alloc_idx_q``)
+
+No scheduler path is among the latest thirteen that the estimate lists. The
+margin is thin, and the free index is the queue's own path.
+
 Earlier trees
 ~~~~~~~~~~~~~
 

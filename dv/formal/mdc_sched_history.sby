@@ -5,6 +5,7 @@ bmc_starved
 
 [options]
 prove_unstarved: mode prove
+prove_unstarved: expect fail
 bmc_starved: mode bmc
 bmc_starved: depth 12
 bmc_starved: expect fail
