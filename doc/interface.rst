@@ -829,7 +829,7 @@ offset of the two commands of the rule (``cdiv(n) = ceil(n / 4)``, never below
      - ACT
      - rank, other bank group
      - ``T_RRD_S``
-     - ``max(2, cdiv(RRD_S))``
+     - ``max(2, cdiv(RRD_S))``, or 4 when ``cdiv(RRD_S)`` is 3
    * - ACT
      - ACT
      - bank group

@@ -115,6 +115,13 @@ strobes a lane of its field:
 ``PERF_CTRL`` and ``LOG_STATUS`` have no effect at a port, so the last rule is
 their check.
 
+``mdc_sched_sva`` checks every command at each scheduler's issue port: the
+kinds, the run bit, column spacing, the two commands of one cycle against each
+other and the blind cycles of the pickers. It also follows the bank state from
+the issued commands, so an ACT to an open bank or a PRE or column command to a
+closed one fails, and it keeps the ACTs of one bank group at least four cycles
+apart, which the activation counters and limiters rely on.
+
 Device model rules
 ------------------
 
