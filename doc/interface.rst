@@ -514,15 +514,10 @@ Starved requests
 ~~~~~~~~~~~~~~~~
 
 A queued request that waits for its column command is starved when it has been
-in the queue for more than ``SCHED.AGE_CAP`` cycles, when a younger request to
-its line waits on it, when it is a re-read, or when it was admitted in the
-first class of Urgency and weights (a port line or a promoted scrub line past
-the age cap). In this section a request is admitted in the cycle in which it is
-written to the queue, which is the cycle after the admission arbiter grants it.
-Its queue age counts from that cycle, a younger request to its line waits on it
-from the younger request's own admission, and a request admitted in the first
-class is starved from the cycle after its admission. The block keeps the
-following rules for starved requests, in both batch directions:
+in the queue for more than ``SCHED.AGE_CAP`` cycles, counted from its
+admission, when a younger request to its line waits on it, or when it is a
+re-read. The block keeps the following rules for starved requests, in both
+batch directions:
 
 * A bank whose open row holds a row hit of a starved request is not
   precharged for a request that is not starved.
@@ -558,8 +553,12 @@ hold the younger write that frees a merge line.
 Refresh, refresh management and the row-hammer blocks keep their precedence
 (see Row command slot), so a PREAB or PRESB still closes such a row. The
 order among starved requests is otherwise free. The rules hold for every
-command issued from the fourth cycle after the request became starved. The
-cycles in which an ALERT replay freezes the scheduler (``A + 2`` to
+command issued from the fourth cycle after the request became starved. A
+request that becomes the oldest starved request because the one before it
+issues its column command in cycle ``i`` has the oldest's own rules for every
+command issued from cycle ``i + 4``, because the queue shows that column
+command from cycle ``i + 1`` and the row pick takes three cycles from there.
+The cycles in which an ALERT replay freezes the scheduler (``A + 2`` to
 ``A + 1 + S``, see Clear word and replay) are not counted, and the command held
 through a freeze counts as issued in cycle ``A + 2``.
 
