@@ -77,13 +77,12 @@ module mdc_sched
   logic [QDEPTH-1:0] head;
   logic [QDEPTH-1:0] head_able;
   logic head_write;
-  logic head_hit;
   logic head_ready;
-  logic head_ready_early;
   logic head_yield;
   logic [NUM_BANKS_TOTAL-1:0] head_bank;
   logic [NUM_BANKS_TOTAL-1:0] head_claim;
   logic [NUM_BANKS_TOTAL-1:0] head_reserve;
+  logic [NUM_BANKS_TOTAL-1:0] head_wants;
   logic [NUM_BANKS_TOTAL-1:0] bank_starved_hit;
   logic [NUM_BANKS_TOTAL-1:0] bank_starved_miss;
 
@@ -157,13 +156,12 @@ module mdc_sched
       .head(head),
       .head_able(head_able),
       .head_write(head_write),
-      .head_hit(head_hit),
       .head_ready(head_ready),
-      .head_ready_early(head_ready_early),
       .head_yield(head_yield),
       .head_bank(head_bank),
       .head_claim(head_claim),
       .head_reserve(head_reserve),
+      .head_wants(head_wants),
       .bank_starved_hit(bank_starved_hit),
       .bank_starved_miss(bank_starved_miss)
   );
@@ -201,9 +199,7 @@ module mdc_sched
       .rank_hold(power.rank_hold),
       .drain(drain),
       .index_drain(index_drain),
-      .head_ready_early(head_ready_early),
-      .head_hit(head_hit),
-      .head_bank(head_bank),
+      .head_wants(head_wants),
       .bank_starved_hit(bank_starved_hit),
       .bank_starved_miss(bank_starved_miss),
       .col_valid(col_valid_q),

@@ -20,9 +20,7 @@ module mdc_sched_bank
     input logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_drain,
 
     // Oldest starved entry and the starved banks of this cycle
-    input logic head_ready_early,
-    input logic head_hit,
-    input logic [NUM_BANKS_TOTAL-1:0] head_bank,
+    input logic [NUM_BANKS_TOTAL-1:0] head_wants,
     input logic [NUM_BANKS_TOTAL-1:0] bank_starved_hit,
     input logic [NUM_BANKS_TOTAL-1:0] bank_starved_miss,
 
@@ -54,13 +52,9 @@ module mdc_sched_bank
 
   localparam int BANK_IN_RANK_W = BG_W + BANK_W;
 
-  logic [NUM_BANKS_TOTAL-1:0] head_wants;
   logic [NUM_BANKS_TOTAL-1:0] rule_head;
   logic [NUM_BANKS_TOTAL-1:0] rule_starved;
   logic [NUM_BANKS_TOTAL-1:0] rule_free;
-
-  // Keep columns off the row that the head must close
-  assign head_wants = head_ready_early && !head_hit ? head_bank : '0;
 
   // Combine timing, blind-cycle, refresh and starved limits per bank
   always_comb begin

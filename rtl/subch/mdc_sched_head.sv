@@ -15,15 +15,15 @@ module mdc_sched_head
     output logic [QDEPTH-1:0] head,
     output logic [QDEPTH-1:0] head_able,
     output logic head_write,
-    output logic head_hit,
     output logic head_ready,
-    output logic head_ready_early,
     output logic head_yield,
     output logic [NUM_BANKS_TOTAL-1:0] head_bank,
     // Head's bank while it holds a hit there or waits for it to open, and its bank group
     // while it waits for the activate
     output logic [NUM_BANKS_TOTAL-1:0] head_claim,
     output logic [NUM_BANKS_TOTAL-1:0] head_reserve,
+    // Head's bank while it misses there, for the column picker
+    output logic [NUM_BANKS_TOTAL-1:0] head_wants,
 
     // Banks holding a starved row hit, and banks wanted by a starved miss, this cycle
     output logic [NUM_BANKS_TOTAL-1:0] bank_starved_hit,
@@ -38,8 +38,11 @@ module mdc_sched_head
   logic [NUM_BANKS_TOTAL-1:0] head_bank_q;
   logic [NUM_BANKS_TOTAL-1:0] head_claim_q;
   logic [NUM_BANKS_TOTAL-1:0] head_reserve_q;
+  logic head_any_q;
+  logic head_rmw_q;
   logic merge_free_q;
   logic head_valid;
+  logic head_ready_early;
   logic head_rmw;
 
   assign waiting = queue.col_read | queue.col_write;
@@ -79,6 +82,8 @@ module mdc_sched_head
       head_bank_q <= '0;
       head_claim_q <= '0;
       head_reserve_q <= '0;
+      head_any_q <= 1'b0;
+      head_rmw_q <= 1'b0;
     end else begin
       logic [NUM_BANKS_TOTAL-1:0] bank;
       logic [NUM_BANKS_TOTAL-1:0] group;
@@ -102,6 +107,8 @@ module mdc_sched_head
       closed = (bank & queue.bank_is_open) == '0;
       ready  = !rmw || queue.merge_free_next;
       head_q <= oldest_any ? oldest : '0;
+      head_any_q <= oldest_any;
+      head_rmw_q <= rmw;
       head_bank_q <= bank;
       head_claim_q <= (hit || closed) && ready ? bank : '0;
       head_reserve_q <= !hit && closed && ready ? group : '0;
@@ -123,7 +130,6 @@ module mdc_sched_head
   assign head_able = head & (merge_free_q ? '1 : ~queue.rmw_read);
   assign head_valid = head != '0;
   assign head_write = (head & queue.col_write) != '0;
-  assign head_hit = (head & queue.row_hit) != '0;
   assign head_rmw = (head & queue.rmw_read) != '0;
   assign head_ready_early = head_valid && (!head_rmw || merge_free_q);
   // Cycle-exact merge state, the column picker's own test, so the rights end as a line is taken
@@ -131,6 +137,14 @@ module mdc_sched_head
   assign head_ready = head_ready_early && !head_yield;
   assign head_bank = head_bank_q;
   assign head_claim = head_claim_q;
+
+  // Keep columns off the row that the head must close
+  // The head's validity and kind are taken from the flops, so the column picker's bank rules
+  // wait for no queue flag of its entry. A head that has just issued its column only keeps
+  // columns off a bank in which it missed, and an entry keeps its kind while it waits, so
+  // the head entry that the row picker lets close its bank always finds this bit set.
+  assign head_wants = head_any_q && (!head_rmw_q || merge_free_q)
+      && (head_q & queue.row_hit) == '0 ? head_bank_q : '0;
   assign head_reserve = head_reserve_q;
 
 endmodule
