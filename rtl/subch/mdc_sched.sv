@@ -22,7 +22,6 @@ module mdc_sched
 );
 
   localparam int NUM_GROUPS = NUM_RANKS * NUM_BG;
-  localparam int BANK_IN_RANK_W = BG_W + BANK_W;
 
   // Entry locations
   logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot;
@@ -56,6 +55,7 @@ module mdc_sched
   logic [NUM_RANKS-1:0] row_all_bank_ranks_q;
   logic [NUM_BANKS_TOTAL-1:0] row_act_banks_q;
   logic [NUM_BANKS_TOTAL-1:0] row_pre_banks_q;
+  logic [NUM_BANKS_TOTAL-1:0] row_closing_banks_q;
   logic [NUM_RANKS-1:0] row_sb_ranks_q;
   logic [NUM_GROUPS-1:0] row_act_groups;
   logic [NUM_GROUPS-1:0] last_group_q;
@@ -172,12 +172,7 @@ module mdc_sched
     issued_all_bank_ranks = row_all_bank_ranks_q;
     issued_ranks = row_ranks_q | col_ranks_q;
     issued_banks = col_banks_q | row_pre_banks_q;
-    issued_closing_banks = row_pre_banks_q;
-    for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
-      if (row_all_bank_ranks_q[bank>>BANK_IN_RANK_W]) begin
-        issued_closing_banks[bank] = 1'b1;
-      end
-    end
+    issued_closing_banks = row_closing_banks_q;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       row_act_groups[group] = row_act_banks_q[group*NUM_BANK+:NUM_BANK] != '0;
     end
@@ -516,6 +511,7 @@ module mdc_sched
       row_all_bank_ranks_q <= '0;
       row_act_banks_q <= '0;
       row_pre_banks_q <= '0;
+      row_closing_banks_q <= '0;
       row_sb_ranks_q <= '0;
     end else if (!freeze) begin
       logic row_act;
@@ -536,6 +532,8 @@ module mdc_sched
       row_all_bank_ranks_q <= row_all_bank ? row_rank_hot_d : '0;
       row_act_banks_q <= row_act ? row_bank_hot_d : '0;
       row_pre_banks_q <= row_pre ? row_bank_hot_d : '0;
+      // An all-bank command names every bank of its rank
+      row_closing_banks_q <= row_pre || row_all_bank ? row_bank_hot_d : '0;
     end
   end
 
