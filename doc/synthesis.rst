@@ -101,17 +101,39 @@ release, gives these figures:
    * - Measure
      - Result
    * - Clock
-     - met with 3 ps to spare (1,663 ps, 601 MHz)
+     - met with 4 ps to spare (1,662 ps, 602 MHz)
    * - Cells
-     - 895,224, of them 148,293 registers
+     - 893,483, of them 148,471 registers
    * - Area
-     - 152,225 um\ :sup:`2`
+     - 151,979 um\ :sup:`2`
    * - Latest path
-     - Port 1's staging pick (``pick_q``) into sub-channel B's queue free
+     - Port 1's staging pick (``pick_q``) into sub-channel A's queue free
        index (``alloc_idx_q``)
+   * - Run time
+     - 5 minutes 20 seconds on 2 threads (``SYNTH_THREADS=2``), 2.5 GB of
+       memory at most
 
 No scheduler path is among the latest thirteen that the estimate lists. The
 margin is thin, and the free index is the queue's own path.
+
+The scheduler's own layout (``make pnr-sched``) was run on the first version
+of the stage, against ``pnr/mdc_unit.sdc`` as it stands. After global routing
+it misses setup at the slow corner by 340.9 ps, with a total of -188.8 ns. Its
+worst paths start at the queue's one-hot inputs (``queue.bank_hot``), which
+the constraints do not budget yet, so they take the block budget of 550 ps
+although the queue drives them from registers. The same unit synthesized
+against constraints that budget them at 150 ps, like the queue's other
+registered outputs, and the starved flags at 150 ps as the queue's next
+change budgets them, meets on every path between registers by the synthesis
+estimate (27 ps to spare at least). The paths that then remain are the replay gate (``freeze`` or ``alert``) into
+``issue.row_valid`` and the command register into ``issue.row_cmd``, which
+run through at most one gate and miss by 26 ps to 48 ps on their port budgets
+alone, on the release tree as well. A layout with those budgets, on a tree
+before the last two changes of the stage, missed after global routing by
+376 ps in the column picker's second stage, from the all-bank rank mask
+through the age matrices and the one-hot field select into
+``col_banks_q``. The mask now comes from its own register, and that layout
+was not repeated.
 
 Earlier trees
 ~~~~~~~~~~~~~
