@@ -546,9 +546,11 @@ batch directions:
   read-modify-write read takes a merge line.
 
 While the oldest starved request is a read-modify-write read that finds every
-merge line held, the fourth and fifth rules are suspended for it, and it is
-treated as any other starved request. Keeping its row or its batch then could
-hold the younger write that frees a merge line.
+merge line held (the merge buffer has 8 lines per sub-channel), the fourth and
+fifth rules are suspended for it, and it is treated as any other starved
+request. Keeping its row or its batch then could hold the younger write that
+frees a merge line. The exception covers a command issued in cycle ``c`` when
+every merge line was held in cycle ``c - 2`` or ``c - 1``.
 
 Refresh, refresh management and the row-hammer blocks keep their precedence
 (see Row command slot), so a PREAB or PRESB still closes such a row. The
@@ -990,7 +992,11 @@ ACT). An ACT that follows another ACT of its rank by two or three cycles goes
 to another bank group, and only when ``cdiv(RRD_S)`` is at most 2 and the
 four-activate window leaves room for an ACT two cycles after the first. Two
 ACTs of one bank group are therefore at least 4 cycles apart, which is where
-the 4 in the ``T_RRD_L`` row comes from.
+the 4 in the ``T_RRD_L`` row comes from. An ACT or PRE for a queued request is
+shown at the earliest one cycle after the distances of the table allow it,
+because the block decides it from readiness taken three cycles before the
+command. Two ACTs of one bank group with nothing else holding them are
+therefore ``max(4, cdiv(RRD_L) + 1)`` cycles apart.
 After a REFSB or RFMSB it waits ``cdiv(REFSBRD)`` cycles before any ACT, REFSB or
 RFMSB of the rank, its own bank index included.
 
