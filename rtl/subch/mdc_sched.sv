@@ -70,7 +70,6 @@ module mdc_sched
   logic [NUM_BANKS_TOTAL-1:0] rule_head_q;
   logic [NUM_BANKS_TOTAL-1:0] rule_starved_q;
   logic [NUM_BANKS_TOTAL-1:0] rule_free_q;
-  logic [NUM_RANKS-1:0] act_spaced_q;
   logic [NUM_BANKS_TOTAL-1:0] bank_new_ok;
   logic [NUM_BANKS_TOTAL-1:0] bank_new_released;
 
@@ -216,8 +215,7 @@ module mdc_sched
       .bank_open_q(bank_open_q),
       .rule_head_q(rule_head_q),
       .rule_starved_q(rule_starved_q),
-      .rule_free_q(rule_free_q),
-      .act_spaced_q(act_spaced_q)
+      .rule_free_q(rule_free_q)
   );
 
   // Choose refresh and refresh-management commands a cycle ahead
@@ -306,7 +304,7 @@ module mdc_sched
       .bank_hot(bank_hot),
       .rank_hot(rank_hot),
       .write_mode(write_mode),
-      .act_spaced_ok(act_spaced_q),
+      .act_spaced_ok(timing.rank_act_spaced_ok),
       .bank_open_q(bank_open_q),
       .rule_head_q(rule_head_q),
       .rule_starved_q(rule_starved_q),

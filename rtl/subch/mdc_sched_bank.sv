@@ -47,8 +47,7 @@ module mdc_sched_bank
     output logic [NUM_BANKS_TOTAL-1:0] bank_open_q,
     output logic [NUM_BANKS_TOTAL-1:0] rule_head_q,
     output logic [NUM_BANKS_TOTAL-1:0] rule_starved_q,
-    output logic [NUM_BANKS_TOTAL-1:0] rule_free_q,
-    output logic [NUM_RANKS-1:0] act_spaced_q
+    output logic [NUM_BANKS_TOTAL-1:0] rule_free_q
 );
 
   localparam int BANK_IN_RANK_W = BG_W + BANK_W;
@@ -132,13 +131,11 @@ module mdc_sched_bank
       rule_head_q <= '0;
       rule_starved_q <= '0;
       rule_free_q <= '0;
-      act_spaced_q <= '0;
     end else begin
       bank_open_q <= queue.bank_is_open;
       rule_head_q <= rule_head;
       rule_starved_q <= rule_starved;
       rule_free_q <= rule_free;
-      act_spaced_q <= timing.rank_act_spaced_ok;
     end
   end
 

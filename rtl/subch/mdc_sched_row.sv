@@ -9,7 +9,6 @@ module mdc_sched_row
     input logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] bank_hot,
     input logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_hot,
     input logic write_mode,
-    // Spaced activate test of the timing engine, sampled with the rules
     input logic [NUM_RANKS-1:0] act_spaced_ok,
 
     // Bank rules sampled in the cycle before
@@ -81,8 +80,7 @@ module mdc_sched_row
   // Class stage: withhold banks that meet the command now issuing
   // The rules were sampled a cycle ago, so they already exclude that cycle's command. This
   // one is two cycles ahead of the pick, where an activate in another bank group of the rank
-  // is allowed by the spaced test of the sampled cycle, because a later pair of activates
-  // only has more room.
+  // is allowed by the same spaced test as in the bank stage.
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
       logic [RANK_W-1:0] rank;
