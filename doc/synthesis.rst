@@ -101,17 +101,17 @@ release, gives these figures:
    * - Measure
      - Result
    * - Clock
-     - met with 4 ps to spare (1,662 ps, 602 MHz)
+     - met with 21 ps to spare (1,645 ps, 608 MHz)
    * - Cells
-     - 893,483, of them 148,471 registers
+     - 892,419, of them 148,467 registers
    * - Area
-     - 151,979 um\ :sup:`2`
+     - 151,890 um\ :sup:`2`
    * - Latest path
-     - Port 1's staging pick (``pick_q``) into sub-channel A's queue free
+     - Port 2's staging pick (``pick_q``) into sub-channel B's queue free
        index (``alloc_idx_q``)
    * - Run time
-     - 5 minutes 20 seconds on 2 threads (``SYNTH_THREADS=2``), 2.5 GB of
-       memory at most
+     - 12 minutes 39 seconds on 2 threads (``SYNTH_THREADS=2``) on a busy
+       machine, 2.4 GB of memory at most
 
 No scheduler path is among the latest thirteen that the estimate lists. The
 margin is thin, and the free index is the queue's own path.
@@ -129,11 +129,17 @@ estimate (27 ps to spare at least). The paths that then remain are the replay ga
 ``issue.row_valid`` and the command register into ``issue.row_cmd``, which
 run through at most one gate and miss by 26 ps to 48 ps on their port budgets
 alone, on the release tree as well. A layout with those budgets, on a tree
-before the last two changes of the stage, missed after global routing by
-376 ps in the column picker's second stage, from the all-bank rank mask
-through the age matrices and the one-hot field select into
-``col_banks_q``. The mask now comes from its own register, and that layout
-was not repeated.
+before the last change of the stage, missed after global routing by 376 ps in
+the column picker's second stage, from the all-bank rank mask through the age
+matrices and the one-hot field select into ``col_banks_q``. The mask now comes
+from its own register, and that layout was not repeated. After its clock tree
+that layout also missed by 221 ps in the row pick's class stage, from the
+timing engine's spaced activate test (``timing.rank_act_spaced_ok``), which
+the class stage reads in its own cycle and spreads to every entry. Taking the
+test from the bank stage's sample instead removes that input from the path,
+but it changed the order of activates enough to fail
+``test_top_policy.reads_progress_beside_write_streams``, so the tree keeps the
+test of its own cycle.
 
 Earlier trees
 ~~~~~~~~~~~~~
