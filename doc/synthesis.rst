@@ -117,11 +117,15 @@ No scheduler path is among the latest thirteen that the estimate lists. The
 margin is thin, and the free index is the queue's own path.
 
 The scheduler's own layout (``make pnr-sched``) was run on the first version
-of the stage, against ``pnr/mdc_unit.sdc`` as it stands. After global routing
-it misses setup at the slow corner by 340.9 ps, with a total of -188.8 ns. Its
-worst paths start at the queue's one-hot inputs (``queue.bank_hot``), which
-the constraints do not budget yet, so they take the block budget of 550 ps
-although the queue drives them from registers. The same unit synthesized
+of the stage, against ``pnr/mdc_unit.sdc`` as it stands. It routes every net
+with no router violation (123,699 cells, 44.2 % utilization, 91 minutes) and
+meets hold at the slow corner (4.3 ps), but misses setup by 350.5 ps at the
+slow corner (a total of -179.3 ns) and by 30.1 ps at the fast corner, and hold
+at the fast corner by 0.1 ps, from ``queue.starved`` through one gate into the
+row class register. The worst setup paths start at the queue's one-hot inputs
+(``queue.bank_hot``, here into ``col_banks_q``), which the constraints do not
+budget yet, so they take the block budget of 550 ps although the queue drives
+them from registers. The same unit synthesized
 against constraints that budget them at 150 ps, like the queue's other
 registered outputs, and the starved flags at 150 ps as the queue's next
 change budgets them, meets on every path between registers by the synthesis
