@@ -82,6 +82,69 @@ free-entry allocation, which moves commands by a cycle. The release does not
 have it. The same paths are the misses of the scheduler and sub-channel layouts
 (see Layout).
 
+Row-pick pipeline
+~~~~~~~~~~~~~~~~~
+
+The scheduler's row pick now has that stage. Each bank's row rules (timing
+readiness, refresh and hammer blocks, drains, the batch rule and the starved
+banks) are registered in ``mdc_sched_bank`` before the per-entry class is
+formed, so the class register is fed by the queue's registered ``bank_hot``,
+the registered rules and a few gates per bank. The starvation head is found
+and registered in one stage. A row command for a queued request leaves one
+cycle later than before, and the admitted line's early activate keeps its
+depth. ``make synth`` on that tree, with the rest of the design as in the
+release, gives these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Result
+   * - Clock
+     - met with 21 ps to spare (1,645 ps, 608 MHz)
+   * - Cells
+     - 892,419, of them 148,467 registers
+   * - Area
+     - 151,890 um\ :sup:`2`
+   * - Latest path
+     - Port 2's staging pick (``pick_q``) into sub-channel B's queue free
+       index (``alloc_idx_q``)
+   * - Run time
+     - 12 minutes 39 seconds on 2 threads (``SYNTH_THREADS=2``) on a busy
+       machine, 2.4 GB of memory at most
+
+No scheduler path is among the latest thirteen that the estimate lists. The
+margin is thin, and the free index is the queue's own path.
+
+The scheduler's own layout (``make pnr-sched``) was run on the first version
+of the stage, against ``pnr/mdc_unit.sdc`` as it stands. It routes every net
+with no router violation (123,699 cells, 44.2 % utilization, 91 minutes) and
+meets hold at the slow corner (4.3 ps), but misses setup by 350.5 ps at the
+slow corner (a total of -179.3 ns) and by 30.1 ps at the fast corner, and hold
+at the fast corner by 0.1 ps, from ``queue.starved`` through one gate into the
+row class register. The worst setup paths start at the queue's one-hot inputs
+(``queue.bank_hot``, here into ``col_banks_q``), which the constraints do not
+budget yet, so they take the block budget of 550 ps although the queue drives
+them from registers. The same unit synthesized
+against constraints that budget them at 150 ps, like the queue's other
+registered outputs, and the starved flags at 150 ps as the queue's next
+change budgets them, meets on every path between registers by the synthesis
+estimate (27 ps to spare at least). The paths that then remain are the replay gate (``freeze`` or ``alert``) into
+``issue.row_valid`` and the command register into ``issue.row_cmd``, which
+run through at most one gate and miss by 26 ps to 48 ps on their port budgets
+alone, on the release tree as well. A layout with those budgets, on a tree
+before the last change of the stage, missed after global routing by 376 ps in
+the column picker's second stage, from the all-bank rank mask through the age
+matrices and the one-hot field select into ``col_banks_q``. The mask now comes
+from its own register, and that layout was not repeated. After its clock tree
+that layout also missed by 221 ps in the row pick's class stage, from the
+timing engine's spaced activate test (``timing.rank_act_spaced_ok``), which
+the class stage reads in its own cycle and spreads to every entry. Taking the
+test from the bank stage's sample instead removes that input from the path,
+but it changed the order of activates enough to fail
+``test_top_policy.reads_progress_beside_write_streams``, so the tree keeps the
+test of its own cycle.
+
 Earlier trees
 ~~~~~~~~~~~~~
 
