@@ -29,45 +29,28 @@ module mdc_progress_check
 
   localparam int WAIT_W = BOUND_W;
 
-  logic [QDEPTH-1:0] acked_q;
-  logic [QDEPTH-1:0] read_out_q;
+  logic [QDEPTH-1:0] held;
   logic [QDEPTH-1:0] free_now;
   logic [WAIT_W-1:0] bound;
   logic [WAIT_W-1:0] stall_bound;
   logic maintenance;
   logic hold;
 
-  // Free reads at their verdict and writes at the later of ack and read-out
-  always_comb begin
-    for (int entry = 0; entry < QDEPTH; entry++) begin
-      logic ack_now;
-      logic out_now;
-      ack_now = ack_valid && ack_idx == QIDX_W'(entry);
-      out_now = out_valid && out_idx == QIDX_W'(entry);
-      free_now[entry] = (dec_valid && dec_idx == QIDX_W'(entry) && dec_action == ACTION_FREE)
-          || ((ack_now || out_now) && (acked_q[entry] || ack_now) && (read_out_q[entry] || out_now));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      acked_q <= '0;
-      read_out_q <= '0;
-    end else begin
-      for (int entry = 0; entry < QDEPTH; entry++) begin
-        if (ack_valid && ack_idx == QIDX_W'(entry)) begin
-          acked_q[entry] <= 1'b1;
-        end
-        if (out_valid && out_idx == QIDX_W'(entry)) begin
-          read_out_q[entry] <= 1'b1;
-        end
-        if (adm_valid && adm_idx == QIDX_W'(entry)) begin
-          acked_q[entry] <= 1'b0;
-          read_out_q[entry] <= 1'b0;
-        end
-      end
-    end
-  end
+  mdc_sva_entry_track u_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adm_valid(adm_valid),
+      .adm_idx(adm_idx),
+      .dec_valid(dec_valid),
+      .dec_idx(dec_idx),
+      .dec_action(dec_action),
+      .ack_valid(ack_valid),
+      .ack_idx(ack_idx),
+      .out_valid(out_valid),
+      .out_idx(out_idx),
+      .held(held),
+      .free_now(free_now)
+  );
 
   // Compute the bounds from the programmed registers
   // The refresh and limiter terms never count here, because the check holds while either is on.
@@ -93,6 +76,7 @@ module mdc_progress_check
       .col_valid(col_valid),
       .col_idx(col_idx),
       .row_valid(row_valid),
+      .held(held),
       .free_now(free_now)
   );
 

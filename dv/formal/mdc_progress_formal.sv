@@ -53,6 +53,7 @@ module mdc_progress_formal
   logic [QDEPTH-1:0] write_q;
   logic [QDEPTH-1:0] merge_q;
   logic [QDEPTH-1:0] done;
+  logic [QDEPTH-1:0] held;
   logic [QDEPTH-1:0] free_now;
   col_tag_t dec_tag;
 
@@ -168,7 +169,6 @@ module mdc_progress_formal
     ack_idx = '0;
     for (int entry = 0; entry < QDEPTH; entry++) begin
       done[entry] = left_q[entry] == 8'd1;
-      free_now[entry] = done[entry] && !merge_q[entry];
       if (done[entry] && !write_q[entry]) begin
         dpath.dec_valid = 1'b1;
         dec_tag.qidx = QIDX_W'(entry);
@@ -222,6 +222,22 @@ module mdc_progress_formal
       .ok(timing)
   );
 
+  mdc_sva_entry_track u_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adm_valid(admit.valid),
+      .adm_idx(admit.qidx),
+      .dec_valid(dpath.dec_valid),
+      .dec_idx(dpath.dec_tag.qidx),
+      .dec_action(dpath.dec_action),
+      .ack_valid(ack_valid),
+      .ack_idx(ack_idx),
+      .out_valid(dpath.wr_out_valid),
+      .out_idx(dpath.wr_out_qidx),
+      .held(held),
+      .free_now(free_now)
+  );
+
   mdc_progress_props #(
       .WAIT_W(WAIT_W)
   ) u_props (
@@ -237,6 +253,7 @@ module mdc_progress_formal
       .col_valid(issue.col_valid),
       .col_idx(issue.col_tag.qidx),
       .row_valid(issue.row_valid),
+      .held(held),
       .free_now(free_now)
   );
 

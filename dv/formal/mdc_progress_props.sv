@@ -13,18 +13,18 @@ module mdc_progress_props
     input logic hold,
     input logic [QDEPTH-1:0] pause,
 
-    // Admission, column commands and frees
+    // Admission, column commands and entries held
     input logic adm_valid,
     input logic [QIDX_W-1:0] adm_idx,
     input logic col_valid,
     input logic [QIDX_W-1:0] col_idx,
     input logic row_valid,
+    input logic [QDEPTH-1:0] held,
     input logic [QDEPTH-1:0] free_now
 );
 
   localparam logic [WAIT_W-1:0] WAIT_MAX = '1;
 
-  logic [QDEPTH-1:0] held_q;
   logic [QDEPTH-1:0] issued_q;
   logic [QDEPTH-1:0][QDEPTH-1:0] ahead_q;
   logic [QDEPTH-1:0][15:0] age_q;
@@ -37,16 +37,15 @@ module mdc_progress_props
   // Find the oldest held entry and whether it is past the age cap
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
-      oldest[entry]  = held_q[entry] && (ahead_q[entry] & held_q) == '0;
+      oldest[entry]  = held[entry] && (ahead_q[entry] & held) == '0;
       pressed[entry] = oldest[entry] && !issued_q[entry] && age_q[entry] >= age_cap;
     end
     counted = pressed & ~pause;
   end
 
-  // Follow every entry and count how long the oldest one waits past the cap
+  // Age every entry and count how long the oldest one waits past the cap
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_q <= '0;
       issued_q <= '0;
       ahead_q <= '0;
       age_q <= '0;
@@ -64,13 +63,13 @@ module mdc_progress_props
         if (col_valid && col_idx == QIDX_W'(entry)) begin
           issued_q[entry] <= 1'b1;
         end
-        if (free_now[entry]) begin
-          held_q[entry] <= 1'b0;
-        end
+
+        // Forget freed entries, so that a younger entry in their index is not taken as older
+        ahead_q[entry] <= ahead_q[entry] & ~free_now;
+
         if (adm_valid && adm_idx == QIDX_W'(entry)) begin
-          held_q[entry] <= 1'b1;
           issued_q[entry] <= 1'b0;
-          ahead_q[entry] <= held_q & ~free_now;
+          ahead_q[entry] <= held & ~free_now;
           age_q[entry] <= '0;
           wait_q[entry] <= '0;
         end

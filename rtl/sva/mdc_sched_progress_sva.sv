@@ -46,10 +46,8 @@ module mdc_sched_progress_sva
   localparam int AGE_W = 16;
   localparam logic [WAIT_W-1:0] WAIT_MAX = '1;
 
-  logic [QDEPTH-1:0] held_q;
+  logic [QDEPTH-1:0] held;
   logic [QDEPTH-1:0] issued_q;
-  logic [QDEPTH-1:0] acked_q;
-  logic [QDEPTH-1:0] read_out_q;
   logic [QDEPTH-1:0][QDEPTH-1:0] ahead_q;
   logic [QDEPTH-1:0][AGE_W-1:0] age_q;
   logic [QDEPTH-1:0][WAIT_W-1:0] wait_q;
@@ -70,22 +68,26 @@ module mdc_sched_progress_sva
   // Stop counting while the block is off, in power management or in a replay
   assign hold = !cfg.enable || pd_idle != '0 || sr_idle != '0 || freeze;
 
-  // Free reads at their verdict and writes at the later of ack and read-out
-  always_comb begin
-    for (int entry = 0; entry < QDEPTH; entry++) begin
-      logic ack_now;
-      logic out_now;
-      ack_now = ack_valid && ack_idx == QIDX_W'(entry);
-      out_now = out_valid && out_idx == QIDX_W'(entry);
-      free_now[entry] = (dec_valid && dec_idx == QIDX_W'(entry) && dec_action == ACTION_FREE)
-          || ((ack_now || out_now) && (acked_q[entry] || ack_now) && (read_out_q[entry] || out_now));
-    end
-  end
+  mdc_sva_entry_track u_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adm_valid(adm_valid),
+      .adm_idx(adm_idx),
+      .dec_valid(dec_valid),
+      .dec_idx(dec_idx),
+      .dec_action(dec_action),
+      .ack_valid(ack_valid),
+      .ack_idx(ack_idx),
+      .out_valid(out_valid),
+      .out_idx(out_idx),
+      .held(held),
+      .free_now(free_now)
+  );
 
   // Find the oldest held entry once it is past the age cap and waits for its column command
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
-      pressed[entry] = held_q[entry] && (ahead_q[entry] & held_q) == '0 && !issued_q[entry]
+      pressed[entry] = held[entry] && (ahead_q[entry] & held) == '0 && !issued_q[entry]
           && age_q[entry] >= cfg.age_cap;
     end
   end
@@ -93,15 +95,12 @@ module mdc_sched_progress_sva
   // Exclude cycles in which a read-modify-write read finds every merge line held
   assign counted = pressed & ~(merge_free ? '0 : rmw_read);
 
-  // Follow every entry from admission to free
+  // Age every entry and count the wait of the oldest
   // Cycles in which a read-modify-write read finds every merge line held are not counted,
   // because that wait depends on the data path and not on the scheduler.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_q <= '0;
       issued_q <= '0;
-      acked_q <= '0;
-      read_out_q <= '0;
       ahead_q <= '0;
       age_q <= '0;
       wait_q <= '0;
@@ -118,21 +117,13 @@ module mdc_sched_progress_sva
         if (col_valid && col_idx == QIDX_W'(entry)) begin
           issued_q[entry] <= 1'b1;
         end
-        if (ack_valid && ack_idx == QIDX_W'(entry)) begin
-          acked_q[entry] <= 1'b1;
-        end
-        if (out_valid && out_idx == QIDX_W'(entry)) begin
-          read_out_q[entry] <= 1'b1;
-        end
-        if (free_now[entry]) begin
-          held_q[entry] <= 1'b0;
-        end
+
+        // Forget freed entries, so that a younger entry in their index is not taken as older
+        ahead_q[entry] <= ahead_q[entry] & ~free_now;
+
         if (adm_valid && adm_idx == QIDX_W'(entry)) begin
-          held_q[entry] <= 1'b1;
           issued_q[entry] <= 1'b0;
-          acked_q[entry] <= 1'b0;
-          read_out_q[entry] <= 1'b0;
-          ahead_q[entry] <= held_q & ~free_now;
+          ahead_q[entry] <= held & ~free_now;
           age_q[entry] <= '0;
           wait_q[entry] <= '0;
         end
