@@ -115,6 +115,33 @@ strobes a lane of its field:
 ``PERF_CTRL`` and ``LOG_STATUS`` have no effect at a port, so the last rule is
 their check.
 
+``mdc_sched_starved_sva`` checks the row and bank rules of Starved requests
+from each queue entry's admission. An entry counts as in the queue from the
+cycle after the queue write of its admission. It is starved from the cycle in
+which it has been there for more than ``SCHED.AGE_CAP`` cycles, from the cycle
+after a younger line to its DRAM location is admitted, from the cycle after a
+re-read verdict, and, for a promoted scrub line, from the cycle after its
+admission. A read-modify-write or a write-back that waits again after its
+verdict becomes starved anew. Lines are compared by sub-channel, rank, bank
+group, bank, row and column, because every scrub line carries line address 0.
+From the fourth cycle after an entry became starved, every PRE,
+auto-precharge and ACT is judged against it:
+
+* A PRE or auto-precharge that closes a row holding the entry's hit fails,
+  unless a starved entry of the bank waits for another row.
+* An ACT of another row of the bank the entry waits for fails, unless a
+  starved entry waits for the activated row.
+* Against the oldest starved entry of the sub-channel both fail whatever the
+  other entries wait for, because it keeps its row and its bank.
+
+The entry that gains must be starved in the cycle of the command. PRESB and
+PREAB are not judged, because refresh, refresh management and power entry keep
+their precedence, and column commands are judged only by ``test_top_starved``.
+The checker and the issue-bound checker ``mdc_sched_progress_sva`` follow the
+entries with one tracker, ``rtl/sva/mdc_sva_entry_track.sv``, which the
+progress proof uses as well. It holds each entry from admission until a read's
+freeing verdict or a write's later of acknowledgement and read-out.
+
 Device model rules
 ------------------
 

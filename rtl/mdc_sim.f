@@ -19,6 +19,7 @@ rtl/sva/mdc_trigger_sva.sv
 rtl/sva/mdc_sched_sva.sv
 rtl/sva/mdc_sva_entry_track.sv
 rtl/sva/mdc_sched_progress_sva.sv
+rtl/sva/mdc_sched_starved_sva.sv
 rtl/sva/mdc_sched_head_sva.sv
 rtl/sva/mdc_timing_sva.sv
 rtl/sva/mdc_txq_sva.sv
