@@ -13,7 +13,8 @@ COLUMN_STEP = 16
 
 # Judge an entry starved only this many cycles after the age cap has passed since its address
 # handshake, because admission, write data and the pick pipeline start its age later. Another
-# entry counts as possibly starved from the cap alone, so every doubtful case passes.
+# entry counts as possibly starved from the cap alone, so every doubtful case passes. A test that
+# knows more can move an entry's earliest admission (accepted) or set its latest one (latest).
 ADMIT_SLACK = 16
 
 
@@ -30,6 +31,7 @@ class Entry:
     col: int
     accepted: int
     served: int = None
+    latest: int = None
 
     @property
     def bank_key(self):
@@ -46,13 +48,18 @@ class StarvationCheck:
 
     A precharge or auto-precharge of a row that holds a hit of a surely starved entry, or an
     activate of another row while a surely starved miss waits for the bank, is a violation unless
-    an entry of the bank on the row that gains possibly is starved as well.
+    an entry of the bank on the row that gains possibly is starved as well. With all_bank_closes
+    cleared, PRESB and PREAB are not judged, for tests that leave refresh or power entry on. With
+    oldest_rule set, the oldest starved entry also keeps its row and its bank against starved
+    entries, where the ports show which entry is oldest.
     """
 
-    def __init__(self, env, age_cap, slack=ADMIT_SLACK):
+    def __init__(self, env, age_cap, slack=ADMIT_SLACK, all_bank_closes=True, oldest_rule=False):
         self.env = env
         self.age_cap = age_cap
         self.slack = slack
+        self.all_bank_closes = all_bank_closes
+        self.oldest_rule = oldest_rule
         self.entries = []
         self.pending = []
         self.open_rows = {}
@@ -84,10 +91,25 @@ class StarvationCheck:
         return record
 
     def surely_starved(self, entry, cycle):
-        return cycle > entry.accepted + self.age_cap + self.slack
+        admitted = entry.accepted if entry.latest is None else entry.latest
+        return cycle > admitted + self.age_cap + self.slack
 
     def possibly_starved(self, entry, cycle):
         return cycle > entry.accepted + self.age_cap
+
+    def oldest_starved(self, subch, cycle):
+        """The surely starved entry of a sub-channel admitted before every other possibly starved one there,
+        if the ports show it."""
+        starved = [e for e in self.pending if e.subch == subch and self.possibly_starved(e, cycle)]
+        if not starved:
+            return None
+        first = min(starved, key=lambda e: e.accepted)
+        latest = first.accepted if first.latest is None else first.latest
+        if not self.surely_starved(first, cycle):
+            return None
+        if any(e is not first and e.accepted <= latest for e in starved):
+            return None
+        return first
 
     def waiting(self, bank_key, cycle):
         return [e for e in self.pending if e.bank_key == bank_key and e.accepted <= cycle]
@@ -101,11 +123,15 @@ class StarvationCheck:
             self.activate(subch, t, command)
         elif command.kind == Cmd.PRE:
             self.close(cycle, command, [(subch, command.rank, command.bg, command.bank)])
-        elif command.kind == Cmd.PRESB:
-            self.close(cycle, command, [(subch, command.rank, bg, command.bank) for bg in range(NUM_BG)])
-        elif command.kind == Cmd.PREAB:
-            self.close(cycle, command, [(subch, command.rank, bg, bank)
-                                        for bg in range(NUM_BG) for bank in range(NUM_BANK)])
+        elif command.kind in (Cmd.PRESB, Cmd.PREAB):
+            keys = [(subch, command.rank, bg, bank) for bg in range(NUM_BG) for bank in range(NUM_BANK)
+                    if command.kind == Cmd.PREAB or bank == command.bank]
+            if self.all_bank_closes:
+                self.close(cycle, command, keys)
+            else:
+                # Refresh, refresh management and power entry may close starved rows, so only forget them
+                for key in keys:
+                    self.open_rows.pop(key, None)
 
     def column(self, subch, t, command):
         key = (subch, command.rank, command.bg, command.bank)
@@ -133,6 +159,10 @@ class StarvationCheck:
             self.violation(cycle, f"ACT of row {command.row} in bank {key} while a starved miss waits for the bank "
                                   f"and no entry of that row is past the age cap ({len(younger)} younger ones)",
                            starved)
+        oldest = self.oldest_starved(key[0], cycle) if self.oldest_rule else None
+        if oldest is not None and oldest.bank_key == key and oldest.row != command.row:
+            self.violation(cycle, f"ACT of row {command.row} in bank {key} while the oldest starved entry waits for "
+                                  f"row {oldest.row}", [oldest])
         self.open_rows[key] = command.row
 
     def close(self, cycle, command, keys):
@@ -144,11 +174,15 @@ class StarvationCheck:
             waiting = self.waiting(key, cycle)
             starved = [e for e in waiting if e.row == row and self.surely_starved(e, cycle)]
             wanted = [e for e in waiting if e.row != row and self.possibly_starved(e, cycle)]
+            closer = f"{command.kind.name} with auto-precharge" if command.ap else command.kind.name
             if starved and not wanted:
-                closer = f"{command.kind.name} with auto-precharge" if command.ap else command.kind.name
                 self.violation(cycle, f"{closer} closed row {row} of bank {key}, which holds a hit of a "
                                       "starved entry, while no entry of another row of the bank is past the age cap",
                                starved)
+            oldest = self.oldest_starved(key[0], cycle) if self.oldest_rule else None
+            if oldest is not None and oldest.bank_key == key and oldest.row == row:
+                self.violation(cycle, f"{closer} closed row {row} of bank {key}, which holds a hit of the oldest "
+                                      "starved entry", [oldest])
 
     def violation(self, cycle, text, starved):
         oldest = min(starved, key=lambda e: e.accepted)
