@@ -358,6 +358,14 @@ Tests
        Neither bank may take a column command of that direction to its open
        row from the fourth cycle after its miss passed the age cap until the
        miss issues
+   * - ``dv/tests/test_top_starved_cases.py``
+     - Writes queued one per bank behind a long read batch and kept there by a
+       stop for twice the age cap, while lines of other rows of their banks
+       wait at the ports with ``ADMIT.OCC_CAP`` at 0. After the cap is raised
+       and the block resumes, a held line must not take a queued write's row
+       or bank before the cap has passed since the cap was raised. In the
+       second case each held read is starved by a younger write to its line,
+       and the oldest queued write of each sub-channel must keep its row
    * - ``dv/tests/test_top_hammer.py``
      - Refresh management at the programmed thresholds, bank-group limiter
    * - ``dv/tests/test_top_replay.py``
