@@ -293,8 +293,12 @@ module mdc_sched_starved_sva
           fault_bank_q <= bank;
           fault_row_q <= row;
           fault_age_q <= age_q[oldest];
-          fault_cause_q <= {promoted_q[oldest], reread_q[oldest], waited_on_q[oldest],
-                            age_q[oldest] > AGE_W'(age_cap)};
+          fault_cause_q <= {
+            promoted_q[oldest],
+            reread_q[oldest],
+            waited_on_q[oldest],
+            age_q[oldest] > AGE_W'(age_cap)
+          };
           fault_oldest_q <= 1'b1;
         end else if (found && !gains) begin
           fault_q <= closing ? FAULT_PRE : FAULT_ACT;
@@ -302,8 +306,12 @@ module mdc_sched_starved_sva
           fault_bank_q <= bank;
           fault_row_q <= row;
           fault_age_q <= age_q[victim];
-          fault_cause_q <= {promoted_q[victim], reread_q[victim], waited_on_q[victim],
-                            age_q[victim] > AGE_W'(age_cap)};
+          fault_cause_q <= {
+            promoted_q[victim],
+            reread_q[victim],
+            waited_on_q[victim],
+            age_q[victim] > AGE_W'(age_cap)
+          };
           fault_oldest_q <= 1'b0;
         end
       end
@@ -328,8 +336,8 @@ module mdc_sched_starved_sva
         end
         if (oldest_found && surely[oldest] && oldest != col_idx && places_q[oldest].bank == bank
             && places_q[oldest].row == row) begin
-          found = 1'b1;
-          gains = 1'b0;
+          found  = 1'b1;
+          gains  = 1'b0;
           victim = oldest;
         end
         if (found && !gains) begin
@@ -338,8 +346,12 @@ module mdc_sched_starved_sva
           fault_bank_q <= bank;
           fault_row_q <= row;
           fault_age_q <= age_q[victim];
-          fault_cause_q <= {promoted_q[victim], reread_q[victim], waited_on_q[victim],
-                            age_q[victim] > AGE_W'(age_cap)};
+          fault_cause_q <= {
+            promoted_q[victim],
+            reread_q[victim],
+            waited_on_q[victim],
+            age_q[victim] > AGE_W'(age_cap)
+          };
           fault_oldest_q <= oldest_found && victim == oldest;
         end
       end
