@@ -1038,6 +1038,12 @@ The last run meets the aim of about half an hour. The coverage runs repeat
 every simulation of ``make test``, and the scrub walk, the tiled and random
 targets and the top-level coverage build take the longest.
 
+The starved-request checker (``mdc_sched_starved_sva``) came after these runs.
+On ``make top-test_top_scrub_walk`` the run, compile included, took 303 s of
+processor time with it and 298 s without it, about 2 % more. Both runs shared
+the 8-core machine with other work, so their wall times (1,050 s and 869 s for
+the case) say little about the checker.
+
 To keep the pool busy to the end, ``make test`` starts the longest jobs first
 (``LONG_FIRST`` in the Makefile), and the longest modules run as parts. Each
 case named in ``SPLIT_<module>`` is a make job of its own
