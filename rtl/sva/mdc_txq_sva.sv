@@ -2,7 +2,9 @@
 
 module mdc_txq_sva
   import mdc_pkg::*;
-(
+#(
+    parameter int LINE_KEY_W = RANK_W + BG_W + BANK_W + ROW_W + COL_W
+) (
     input logic clk,
     input logic rst_n,
     input logic admit_grant,
@@ -15,6 +17,8 @@ module mdc_txq_sva
     input logic [QDEPTH-1:0] free_now,
     input logic alloc_valid,
     input logic [QIDX_W-1:0] alloc_idx,
+    input logic spare_valid,
+    input logic [QIDX_W-1:0] spare_idx,
     input logic issue_col,
     input logic [QIDX_W-1:0] issue_idx,
     input logic issue_rmw_read,
@@ -35,6 +39,9 @@ module mdc_txq_sva
     input logic [QDEPTH-1:0] link_pending,
     input logic [QDEPTH-1:0] link_valid,
     input logic [QDEPTH-1:0][QIDX_W-1:0] link_idx,
+    input logic [LINE_KEY_W-1:0] admit_key,
+    input logic [QDEPTH-1:0][LINE_KEY_W-1:0] entry_key,
+    input logic [QDEPTH-1:0] starved,
     input logic second_valid,
     input logic [QIDX_W-1:0] second_idx,
     input logic second_link,
@@ -53,6 +60,7 @@ module mdc_txq_sva
   logic [NUM_BANKS_TOTAL-1:0][QIDX_W:0] write_hit_reference;
   logic [QIDX_W:0] occ_cap_q;
   logic counted_q;
+  logic [QDEPTH-1:0] waited_q;
 
   // Check the free list
   assert property (@(posedge clk) disable iff (!rst_n) admit_grant |-> alloc_valid)
@@ -61,11 +69,26 @@ module mdc_txq_sva
   assert property (@(posedge clk) disable iff (!rst_n) admit_valid |-> !valid[admit_idx])
   else $error("admission into a valid entry");
 
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_list[alloc_idx])
-  else $error("offered index not on the free list");
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> alloc_valid)
+  else $error("spare index without an offered one");
 
   assert property (@(posedge clk) disable iff (!rst_n) ((free_list | free_hold) & valid) == '0)
   else $error("valid entry on the free list");
+
+  // Check that every index is in exactly one place
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        int places;
+        places = int'(valid[entry]) + int'(admit_valid && admit_idx == QIDX_W'(entry))
+            + int'(free_hold[entry]) + int'(free_list[entry])
+            + int'(alloc_valid && alloc_idx == QIDX_W'(entry))
+            + int'(spare_valid && spare_idx == QIDX_W'(entry));
+        assert (places == 1)
+        else $error("index %0d is in %0d places of the free list and the queue", entry, places);
+      end
+    end
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) (free_now & ~valid) == '0)
   else $error("free of an entry that is not valid");
@@ -182,6 +205,22 @@ module mdc_txq_sva
     else $error("entry %0d waits on a free or its own entry", entry);
   end
 
+  // Find the entries of the line written in this cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waited_q <= '0;
+    end else begin
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        waited_q[entry] <= admit_valid && valid[entry] && !free_now[entry]
+            && entry_key[entry] == admit_key;
+      end
+    end
+  end
+
+  // Check that they are starved from the next cycle
+  assert property (@(posedge clk) disable iff (!rst_n) (waited_q & valid & ~starved) == '0)
+  else $error("entries %b wait behind a younger line but are not starved", waited_q & ~starved);
+
   // Check that an entry cleared at admission finds no older line
   assert property (@(posedge clk) disable iff (!rst_n)
       second_valid && !link_pending[second_idx] |-> !second_link)
@@ -202,6 +241,8 @@ bind mdc_txq mdc_txq_sva u_txq_sva (
     .free_now(free_now),
     .alloc_valid(alloc_valid_q),
     .alloc_idx(alloc_idx_q),
+    .spare_valid(spare_valid_q),
+    .spare_idx(spare_idx_q),
     .issue_col(issue.col_valid),
     .issue_idx(issue.col_tag.qidx),
     .issue_rmw_read(issue.col_tag.kind == TAG_RMW_READ),
@@ -222,6 +263,9 @@ bind mdc_txq mdc_txq_sva u_txq_sva (
     .link_pending(u_link.link_pending_q),
     .link_valid(u_link.link_valid_q),
     .link_idx(u_link.link_idx_q),
+    .admit_key(admit_key),
+    .entry_key(entry_key),
+    .starved(starved_q),
     .second_valid(u_link.second_valid_q),
     .second_idx(u_link.second_idx_q),
     .second_link(u_link.new_link_valid),
