@@ -116,13 +116,13 @@ strobes a lane of its field:
 their check.
 
 ``mdc_sched_starved_sva`` checks the row and bank rules of Starved requests
-from each queue entry's admission. An entry counts as in the queue from the
-cycle after the queue write of its admission. It is starved from the cycle in
-which it has been there for more than ``SCHED.AGE_CAP`` cycles, from the cycle
-after a younger line to its DRAM location is admitted, from the cycle after a
-re-read verdict, and, for a promoted scrub line, from the cycle after its
-admission. A read-modify-write or a write-back that waits again after its
-verdict becomes starved anew. Lines are compared by sub-channel, rank, bank
+from each queue entry's admission, the queue write of the line. An entry is
+starved from the cycle in which it has been in the queue for more than
+``SCHED.AGE_CAP`` cycles, counting its admission as cycle 0, from the
+admission of a younger line to its DRAM location, from the cycle after a
+re-read verdict, and from its own admission when it was admitted in the first
+class. A read-modify-write or a write-back that waits again after its verdict
+becomes starved anew. Lines are compared by sub-channel, rank, bank
 group, bank, row and column, because every scrub line carries line address 0.
 From the fourth cycle after an entry became starved, every PRE,
 auto-precharge and ACT is judged against it:
@@ -362,10 +362,11 @@ Tests
      - Writes queued one per bank behind a long read batch and kept there by a
        stop for twice the age cap, while lines of other rows of their banks
        wait at the ports with ``ADMIT.OCC_CAP`` at 0. After the cap is raised
-       and the block resumes, a held line must not take a queued write's row
-       or bank before the cap has passed since the cap was raised. In the
-       second case each held read is starved by a younger write to its line,
-       and the oldest queued write of each sub-channel must keep its row
+       and the block resumes, the held lines are admitted in the first class,
+       so they and the queued writes are starved, and the rules are judged
+       for both. In the second case each held read is followed by a write to
+       its line, and the oldest queued write of each sub-channel must keep its
+       row
    * - ``dv/tests/test_top_hammer.py``
      - Refresh management at the programmed thresholds, bank-group limiter
    * - ``dv/tests/test_top_replay.py``

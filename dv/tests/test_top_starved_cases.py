@@ -5,7 +5,6 @@ import random
 import cocotb
 
 from mdc_tb.commands import line_address
-from mdc_tb.ddr5 import Cmd
 from mdc_tb.env import Env
 from mdc_tb.starvation import StarvationCheck
 from mdc_tb.traffic import Outstanding, random_bytes
@@ -16,6 +15,8 @@ OCC_CAP = 16
 # Cycles for an ADMIT write to take effect, after which no port line enters the queue
 HOLD_SLACK = 8
 ADMIT_LIMIT = 400
+# Cycles within which every held line is admitted once the cap is raised, at one line per cycle
+ADMIT_SPREAD = 128
 BANKS = 16
 
 
@@ -93,20 +94,20 @@ async def queue_and_stop(env, check, rng, first, rest):
     return streams, writes, held
 
 
-async def admit_and_resume(env, check, held, waited_on=()):
+async def admit_and_resume(env, check, held):
     """Let the queued writes and the held lines pass the cap, then admit them and resume.
 
-    A held read of a line in waited_on is starved once the write behind it is admitted, which can
-    be in the first cycle of admission, so it counts as possibly starved from then on.
+    The held lines are admitted in the first class, so each is starved from its admission. The
+    first can be admitted in the cycle after the cap is raised, and all of them within
+    ADMIT_SPREAD cycles.
     """
     regmap = env.regmap
     await env.cycles(2 * AGE_CAP)
     admit_cycle = env.now()
     for entry in check.entries:
         if entry.accepted >= held:
-            entry.accepted = admit_cycle
-            if entry.address in waited_on and entry.kind == Cmd.RD:
-                entry.accepted -= AGE_CAP + 1
+            entry.accepted = admit_cycle - AGE_CAP - 1
+            entry.latest = admit_cycle + ADMIT_SPREAD - AGE_CAP - 1
     await env.write_reg("ADMIT", regmap.pack("ADMIT", OCC_CAP=OCC_CAP))
     await env.resume_scheduling()
     env.log.info("admission opened at cycle %d and scheduling resumed at cycle %d", admit_cycle, env.now())
@@ -124,8 +125,8 @@ async def finish(env, check, events, streams):
 
 
 @cocotb.test()
-async def line_admitted_past_cap_is_not_starved(dut):
-    """A line that waited past the age cap at its port is not starved until the cap passes in the queue."""
+async def line_admitted_past_cap_is_starved(dut):
+    """A line that waited past the age cap at its port is starved from its admission, beside starved writes."""
     env = Env(dut, "admitted_past_cap")
     await env.bring_up(registers=registers(env))
     check = StarvationCheck(env, AGE_CAP, all_bank_closes=False)
@@ -141,7 +142,7 @@ async def line_admitted_past_cap_is_not_starved(dut):
         else:
             late.append(env.masters[index % 4].init_write(other, random_bytes(rng, LINE), awid=1))
 
-    # No held line is starved before its admission plus the cap, while every queued write is
+    # Every held line and every queued write is starved, so each may take a bank from the others
     await admit_and_resume(env, check, held)
     await finish(env, check, writes + late, streams)
 
@@ -160,13 +161,11 @@ async def oldest_starved_write_keeps_its_row(dut):
 
     # Offer a read of another row in every bank, each followed by a write to its line from the same port
     late = []
-    reads = set()
     for index, (_, other) in enumerate(pairs):
         master = env.masters[index % 4]
         late.append(master.init_read(other, LINE, arid=1))
         late.append(master.init_write(other, random_bytes(rng, LINE), awid=1))
-        reads.add(other)
 
     # Only the oldest write keeps its row against the starved reads
-    await admit_and_resume(env, check, held, waited_on=reads)
+    await admit_and_resume(env, check, held)
     await finish(env, check, writes + late, streams)

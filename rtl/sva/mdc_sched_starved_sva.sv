@@ -10,7 +10,7 @@ module mdc_sched_starved_sva
     // Admission and issue
     input logic adm_valid,
     input logic [QIDX_W-1:0] adm_idx,
-    // Only the kind, location and promotion of a line are read.
+    // Only the location and first-class flag of a line are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input line_req_t adm_line,
     input dfi_cmd_t col_cmd,
@@ -58,7 +58,7 @@ module mdc_sched_starved_sva
   logic [QDEPTH-1:0] waiting_q;
   logic [QDEPTH-1:0] reread_q;
   logic [QDEPTH-1:0] waited_on_q;
-  logic [QDEPTH-1:0] promoted_q;
+  logic [QDEPTH-1:0] first_class_q;
   logic [QDEPTH-1:0][AGE_W-1:0] age_q;
   logic [QDEPTH-1:0][GRACE_W-1:0] starved_for_q;
   logic [QDEPTH-1:0][SEQ_W-1:0] seq_q;
@@ -66,7 +66,7 @@ module mdc_sched_starved_sva
   logic [SEQ_W-1:0] next_seq_q;
   logic [QDEPTH-1:0] waited_now;
   logic [QDEPTH-1:0] starved;
-  logic adm_promoted;
+  logic adm_first_class;
   logic [QDEPTH-1:0] surely;
   logic [NUM_BANKS_TOTAL-1:0] open_q;
   logic [NUM_BANKS_TOTAL-1:0][ROW_W-1:0] open_row_q;
@@ -104,20 +104,19 @@ module mdc_sched_starved_sva
           col: adm_line.loc.col
       };
 
-  // Take a line as starved at admission only when it is a promoted scrub line
-  // A port line that passed the cap at its port is not, because queue age counts from admission.
-  assign adm_promoted = adm_line.kind == LINE_SCRUB && adm_line.starved;
+  // Take a first-class line (a port line past the cap or a promoted scrub line) as starved
+  assign adm_first_class = adm_line.starved;
 
   // Judge starvation as it stands in this cycle
   // Ages count the queue write of the admission as cycle 0. A younger line waits on its elder from
-  // the cycle of its own queue write, and a promoted scrub line is starved from that cycle, which
-  // the count of starved cycles takes in at the queue write. A re-read or a returned write waits
-  // again from the cycle after its verdict.
+  // the cycle of its own queue write, and a first-class line is starved from that cycle, which the
+  // count of starved cycles takes in at the queue write. A re-read or a returned write waits again
+  // from the cycle after its verdict.
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
       waited_now[entry] = adm_valid && held[entry] && !free_now[entry] && places_q[entry] == adm_place;
       starved[entry] = waiting_q[entry] && (age_q[entry] > AGE_W'(age_cap) || reread_q[entry]
-          || waited_on_q[entry] || waited_now[entry] || promoted_q[entry]);
+          || waited_on_q[entry] || waited_now[entry] || first_class_q[entry]);
       surely[entry] = starved[entry] && starved_for_q[entry] == GRACE_MAX;
     end
   end
@@ -128,7 +127,7 @@ module mdc_sched_starved_sva
       waiting_q <= '0;
       reread_q <= '0;
       waited_on_q <= '0;
-      promoted_q <= '0;
+      first_class_q <= '0;
       age_q <= '0;
       starved_for_q <= '0;
       seq_q <= '0;
@@ -168,16 +167,16 @@ module mdc_sched_starved_sva
           waiting_q[entry] <= 1'b0;
           reread_q[entry] <= 1'b0;
           waited_on_q[entry] <= 1'b0;
-          promoted_q[entry] <= 1'b0;
+          first_class_q[entry] <= 1'b0;
         end
 
         if (adm_valid && adm_idx == QIDX_W'(entry)) begin
           waiting_q[entry] <= 1'b1;
           reread_q[entry] <= 1'b0;
           waited_on_q[entry] <= 1'b0;
-          promoted_q[entry] <= adm_promoted;
+          first_class_q[entry] <= adm_first_class;
           age_q[entry] <= AGE_W'(1);
-          starved_for_q[entry] <= GRACE_W'(adm_promoted);
+          starved_for_q[entry] <= GRACE_W'(adm_first_class);
           seq_q[entry] <= next_seq_q;
           places_q[entry] <= adm_place;
         end
@@ -294,7 +293,7 @@ module mdc_sched_starved_sva
           fault_row_q <= row;
           fault_age_q <= age_q[oldest];
           fault_cause_q <= {
-            promoted_q[oldest],
+            first_class_q[oldest],
             reread_q[oldest],
             waited_on_q[oldest],
             age_q[oldest] > AGE_W'(age_cap)
@@ -307,7 +306,7 @@ module mdc_sched_starved_sva
           fault_row_q <= row;
           fault_age_q <= age_q[victim];
           fault_cause_q <= {
-            promoted_q[victim],
+            first_class_q[victim],
             reread_q[victim],
             waited_on_q[victim],
             age_q[victim] > AGE_W'(age_cap)
@@ -347,7 +346,7 @@ module mdc_sched_starved_sva
           fault_row_q <= row;
           fault_age_q <= age_q[victim];
           fault_cause_q <= {
-            promoted_q[victim],
+            first_class_q[victim],
             reread_q[victim],
             waited_on_q[victim],
             age_q[victim] > AGE_W'(age_cap)
