@@ -132,7 +132,9 @@ auto-precharge and ACT is judged against it:
 * An ACT of another row of the bank the entry waits for fails, unless a
   starved entry waits for the activated row.
 * Against the oldest starved entry of the sub-channel both fail whatever the
-  other entries wait for, because it keeps its row and its bank.
+  other entries wait for, because it keeps its row and its bank. When it
+  became the oldest because the oldest before it issued its column command,
+  this holds from the fourth cycle after that command.
 
 The entry that gains must be starved in the cycle of the command. PRESB and
 PREAB are not judged, because refresh, refresh management and power entry keep

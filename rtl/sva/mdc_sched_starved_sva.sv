@@ -39,6 +39,9 @@ module mdc_sched_starved_sva
   localparam int GRACE_W = 3;
   localparam logic [GRACE_W-1:0] GRACE_MAX = GRACE_W'(GRACE);
 
+  // The oldest's own rules hold from the fourth cycle after the oldest before it issued
+  localparam logic [GRACE_W-1:0] HANDOVER_MAX = GRACE_W'(GRACE - 1);
+
   typedef enum logic [1:0] {
     FAULT_NONE,
     FAULT_PRE,
@@ -64,6 +67,7 @@ module mdc_sched_starved_sva
   logic [QDEPTH-1:0][SEQ_W-1:0] seq_q;
   place_t [QDEPTH-1:0] places_q;
   logic [SEQ_W-1:0] next_seq_q;
+  logic [GRACE_W-1:0] handover_q;
   logic [QDEPTH-1:0] waited_now;
   logic [QDEPTH-1:0] starved;
   logic adm_first_class;
@@ -184,6 +188,28 @@ module mdc_sched_starved_sva
     end
   end
 
+  // Count the cycles since the oldest starved entry issued its column command
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      handover_q <= HANDOVER_MAX;
+    end else begin
+      logic issuer_oldest;
+      issuer_oldest = col_valid && starved[col_idx];
+      if (issuer_oldest) begin
+        for (int entry = 0; entry < QDEPTH; entry++) begin
+          if (starved[entry] && seq_q[entry] < seq_q[col_idx]) begin
+            issuer_oldest = 1'b0;
+          end
+        end
+      end
+      if (issuer_oldest) begin
+        handover_q <= '0;
+      end else if (handover_q != HANDOVER_MAX) begin
+        handover_q <= handover_q + 1'b1;
+      end
+    end
+  end
+
   // Follow the open row of every bank from the issued commands
   // Power management closes banks with a PREAB of its own, which this misses. The scheduler
   // activates such a bank before any precharge or column command to it, so no judgement is lost.
@@ -285,7 +311,7 @@ module mdc_sched_starved_sva
             end
           end
         end
-        if (oldest_found && surely[oldest] && places_q[oldest].bank == bank
+        if (oldest_found && surely[oldest] && handover_q == HANDOVER_MAX && places_q[oldest].bank == bank
             && (places_q[oldest].row == row) == closing) begin
           fault_q <= closing ? FAULT_PRE : FAULT_ACT;
           fault_idx_q <= oldest;
@@ -333,7 +359,8 @@ module mdc_sched_starved_sva
             end
           end
         end
-        if (oldest_found && surely[oldest] && oldest != col_idx && places_q[oldest].bank == bank
+        if (oldest_found && surely[oldest] && handover_q == HANDOVER_MAX && oldest != col_idx
+            && places_q[oldest].bank == bank
             && places_q[oldest].row == row) begin
           found  = 1'b1;
           gains  = 1'b0;
