@@ -8,7 +8,7 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
-from cocotbext.axi import AxiBus, AxiMaster
+from cocotbext.axi import AxiBus, AxiMaster, AxiProt
 from cocotbext.axi.axi_channels import AxiARTransaction, AxiAWTransaction, AxiWTransaction
 
 from . import ecc, mapping
@@ -19,6 +19,9 @@ from .scoreboard import COMPLETION_LIMIT, Scoreboard
 
 PERIOD_PS = 1666
 NUM_PORTS = 4
+FW_DEFAULT_ALL = 0xFFFF
+PROT_SECURE = 0b000
+PROT_NONSECURE = 0b010
 RAW_ID_BASE = 0xF0
 
 AXI_OUTPUTS = ("awready", "wready", "bvalid", "arready", "rvalid")
@@ -58,12 +61,15 @@ class Env:
         self.reset_errors = []
         self.epoch = 0
         self.enabled = False
+        self.fw_default = FW_DEFAULT_ALL
         self.build = Path(os.environ.get("COCOTB_RESULTS_FILE", "build/results.xml")).resolve().parent
 
         # Start the clock and park the inputs
         cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start())
         dut.rst_n.value = 0
         dut.urgent.value = 0
+        # Grant every access at reset, so the firewalls serve everything until a test commits windows
+        dut.fw_default.value = FW_DEFAULT_ALL
         for name, value in (("psel", 0), ("penable", 0), ("pwrite", 0), ("paddr", 0), ("pwdata", 0),
                             ("pstrb", 0), ("pprot", 0)):
             getattr(dut, name).value = value
@@ -73,6 +79,7 @@ class Env:
             dut, self.regmap.timing_tck(), self.log, PERIOD_PS, read_delay_cycles=read_delay_cycles
         )
         self.model = RefModel()
+        self.model.firewall.regmap = self.regmap
         self.scoreboard = Scoreboard(dut, self.model, PERIOD_PS, self.log, reset=dut.rst_n)
         self.masters = [
             AxiMaster(AxiBus.from_prefix(dut, f"s{p}_axi"), dut.clk, dut.rst_n, reset_active_level=False)
@@ -81,6 +88,11 @@ class Env:
         for master in self.masters:
             for channel in (master.write_if, master.read_if):
                 channel.log.setLevel(logging.WARNING)
+        # Give AxPROT the masters' own default before their first burst, because the firewalls read
+        # it and some tests drive an AR by hand
+        for p in range(NUM_PORTS):
+            for name in ("awprot", "arprot"):
+                getattr(dut, f"s{p}_axi_{name}").value = int(AxiProt.NONSECURE)
         self._watchdog = cocotb.start_soon(self.watchdog())
 
     # Time
@@ -118,6 +130,7 @@ class Env:
         self.epoch += 1
         self.enabled = False
         self.dut.rst_n.value = 0
+        self.dut.fw_default.value = self.fw_default
         self.phy.enter_reset()
         await edge
         self.scoreboard.flush()
@@ -131,20 +144,29 @@ class Env:
         self.check_quiet("edge that samples rst_n high")
         await edge
         self.check_quiet("edge after the one that samples rst_n high")
+
+        # Take the firewall defaults from the last edge in reset, as the block does
+        self.model.firewall.reset(resolve(self.dut.fw_default))
         self.phy.leave_reset()
         self.log.info("reset released at cycle %d", self.now())
 
     # APB
-    async def apb_access(self, address, write, value=0, strobe=0xF):
+    async def apb_access(self, address, write, value=0, strobe=0xF, secure=None):
+        """One APB access; secure True or False drives PPROT for this access alone, None keeps the pin."""
         dut = self.dut
         edge = RisingEdge(dut.clk)
+        explicit = secure is not None
         dut.paddr.value = address
         dut.pwrite.value = int(write)
         dut.pwdata.value = value if write else 0
         dut.pstrb.value = strobe if write else 0
+        if explicit:
+            dut.pprot.value = PROT_SECURE if secure else PROT_NONSECURE
         dut.psel.value = 1
         dut.penable.value = 0
         await edge
+        setup_end = self.now()
+        secure = not ((resolve(dut.pprot) or 0) & PROT_NONSECURE)
         dut.penable.value = 1
         for _ in range(16):
             await edge
@@ -161,20 +183,40 @@ class Env:
         dut.psel.value = 0
         dut.penable.value = 0
         dut.pwrite.value = 0
+        # Return PPROT to secure rather than to the pin's value, which can still show a write not yet applied
+        if explicit:
+            dut.pprot.value = PROT_SECURE
+        self.check_firewall_access(address, write, value, strobe, secure, setup_end, data, error)
         return data, error
 
-    async def write_reg(self, name, value, expect_error=False, strobe=0xF):
+    def check_firewall_access(self, address, write, value, strobe, secure, setup_end, data, error):
+        """Compare an APB access with the firewall model and apply it there."""
+        firewall = self.model.firewall
+        kind = "secure" if secure else "non-secure"
+        if write:
+            refused = firewall.apb_write(address, value, strobe, secure, self.now())
+            if refused is not None and refused != bool(error):
+                self.scoreboard.error(
+                    f"{kind} APB write {value:#x} at {address:#06x}: PSLVERR {error}, expected {int(refused)}"
+                )
+            return
+        allowed = firewall.read_check(address, setup_end)
+        if allowed is not None and data not in allowed:
+            shown = ", ".join(f"{v:#x}" for v in sorted(allowed)[:6])
+            self.scoreboard.error(f"{kind} APB read at {address:#06x} returns {data:#x}, expected one of {shown}")
+
+    async def write_reg(self, name, value, expect_error=False, strobe=0xF, secure=None):
         address = self.regmap.offset(name) if isinstance(name, str) else name
-        _, error = await self.apb_access(address, True, value, strobe)
+        _, error = await self.apb_access(address, True, value, strobe, secure)
         if bool(error) != expect_error:
             raise TestbenchError(f"APB write {name} = {value:#x}: PSLVERR {error}, expected {int(expect_error)}")
         if isinstance(name, str) and not error:
             self.reg_values[name] = value
         return error
 
-    async def read_reg(self, name, expect_error=False):
+    async def read_reg(self, name, expect_error=False, secure=None):
         address = self.regmap.offset(name) if isinstance(name, str) else name
-        data, error = await self.apb_access(address, False)
+        data, error = await self.apb_access(address, False, secure=secure)
         if bool(error) != expect_error:
             raise TestbenchError(f"APB read {name}: PSLVERR {error}, expected {int(expect_error)}")
         return data
@@ -233,7 +275,21 @@ class Env:
         ctrl = self.regmap.pack("CTRL", DRAM_RESET_N=1, INIT_START=1)
         await self.write_reg("CTRL", ctrl)
         await self.poll_field("STATUS", "INIT_COMPLETE", 1)
+        if os.environ.get("MDC_FIREWALL_WINDOW") == "1":
+            await self.open_firewall_window()
         await self.enable(skip_init=skip_init)
+
+    async def open_firewall_window(self):
+        """Serve every page through the last window of each port, with nothing granted by default."""
+        self.log.info("firewall: window 7 of every port covers every page, default access none")
+        for port in range(NUM_PORTS):
+            window = 8 * port + 7
+            await self.write_reg(f"FWPORT{port}_DEFAULT", 0)
+            await self.write_reg(f"WINDOW{window}_BASE", 0)
+            await self.write_reg(f"WINDOW{window}_LIMIT", self.regmap.pack(f"WINDOW{window}_LIMIT", PAGE=0xFFFFFFF))
+            await self.write_reg(f"WINDOW{window}_CFG",
+                                 self.regmap.pack(f"WINDOW{window}_CFG", ENABLE=1, S_RD=1, S_WR=1, NS_RD=1, NS_WR=1))
+        await self.write_reg("FW_CTRL", self.regmap.pack("FW_CTRL", COMMIT=1))
 
     def configure_hammer_checks(self):
         """Check the activate limits that the row-hammer registers program, when they are set."""
@@ -277,13 +333,14 @@ class Env:
         self.enabled = True
 
     # AXI helpers
-    async def write(self, port, address, data, awid=0, size=None, lock=0):
-        return await self.masters[port].write(address, data, awid=awid, size=size, lock=lock)
+    # The masters' own default AxPROT is non-secure
+    async def write(self, port, address, data, awid=0, size=None, lock=0, prot=PROT_NONSECURE):
+        return await self.masters[port].write(address, data, awid=awid, size=size, lock=lock, prot=prot)
 
-    async def read(self, port, address, length, arid=0, size=None, lock=0):
-        return await self.masters[port].read(address, length, arid=arid, size=size, lock=lock)
+    async def read(self, port, address, length, arid=0, size=None, lock=0, prot=PROT_NONSECURE):
+        return await self.masters[port].read(address, length, arid=arid, size=size, lock=lock, prot=prot)
 
-    async def raw_read(self, port, address, length, size, burst, arid=RAW_ID_BASE):
+    async def raw_read(self, port, address, length, size, burst, arid=RAW_ID_BASE, prot=PROT_NONSECURE):
         """Send one AR with any field values; the scoreboard checks the answer."""
         channel = self.masters[port].read_if
         transfer = AxiARTransaction()
@@ -292,11 +349,17 @@ class Env:
         transfer.arlen = length
         transfer.arsize = size
         transfer.arburst = burst
+        transfer.arprot = prot
         channel.active_id[arid] += 1
         await channel.ar_channel.send(transfer)
 
-    async def raw_write(self, port, address, length, size, burst, beats, awid=RAW_ID_BASE):
+    async def raw_write(self, port, address, length, size, burst, beats, awid=RAW_ID_BASE, prot=PROT_NONSECURE):
         """Send one AW and its W beats with any field values; beats is [(data, strobe)]."""
+        await self.send_aw(port, address, length, size, burst, awid, prot)
+        await self.send_w(port, beats)
+
+    async def send_aw(self, port, address, length, size=5, burst=1, awid=RAW_ID_BASE, prot=PROT_NONSECURE):
+        """Queue one AW alone, so that a test can hold or lead with its W beats."""
         channel = self.masters[port].write_if
         transfer = AxiAWTransaction()
         transfer.awid = awid
@@ -304,8 +367,12 @@ class Env:
         transfer.awlen = length
         transfer.awsize = size
         transfer.awburst = burst
+        transfer.awprot = prot
         channel.active_id[awid] += 1
         await channel.aw_channel.send(transfer)
+
+    async def send_w(self, port, beats):
+        channel = self.masters[port].write_if
         for index, (data, strobe) in enumerate(beats):
             beat = AxiWTransaction()
             beat.wdata = data
