@@ -122,6 +122,35 @@ the issued commands, so an ACT to an open bank or a PRE or column command to a
 closed one fails, and it keeps the ACTs of one bank group at least four cycles
 apart, which the activation counters and limiters rely on.
 
+``mdc_sched_starved_sva`` checks the row and bank rules of Starved requests
+from each queue entry's admission, the queue write of the line. An entry is
+starved from the cycle in which it has been in the queue for more than
+``SCHED.AGE_CAP`` cycles, counting its admission as cycle 0, from the
+admission of a younger line to its DRAM location, from the cycle after a
+re-read verdict, and from its own admission when it was admitted in the first
+class. A read-modify-write or a write-back that waits again after its verdict
+becomes starved anew. Lines are compared by sub-channel, rank, bank
+group, bank, row and column, because every scrub line carries line address 0.
+From the fourth cycle after an entry became starved, every PRE,
+auto-precharge and ACT is judged against it:
+
+* A PRE or auto-precharge that closes a row holding the entry's hit fails,
+  unless a starved entry of the bank waits for another row.
+* An ACT of another row of the bank the entry waits for fails, unless a
+  starved entry waits for the activated row.
+* Against the oldest starved entry of the sub-channel both fail whatever the
+  other entries wait for, because it keeps its row and its bank. When it
+  became the oldest because the oldest before it issued its column command,
+  this holds from the fourth cycle after that command.
+
+The entry that gains must be starved in the cycle of the command. PRESB and
+PREAB are not judged, because refresh, refresh management and power entry keep
+their precedence, and column commands are judged only by ``test_top_starved``.
+The checker and the issue-bound checker ``mdc_sched_progress_sva`` follow the
+entries with one tracker, ``rtl/sva/mdc_sva_entry_track.sv``, which the
+progress proof uses as well. It holds each entry from admission until a read's
+freeing verdict or a write's later of acknowledgement and read-out.
+
 Device model rules
 ------------------
 
@@ -338,6 +367,15 @@ Tests
        Neither bank may take a column command of that direction to its open
        row from the fourth cycle after its miss passed the age cap until the
        miss issues
+   * - ``dv/tests/test_top_starved_cases.py``
+     - Writes queued one per bank behind a long read batch and kept there by a
+       stop for twice the age cap, while lines of other rows of their banks
+       wait at the ports with ``ADMIT.OCC_CAP`` at 0. After the cap is raised
+       and the block resumes, the held lines are admitted in the first class,
+       so they and the queued writes are starved, and the rules are judged
+       for both. In the second case each held read is followed by a write to
+       its line, and the oldest queued write of each sub-channel must keep its
+       row
    * - ``dv/tests/test_top_hammer.py``
      - Refresh management at the programmed thresholds, bank-group limiter
    * - ``dv/tests/test_top_replay.py``
@@ -1017,6 +1055,12 @@ CI time
 The last run meets the aim of about half an hour. The coverage runs repeat
 every simulation of ``make test``, and the scrub walk, the tiled and random
 targets and the top-level coverage build take the longest.
+
+The starved-request checker (``mdc_sched_starved_sva``) came after these runs.
+On ``make top-test_top_scrub_walk`` the run, compile included, took 303 s of
+processor time with it and 298 s without it, about 2 % more. Both runs shared
+the 8-core machine with other work, so their wall times (1,050 s and 869 s for
+the case) say little about the checker.
 
 To keep the pool busy to the end, ``make test`` starts the longest jobs first
 (``LONG_FIRST`` in the Makefile), and the longest modules run as parts. Each
