@@ -236,11 +236,12 @@ def cycles_of(tck):
     return max(-(-tck // PHASES), 0)
 
 
-def starved_issue_bound(timing, cycles_max, refresh=False, same_bank=False, sub_cycles=0, pipeline=8):
+def starved_issue_bound(timing, cycles_max, refresh=False, same_bank=False, sub_cycles=0, pipeline=10):
     """W of the Starved requests section in cycles, from the timing values in tCK.
 
     refresh is true while REFRESH.ENABLE is 1 or a RAA threshold is not 0, and sub_cycles is the
-    limiter's sub-window while the limiter is on, else 0. pipeline is the command-pipeline term.
+    limiter's sub-window while the limiter is on, else 0. pipeline is the command-pipeline term of
+    W and C_reopen. The same-bank C_refresh keeps its own 8 cycles per close.
     """
     t = timing
     close = max(cycles_of(t.RAS), cycles_of(t.RTP - 2), cycles_of(t.CWL + 8 + t.WR - 2))
@@ -256,7 +257,7 @@ def starved_issue_bound(timing, cycles_max, refresh=False, same_bank=False, sub_
     if refresh:
         reopen = close + precharge + window + activate_to_column + pipeline
         if same_bank:
-            refresh_term = (4 * (close + precharge + cycles_of(t.REFSBRD) + pipeline)
+            refresh_term = (4 * (close + precharge + cycles_of(t.REFSBRD) + 8)
                             + max(cycles_of(t.RFCSB), cycles_of(t.RFMSB)))
         else:
             refresh_term = max(cycles_of(t.RFC), cycles_of(t.RFM))

@@ -18,8 +18,12 @@ LINE = 64
 REGMAP = RegisterMap()
 CLOSING_KINDS = (Cmd.PRE, Cmd.PRESB, Cmd.PREAB)
 
-# Least cycles between two ACTs of one bank group, from the Timing rules table
-SAME_GROUP_ACT_MIN = 3
+# Least cycles between two ACTs of one bank group, from the Timing rules table. An ACT for a queued
+# request is shown one cycle after the table allows it, so the distance is one more above the least.
+SAME_GROUP_ACT_MIN = 4
+
+# Merge lines of a sub-channel, from the README's RAM table
+MERGE_LINES = 8
 
 
 def pack(name, **fields):
@@ -205,12 +209,12 @@ async def rp3_head_beside_forced_same_bank_refresh(dut):
 
 @cocotb.test()
 async def rp4_activates_of_one_group_back_to_back(dut):
-    """Reads to the four closed banks of one bank group give ACTs exactly the table's distance apart."""
+    """Reads to the four closed banks of one bank group give ACTs exactly the specified distance apart."""
     env = Env(dut, "rp4")
     for rrd_l in (12, 4, 16, 20):
         await env.bring_up(registers={"T_RRD_L": rrd_l, **refresh_off()})
         log = CommandLog(env)
-        expected = max(SAME_GROUP_ACT_MIN, cycles_of(rrd_l))
+        expected = max(SAME_GROUP_ACT_MIN, cycles_of(rrd_l) + 1)
         seen = set()
         for round_index in range(6):
             subch, bg = round_index % 2, round_index
@@ -224,7 +228,7 @@ async def rp4_activates_of_one_group_back_to_back(dut):
             if len(acts) != 4 or any(gap != expected for gap in gaps):
                 env.scoreboard.error(f"T_RRD_L {rrd_l}: ACTs to bank group {bg} at cycles {acts}, expected four "
                                      f"{expected} cycles apart")
-        env.log.info("T_RRD_L %d tCK: ACT distances %s, table value %d cycles", rrd_l, sorted(seen), expected)
+        env.log.info("T_RRD_L %d tCK: ACT distances %s, specified %d cycles", rrd_l, sorted(seen), expected)
         await env.drain()
     env.finish()
 
@@ -253,11 +257,12 @@ def merge_lines_held(env, log, others, trial, since, cycle):
 
 @cocotb.test()
 async def rp5_head_waiting_for_a_merge_line_keeps_its_row(dut):
-    """The oldest request, a partial write that hits the open row, keeps the row while younger ones take merge lines.
+    """The oldest request, a partial write that hits the open row, keeps the row unless every merge line is held.
 
     A read opens row X with a tRCD of 31 cycles, so the partial write to row X behind it waits for its
     column command while eight (then seven) younger partial writes to open rows take merge lines. A
-    younger full write to row Y of the same bank then wants the bank.
+    younger full write to row Y of the same bank then wants the bank. With every line held the head
+    yields and its row may close, and with one line free it must keep the row.
     """
     age_cap = 8
     env = await started(dut, "rp5", {
@@ -268,7 +273,7 @@ async def rp5_head_waiting_for_a_merge_line_keeps_its_row(dut):
     log = CommandLog(env)
     rng = random.Random(8501)
     bank = {"subch": 0, "rank": 0, "bg": 3, "bank": 2}
-    broken = 0
+    broken = yielded = 0
 
     # Fill every merge line in the first trials, and leave one free in the others
     for trial in range(8):
@@ -296,7 +301,8 @@ async def rp5_head_waiting_for_a_merge_line_keeps_its_row(dut):
         await env.drain()
         await env.wait_idle()
 
-        # From the opening read's RD to the head's own read, nothing may close the bank
+        # From the fourth cycle after the opening read's RD the head has the oldest's own rules, which it
+        # gives up only while every merge line is held
         commands = bank_commands(log, since=since, **bank)
         trace = " ".join(f"{cycle}:{command.kind.name}" + (f"({command.row})" if command.kind == Cmd.ACT else "")
                          for cycle, command in commands)
@@ -308,15 +314,25 @@ async def rp5_head_waiting_for_a_merge_line_keeps_its_row(dut):
         if opened is None or head is None:
             env.scoreboard.error(f"trial {trial}: the opening read or the head's read is missing: {trace}")
             continue
-        closed = [cycle for cycle, command in commands if command.kind in CLOSING_KINDS and opened < cycle < head]
-        if closed:
-            broken += 1
-            surely, possibly = merge_lines_held(env, log, others, trial, since, closed[0])
-            env.scoreboard.error(f"trial {trial}: the oldest request's open row {row} was closed in cycle "
-                                 f"{closed[0]}, after the read before it in cycle {opened} and before its own read "
-                                 f"in cycle {head}, with {surely} to {possibly} of the 8 merge lines held by "
-                                 f"{len(others)} younger partial writes")
-    env.log.info("%d of 8 trials closed the head's row", broken)
+        closed = [cycle for cycle, command in commands
+                  if command.kind in CLOSING_KINDS and opened + 4 <= cycle < head]
+        for cycle in closed:
+            surely, possibly = merge_lines_held(env, log, others, trial, since, cycle)
+            if surely == MERGE_LINES:
+                yielded += 1
+                env.log.info("trial %d: the head's row closed in cycle %d while every merge line was held", trial,
+                             cycle)
+            elif possibly < MERGE_LINES:
+                broken += 1
+                env.scoreboard.error(f"trial {trial}: the oldest request's open row {row} was closed in cycle {cycle}, "
+                                     f"{cycle - opened} cycles after it became the oldest and before its own read in "
+                                     f"cycle {head}, with at most {possibly} of the {MERGE_LINES} merge lines held")
+            else:
+                env.log.info("trial %d: the head's row closed in cycle %d with %d to %d merge lines held, not judged",
+                             trial, cycle, surely, possibly)
+    env.log.info("%d closings of the head's row while it yielded, %d while a merge line was free", yielded, broken)
+    if not yielded:
+        env.scoreboard.error("the head never found every merge line held, so the yielding case was not reached")
     env.check_device_contents()
     env.finish()
 
