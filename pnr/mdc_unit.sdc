@@ -104,6 +104,7 @@ budget input 150 30 {queue.*_pressing queue.merge_free_idx* queue.new_valid queu
 budget input 150 30 {queue.new_bank queue.new_row* queue.rank_idle*}
 budget input 250 35 {queue.hazard_clear* queue.older* queue.rank}
 budget input 250 35 {queue.bg queue.bank queue.row queue.tag_kind* queue.merge_idx*}
+budget input 250 35 {queue.bank_hot* queue.group_hot* queue.rank_hot*}
 budget input 400 40 {queue.col_read* queue.col_write* queue.rmw_read*}
 budget input 600 30 {queue.starved*}
 # The next-cycle merge state is looked up from the write indexes of the data path and the replay unit.
@@ -116,8 +117,9 @@ budget output 500 -5 {sched.merge_idx* sched.retry* sched.bank_hit_shared* sched
 budget output 500 -5 {sched.*_pressing sched.new_valid sched.new_rank* sched.new_bg* sched.new_bank}
 budget output 800 35 {sched.bank_*_hits* sched.bank_force_* sched.write_ready_count* sched.rank_idle*}
 budget output 1000 -5 {sched.older* sched.bank_is_open*}
-# The scheduler decodes the entry's bank from these fields ahead of its row pick.
+# The scheduler reads these fields and the location masks early in its pickers.
 budget output 1300 20 {sched.rmw_read* sched.rank sched.bg* sched.bank}
+budget output 1300 20 {sched.bank_hot* sched.group_hot* sched.rank_hot*}
 # The scheduler registers the merge state and gates its read-modify-write picks with it.
 budget output 400 0 {sched.merge_free_next}
 
