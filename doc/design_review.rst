@@ -7,11 +7,16 @@ reported each fault with its failing case (DR-1 to DR-10). A second review of
 the plan added cases R-1 to R-6. When ALERT replay, error handling, same-bank
 refresh, power states and the initialization sequencer were specified, a
 reviewer who had only the requirements and that specification worked cases
-through it and added NR-1 to NR-18. A review of the RTL added CR-1 to CR-6. The
-plan for the per-port firewalls was reviewed in the same way, with the released
-specification to read, and added FW-1 to FW-5. The table keeps every case, its
-severity, the fix and the test or run that covers it. Tests named ``test_*`` are
-in ``dv/tests``.
+through it and added NR-1 to NR-18. A review of the RTL added CR-1 to CR-6, and
+the exact starved-request checker and the pipeline tests added CR-7 and CR-8.
+The plan for the per-port firewalls was reviewed in the same way, with the
+released specification to read, and added FW-1 to FW-5. When the row pick, the
+queue's free index and the activate blocks were pipelined for the clock, a
+reviewer who had only the specification and a page on each pipeline worked
+cases through them and added RP-1 to RP-8, and the write data buffer's store
+for corrected lines was reviewed the same way (WB-1 and WB-2). The table keeps
+every case, its severity, the fix and the test or run that covers it. Tests
+named ``test_*`` are in ``dv/tests``.
 
 .. list-table::
    :header-rows: 1
@@ -281,6 +286,16 @@ in ``dv/tests``.
      - Protocol violation
      - The block ignores ALERT, and does not count it, until it has shown its first DFI command after reset.
      - ``test_top_reset_alert.alert_in_first_cycle_after_reset``
+   * - CR-7
+     - A bank blocked by the ACT that reached ``RAA.BLOCK`` is closed by PREAB or PRESB before the queued hit of the row that ACT opened, so the row is opened again after the refresh management.
+     - Lost bandwidth
+     - The per-rank and per-index block sums rise one cycle after the bank blocks, in step with the scheduler's registered hit check.
+     - ``test_top_pipeline_cases.management_block_meets_pending_activate_all_bank`` and ``_same_bank``
+   * - CR-8
+     - A request that becomes the oldest starved request when the one before it issues its column command has its row closed by a PRE in the first cycles after, because the specification named no cycle from which the oldest's own rules hold.
+     - Specification incomplete, starvation
+     - Starved requests gives the cycle: the oldest's own rules hold from the fourth cycle after the column command of the request before it. The row pick loads the head in one stage.
+     - ``test_top_starved_cases.oldest_starved_write_keeps_its_row``; ``mdc_sched_starved_sva`` in every top-level simulation
    * - FW-1
      - A non-secure port's allowed read waits in staging behind a capped bank group and its allowed write waits for held W beats. Software makes the page secure-only and gives it to the secure decoder, and the old read returns the new frame while the old write later overwrites it. Window registers also change one at a time, so a burst can meet a half-moved window.
      - Data leak, corruption
@@ -306,3 +321,53 @@ in ``dv/tests``.
      - Monitoring lost
      - A lock per window and a global lock, with the record, the counts and their clear outside the locks, and a separate secure interrupt output with secure-only status and enable.
      - ``test_top_firewall_review.locks_record_and_secure_interrupt`` and ``firewall_register_strobes``; ``test_top_fw_smoke.firewall_smoke``; ``a_irq`` in ``mdc_regs_firewall_sva``
+   * - RP-1
+     - A PRE shown in a blind cycle withholds only the ACT to its bank in the bank and class stages, so a row miss or the oldest starved request picks the same PRE again, and it is shown two cycles later to a closed bank. A PRESB has the same gap.
+     - Protocol violation
+     - A PRE or PRESB in a blind cycle withholds every row command to its banks in all three stages.
+     - ``test_top_pipeline_review.rp1_precharge_to_a_miss_once``; the issue-point checker's bank state in every top-level simulation
+   * - RP-2
+     - A starved write that is not the oldest marks a bank for a forced precharge while its row holds read hits. The batch turns to reads in the next cycle, the class stage lets the PRE through on the write direction's mark, and a PRE and an RD to the bank are shown in one cycle.
+     - Protocol violation
+     - The forced-precharge mark is kept per direction, and the class stage exempts only the one of the batch direction in its own cycle.
+     - ``test_top_pipeline_review.rp2_forced_precharge_at_a_batch_turn``; the issue-point checker
+   * - RP-3
+     - The extra stage costs the oldest starved request two cycles, not one, when an ordinary ACT to another bank of its bank group is in flight, and a same-bank drain lets an ACT through two cycles after it rises, so the issue bound was short by up to 16 cycles.
+     - Bound broken
+     - No ordinary ACT goes to the oldest starved request's bank group while its ACT is close to legal, and drains are read in the class stage. The command-pipeline term of the bound is 10.
+     - ``test_top_pipeline_review.rp3_head_beside_activates_of_its_group`` and ``rp3_head_beside_forced_same_bank_refresh``; the issue-bound assertion in every top-level simulation
+   * - RP-4
+     - Two ACTs of one bank group are now at least 4 cycles apart, and one cycle later than ``T_RRD_L`` allows, while Timing rules still gave 3.
+     - Specification wrong
+     - Timing rules gives ``max(4, cdiv(RRD_L))`` and states that an ACT or PRE for a queued request is shown at the earliest one cycle after the table allows it.
+     - ``test_top_pipeline_review.rp4_activates_of_one_group_back_to_back``
+   * - RP-5
+     - The oldest starved request is a read-modify-write read that finds every merge line held, and a starved write closes its open row, which the specification forbade without exception.
+     - Specification incomplete
+     - Starved requests suspends the oldest request's own rules while it is a read-modify-write read that finds every merge line held, and gives the cycles of that test. Keeping the row could wait forever on a merge line.
+     - ``test_top_pipeline_review.rp5_head_waiting_for_a_merge_line_keeps_its_row``
+   * - RP-6
+     - An ALERT freezes the command register with a PRE picked from a sample that did not see a request made starved in the ALERT cycle, and the PRE issues after the freeze, more than four cycles after the request became starved.
+     - Specification incomplete
+     - Starved requests leaves the frozen cycles of a replay out of the count.
+     - ``test_top_pipeline_review.rp6_alerts_while_entries_pass_the_age_cap``
+   * - RP-7
+     - The queue treats a line admitted in the first class as starved from its admission, which the specification did not list, so a model written from it flags a legal PRE.
+     - Specification incomplete
+     - First-class admission is a cause of starvation in Starved requests.
+     - ``test_top_pipeline_review.rp7_first_class_line_beside_starved_hit``; ``test_top_starved_cases.line_admitted_past_cap_is_starved``
+   * - RP-8
+     - The fourth cycle of Starved requests holds only when admission means the queue write, while the specification also used admission for the arbiter's grant, one cycle earlier.
+     - Specification ambiguous
+     - Urgency and weights defines admission once as the queue write, one cycle after the grant.
+     - ``test_top_pipeline_review.rp8_younger_write_starves_a_read_hit``; the queue proof's starved-flag property (``make formal-mdc_txq``)
+   * - WB-1
+     - A corrected line is announced too late for the write-admission turn, so a third line reaches a full write-back store and overwrites a waiting line.
+     - Corruption, if the announcement lead were shorter
+     - The announcement comes exactly one cycle before the line, and the turn test counts the announced line. The specification states the lead.
+     - ``a_write_back_room`` and ``a_write_back_announced`` in every simulation; the store's room proved unbounded (``make formal-mdc_wdb``)
+   * - WB-2
+     - The specification put a corrected line ahead of an admitted one on the buffer's RAM and also let a parked line take the next cycle whatever came, and it kept admission closed in the cycle of an announcement, which a ready registered a cycle ahead cannot do.
+     - Specification wrong
+     - The RAM order is read-out, parked line, corrected line, admitted line (outside a turn), and admission closes from the cycle after an announcement.
+     - ``a_parked_admission_waits_one_cycle`` in every simulation; ``test_top_writeback_stream``

@@ -367,6 +367,44 @@ Tests
        Neither bank may take a column command of that direction to its open
        row from the fourth cycle after its miss passed the age cap until the
        miss issues
+   * - ``dv/tests/test_top_writeback_stream.py``
+     - A device stuck on every read of one rank and never retired, read by
+       three ports at full rate while the fourth writes one line at a time.
+       Every read is corrected and written back as the next access to its
+       line, and every write completes within the completion bound over 20,600
+       cycles. With six reads in flight per port and an urgent writer, no write
+       waits more than 16 cycles beyond an idle write
+   * - ``dv/tests/test_top_pipeline_cases.py``
+     - With one-cycle row timing, misses and a hit of one bank at every offset,
+       forced refreshes under row misses in both modes, ALERTs around an ACT or
+       PRE, the oldest request past the age cap against younger hits of its
+       bank, a refresh-management block raised while a third row waits (also
+       across an ALERT), and a full queue refilled from four ports after each
+       free
+   * - ``dv/tests/test_top_pipeline_review.py``
+     - One case per finding RP-1 to RP-8 of the design review: one PRE for a
+       miss, forced precharges at a batch turn, the oldest request beside ACTs
+       of its bank group and forced same-bank refreshes, the same-group ACT
+       distance for four values of ``T_RRD_L``, the merge-line exception, ALERTs
+       while entries pass the age cap, a first-class line beside a starved hit,
+       and a younger write starving a read hit
+   * - ``dv/tests/test_top_firewall.py``
+     - The window rule on every port (overlapping, empty and disabled windows,
+       the first and last page, each default, the four access kinds), refused
+       bursts between allowed ones of the same IDs, a refused write with W
+       before AW, exclusive, illegal, 256-beat and beyond-capacity bursts on
+       refused pages, a partial write to a write-only page, idle latency under
+       covering windows, back-to-back bursts across commits
+   * - ``dv/tests/test_top_firewall_review.py``
+     - FW-1 to FW-5: allowed reads held in staging or a stopped queue and a
+       write with held W beats across a refusing commit, settled at the commit
+       edge, non-secure writes to every secure register and a remap attempt, a
+       reset in mid-traffic with a secure-only ``fw_default``, each lock, the
+       record clear, the secure interrupt and its strobes
+   * - ``dv/tests/test_top_firewall_random.py``
+     - Random windows, defaults and commits under secure and non-secure
+       traffic on four ports with slowed response channels (seed 4301),
+       checked by the firewall reference model
    * - ``dv/tests/test_top_starved_cases.py``
      - Writes queued one per bank behind a long read batch and kept there by a
        stop for twice the age cap, while lines of other rows of their banks
