@@ -141,7 +141,10 @@ auto-precharge and ACT is judged against it:
 * Against the oldest starved entry of the sub-channel both fail whatever the
   other entries wait for, because it keeps its row and its bank. When it
   became the oldest because the oldest before it issued its column command,
-  this holds from the fourth cycle after that command.
+  this holds from the fourth cycle after that command. It does not hold while
+  the oldest is a read-modify-write read and every merge line was held in one
+  of the two cycles before the command, which the checker reads from the
+  queue's next-cycle merge state.
 
 The entry that gains must be starved in the cycle of the command. PRESB and
 PREAB are not judged, because refresh, refresh management and power entry keep

@@ -10,7 +10,7 @@ module mdc_sched_starved_sva
     // Admission and issue
     input logic adm_valid,
     input logic [QIDX_W-1:0] adm_idx,
-    // Only the location and first-class flag of a line are read.
+    // Only the location, kind and first-class flag of a line are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input line_req_t adm_line,
     input dfi_cmd_t col_cmd,
@@ -19,6 +19,7 @@ module mdc_sched_starved_sva
     input logic col_valid,
     input logic [QIDX_W-1:0] col_idx,
     input logic row_valid,
+    input logic merge_free_next,
 
     // Verdicts and write completion
     input logic dec_valid,
@@ -83,6 +84,9 @@ module mdc_sched_starved_sva
   logic [AGE_W-1:0] fault_age_q;
   logic [3:0] fault_cause_q;
   logic fault_oldest_q;
+  logic [QDEPTH-1:0] rmw_read_q;
+  logic [2:0] merge_free_history_q;
+  logic merge_held;
 
   mdc_sva_entry_track u_track (
       .clk(clk),
@@ -137,6 +141,7 @@ module mdc_sched_starved_sva
       seq_q <= '0;
       places_q <= '0;
       next_seq_q <= '0;
+      rmw_read_q <= '0;
     end else begin
       if (adm_valid) begin
         next_seq_q <= next_seq_q + 1'b1;
@@ -167,6 +172,11 @@ module mdc_sched_starved_sva
           reread_q[entry]  <= dec_action == ACTION_RETRY;
         end
 
+        // Keep a read-modify-write a read until its merge
+        if (dec_valid && dec_idx == QIDX_W'(entry) && dec_action != ACTION_RETRY) begin
+          rmw_read_q[entry] <= 1'b0;
+        end
+
         if (free_now[entry]) begin
           waiting_q[entry] <= 1'b0;
           reread_q[entry] <= 1'b0;
@@ -183,6 +193,7 @@ module mdc_sched_starved_sva
           starved_for_q[entry] <= GRACE_W'(adm_first_class);
           seq_q[entry] <= next_seq_q;
           places_q[entry] <= adm_place;
+          rmw_read_q[entry] <= adm_line.kind == LINE_RMW;
         end
       end
     end
@@ -241,6 +252,19 @@ module mdc_sched_starved_sva
     end
   end
 
+  // Keep the merge state of the last three cycles
+  // merge_free_next in cycle x tells whether a merge line is free in x + 1, so every line was
+  // held in c - 2 or c - 1 when it was low in c - 3 or c - 2.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_free_history_q <= '1;
+    end else begin
+      merge_free_history_q <= {merge_free_history_q[1:0], merge_free_next};
+    end
+  end
+
+  assign merge_held = !merge_free_history_q[1] || !merge_free_history_q[2];
+
   // Judge every PRE, auto-precharge and ACT against the starved entries of its bank
   // A close or an activate is allowed when a starved entry of the row that gains asks for it,
   // except against the oldest starved entry, which keeps its row and its bank. PRESB and PREAB
@@ -262,6 +286,7 @@ module mdc_sched_starved_sva
       logic found;
       logic gains;
       logic oldest_found;
+      logic oldest_exempt;
       logic [SEQ_W-1:0] oldest_seq;
       logic [QIDX_W-1:0] oldest;
       logic [QIDX_W-1:0] victim;
@@ -311,8 +336,9 @@ module mdc_sched_starved_sva
             end
           end
         end
-        if (oldest_found && surely[oldest] && handover_q == HANDOVER_MAX && places_q[oldest].bank == bank
-            && (places_q[oldest].row == row) == closing) begin
+        oldest_exempt = rmw_read_q[oldest] && merge_held;
+        if (oldest_found && surely[oldest] && handover_q == HANDOVER_MAX && !oldest_exempt
+            && places_q[oldest].bank == bank && (places_q[oldest].row == row) == closing) begin
           fault_q <= closing ? FAULT_PRE : FAULT_ACT;
           fault_idx_q <= oldest;
           fault_bank_q <= bank;
@@ -360,7 +386,7 @@ module mdc_sched_starved_sva
           end
         end
         if (oldest_found && surely[oldest] && handover_q == HANDOVER_MAX && oldest != col_idx
-            && places_q[oldest].bank == bank
+            && !(rmw_read_q[oldest] && merge_held) && places_q[oldest].bank == bank
             && places_q[oldest].row == row) begin
           found  = 1'b1;
           gains  = 1'b0;
@@ -444,6 +470,7 @@ bind mdc_subch mdc_sched_starved_sva u_sched_starved_sva (
     .col_valid(issue_if.col_valid),
     .col_idx(issue_if.col_tag.qidx),
     .row_valid(issue_if.row_valid),
+    .merge_free_next(qsched_if.merge_free_next),
     .dec_valid(dpath_if.dec_valid),
     .dec_idx(dpath_if.dec_tag.qidx),
     .dec_action(dpath_if.dec_action),
