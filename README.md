@@ -8,9 +8,12 @@ clock, and ends at a DFI-style per-phase command and data interface.
 
 Release 1.0. The `ID` and `VERSION` registers at the top of the
 register space read the block identifier (0x4D444D43, "MDMC") and the version
-1.0. The release holds every feature below. Its measured results and its
-known issues, none of which is a data corruption, a hang or a missing feature,
-follow further down.
+1.0. The release holds every feature below but the per-port firewalls, which
+are built and tested on this tree but have not finished their sign-off, so the
+version stays at 1.0. The release has not passed its sign-off either: the
+layouts that still miss are in the known issues. The measured results and the
+known issues, none of which is a data corruption, a hang or a missing feature
+of the release, follow further down.
 
 ```
   s0..s3 AXI4 ──► mdc_axi_port ──► mdc_addr_map ──► staging ─┐
@@ -66,6 +69,15 @@ follow further down.
   performance counters per sub-channel and per port.
 - APB4 register block with a generated C header (`sw/mdc_regs.h`), and a block
   identifier and version (1.0) in the last two words of its address space.
+- Per-port address-range firewalls (new on this tree): eight windows of 4 KB
+  pages per port, each with secure and non-secure read and write access chosen
+  by AxPROT[1], per-port default access from the `fw_default` input at reset,
+  shadow registers applied to all ports by one commit, a settled status per
+  port, window and global locks, a refusal record, saturating refusal counts
+  and a secure interrupt output (`fw_irq`). Refused bursts get DECERR without a
+  memory access. Writes to the registers that change the mapping, the timing,
+  the enable, the DRAM's modes and initialization, retirement, replay and the
+  firewall are secure-only (PPROT[1]).
 
 The interface is specified in `doc/interface.rst`, the registers in
 `doc/registers.rst`, the design review in `doc/design_review.rst`, synthesis
