@@ -549,6 +549,11 @@ stream never keeps waiting reads off the bus for longer than about one write
 batch. The oldest starved request overrides these rules as the next section
 describes.
 
+While a batch runs, the block also activates closed banks for queued requests
+of the other direction, so that the next batch can start with its rows open.
+It does not precharge an open bank for them, except for the oldest starved
+request (see Starved requests).
+
 Starved requests
 ~~~~~~~~~~~~~~~~
 
@@ -1281,7 +1286,11 @@ the 4 in the ``T_RRD_L`` row comes from. An ACT or PRE for a queued request is
 shown at the earliest one cycle after the distances of the table allow it,
 because the block decides it from readiness taken three cycles before the
 command. Two ACTs of one bank group with nothing else holding them are
-therefore ``max(4, cdiv(RRD_L) + 1)`` cycles apart.
+therefore ``max(4, cdiv(RRD_L) + 1)`` cycles apart. The distance to an ACT of
+the rank in another bank group gets no such extra cycle, because the block
+also counts the ACTs still in its command pipeline. Two ACTs of one rank in
+different bank groups with nothing else holding them are therefore
+``max(2, cdiv(RRD_S))`` cycles apart, or 4 when ``cdiv(RRD_S)`` is 3.
 After a REFSB or RFMSB it waits ``cdiv(REFSBRD)`` cycles before any ACT, REFSB or
 RFMSB of the rank, its own bank index included.
 
