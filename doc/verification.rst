@@ -390,7 +390,10 @@ Tests
        of its bank group and forced same-bank refreshes, the same-group ACT
        distance for four values of ``T_RRD_L``, the merge-line exception, ALERTs
        while entries pass the age cap, a first-class line beside a starved hit,
-       and a younger write starving a read hit
+       and a younger write starving a read hit. Two more cases measure the ACT
+       distance across four bank groups of a rank for three values of
+       ``T_RRD_S``, and check that a write to a closed bank is activated during
+       a read batch
    * - ``dv/tests/test_top_firewall.py``
      - The window rule on every port (overlapping, empty and disabled windows,
        the first and last page, each default, the four access kinds), refused

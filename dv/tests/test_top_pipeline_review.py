@@ -22,6 +22,10 @@ CLOSING_KINDS = (Cmd.PRE, Cmd.PRESB, Cmd.PREAB)
 # request is shown one cycle after the table allows it, so the distance is one more above the least.
 SAME_GROUP_ACT_MIN = 4
 
+# Least cycles between two ACTs of one rank in other bank groups, from the same table. The rank's spacing
+# takes the ACTs already in the command pipeline into account, so these ACTs get no extra cycle.
+OTHER_GROUP_ACT_MIN = 2
+
 # Merge lines of a sub-channel, from the README's RAM table
 MERGE_LINES = 8
 
@@ -503,6 +507,123 @@ async def rp8_younger_write_starves_a_read_hit(dut):
     env.log.info("%d of 9 trials had the hit still waiting four cycles after the write's B", judged)
     if not judged:
         env.scoreboard.error("no trial kept the hit waiting past the fourth cycle, so the rule was not exercised")
+    await env.wait_idle()
+    env.check_device_contents()
+    env.finish()
+
+
+@cocotb.test()
+async def rp9_activates_of_four_groups_back_to_back(dut):
+    """Reads to closed banks in four bank groups of one rank give ACTs exactly the specified distance apart.
+
+    The reads are sent just after a REFAB of their rank, so that all four wait in the queue for tRFC and
+    become ready in the same cycle.
+    """
+    env = Env(dut, "rp9")
+    for rrd_s in (8, 4, 12):
+        await env.bring_up(registers={"T_RRD_S": rrd_s, "T_REFI": 4 * 400,
+                                      "REFRESH": pack("REFRESH", ENABLE=1, PULLIN_MAX=0)})
+        log = CommandLog(env)
+        spacing = cycles_of(rrd_s)
+        expected = 4 if spacing == 3 else max(OTHER_GROUP_ACT_MIN, spacing)
+        seen = set()
+        for round_index in range(3):
+            groups = [(2 * round_index + step) % 8 for step in range(4)]
+
+            # Wait for the next REFAB of rank 0, then queue the four reads behind it
+            since = PHASES * env.now()
+            while not log.select((Cmd.REFAB,), 0, 0, since=since):
+                await env.cycles(1)
+            refresh = log.select((Cmd.REFAB,), 0, 0, since=since)[0][1] // PHASES
+            schedule = [(0, port, Cmd.RD, line_address(subch=0, rank=0, bg=bg, bank=round_index % 4,
+                                                       row=30 + round_index, col=port))
+                        for port, bg in enumerate(groups)]
+            await wait_all(await send_schedule(env, schedule))
+            acts = [t // PHASES for _, t, _ in log.select((Cmd.ACT,), 0, 0, since=PHASES * refresh)]
+            gaps = [second - first for first, second in zip(acts, acts[1:])]
+            seen.update(gaps)
+            env.log.info("T_RRD_S %d: REFAB in cycle %d, ACTs to bank groups %s in cycles %s", rrd_s, refresh,
+                         groups, acts)
+            if len(acts) != 4 or any(gap != expected for gap in gaps):
+                env.scoreboard.error(f"T_RRD_S {rrd_s}: ACTs to bank groups {groups} of rank 0 at cycles {acts}, "
+                                     f"expected four {expected} cycles apart")
+        env.log.info("T_RRD_S %d tCK: ACT distances %s, specified %d cycles", rrd_s, sorted(seen), expected)
+        await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def rp10_other_direction_opens_a_closed_bank_in_a_batch(dut):
+    """A write to a closed bank is activated during a long read batch, before the batch turns to writes.
+
+    Four reads fill the rank's four-activate window just before the write is admitted, so the write
+    cannot be activated at admission. Its ACT must come one cycle after the window has room, while read
+    hits still keep the read batch going.
+    """
+    faw = 480
+    env = await started(dut, "rp10", {
+        "SCHED": pack("SCHED", AUTO_PRECHARGE=0, AGE_CAP=8000),
+        "BATCH": pack("BATCH", WR_HIGH=64, WR_LOW=1, BATCH_MIN=8),
+        "BATCH_LIMIT": pack("BATCH_LIMIT", RD_MAX=255, WR_MAX=32, CYCLES_MAX=4095),
+        "T_FAW": faw,
+        **refresh_off(),
+    })
+    log = CommandLog(env)
+    rng = random.Random(9001)
+    stream_bank = {"subch": 0, "rank": 0, "bg": 5, "bank": 1}
+    write_bank = {"subch": 0, "rank": 0, "bg": 6, "bank": 3}
+    window = cycles_of(faw)
+
+    for trial in range(2):
+        # Keep a read batch going with hits to one open row
+        stop = {"now": False}
+        stream = HitStream(env, random.Random(rng.random()), stream_bank, 40 + trial, 4, ports=(0, 1))
+        task = cocotb.start_soon(stream.run(stop))
+        await env.cycles(100)
+
+        # Fill the four-activate window of rank 0
+        since = PHASES * env.now()
+        fillers = [env.masters[2].init_read(line_address(subch=0, rank=0, bg=bg, bank=2, row=60 + trial, col=bg),
+                                            LINE, arid=1)
+                   for bg in range(4)]
+        acts = []
+        while len(acts) < 4:
+            await env.cycles(1)
+            acts = [t // PHASES for _, t, _ in log.select((Cmd.ACT,), 0, 0, since=since)]
+
+        # Send the write while the window is full, and keep the reads coming well past the window
+        address = line_address(row=80 + trial, col=7, **write_bank)
+        write = env.masters[3].init_write(address, random_bytes(rng, LINE), awid=2)
+        sent = env.now()
+        await env.cycles(acts[0] + window + 150 - env.now())
+        stopped = env.now()
+        stop["now"] = True
+        await task
+        await wait_all(fillers + [write])
+        await env.drain()
+
+        # Find the write's ACT and WR, and the reads of the batch between them
+        commands = bank_commands(log, since=since, **write_bank)
+        act = next((cycle for cycle, command in commands if command.kind == Cmd.ACT), None)
+        column = next((cycle for cycle, command in commands if command.kind == Cmd.WR), None)
+        trace = " ".join(f"{cycle}:{command.kind.name}" for cycle, command in commands)
+        if act is None or column is None:
+            env.scoreboard.error(f"trial {trial}: the write's ACT or WR is missing: {trace}")
+            continue
+        reads_after = [cycle for cycle, command in bank_commands(log, since=PHASES * act, **stream_bank)
+                       if command.kind == Cmd.RD and cycle < column]
+        env.log.info("trial %d: window full from cycle %d to %d, write sent in cycle %d, ACT in cycle %d, WR in cycle "
+                     "%d, reads stopped in cycle %d, %d read hits between the ACT and the WR", trial, acts[0],
+                     acts[0] + window, sent, act, column, stopped, len(reads_after))
+        if act >= stopped or not reads_after:
+            env.scoreboard.error(f"trial {trial}: the write's ACT in cycle {act} came with the turn to writes, "
+                                 f"{len(reads_after)} read hits after it, not while the read batch ran "
+                                 f"(reads stopped in cycle {stopped})")
+
+        # Nothing else holds the ACT once the window has room, so it is shown one cycle later
+        elif act > acts[0] + window + 1:
+            env.scoreboard.error(f"trial {trial}: the write's ACT in cycle {act}, expected in cycle "
+                                 f"{acts[0] + window + 1}, one cycle after the four-activate window has room")
     await env.wait_idle()
     env.check_device_contents()
     env.finish()
