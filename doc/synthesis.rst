@@ -39,10 +39,10 @@ Timing
 ------
 
 The clock figure is the tool's estimate of the slow corner after layout, from
-``make synth``. The release misses the 1,666 ps clock. ``make synth`` on the
-release tree gives these figures. They are the same, to the cell, as those of
-the tree at commit bf204b8, before the scheduler was split into more modules,
-because synthesis flattens the design:
+``make synth``. ``make synth`` on the final tree of this change, with the
+pipelined row pick, the queue's registered free indexes, the registered
+activate blocks, the write data buffer's registered ready and the per-port
+firewalls, gives these figures:
 
 .. list-table::
    :header-rows: 1
@@ -50,100 +50,70 @@ because synthesis flattens the design:
    * - Measure
      - Result
    * - Clock
-     - missed by 141 ps (1,807 ps, 553 MHz)
+     - met with 10 ps to spare (1,656 ps, 604 MHz)
    * - Cells
-     - 897,448, of them 139,811 registers
+     - 926,737, of them 154,771 registers
    * - Area
-     - 150,829 um\ :sup:`2`
+     - 157,016 um\ :sup:`2`
    * - Latest path
-     - Sub-channel A's write delay register (``write_delay_q``) into
-       sub-channel B's queue free index, by a timing of the whole across the
-       units that were built once
+     - Sub-channel B's scheduler, from the registered banks closed by the row
+       command (``row_closing_banks_q``) into the column command register
+       (``col_tag_q``), 9.7 ps to spare
    * - Run time
-     - 1 minute 59 seconds on 2 threads (``SYNTH_THREADS=2``), 2.4 GB of
-       memory at most
+     - 9 minutes 15 seconds on 2 threads (``SYNTH_THREADS=2``) on a busy
+       machine, 2.7 GB of memory at most
 
-In that run alone, synthesis built each repeated unit once (the queue,
-scheduler, refresh manager, write data buffer, port staging buffer and FIFOs,
-and the latency counter) and timed the whole design across their borders, with
-ideal clocks. The estimate's own latest path of that run is the replay unit's
-replay flag (``replay_q``) into sub-channel B's queue free index, 56 ps late.
-Timed with ideal clocks and before any repair, the worst endpoints of that
-netlist are these:
+The next latest paths are the row command masks of sub-channel A's scheduler
+(18 ps to spare) and the replay unit's failed flag into the decoder's syndrome
+register (20 ps). Timed with ideal clocks and before any repair, the worst
+endpoints in ``synth_checks.txt`` are the error log entries from the APB byte
+strobes (``pstrb``), 450 ps late against the block's 550 ps input budget. The
+estimate repairs them, and no scheduler, queue or refresh endpoint is among the
+forty worst.
 
-* the scheduler's row command masks (``row_pre_banks_q`` and the rank masks)
-  from the queue's stored location, 373 ps late
-* sub-channel B's queue free index from port 3's staging pick, 355 ps late
-* the refresh manager's activate blocks from the hammer limit register, 326 ps
-  late
+The release tree before this change missed the clock by 141 ps (1,807 ps,
+897,448 cells). Its worst endpoints with ideal clocks were the scheduler's row
+command masks from the queue's stored location (373 ps late), the queue's free
+index from a port's staging pick (355 ps late) and the refresh manager's
+activate blocks from the hammer limit register (326 ps late). The three
+changes below remove those paths.
 
-A fix would need a pipeline stage in the scheduler's row pick or in the queue's
-free-entry allocation, which moves commands by a cycle. The release does not
-have it. The same paths are the misses of the scheduler and sub-channel layouts
-(see Layout).
+Pipelined paths
+~~~~~~~~~~~~~~~
 
-Row-pick pipeline
-~~~~~~~~~~~~~~~~~
+The scheduler's row pick has a stage of its own for the per-bank rules. Each
+bank's row rules (timing readiness, refresh and hammer blocks, drains, the
+batch rule and the starved banks) are registered in ``mdc_sched_bank`` before
+the per-entry class is formed, so the class register is fed by the queue's
+registered ``bank_hot``, the registered rules and a few gates per bank. The
+starvation head is found and registered in one stage. A row command for a
+queued request leaves one cycle later than before, and the admitted line's
+early activate keeps its depth, so the idle read latency is unchanged.
 
-The scheduler's row pick now has that stage. Each bank's row rules (timing
-readiness, refresh and hammer blocks, drains, the batch rule and the starved
-banks) are registered in ``mdc_sched_bank`` before the per-entry class is
-formed, so the class register is fed by the queue's registered ``bank_hot``,
-the registered rules and a few gates per bank. The starvation head is found
-and registered in one stage. A row command for a queued request leaves one
-cycle later than before, and the admitted line's early activate keeps its
-depth. ``make synth`` on that tree, with the rest of the design as in the
-release, gives these figures:
+The queue keeps its next two free indexes in registers and refills them from
+the lowest and highest free index of the pool, so that the admission grant
+only selects between refills formed a cycle ahead. The refresh manager
+compares each bank's stored activation count, and each bank group's stored
+limiter sum, with the levels that every command outcome of the cycle would
+give, so that the command only picks a registered result. The write data
+buffer's ready to admission is a register computed a cycle ahead.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Measure
-     - Result
-   * - Clock
-     - met with 21 ps to spare (1,645 ps, 608 MHz)
-   * - Cells
-     - 892,419, of them 148,467 registers
-   * - Area
-     - 151,890 um\ :sup:`2`
-   * - Latest path
-     - Port 2's staging pick (``pick_q``) into sub-channel B's queue free
-       index (``alloc_idx_q``)
-   * - Run time
-     - 12 minutes 39 seconds on 2 threads (``SYNTH_THREADS=2``) on a busy
-       machine, 2.4 GB of memory at most
-
-No scheduler path is among the latest thirteen that the estimate lists. The
-margin is thin, and the free index is the queue's own path.
-
-The scheduler's own layout (``make pnr-sched``) was run on the first version
-of the stage, against ``pnr/mdc_unit.sdc`` as it stands. It routes every net
-with no router violation (123,699 cells, 44.2 % utilization, 91 minutes) and
-meets hold at the slow corner (4.3 ps), but misses setup by 350.5 ps at the
-slow corner (a total of -179.3 ns) and by 30.1 ps at the fast corner, and hold
-at the fast corner by 0.1 ps, from ``queue.starved`` through one gate into the
-row class register. The worst setup paths start at the queue's one-hot inputs
-(``queue.bank_hot``, here into ``col_banks_q``), which the constraints do not
-budget yet, so they take the block budget of 550 ps although the queue drives
-them from registers. The same unit synthesized
-against constraints that budget them at 150 ps, like the queue's other
-registered outputs, and the starved flags at 150 ps as the queue's next
-change budgets them, meets on every path between registers by the synthesis
-estimate (27 ps to spare at least). The paths that then remain are the replay gate (``freeze`` or ``alert``) into
-``issue.row_valid`` and the command register into ``issue.row_cmd``, which
-run through at most one gate and miss by 26 ps to 48 ps on their port budgets
-alone, on the release tree as well. A layout with those budgets, on a tree
-before the last change of the stage, missed after global routing by 376 ps in
-the column picker's second stage, from the all-bank rank mask through the age
-matrices and the one-hot field select into ``col_banks_q``. The mask now comes
-from its own register, and that layout was not repeated. After its clock tree
-that layout also missed by 221 ps in the row pick's class stage, from the
-timing engine's spaced activate test (``timing.rank_act_spaced_ok``), which
-the class stage reads in its own cycle and spreads to every entry. Taking the
-test from the bank stage's sample instead removes that input from the path,
-but it changed the order of activates enough to fail
-``test_top_policy.reads_progress_beside_write_streams``, so the tree keeps the
-test of its own cycle.
+The scheduler's layout (``make pnr-sched``) was run twice on the new
+structure. The first run, on the first version of the stage, missed setup by
+350.5 ps at the slow corner, mostly because the queue's one-hot location inputs
+had no budget and took the block's 550 ps. The constraints now budget them at
+250 ps, like the queue's other registered entry fields. The second run, on the
+final tree, routes every net with no router violation (106,162 cells, 39.6 %
+utilization, 15 minutes on 4 cores) and meets hold at both corners (19.7 ps
+and 9.0 ps), but misses setup by 216.0 ps at the slow corner (a total of
+-121.8 ns) and by 17.4 ps at the fast corner. Both worst paths end in the row
+command masks (``row_pre_banks_q``) of the pick stage. One starts at the
+queue's ``bank_hot`` input, the other at the registered column bank mask
+(``col_banks_q``, 205 ps late), and both run through the blind-cycle drop, the
+age matrices of the oldest pick and the one-hot select of the picked entry's
+bank into the mask decode. Decoding the masks from a registered pick a cycle
+later would shorten them, but it widens the blind cycles again, and that was
+not done.
 
 Earlier trees
 ~~~~~~~~~~~~~
