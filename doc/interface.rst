@@ -1288,8 +1288,8 @@ because the block decides it from readiness taken three cycles before the
 command. Two ACTs of one bank group with nothing else holding them are
 therefore ``max(4, cdiv(RRD_L) + 1)`` cycles apart. The distance to an ACT of
 the rank in another bank group gets no such extra cycle, because the block
-tests that distance and the four-activate window in the cycle before the
-second ACT instead of three cycles ahead. Two ACTs of one rank in
+tests that distance and the four-activate window one stage later than the
+other rules, against the ACTs already issued. Two ACTs of one rank in
 different bank groups with nothing else holding them are therefore
 ``max(2, cdiv(RRD_S))`` cycles apart, or 4 when ``cdiv(RRD_S)`` is 3.
 After a REFSB or RFMSB it waits ``cdiv(REFSBRD)`` cycles before any ACT, REFSB or
