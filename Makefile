@@ -216,19 +216,40 @@ formal-%:
 	@echo "formal: $*"
 	sby -f --prefix $(BUILD)/formal/$* dv/formal/$*.sby
 
-# A planted fault of the write data buffer against the buffer under the users' rules,
-# outside CI, for example make mutant-equiv-57
-MUTANT_EQUIV_WORK = $(BUILD)/formal/mdc_wdb_mutant_$*
+# A planted fault of the write data buffer or the scheduler against its unit under the
+# users' rules, outside CI, for example make mutant-equiv-57. The row's file picks the unit.
+SCHED_FILES := $(wildcard rtl/subch/mdc_sched*.sv)
+mutant_file = $(shell awk -F, '$$1 == "$(1)" {print $$2}' dv/mutants.csv)
+mutant_unit = $(if $(filter $(SCHED_FILES),$(call mutant_file,$(1))),mdc_sched,mdc_wdb)
+MUTANT_EQUIV_WORK = $(BUILD)/formal/$(call mutant_unit,$*)_mutant_$*
+
+define mutant_equiv_mdc_wdb
+python3 scripts/mutants.py show $* > $(MUTANT_EQUIV_WORK)/mdc_wdb_row_$*.sv
+sed 's/^module mdc_wdb$$/module mdc_wdb_mutant/' $(MUTANT_EQUIV_WORK)/mdc_wdb_row_$*.sv \
+    > $(MUTANT_EQUIV_WORK)/src/mdc_wdb_mutant.sv
+grep -q '^module mdc_wdb_mutant$$' $(MUTANT_EQUIV_WORK)/src/mdc_wdb_mutant.sv
+printf '`define MUTANT_ROW %s\n' $* > $(MUTANT_EQUIV_WORK)/src/mdc_wdb_mutant_row.svh
+endef
+
+# Every scheduler module is copied with _mutant added to its name, the row's file from the
+# mutated text
+define mutant_equiv_mdc_sched
+python3 scripts/mutants.py show $* > $(MUTANT_EQUIV_WORK)/mdc_sched_row_$*.sv
+set -e; for file in $(SCHED_FILES); do \
+  source=$$file; \
+  if [ $$file = $(call mutant_file,$*) ]; then source=$(MUTANT_EQUIV_WORK)/mdc_sched_row_$*.sv; fi; \
+  sed 's/\<mdc_sched\(_[a-z]*\)\?\>/&_mutant/g' $$source \
+    > $(MUTANT_EQUIV_WORK)/src/$$(basename $$file .sv)_mutant.sv; \
+done
+grep -q '^module mdc_sched_mutant$$' $(MUTANT_EQUIV_WORK)/src/mdc_sched_mutant.sv
+endef
 
 mutant-equiv-%:
 	@mkdir -p $(BUILD)/formal
-	@echo "formal: mutant $* against mdc_wdb"
-	sby -f --setup -d $(MUTANT_EQUIV_WORK) dv/formal/mdc_wdb_mutant.sby
-	python3 scripts/mutants.py show $* > $(MUTANT_EQUIV_WORK)/mdc_wdb_row_$*.sv
-	sed 's/^module mdc_wdb$$/module mdc_wdb_mutant/' $(MUTANT_EQUIV_WORK)/mdc_wdb_row_$*.sv \
-	    > $(MUTANT_EQUIV_WORK)/src/mdc_wdb_mutant.sv
-	grep -q '^module mdc_wdb_mutant$$' $(MUTANT_EQUIV_WORK)/src/mdc_wdb_mutant.sv
-	printf '`define MUTANT_ROW %s\n' $* > $(MUTANT_EQUIV_WORK)/src/mdc_wdb_mutant_row.svh
+	@echo "formal: mutant $* against $(call mutant_unit,$*)"
+	test -n "$(call mutant_file,$*)"
+	sby -f --setup -d $(MUTANT_EQUIV_WORK) dv/formal/$(call mutant_unit,$*)_mutant.sby
+	$(mutant_equiv_$(call mutant_unit,$*))
 	sby $(MUTANT_EQUIV_WORK)
 
 # Release scheduler and reorder buffer against their RTL before the starvation head and

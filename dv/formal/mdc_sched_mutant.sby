@@ -1,0 +1,31 @@
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+! sed -e 's/QDEPTH = 64;/QDEPTH = 4;/' -e 's/QIDX_W = 6;/QIDX_W = 2;/' -e 's/MERGE_DEPTH = 8;/MERGE_DEPTH = 2;/' -e 's/MERGE_IDX_W = 3;/MERGE_IDX_W = 1;/' -e 's/NUM_BG = 8;/NUM_BG = 2;/' -e 's/BG_W = 3;/BG_W = 1;/' -e 's/NUM_BANK = 4;/NUM_BANK = 2;/' -e 's/BANK_W = 2;/BANK_W = 1;/' mdc_pkg.sv > mdc_pkg_small.sv
+read_slang -D FORMAL --top mdc_sched_mutant_formal mdc_pkg_small.sv mdc_issue_if.sv mdc_qsched_if.sv mdc_timing_if.sv mdc_refresh_if.sv mdc_power_if.sv mdc_sched_bank.sv mdc_sched_oldest.sv mdc_sched_col.sv mdc_sched_row.sv mdc_sched_head.sv mdc_sched_maint.sv mdc_sched_batch.sv mdc_sched.sv mdc_sched_bank_mutant.sv mdc_sched_oldest_mutant.sv mdc_sched_col_mutant.sv mdc_sched_row_mutant.sv mdc_sched_head_mutant.sv mdc_sched_maint_mutant.sv mdc_sched_batch_mutant.sv mdc_sched_mutant.sv mdc_sched_mutant_formal.sv
+hierarchy -top mdc_sched_mutant_formal
+flatten
+setundef -anyseq t:$buf
+prep -top mdc_sched_mutant_formal
+
+[files]
+rtl/mdc_pkg.sv
+rtl/if/mdc_issue_if.sv
+rtl/if/mdc_qsched_if.sv
+rtl/if/mdc_timing_if.sv
+rtl/if/mdc_refresh_if.sv
+rtl/if/mdc_power_if.sv
+rtl/subch/mdc_sched_bank.sv
+rtl/subch/mdc_sched_oldest.sv
+rtl/subch/mdc_sched_col.sv
+rtl/subch/mdc_sched_row.sv
+rtl/subch/mdc_sched_head.sv
+rtl/subch/mdc_sched_maint.sv
+rtl/subch/mdc_sched_batch.sv
+rtl/subch/mdc_sched.sv
+dv/formal/mdc_sched_mutant_formal.sv
