@@ -105,9 +105,10 @@ sub-channel whole, from one config and one SDC (see the layout section of
 synthesized and routed netlists equal to the RTL, `make gates` replays the
 port trace of the basic test on the full synthesized netlist, and
 `make gates-xreset` starts that netlist from unknown values (see the
-gate-level section). `make mutant-equiv-57` and `make mutant-equiv-92` prove
-the two planted faults that no test can see equivalent under the write data
-buffer's usage rules, and
+gate-level section). `make mutant-equiv-57`, `make mutant-equiv-92` and
+`make mutant-equiv-103` prove the planted faults that no test can see
+equivalent under the usage rules of the write data buffer and the scheduler,
+and
 `make formal-history` compares the scheduler and the port's reorder buffer
 with their RTL before the starvation head and the spare R beat. The
 tools behind these targets, and their versions, are listed in
