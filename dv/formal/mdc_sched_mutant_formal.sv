@@ -12,8 +12,9 @@ module mdc_sched_mutant_formal
     input logic alert
 );
 
-  // The queue, timing and refresh fields are left undriven, and the script makes them free
-  // in every cycle, so both copies read the same values.
+  // Leave the queue, timing and refresh fields undriven
+  // The script turns each one into a value that is free in every cycle and read by both
+  // copies alike.
   mdc_qsched_if queue ();
   mdc_timing_if timing ();
   mdc_refresh_if refresh ();
@@ -83,9 +84,9 @@ module mdc_sched_mutant_formal
   end
 
   // Keep the first cycle after reset quiet
-  // The queue, its admission arbiter and the replay unit leave reset with the scheduler. The
-  // first AXI transfer completes at the second edge after reset, so the first line is written
-  // into the queue no earlier than the second cycle, and no replay runs before a command.
+  // The queue, its admission arbiter and the replay unit leave reset with the scheduler, and
+  // the freeze flag resets low. The first AXI transfer completes at the second edge after
+  // reset, so the first line is written into the queue no earlier than the second cycle.
   always_comb begin
     if (since_reset_q == '0) begin
       assume ((queue.col_read | queue.col_write) == '0);
