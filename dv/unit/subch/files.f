@@ -55,6 +55,7 @@ rtl/sva/mdc_refresh_sva.sv
 rtl/sva/mdc_power_sva.sv
 rtl/sva/mdc_perf_probe_sva.sv
 rtl/sva/mdc_sched_sva.sv
+rtl/sva/mdc_sva_entry_track.sv
 rtl/sva/mdc_sched_progress_sva.sv
 rtl/sva/mdc_sched_head_sva.sv
 rtl/sva/mdc_timing_sva.sv
