@@ -596,21 +596,22 @@ glue of ``mdc_top`` and the reset synchronizer are not laid out on their own.
 Results
 ~~~~~~~
 
-The figures below are from one run of ``make pnr PNR_MEMORY_GB=10`` on the
-tree at commit bf204b8, two layouts at a time on two cores each, on a
-machine shared with the equivalence proofs and with simulations. It took
-76 minutes and ended with status 2, because three layouts miss. The cells after
+Each layout below was run with ``make pnr-UNIT`` on two or four cores, on a
+machine shared with simulations and proofs, so the run times are only a guide.
+The scheduler, the queue and the sub-channel were laid out on the final tree
+of this change. The other units were laid out on earlier trees of the same
+session, and every one of their routed netlists is proved equal to the final
+tree's RTL (see Equivalence), so their layouts stand for it. The cells after
 synthesis are those of the layout's module synthesized alone against
 ``pnr/mdc_unit.sdc``. The cells after layout count every placed cell but
 fillers, taps and macros, with port, clock-tree and repair buffers, and the
 area and utilization are taken over the same cells, macros included, and the
 core. The slacks are the worst setup and hold slack in picoseconds. The run
 time covers synthesis, layout and the GDS merge, and the peak memory is that of
-the largest process of the flow. The machine was shared, so the run times are
-only a guide. The release's RTL differs from that tree only in the scheduler's
-split into more modules, which leaves the synthesized scheduler at the same
-cell count (see Equivalence), so the scheduler and the sub-channel were not
-laid out again.
+the largest process of the flow. Sixteen of the eighteen layouts meet setup and
+hold at both corners. The scheduler and the sub-channel miss setup at the slow
+corner in the scheduler's pickers (see Pipelined paths), and the scheduler also
+at the fast corner.
 
 .. list-table::
    :header-rows: 1
@@ -635,30 +636,30 @@ laid out again.
      - 309.7 / 9.0
      - 0
      - 0
-     - 1:31
+     - 1:25
      - 433
    * - Transaction queue (``mdc_txq``)
-     - 94,200
-     - 115,906
-     - 13,336
-     - 40 %
-     - -0.0 / -1.0
-     - 10.4 / 9.4
+     - 105,890
+     - 141,297
+     - 16,343
+     - 42 %
+     - 45.4 / 22.7
+     - 141.6 / 6.0
      - 0
      - 0
-     - 29:02
-     - 1,887
+     - 12:08
+     - 2,251
    * - Scheduler (``mdc_sched``)
-     - 80,514
-     - 114,434
-     - 12,388
-     - 39 %
-     - -172.6 / 33.4
-     - 13.8 / 9.9
+     - 74,532
+     - 106,162
+     - 11,780
+     - 40 %
+     - -216.0 / 19.7
+     - -17.4 / 9.0
      - 0
      - 0
-     - 17:06
-     - 3,193
+     - 15:05
+     - 2,414
    * - Timing engine (``mdc_timing``)
      - 33,224
      - 35,769
@@ -668,19 +669,19 @@ laid out again.
      - 691.7 / 10.1
      - 0
      - 0
-     - 4:03
-     - 657
+     - 2:12
+     - 658
    * - Refresh and row-hammer manager (``mdc_refresh``)
-     - 16,750
-     - 19,847
-     - 2,725
-     - 40 %
-     - 64.7 / 36.4
-     - 693.3 / 9.3
+     - 23,698
+     - 26,556
+     - 3,425
+     - 38 %
+     - 376.0 / 43.9
+     - 683.1 / 9.7
      - 0
      - 0
-     - 2:49
-     - 463
+     - 6:36
+     - 534
    * - Admission arbiter (``mdc_admit``)
      - 3,917
      - 8,763
@@ -690,30 +691,30 @@ laid out again.
      - 255.5 / 9.9
      - 0
      - 0
-     - 1:19
-     - 417
+     - 1:32
+     - 418
    * - Write data buffer (``mdc_wdb``)
-     - 20,837
-     - 31,088
-     - 7,253
+     - 23,293
+     - 33,572
+     - 7,626
      - 40 %
-     - 196.0 / 28.7
-     - 310.3 / 8.6
+     - 538.7 / 22.5
+     - 639.4 / 6.1
      - 0
      - 0
-     - 3:06
-     - 620
+     - 5:19
+     - 673
    * - AXI4 port front end (``mdc_axi_port``)
-     - 51,388
-     - 73,878
-     - 15,404
-     - 40 %
-     - 68.7 / 37.4
-     - 253.3 / 9.5
+     - 54,944
+     - 88,791
+     - 16,845
+     - 42 %
+     - 63.0 / 25.0
+     - 239.4 / 8.5
      - 0
      - 0
-     - 10:43
-     - 1,143
+     - 13:43
+     - 1,351
    * - DFI data path (``mdc_dfi_subch``)
      - 27,917
      - 39,608
@@ -723,8 +724,8 @@ laid out again.
      - 252.1 / 5.1
      - 0
      - 0
-     - 4:13
-     - 680
+     - 2:22
+     - 682
    * - Command replay (``mdc_replay``)
      - 18,512
      - 24,998
@@ -735,18 +736,18 @@ laid out again.
      - 0
      - 0
      - 2:04
-     - 494
+     - 497
    * - Register block (``mdc_regs``)
-     - 13,216
-     - 18,258
-     - 2,246
-     - 43 %
-     - 79.7 / 64.6
-     - 317.0 / 9.7
+     - 22,265
+     - 36,172
+     - 4,378
+     - 48 %
+     - 65.7 / 64.9
+     - 306.4 / 8.8
      - 0
      - 0
-     - 3:38
-     - 460
+     - 3:06
+     - 678
    * - Initialization sequencer (``mdc_init_seq``)
      - 9,282
      - 12,608
@@ -756,8 +757,8 @@ laid out again.
      - 281.5 / 9.8
      - 0
      - 0
-     - 4:01
-     - 437
+     - 1:43
+     - 438
    * - Error manager (``mdc_err_mgr``)
      - 25,976
      - 34,396
@@ -767,8 +768,8 @@ laid out again.
      - 295.0 / 9.4
      - 0
      - 0
-     - 4:15
-     - 612
+     - 2:57
+     - 615
    * - Counters (``mdc_perf``)
      - 34,161
      - 47,877
@@ -778,8 +779,8 @@ laid out again.
      - 295.5 / 7.5
      - 0
      - 0
-     - 7:03
-     - 721
+     - 3:02
+     - 722
    * - Counter probes (``mdc_perf_probe``)
      - 403
      - 539
@@ -789,7 +790,7 @@ laid out again.
      - 994.5 / 8.9
      - 0
      - 0
-     - 1:00
+     - 0:47
      - 380
    * - Power unit (``mdc_power``)
      - 708
@@ -800,7 +801,7 @@ laid out again.
      - 422.9 / 8.9
      - 0
      - 0
-     - 1:24
+     - 0:59
      - 383
    * - Scrubber (``mdc_scrub``)
      - 1,120
@@ -811,88 +812,46 @@ laid out again.
      - 202.1 / 9.4
      - 0
      - 0
-     - 1:10
-     - 382
+     - 1:02
+     - 383
    * - Sub-channel (``mdc_subch``)
-     - 276,998
-     - 343,933
-     - 45,064
-     - 41 %
-     - -107.8 / 44.2
-     - 229.1 / 6.2
+     - 284,093
+     - 343,450
+     - 46,378
+     - 40 %
+     - -154.5 / 11.4
+     - 225.9 / 4.8
      - 0
      - 0
-     - 47:45
-     - 5,198
+     - 23:56
+     - 5,269
 
-Every layout in the table routes every net without a router violation.
-Fifteen of the 17 unit layouts meet setup and hold at both corners. The
-release does not pass ``make pnr``,
-because three layouts miss. The queue misses by 0.01 ps of setup and 1.0 ps of
-hold on a path without a cell, the scheduler misses setup at the slow corner by
-172.6 ps, and the sub-channel misses setup at the slow corner by 107.8 ps.
 
-The misses and their causes are these.
 
-* The transaction queue meets on every path that holds a cell. The worst of
-  them runs to the scheduler output ``sched.bg`` with 28.7 ps to spare, and
-  the worst from an input into a register (into ``u_bank.hit_shared_q``) has
-  45.3 ps. The one-hot outputs and the free lookups on which earlier
-  attempts missed are no longer in the RTL. Both misses are on the write buffer's ready, which the queue
-  passes to admission by a wire alone (``admit.wdb_ready = wdb.adm_ready``).
-  Its input budget of 400 ps and output budget of 1,200 ps add up to 1,600 ps
-  and leave 26 ps of the cycle. The timer takes the clock at the reference pin
-  26 ps later for the launch than for the capture (276 ps and 250 ps), because
-  it gives a port's delay no credit for the clock path that both share, so the
-  setup check misses by 0.01 ps (-0.0 in the table, which keeps one decimal)
-  and the hold check by 1.0 ps. Note that the input budget is not true. The write buffer alone drives ``adm_ready`` at
-  555 ps at the slow corner (from ``wdb.egr_valid`` through its ready gate),
-  and the class of 400 ps for the other admission signals overrides the class
-  of 200 ps that names the ready. The whole path from the egress through the
-  write buffer, the queue and the admission pick back into the queue is timed
-  only in the sub-channel layout. The fix, which the release does not have,
-  is to register the ready in the write buffer, or in the queue before
-  admission reads it.
-* The scheduler routes every net. Its ports do not carry one-hot bank
-  vectors, and its die is floorplanned at 30 % utilization
-  instead of 35 % (``pnr/config.mk``). At 35 % on the same netlist, the router
-  left one short between two pins of ``queue.older`` on the die's edge (the
-  scheduler has 8,857 pins). It misses setup at the slow corner by 172.6 ps,
-  with 913 failing ends and a total of -78.2 ns (a period of 1,838.6 ps). The
-  worst path runs from the queue input ``queue.col_read[6]`` (400 ps) through
-  30 cells, five of them repair buffers, into the row pick's class register
-  ``u_row.class_q[124]``. The worst path between registers runs from
-  ``row_pre_banks_q[12]`` through 31 cells to ``row_ranks_q[0]`` at -137.2 ps.
-  Both are in the row pick, and synthesis alone estimated the miss at 49 ps.
-  The fix, which the release does not have, is another stage in the row
-  pick, which moves commands by a cycle. Hold is met at both corners, and
-  setup at the fast corner.
-* The sub-channel was laid out whole, with its two RAM macros and its
-  register-file macro placed by the flow. It routes every net with no router
-  violation and meets hold at both corners and setup at the fast corner, but
-  misses setup at the slow corner by 107.8 ps, with 924 failing ends and a
-  total of -45.3 ns (a period of 1,773.9 ps). The worst path runs from the
-  queue's stored location (``u_txq.loc_q``) through the scheduler's bank
-  decode and row pick, 34 cells, into its all-bank rank mask
-  (``u_sched.row_all_bank_ranks_q``). It is the scheduler's row pick again,
-  and the fix is the same. The path on which an earlier attempt missed, from
-  ``replay.wr_ack_qidx`` through the queue's free lookup into
-  ``u_txq.group_full_q``, no longer fails. After the clock tree and before repair the
-  worst path ran from the reset input through the data path's command gate to
-  the block output ``dfi_cmd_row`` (-207 ps). The data path masks its DFI
-  commands with the reset itself, and the block output's budget counts from
-  the clock port, so that path pays the sub-channel's clock tree (384 ps).
+Every layout in the table routes every net without a router violation and
+meets hold at both corners. The misses are these.
 
-Each of the three layouts that miss has had two earlier attempts. The queue's
-missed setup at the slow corner by 100.0 ps and 67.1 ps on the one-hot bank
-outputs and the free lookups that later RTL changes removed. The AXI4 port
-missed setup by 110 ps before the block registered ``urgent``, and by 67 ps
-before the port stopped masking its offers with the reset. The scheduler's
-two earlier attempts, when its ports still carried the one-hot bank vectors,
-were stopped during clock tree synthesis and in detailed routing, the second
-with 44,058 violations left after eight iterations. The sub-channel's two
-earlier attempts, before and after the block registered its DFI read inputs,
-missed setup at the slow corner by 94.3 ps and 110.9 ps.
+* The scheduler misses setup by 216.0 ps at the slow corner (a total of
+  -121.8 ns) and by 17.4 ps at the fast corner. Both worst paths end in the
+  pick stage's row command masks (``row_pre_banks_q``), one from the queue's
+  ``bank_hot`` input and one from the registered column bank mask
+  (``col_banks_q``, -205.0 ps), through the blind-cycle drop, the age matrices
+  of the oldest pick and the one-hot select of the picked entry's bank. This
+  is the second layout of the new row-pick structure, after a first that
+  missed by 350.5 ps while the location masks had no budget.
+* The sub-channel misses setup at the slow corner by 154.5 ps (a total of
+  -67.5 ns) and meets it at the fast corner with 225.9 ps to spare. Its worst
+  path runs in the scheduler's column picker, from the registered banks closed
+  by the row command (``u_sched.row_closing_banks_q``) through the
+  blind-cycle drop, the age matrices and the field select into the column
+  command register (``u_sched.col_cmd_q``). It is the first sub-channel
+  layout of the new structure. Its two attempts on the old structure missed by
+  110.9 ps and 107.8 ps in the row pick, which no longer fails.
+
+The queue now meets at both corners. The write data buffer's ready, on which
+it missed by 0.01 ps of setup and 1.0 ps of hold, is a register output of the
+buffer that leaves it at 218 ps, and the queue budgets that input from the
+buffer's layout (260 ps).
 
 Whole block
 ~~~~~~~~~~~
