@@ -27,6 +27,12 @@ async def plain_admitted_first(env, rng, trial, age_cap, delay):
     plain = random_bytes(rng, LINE)
     urgent = random_bytes(rng, LINE)
 
+    # Resume on a cycle of one parity
+    # Write admission opens every other cycle, so a fixed phase of the resume against it lets the
+    # delay count the lines' age in whole cycles.
+    if (env.now() + delay) % 2:
+        await env.cycles(1)
+
     # Start both writes together and hold them for the delay
     tasks = [
         cocotb.start_soon(env.write(PLAIN_PORT, address, plain, awid=1)),
