@@ -291,8 +291,9 @@ Layout.
 Area
 ----
 
-``make synth-units`` gives the cells and area below, for the tree at commit
-bf204b8. The release's RTL differs from it only in the scheduler's split into more
+``make synth-units`` was not run on the final tree of this change. It gives
+the cells and area below for the tree at commit bf204b8. The layout table under
+Layout gives each unit's cells on the final tree. The release's RTL differs from it only in the scheduler's split into more
 modules, which ``make equiv-sched`` and the proof described under Equivalence
 show to be the same logic. The cells column excludes the RAM
 and register-file macros, which are counted apart. Logic that the tool moved
@@ -600,7 +601,7 @@ Each layout below was run with ``make pnr-UNIT`` on two or four cores, on a
 machine shared with simulations and proofs, so the run times are only a guide.
 The scheduler, the queue and the sub-channel were laid out on the final tree
 of this change. The other units were laid out on earlier trees of the same
-session, and every one of their routed netlists is proved equal to the final
+change, and every one of their routed netlists is proved equal to the final
 tree's RTL (see Equivalence), so their layouts stand for it. The cells after
 synthesis are those of the layout's module synthesized alone against
 ``pnr/mdc_unit.sdc``. The cells after layout count every placed cell but
@@ -964,6 +965,9 @@ the row. Where a ``unique case`` of the RTL matches no item, the reference
 holds an unknown value, which the netlist may fill as it likes. The rows with
 "don't care" under unknowns were proved in this way.
 
+``make equiv`` was not run again on the final tree of this change, so the
+rows below are those of the tree at commit bf204b8. Every unit's layout of the
+final tree is proved equal to the final RTL by the routed proofs further down.
 The results below are from the rows of ``make equiv`` on the tree at commit
 bf204b8, each with a budget of 7,200 s (``EQUIV_WALL_S=7200``). The mapper's
 row ran alone, and the other 24 rows ran two at a time beside it, each as
@@ -1173,12 +1177,12 @@ that the layout was synthesized from, so every unit and the sub-channel are
 proved at full size. The routed netlist replaces the layout's own synthesis in
 the proof, and the stages of that synthesis only guide the search.
 
-The proofs below were run with ``make equiv-routed-UNIT`` on the routed
-netlists of the layout table, on the tree at commit bf204b8, up to four at a
-time on two threads each, with a budget of 7,200 s each
-(``EQUIV_WALL_S=7200``), on a machine shared with the other proofs and with
-simulations. ``make equiv-routed-summary`` then collected the results and
-failed, because two of the 18 proofs have no verdict.
+The proofs below were run with ``make equiv-routed`` (which now starts every
+proof from one cycle of the unit's synchronous reset, ``rst_n=0``) on the
+routed netlists of the layout table, against the RTL of the final tree, up to
+three at a time on two threads each, on a machine shared with the layouts and
+simulations. A layout made on an earlier tree of this change is proved equal
+to the final RTL, so it stands for the final tree.
 
 .. list-table::
    :header-rows: 1
@@ -1186,130 +1190,104 @@ failed, because two of the 18 proofs have no verdict.
    * - Layout
      - Module
      - Cells
-     - Unknowns in the RTL
      - Result
      - Proof (s)
-   * - addr_map
-     - ``mdc_addr_map``
-     - 12,449
-     - none
+   * - subch
+     - ``mdc_subch``
+     - 343,452
      - proved
-     - 5,816
-   * - txq
-     - ``mdc_txq``
-     - 115,906
-     - don't care
-     - no verdict
-     - 7,192
+     - 1,297
    * - sched
      - ``mdc_sched``
-     - 114,434
-     - none
+     - 106,162
      - proved
-     - 2,733
-   * - timing
-     - ``mdc_timing``
-     - 35,769
-     - none
-     - proved
-     - 15
-   * - refresh
-     - ``mdc_refresh``
-     - 19,847
-     - don't care
-     - proved
-     - 9
-   * - admit
-     - ``mdc_admit``
-     - 8,763
-     - none
-     - proved
-     - 3
-   * - wdb
-     - ``mdc_wdb``
-     - 31,088
-     - none
-     - proved
-     - 6
+     - 430
+   * - txq
+     - ``mdc_txq``
+     - 141,297
+     - no verdict
+     - 2,989
    * - axi_port
      - ``mdc_axi_port``
-     - 73,878
-     - don't care
+     - 88,795
      - proved
-     - 12
-   * - dfi_subch
-     - ``mdc_dfi_subch``
-     - 39,608
-     - none
-     - proved
-     - 32
-   * - replay
-     - ``mdc_replay``
-     - 24,998
-     - don't care
-     - proved
-     - 8
-   * - regs
-     - ``mdc_regs``
-     - 18,258
-     - don't care
-     - proved
-     - 7
-   * - init_seq
-     - ``mdc_init_seq``
-     - 12,608
-     - don't care
-     - proved
-     - 6
-   * - err_mgr
-     - ``mdc_err_mgr``
-     - 34,396
-     - none
-     - proved
-     - 12
+     - 17
    * - perf
      - ``mdc_perf``
      - 47,877
-     - none
      - proved
-     - 26
-   * - perf_probe
-     - ``mdc_perf_probe``
-     - 539
-     - none
+     - 13
+   * - dfi_subch
+     - ``mdc_dfi_subch``
+     - 39,608
      - proved
-     - 1
+     - 53
+   * - timing
+     - ``mdc_timing``
+     - 35,769
+     - proved
+     - 45
+   * - err_mgr
+     - ``mdc_err_mgr``
+     - 34,396
+     - proved
+     - 23
+   * - wdb
+     - ``mdc_wdb``
+     - 33,574
+     - proved
+     - 34
+   * - replay
+     - ``mdc_replay``
+     - 24,998
+     - proved
+     - 13
+   * - refresh
+     - ``mdc_refresh``
+     - 26,556
+     - proved
+     - 97
+   * - init_seq
+     - ``mdc_init_seq``
+     - 12,608
+     - proved
+     - 10
+   * - regs
+     - ``mdc_regs``
+     - 36,172
+     - proved
+     - 15
    * - power
      - ``mdc_power``
      - 1,130
-     - don't care
      - proved
-     - 1
+     - 4
    * - scrub
      - ``mdc_scrub``
      - 1,259
-     - none
      - proved
-     - 1
-   * - subch
-     - ``mdc_subch``
-     - 343,933
-     - don't care
-     - no verdict
-     - 6,730
+     - 3
+   * - perf_probe
+     - ``mdc_perf_probe``
+     - 539
+     - proved
+     - 3
+   * - admit
+     - ``mdc_admit``
+     - 8,763
+     - proved
+     - 7
+   * - addr_map
+     - ``mdc_addr_map``
+     - 12,449
+     - proved
+     - 2,953
 
-The queue's proof spent its budget with 3 compare points undecided (exit 2
-after 7,192 s). An earlier layout of the queue was proved in 2,641 s on a
-machine with less load, but the layout of the tree at commit bf204b8 has no
-routed proof.
-
-The sub-channel's proof ended without a verdict after 6,730 s, because the
-checker found no relation between the registers of the routed netlist and the
-RTL without a named reset. The proof script can name one (see
-``tools/README.rst``), but ``make equiv-routed`` does not, and the proof was not
-run again with a reset. The sub-channel has had three attempts at
-a routed proof, and none reached a verdict. Every unit inside it has a routed
-proof except the queue.
+The queue's proof spent its budget of 3,000 s without a verdict on a machine
+shared with CI and the other proofs, so the queue's final layout has no routed
+proof. Its earlier layouts were proved in 2,641 s, and in this change one on
+the queue's own branch was still being checked when it was stopped. Every
+other layout, the sub-channel's included, is proved equal to the final RTL.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
@@ -1349,7 +1327,7 @@ It also reports unknown bits of the data outputs (IDs, responses, ``rlast``,
 ``rdata``, ``prdata`` and ``dfi_wrdata``) without failing on them.
 
 The results below are from ``build/synth/mdc_top.v`` of ``make synth`` on the
-tree at commit bf204b8 (897,448 cells, the same count as the release's).
+final tree of this change (926,737 cells).
 
 .. list-table::
    :header-rows: 1
@@ -1358,16 +1336,15 @@ tree at commit bf204b8 (897,448 cells, the same count as the release's).
      - Run
      - Result
    * - ``make gates``
-     - ``test_top_basic`` on the RTL, then its trace of 10,944 rising edges on
+     - ``test_top_basic`` on the RTL, then its trace of 11,131 rising edges on
        the netlist
-     - The 10 tests pass on the RTL. 10,941 edges are compared with no
-       mismatch, and the 3 edges before the first reset are not compared. The
-       replay took 127 s on a shared machine
+     - The 10 tests pass on the RTL. 11,128 edges are compared with no
+       mismatch, and the 3 edges before the first reset are not compared
    * - ``make gates-xreset``
      - 8 cycles of reset and 64 idle cycles on the netlist
-     - After the first edge one control output and 1,780 data output bits are
+     - After the first edge two control outputs and 1,780 data output bits are
        unknown. In the last 4 cycles of reset and the 64 cycles after it, no
-       control output and no data output bit is unknown. The run took 7 s
+       control output and no data output bit is unknown
    * - ``make gates-cocotb``
      - Not run
      - Stopped at 8 GB, with its log still at time 0

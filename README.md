@@ -128,111 +128,101 @@ tools behind these targets, and their versions, are listed in
 
 ## Measured results
 
-Measured on the release tree, on the simulator with the testbench's DDR5
-device model, DDR5-4800 timing at the reset values, two ranks, refresh on,
-unless a row names another tree. The tree at commit bf204b8 differs from the
-release in its RTL only by the scheduler's split into more modules, which
-synthesis flattens to the same netlist and which is proved equal (see the
-Equivalence section of `doc/synthesis.rst`). Each performance target also
-reads its figures from the block's own counters and fails when they disagree
-with the testbench.
+Measured on the final tree of this change, on the simulator with the
+testbench's DDR5 device model, DDR5-4800 timing at the reset values, two ranks,
+refresh on, unless a row says otherwise. Each performance target also reads its
+figures from the block's own counters and fails when they disagree with the
+testbench.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports fetching 2D blocks from tiled frames, refresh and limiter on, 20,000 cycles | at least 85 % | 94.7 % (same-bank refresh: 97.1 %) | `make perf-tile` |
-| Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 77.3 %, 18.2 turnarounds per 1,000 cycles (same-bank refresh: 78.9 %) | `make perf-random` |
-| Idle read latency added, AR to first R beat, closed bank / open-row hit | at most 20 cycles | 18 / 18 cycles (linear and tiled alike); waking a rank adds 8 cycles from power-down and 186 from self-refresh | `make perf-latency` |
+| Data-bus utilization, four ports fetching 2D blocks from tiled frames, refresh and limiter on, 20,000 cycles | at least 85 % | 95.1 % (same-bank refresh: 97.5 %) | `make perf-tile` |
+| Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 75.5 %, 17.6 turnarounds per 1,000 cycles (same-bank refresh: 77.6 %) | `make perf-random` |
+| Idle read latency added, AR to first R beat, closed bank / open-row hit | at most 20 cycles | 18 / 18 cycles (linear and tiled alike, and with every page behind a firewall window, `MDC_FIREWALL_WINDOW=1`); waking a rank adds 9 cycles from power-down and 187 from self-refresh | `make perf-latency` |
 | Traffic resumes after ALERT, falling edge of ALERT to the first replayed command | within 64 cycles | 4 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 30 cycles with CL 123 and CWL 16 | `make perf-alert` |
-| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | missed by 141 ps (1,807 ps), 897,448 cells, in the second attempt on these paths; an earlier tree, before the queue's free lookups and the scheduler's location decode, met it with 39 ps to spare | `make synth` |
-| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | status 2 (missed): 18 layouts (17 units and the sub-channel) on the tree at commit bf204b8, routed with no router violation and no unrouted net; 15 units meet setup and hold at both corners; the queue misses by 0.01 ps of setup and 1.0 ps of hold on a feed-through without a cell, the scheduler misses setup at the slow corner by 172.6 ps and the sub-channel by 107.8 ps, both in the scheduler's row pick; the whole block stopped in global routing in its second attempt, on an earlier tree | `make pnr`, `make pnr-top` |
-| Equivalence of netlists to the RTL | proved | on the tree at commit bf204b8, all 25 rows of `make equiv` proved, the mapper's in 5,855 s; routed: 16 of the 17 unit layouts proved, while the queue's proof spent its budget of 7,200 s with 3 points undecided and the sub-channel's ended without a verdict after 6,730 s; the release's split scheduler proved equal to that tree's | `make equiv`, `make equiv-routed` |
-| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | on the tree at commit bf204b8 (the same 897,448 cells as the release): port trace of `test_top_basic` replayed with 0 mismatches in 10,941 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
-| Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 21 s; queue: 127,722 states in 45 s; no error found | `make model` |
-| Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.6 % of lines (4,582 of 4,600) and 99.4 % of branches (1,179 of 1,186), 59 of 59 cover points, in the CI run below | `make coverage` |
-| Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 80 rows: 77 killed, row 57 proved equivalent, rows 18 and 25 surviving under their waivers, 764 s of simulation, in the CI run below | `make mutants-check` |
-| Formal proofs at small sizes, and the same properties in the simulator | every proof passes, each bounded proof with its depth | 24 tasks of 8 jobs pass (their depths are in `dv/formal/README.rst`), and `test_top_basic` passes with the properties bound in, in the CI run below | `make formal` |
-| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 1,764 s, status 0, on a machine shared with three equivalence proofs; every test, proof, coverage run and planted-fault row passed | `.ci/run` |
+| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 10 ps to spare (1,656 ps), 926,737 cells; the latest path is in the scheduler's column pick | `make synth` |
+| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel) route every net with no router violation and meet hold at both corners, and 16 meet setup at both corners; the scheduler misses setup by 216.0 ps at the slow corner and 17.4 ps at the fast one, and the sub-channel by 154.5 ps at the slow corner, both in the scheduler's pickers (see the known issues) | `make pnr-UNIT` |
+| Equivalence of the routed layouts to the final RTL | proved | 17 of the 18 layouts proved equal to the final RTL from one cycle of reset, the sub-channel's in 1,297 s and the mapper's in 2,953 s; the queue's proof ended without a verdict after 2,989 s of its 3,000 s budget | `make equiv-routed` |
+| Equivalence of the synthesized units to the RTL | proved | not run on the final tree (the 25 rows took more than 90 minutes at the last release); the routed proofs above cover the units' final RTL | `make equiv` |
+| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on the final netlist with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
+| Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found | `make model` |
+| Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (4,972 of 4,983) and 99.3 % of branches (1,297 of 1,306), 68 of 68 cover points, from every coverage run of the last CI run below, merged by hand because that run stopped before its report | `make coverage` |
+| Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 88 rows: in the last CI run 81 killed, rows 57, 92 and 103 proved equivalent, rows 18 and 25 surviving under their waivers, and rows 87 and 93 surviving against their cases; row 93 now names a case that kills it (run alone after CI), and row 87 see the known issues | `make mutants-check` |
+| Formal proofs at small sizes, and the same properties in the simulator | every proof passes, each bounded proof with its depth | 29 tasks of 10 jobs pass (their depths are in `dv/formal/README.rst`), and `test_top_basic` passes with the properties bound in, in the last CI run below | `make formal` |
+| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 1,452 s from a clean clone with an empty HOME, on a machine shared with equivalence proofs; status 2, because `make mutants-check` found rows 87 and 93 surviving; every test, proof and coverage run passed. The tree was not run through `.ci/run` again after the rows' cases were changed | `.ci/run` |
 
 ## Known issues
 
 Each line is a missed target, a failing test, an open finding or a check not
 run, with its reason.
 
-- Synthesis (`make synth`) of the release tree misses the 1,666 ps clock by
-  141 ps (1,807 ps, 897,448 cells). This was the second attempt on the
-  changes since the tree with the scheduler's starvation rules, whose run
-  missed by 314 ps. Timed with ideal clocks, its
-  worst endpoints are the scheduler's row command masks from the queue's
-  stored location (-373 ps), the queue's free index (`alloc_idx_q`) from a
-  port's staging pick (-355 ps) and the refresh manager's activate blocks from
-  the hammer limit register (-326 ps). The tree with the port changes and the
-  mapper's split region compare, before the queue's free lookups and the
-  scheduler's location decode, met with 39 ps to spare. A fix would likely need a
-  pipeline stage in the scheduler's row pick or in the queue's free-entry
-  allocation, which moves commands by a cycle. It was not made.
-- Layout (`make pnr`). The scheduler misses setup at the slow corner by
-  172.6 ps and the sub-channel by 107.8 ps, both in the scheduler's row pick
-  (from the queue's stored location or its entry state, through about
-  30 cells, into the row command masks and the class register). A likely fix
-  is another stage in the row pick, which moves commands by a cycle. The queue
-  misses by 0.01 ps of setup and 1.0 ps of hold on the write buffer's ready,
-  which it passes to admission by a wire alone. Its budgets (400 ps in and
-  1,200 ps out) leave 26 ps of the cycle, and the 400 ps class is not true,
-  because the write buffer alone drives that ready at 555 ps. The whole path
-  is timed only in the sub-channel layout, and registering the ready is the
-  likely fix. Each of these layouts has had two attempts or more, and the paths are
-  given in the layout section of `doc/synthesis.rst`. These figures are from
-  one run of `make pnr` on the tree at commit bf204b8, before the scheduler
-  was split into more modules, which ended with status 2 for these misses.
-- The whole block as one layout (`make pnr-top`) was attempted a second time,
-  on the tree with the block-input registers but before the read-latency,
-  scheduler and register changes, on 8 cores under an 18 GB cap. It reached
-  global routing after 3 hours 7 minutes (peak 11.2 GB, in clock tree
-  synthesis) and was stopped there to free the machine. After clock tree
-  synthesis and hold repair (86,408 hold buffers, not every hold check
-  repaired) the setup slack at the slow corner was -333 ps (the scheduler's
-  pick stage and the reset into `dfi_init_start`), global routing left an
-  overflow of 920 tracks, and repair after it started at -154 ps. It has had
-  two attempts, so the unit and sub-channel layouts are the sign-off.
-- Equivalence of the routed layouts (`make equiv-routed`, on the tree at
-  commit bf204b8): the queue's proof spent its budget of 7,200 s with 3
-  compare points undecided on a machine shared with other proofs (an earlier
-  layout of the queue was proved in 2,641 s), and the sub-channel's proof
-  ended without a verdict after 6,730 s, because no relation between its
-  registers was found without a named reset. The target does not name the
-  reset, and neither proof was run again. The sub-channel has had three
-  attempts, none with a verdict. The 16 other layouts are proved.
-  `test_top_basic` itself was never run on the netlist, because the simulator
-  with cocotb passed 8 GB at time 0, so `make gates` replays its port trace.
+- Layout of the scheduler (`make pnr-sched`), on the final tree of this
+  change: it routes with no router violation and meets hold at both corners,
+  but misses setup by 216.0 ps at the slow corner and by 17.4 ps at the fast
+  corner. Both worst paths end in the pick stage's row command masks
+  (`row_pre_banks_q`), from the queue's `bank_hot` input or the registered
+  column bank mask, through the blind-cycle drop, the age matrices and the
+  one-hot select of the picked entry's bank. This was the second layout of the
+  new row-pick structure (the first missed by 350.5 ps, before the location
+  masks had a budget), so the miss is listed here with its best figure and the
+  path is given in the layout section of `doc/synthesis.rst`. A likely fix is to
+  decode the masks from a registered pick, which widens the blind cycles again.
+- Layout of the sub-channel (`make pnr-subch`), on the final tree: it routes
+  with no router violation and meets hold at both corners and setup at the
+  fast corner, but misses setup at the slow corner by 154.5 ps in the
+  scheduler's column picker, from the registered banks closed by the row
+  command (`row_closing_banks_q`) through the blind-cycle drop, the age
+  matrices and the field select into the column command register. This is the
+  first sub-channel layout of the new structure. Its row pick, where the two
+  layouts of the old structure missed (by 110.9 ps and 107.8 ps), no longer
+  fails there. No second attempt was made. The queue now meets at both corners
+  (45.4 ps of setup at the slow corner).
+- The whole block as one layout (`make pnr-top`) was not run again. Its last
+  result stands: on a tree before the read-latency, scheduler and register
+  changes, it reached global routing after 3 hours 7 minutes (peak 11.2 GB) and
+  was stopped there, with -333 ps of setup slack after clock tree synthesis and
+  an overflow of 920 tracks. It has had two attempts, so the unit and
+  sub-channel layouts are the sign-off.
+- Equivalence: the queue's routed proof (`make equiv-routed-txq`) ended
+  without a verdict after 2,989 s of its 3,000 s budget, on a machine shared
+  with CI, so the queue's final layout is not proved. The 17 other layouts are
+  proved equal to the final RTL. `make equiv` (the synthesized units) and
+  `make synth-units` were not run on the final tree.
 - Starvation bounds: the issue bound of a starved entry allows one limiter
   window of 9 sub-windows for the first activate and for each of four refresh
-  events, an allowance that only the top-level runs show to hold. The
-  rules act from the fourth cycle after an entry becomes starved, and a stream
-  of same-line writes can take over the head and stretch write batches up to
+  events, an allowance that only the top-level runs show to hold. A stream of
+  same-line writes can take over the head and stretch write batches up to
   `CYCLES_MAX`. The command-gap check pauses while a forced refresh, an
   activate block or a power hold is active, so it cannot see a stall inside
-  those periods. The starvation check of the top-level tests treats an entry
-  as starved only 16 cycles after the age cap from its AXI handshake, because
-  a read's admission is not seen at the ports. It judges every PRE, PRESB,
-  PREAB, auto-precharge and ACT of the banks it follows. The rule that stops
-  column commands to another row is checked only in the two directed cases of
-  `test_top_starved` that starve a miss in each of two banks.
-- Starved-request finding: the scheduler marks an entry starved by a younger
-  request to its line only in the third cycle after that request's queue
-  write, so the row rule acts later than the fourth cycle that Starved
-  requests allows. In `test_top_policy.reads_progress_beside_write_streams` a
-  PRE closes a row holding such a write's hit in the fifth cycle after the
-  younger write's queue write. A checker that asserted the row and bank rules
-  from each entry's admission found this on both simulators (commit 660c761,
-  removed by commit 33fd93f). It also fired in `test_top_scrub`,
-  `test_top_scrub_rate`, `test_top_cover_admit` and `test_top_disable`. In the
-  scrub cases read, the checker took scrub lines, which all carry line
-  address 0, for requests to one line, a fault of the checker that comparing
-  the DRAM location would fix. In `test_top_disable.disable_under_load` a PRE
-  closes the row of a write that had waited about 6,900 cycles, for a read
-  that the scheduler flags as starved although the checker counts only 214
-  cycles since its admission, below the age cap of 512. That case was not
-  analysed further, so no simulation checks these rules exactly.
+  those periods. The simulator's issue-bound check keeps a command-pipeline
+  term of 8 cycles, 2 below the specification's 10, and passes with it. The
+  port-level check of the top-level tests treats an entry as starved only 16
+  cycles after the age cap from its AXI handshake, because a read's admission
+  is not seen at the ports. The exact checker `mdc_sched_starved_sva` judges
+  every PRE, auto-precharge and ACT from each entry's queue write in every
+  top-level simulation, but not PRESB and PREAB (which keep their precedence),
+  and column commands are judged only by `test_top_starved`.
+- The 16-cycle bound on closed write admission (Write data buffer) is proved on
+  the buffer alone (`make formal-mdc_wdb`, task `bound`, unbounded), assuming a
+  data-bus load of at most 15 from read-outs and decoded lines. The simulator
+  checks that load and the bound in every top-level test (`mdc_wdb_sva`), and
+  the largest load seen is 8, but no proof covers the load at the top level. A
+  PHY that returns read data more than 2 cycles late can lengthen the bound by
+  one cycle for each further cycle. No simulation cover point yet shows a turn
+  beside a waiting write-back, which the proof's cover reaches.
+- The per-port firewalls have not closed: the VERSION register and the release
+  line stay at 1.0. The port and register block layouts meet and are proved
+  equal to the RTL, and `make synth` meets, but the port's `fw_commit` input is
+  laid out against the block's default budgets. Its path through the port
+  carries about 900 ps of hold buffers placed against the 30 ps minimum input
+  delay, which together with the register block's 391 ps output would not fit
+  the cycle in the whole block, so it needs a true minimum delay or a port-side
+  register. The firewall proof of verdicts and lines is bounded at 16 cycles,
+  with 2 windows and 3-bit pages (settled is proved unbounded). The port write
+  path's own proof models no refusal. Untested: a refusal count reaching its
+  saturation at 65,535, and the record's choice among refusals of several
+  ports in one cycle, which the model checks only loosely because the
+  specification lets a refusal reach the record any time up to its response.
 - The proofs of the reorder buffer (16 cycles), the port write path
   (12 cycles), the four-entry queue (15 cycles), the limiter rate (19 cycles)
   and starvation progress (28 cycles, and 34 cycles for the command gap with a
@@ -242,15 +232,16 @@ run, with its reason.
   queue proofs assume that the scheduler obeys the queue's hazard flags, which
   only the simulator checks, and they keep 16 bank groups, so the hazard-free
   admission into an empty bank group is checked only in the simulator.
+- The scheduler no longer compares equal with the scheduler before the
+  starvation head (`make formal-history`, task `prove_unstarved`): the row pick's
+  extra stage moves row commands by a cycle, so that task now expects a
+  difference, and the new scheduler has no proof against earlier RTL. Its
+  behaviour is covered by the top-level tests, the issue-point checker and the
+  progress proof only.
 - A line admitted into a bank group that already holds an entry waits one
   cycle more before the scheduler can pick it, because its hazard link clears
   in the second admission stage. Only a line alone in its bank group, as every
   idle read is, is hazard-free at admission.
-- The write data buffer holds write admission off while a write-back is
-  announced, arriving or waiting. If every read returns correctable (a failing
-  device not yet retired), write-backs can come every other cycle and hold
-  write admission off for as long as that read stream lasts. Reads are still
-  admitted.
 - The strobe checker (`rtl/sva/mdc_trigger_sva.sv`) sees `PERF_CTRL` and
   `LOG_STATUS` only at the unit window, because neither shows its effect at a
   port. It stops checking run-time mode-register writes once a command list
@@ -266,15 +257,6 @@ run, with its reason.
   held behind an older write to its line (`c_read_behind_write`).
 - Read bursts of different IDs on one port return in AR order; the
   specification allows them to pass each other, so this costs only latency.
-- The scheduler's change to take the head's bank masks before its late merge
-  check has no proof of its own, because the head came in the same change and
-  the history holds no version with the masks taken after that check. Against
-  the scheduler before the head (commit c6a5a97), the release is proved equal,
-  unbounded, only while no entry is starved, at 4 entries and 8 banks
-  (`make formal-history`). With a starved entry the two differ by design,
-  because a starved write may open its closed bank during a read batch, where
-  the earlier scheduler served a younger read. The change was also compared by the command
-  logs of four tests (about 41,600 commands, identical).
 - The spare R beat of the AXI port does not give the same R cycles as before.
   Compared with the reorder buffer of commit c6a5a97 (`make formal-history`),
   the release sends the same beats in the same order, bounded at 11 cycles
