@@ -117,8 +117,8 @@ sub-channel whole, from one config and one SDC (see the layout section of
 synthesized and routed netlists equal to the RTL, `make gates` replays the
 port trace of the basic test on the full synthesized netlist, and
 `make gates-xreset` starts that netlist from unknown values (see the
-gate-level section). `make mutant-equiv-57`, `make mutant-equiv-92` and
-`make mutant-equiv-103` prove the planted faults that no test can see
+gate-level section). `make mutant-equiv-25`, `make mutant-equiv-57`, `make mutant-equiv-92`
+and `make mutant-equiv-103` prove the planted faults that no test can see
 equivalent under the usage rules of the write data buffer and the scheduler,
 and
 `make formal-history` compares the scheduler and the port's reorder buffer
@@ -147,7 +147,7 @@ testbench.
 | Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on the final netlist with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
 | Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found | `make model` |
 | Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (4,972 of 4,983) and 99.3 % of branches (1,297 of 1,306), 68 of 68 cover points, from every coverage run of the last CI run below, merged by hand because that run stopped before its report | `make coverage` |
-| Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 88 rows: in the last CI run 81 killed, rows 57, 92 and 103 proved equivalent, rows 18 and 25 surviving under their waivers, and rows 87 and 93 surviving against their cases; row 93 now names a case that kills it (run alone after CI), and row 87 see the known issues | `make mutants-check` |
+| Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 88 rows: in the last CI run 81 killed, rows 57, 92 and 103 proved equivalent, rows 18 and 25 surviving under their waivers, and rows 87 and 93 surviving against their cases. After that run, row 93 was given a case that kills it, row 25 was proved equivalent (`make mutant-equiv-25`) and its waiver moved to row 87 (see the known issues), each run alone | `make mutants-check` |
 | Formal proofs at small sizes, and the same properties in the simulator | every proof passes, each bounded proof with its depth | 29 tasks of 10 jobs pass (their depths are in `dv/formal/README.rst`), and `test_top_basic` passes with the properties bound in, in the last CI run below | `make formal` |
 | CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 1,452 s from a clean clone with an empty HOME, on a machine shared with equivalence proofs; status 2, because `make mutants-check` found rows 87 and 93 surviving; every test, proof and coverage run passed. The tree was not run through `.ci/run` again after the rows' cases were changed | `.ci/run` |
 
@@ -264,6 +264,11 @@ run, with its reason.
   and bursts and slots are given up while R is held.
   The whole port was not compared, so a burst or line taken earlier, and the
   beats after it, are not covered.
+- Planted-fault row 87 (every scrub line marked first class) survives every
+  scrub and admission test tried since first-class admission became a cause of
+  starvation, and carries one of the two waivers, which row 25 gave up when it
+  was proved equivalent. A directed test of a scrub line that has not been
+  promoted yielding to port lines is still to be written.
 - Planted-fault row 70 repeats row 54 (the same line and fault), because an
   earlier draw compared stale line numbers. It stays in the table, because
   rows are only added.
