@@ -264,6 +264,12 @@ run, with its reason.
   and bursts and slots are given up while R is held.
   The whole port was not compared, so a burst or line taken earlier, and the
   beats after it, are not covered.
+- Open finding, not analysed: with `SCHED.AGE_CAP` at 0, a plain and an urgent
+  read offered to admission in the same cycle on an idle block were admitted
+  plain first (by their activates on the DFI), although neither had waited. A
+  line that has waited 0 cycles should not be past a cap of 0. The probe was
+  not kept as a test, and whether the block, the probe or the specification's
+  age count is wrong is not known.
 - Planted-fault row 87 (every scrub line marked first class) survives every
   scrub and admission test tried since first-class admission became a cause of
   starvation, and carries one of the two waivers, which row 25 gave up when it
