@@ -461,7 +461,14 @@ least 1. A cap of 64 or more never limits admission.
 
 Lines of the first class, promoted scrub lines included (see Patrol scrub), are
 admitted oldest first. The age of a port line is the number of cycles it has
-waited for admission. The age of a scrub line counts from the credit that
+waited for admission. It is 0 in the cycle after the line enters its port's
+staging buffer and rises by one in every later cycle until the grant, whatever
+holds the line (a stopped block, the occupancy cap, an older line to the same
+address, a closed write admission or a line of a higher class). With an age cap
+of 0, a line that misses one grant is therefore first class, so a plain and an
+urgent write staged in the same cycle whose first offer meets a closed write
+admission (see Write data buffer) are admitted in port order. The age of a
+scrub line counts from the credit that
 offered it. It is the number of cycles that the scrubber has offered the line,
 which starts once the scrubber holds a credit and the scrub line before it has
 been admitted. Ages stop at 65,535 cycles and are compared as they stood in the
