@@ -273,6 +273,16 @@ Tests
    * - ``dv/tests/test_top_scrub_rows.py``
      - The walk bound at ``INTERVAL`` 1, and ``SCRUB_ROWS.LAST`` lowered to
        and then below the row in progress while the scrubber runs
+   * - ``dv/tests/test_top_scrub_yield.py``
+     - Full-line writes from four ports hold a write batch on two bank groups
+       of sub-channel A while the scrubber runs at ``INTERVAL`` 4, with
+       ``BATCH.WR_LOW`` at 0 and the batch limits at their largest. A scrub
+       line that is not promoted presses only by its age, so no RD may issue
+       on the sub-channel until the cap (400) has passed since the scrubber
+       started, while B responses less WR commands show writes still queued.
+       With ``PROMOTE`` at 1 and the cap at 4,000, the scrub line is starved
+       from its admission and its RD must issue within one row opening, one
+       turnaround and the command pipeline of the issue bound
    * - ``dv/tests/test_top_strobes.py``
      - Register writes with partial byte strobes to ``LOG_STATUS``,
        ``INT_STATUS``, ``RETIRE``, ``MRW_CMD``, ``PERF_CTRL``, ``INIT_CTRL``
