@@ -400,7 +400,15 @@ Tests
        Every read is corrected and written back as the next access to its
        line, and every write completes within the completion bound over 20,600
        cycles. With six reads in flight per port and an urgent writer, no write
-       waits more than 16 cycles beyond an idle write
+       waits more than 16 cycles beyond an idle write. A third case makes the
+       corrected lines meet write read-outs at every change from reads to
+       writes (batches of 8, two cycles of added read data delay, a port
+       keeping 12 writes queued, reads held while 16 write-backs are owed), so
+       that write admission stays closed until a turn while corrected lines
+       wait in the store. The urgent writer must again wait no more than 16
+       cycles beyond an idle write. The test counts the writes that waited 8
+       or more, which only a turn can admit, but it cannot see whether a
+       corrected line waited beside that turn
    * - ``dv/tests/test_top_pipeline_cases.py``
      - With one-cycle row timing, misses and a hit of one bank at every offset,
        forced refreshes under row misses in both modes, ALERTs around an ACT or

@@ -83,8 +83,8 @@ class Bench:
         await self.observer.check_interrupts()
 
 
-async def start(dut, name, mark_count=None, auto_retire=False, registers=None):
-    env = Env(dut, name)
+async def start(dut, name, mark_count=None, auto_retire=False, registers=None, read_delay_cycles=0):
+    env = Env(dut, name, read_delay_cycles=read_delay_cycles)
     await env.bring_up(registers)
     regmap = env.regmap
     if mark_count is None:

@@ -94,6 +94,7 @@ class PortScoreboard:
         self.completed_writes = 0
         self.read_beats = 0
         self.write_beats = 0
+        self.write_latencies = []
 
     def error(self, text):
         self.parent.error(f"port {self.index}: {text}")
@@ -169,6 +170,7 @@ class PortScoreboard:
         self.parent.model.end_write(burst.records, now)
         self.parent.model.firewall.respond(burst.flight, now)
         self.completed_writes += 1
+        self.write_latencies.append(now - burst.accepted)
         self.parent.write_latencies.append(now - burst.accepted)
 
     # Read address and data

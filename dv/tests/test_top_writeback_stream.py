@@ -22,6 +22,8 @@ WRITE_PORT = 3
 WRITE_GAP = 32
 READ_COLUMNS = 32
 REPORT_CYCLES = 2000
+BULK_QUEUED = 12
+LAG_LIMIT = 16
 
 # Run the reads past the completion bound, so that a write held off for the whole stream is caught
 LONG_STREAM_CYCLES = COMPLETION_LIMIT + 600
@@ -39,12 +41,29 @@ def write_line(env, number):
                    row=200 + number // 4096, col=(number // 32) % 128)
 
 
-async def reader(env, port, rng, lines, stop, counts, outstanding):
+class WriteBackLag:
+    """RD less WR commands of the faulty rank, which is at least the write-backs still queued."""
+
+    def __init__(self, env):
+        self.count = 0
+        env.phy.command_listeners.append(self.on_command)
+
+    def on_command(self, subch, t, command):
+        if subch == FAULT_SUBCH and command.rank == FAULT_RANK:
+            if command.kind == Cmd.RD:
+                self.count += 1
+            elif command.kind == Cmd.WR:
+                self.count -= 1
+
+
+async def reader(env, port, rng, lines, stop, counts, outstanding, lag=None):
     """Keep single-line reads in flight on one port until stop is set."""
     window = Outstanding(outstanding)
     master = env.masters[port]
     while not stop["now"]:
         await window.admit()
+        while lag is not None and lag.count >= LAG_LIMIT and not stop["now"]:
+            await env.cycles(1)
         window.add(master.init_read(rng.choice(lines) * LINE, LINE, arid=rng.randrange(4)))
         counts["reads"] += 1
     await window.finish()
@@ -54,7 +73,7 @@ async def writer(env, rng, stop, written, counts):
     """Send one single-line write at a time on the write port, a few cycles after the last B."""
     master = env.masters[WRITE_PORT]
     while not stop["now"]:
-        line = write_line(env, len(written))
+        line = write_line(env, counts["writes"] + 1)
         data = random_bytes(rng, LINE)
         written[line] = data
         counts["writes"] += 1
@@ -75,10 +94,40 @@ async def progress(env, stop, counts):
                      env.now(), counts["reads"], counts["writes"], len(latencies), max(latencies, default=0))
 
 
-async def stream_beside_write_backs(dut, name, registers, read_outstanding, cycles, urgent=False):
+async def bulk_writer(env, port, rng, stop, written, counts):
+    """Keep writes to the write rank queued for read-outs, but never more than BULK_QUEUED of them.
+
+    B comes at admission, long before the WR, so the writes are counted from AW to their WR on the DFI.
+    Otherwise they would fill the queue and hold the measured writes back for room.
+    """
+    master = env.masters[port]
+    issued = {"count": 0}
+
+    def on_command(subch, t, command):
+        if subch == FAULT_SUBCH and command.kind == Cmd.WR and command.rank == WRITE_RANK:
+            issued["count"] += 1
+
+    env.phy.command_listeners.append(on_command)
+    events = []
+    number = 0
+    while not stop["now"]:
+        if number + counts["writes"] - issued["count"] >= BULK_QUEUED:
+            await env.cycles(1)
+            continue
+        line = line_at(env, subch=FAULT_SUBCH, rank=WRITE_RANK, bg=number % 8, bank=(number // 8) % 4,
+                       row=400 + number // 4096, col=(number // 32) % 128)
+        written[line] = random_bytes(rng, LINE)
+        events.append(master.init_write(line * LINE, written[line], awid=rng.randrange(4)))
+        number += 1
+    for event in events:
+        await event.wait()
+
+
+async def stream_beside_write_backs(dut, name, registers, read_outstanding, cycles, urgent=False,
+                                    read_ports=READ_PORTS, bulk_port=None, read_delay_cycles=0):
     """Read a rank with a stuck device on three ports while the fourth port writes; returns the bench,
     the cycles from AW to B of the idle write and of every write of the stream."""
-    bench = await start(dut, name, auto_retire=False, registers=registers)
+    bench = await start(dut, name, auto_retire=False, registers=registers, read_delay_cycles=read_delay_cycles)
     env = bench.env
     rng = random.Random(9101)
     commands = CommandLog(env)
@@ -105,8 +154,13 @@ async def stream_beside_write_backs(dut, name, registers, read_outstanding, cycl
     stop = {"now": False}
     counts = {"reads": 0, "writes": 0}
     began = env.now()
-    tasks = [cocotb.start_soon(reader(env, port, random.Random(rng.random()), lines, stop, counts, read_outstanding))
-             for port in READ_PORTS]
+    lag = WriteBackLag(env) if bulk_port is not None else None
+    tasks = [cocotb.start_soon(reader(env, port, random.Random(rng.random()), lines, stop, counts, read_outstanding,
+                                      lag))
+             for port in read_ports]
+    if bulk_port is not None:
+        tasks.append(cocotb.start_soon(bulk_writer(env, bulk_port, random.Random(rng.random()), stop, written,
+                                                   counts)))
     tasks.append(cocotb.start_soon(writer(env, random.Random(rng.random()), stop, written, counts)))
     tasks.append(cocotb.start_soon(progress(env, stop, counts)))
     await env.cycles(cycles)
@@ -117,7 +171,7 @@ async def stream_beside_write_backs(dut, name, registers, read_outstanding, cycl
     await env.drain()
     env.dut.urgent.value = 0
     env.log.info("streams ran from cycle %d to %d and drained at cycle %d", began, stream_end, env.now())
-    latencies = env.scoreboard.write_latencies[1:]
+    latencies = env.scoreboard.ports[WRITE_PORT].write_latencies[1:]
     env.log.info("%d writes, longest %d cycles from AW to B, idle %d", len(latencies), max(latencies, default=0),
                  idle_write)
     if len(latencies) < cycles // 1000:
@@ -177,5 +231,46 @@ async def writes_admitted_within_the_buffer_bound(dut):
                  waits[len(waits) // 2] if waits else 0, waits[-1] if waits else 0, len(late), WRITE_CLOSED_MAX)
     if late:
         env.scoreboard.error(f"{len(late)} writes waited longer than {WRITE_CLOSED_MAX} cycles beyond the idle "
+                             f"write, the longest {late[-1]} cycles")
+    env.finish()
+
+
+TURN_STREAM_CYCLES = 4000
+TURN_BATCH = 8
+TURN_READ_DELAY = 2
+TURN_CLOSED = 8
+
+
+@cocotb.test()
+async def urgent_writes_in_turns_beside_waiting_write_backs(dut):
+    """Write admission opens in turns while corrected lines wait for the buffer's RAM.
+
+    Batches of eight column commands make a change from reads to writes every few dozen cycles, and the
+    PHY adds two cycles to the read data, so the corrected lines of each read batch arrive while the first
+    writes of the next are read out. A third port keeps writes
+    queued for those read-outs, so corrected lines wait in the store and write admission can stay closed
+    until a turn. The reads are held back while the faulty rank owes LAG_LIMIT write-backs, so that the
+    queue never fills. The urgent writer's lines must still be admitted within the buffer's bound.
+    """
+    regmap = RegisterMap()
+    env, idle, latencies = await stream_beside_write_backs(dut, "wb_turn", {
+        "BATCH": regmap.pack("BATCH", WR_HIGH=TURN_BATCH, WR_LOW=0, BATCH_MIN=TURN_BATCH),
+        "BATCH_LIMIT": regmap.pack("BATCH_LIMIT", RD_MAX=TURN_BATCH, WR_MAX=TURN_BATCH, CYCLES_MAX=4095),
+    }, 8, TURN_STREAM_CYCLES, urgent=True, read_ports=(0, 1), bulk_port=2, read_delay_cycles=TURN_READ_DELAY)
+
+    # Count the changes from reads to writes on the faulty sub-channel
+    turns = env.phy.dimm.subch[FAULT_SUBCH].stats.get("turnarounds", 0)
+    waits = sorted(latency - idle for latency in latencies)
+    late = [wait for wait in waits if wait > WRITE_CLOSED_MAX]
+
+    # Count the writes held for a whole closed run, which only a turn can then admit
+    in_turns = sum(1 for wait in waits if TURN_CLOSED <= wait <= WRITE_CLOSED_MAX)
+    env.log.info("%d turnarounds, %d urgent writes, waits beyond the idle write: median %d, longest %d cycles, "
+                 "%d above %d, %d of %d or more", turns, len(waits), waits[len(waits) // 2] if waits else 0,
+                 waits[-1] if waits else 0, len(late), WRITE_CLOSED_MAX, in_turns, TURN_CLOSED)
+    if turns < TURN_STREAM_CYCLES // 100:
+        env.scoreboard.error(f"only {turns} turnarounds in {TURN_STREAM_CYCLES} cycles, too few to crowd the buffer")
+    if late:
+        env.scoreboard.error(f"{len(late)} urgent writes waited longer than {WRITE_CLOSED_MAX} cycles beyond the idle "
                              f"write, the longest {late[-1]} cycles")
     env.finish()
