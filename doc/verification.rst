@@ -283,6 +283,20 @@ Tests
        With ``PROMOTE`` at 1 and the cap at 4,000, the scrub line is starved
        from its admission and its RD must issue within one row opening, one
        turnaround and the command pipeline of the issue bound
+   * - ``dv/tests/test_top_age_cap_zero.py``
+     - A plain and an urgent line accepted on one edge by two idle ports. At
+       ``AGE_CAP`` 512 the urgent line, admitted first and of the higher
+       class, must be activated first, for reads and writes and all four port
+       pairs. At 0 and 1 both lines are starved within a cycle or two of
+       admission, so the pair is sent to two other rows of a bank held open by
+       12 older reads, and the first ACT after them must be for the urgent
+       line, which is then the oldest starved request. A read is granted in its
+       first offered cycle, where it has waited 0 cycles, so this holds at
+       every cap. A write offered while write admission is closed has waited
+       1 cycle when it is granted, which is past a cap of 0, so at 0 the
+       urgent write is checked only on the lower port. Pairs whose order is
+       free (two closed banks at a small cap, a read beside a write, two
+       sub-channels, one port) are logged and must complete
    * - ``dv/tests/test_top_strobes.py``
      - Register writes with partial byte strobes to ``LOG_STATUS``,
        ``INT_STATUS``, ``RETIRE``, ``MRW_CMD``, ``PERF_CTRL``, ``INIT_CTRL``
@@ -327,20 +341,6 @@ Tests
        is enabled. With ``AGE_CAP`` at 1 the test finds the shortest hold after
        which the plain write goes first, and with ``AGE_CAP`` at 0 the plain
        write must go first after a hold one cycle shorter, and not two
-   * - ``dv/tests/test_top_age_cap_zero.py``
-     - A plain and an urgent line accepted on one edge by two idle ports. At
-       ``AGE_CAP`` 512 the urgent line, admitted first and of the higher
-       class, must be activated first, for reads and writes and all four port
-       pairs. At 0 and 1 both lines are starved within a cycle or two of
-       admission, so the pair is sent to two other rows of a bank held open by
-       12 older reads, and the first ACT after them must be for the urgent
-       line, which is then the oldest starved request. A read is granted in its
-       first offered cycle, where it has waited 0 cycles, so this holds at
-       every cap. A write offered while write admission is closed has waited
-       1 cycle when it is granted, which is past a cap of 0, so at 0 the
-       urgent write is checked only on the lower port. Pairs whose order is
-       free (two closed banks at a small cap, a read beside a write, two
-       sub-channels, one port) are logged and must complete
    * - ``dv/tests/test_top_admit_cap.py``
      - With ``ADMIT.OCC_CAP`` at 0, writes to every bank group must not
        complete within 2,000 cycles, and after the cap is raised every one must
