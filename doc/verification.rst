@@ -273,6 +273,30 @@ Tests
    * - ``dv/tests/test_top_scrub_rows.py``
      - The walk bound at ``INTERVAL`` 1, and ``SCRUB_ROWS.LAST`` lowered to
        and then below the row in progress while the scrubber runs
+   * - ``dv/tests/test_top_scrub_yield.py``
+     - Full-line writes from four ports hold a write batch on two bank groups
+       of sub-channel A while the scrubber runs at ``INTERVAL`` 4, with
+       ``BATCH.WR_LOW`` at 0 and the batch limits at their largest. A scrub
+       line that is not promoted presses only by its age, so no RD may issue
+       on the sub-channel until the cap (400) has passed since the scrubber
+       started, while B responses less WR commands show writes still queued.
+       With ``PROMOTE`` at 1 and the cap at 4,000, the scrub line is starved
+       from its admission and its RD must issue within one row opening, one
+       turnaround and the command pipeline of the issue bound
+   * - ``dv/tests/test_top_age_cap_zero.py``
+     - A plain and an urgent line accepted on one edge by two idle ports. At
+       ``AGE_CAP`` 512 the urgent line, admitted first and of the higher
+       class, must be activated first, for reads and writes and all four port
+       pairs. At 0 and 1 both lines are starved within a cycle or two of
+       admission, so the pair is sent to two other rows of a bank held open by
+       12 older reads, and the first ACT after them must be for the urgent
+       line, which is then the oldest starved request. A read is granted in its
+       first offered cycle, where it has waited 0 cycles, so this holds at
+       every cap. A write offered while write admission is closed has waited
+       1 cycle when it is granted, which is past a cap of 0, so at 0 the
+       urgent write is checked only on the lower port. Pairs whose order is
+       free (two closed banks at a small cap, a read beside a write, two
+       sub-channels, one port) are logged and must complete
    * - ``dv/tests/test_top_strobes.py``
      - Register writes with partial byte strobes to ``LOG_STATUS``,
        ``INT_STATUS``, ``RETIRE``, ``MRW_CMD``, ``PERF_CTRL``, ``INIT_CTRL``
@@ -376,7 +400,15 @@ Tests
        Every read is corrected and written back as the next access to its
        line, and every write completes within the completion bound over 20,600
        cycles. With six reads in flight per port and an urgent writer, no write
-       waits more than 16 cycles beyond an idle write
+       waits more than 16 cycles beyond an idle write. A third case makes the
+       corrected lines meet write read-outs at every change from reads to
+       writes (batches of 8, two cycles of added read data delay, a port
+       keeping 12 writes queued, reads held while 16 write-backs are owed), so
+       that write admission stays closed until a turn while corrected lines
+       wait in the store. The urgent writer must again wait no more than 16
+       cycles beyond an idle write. The test counts the writes that waited 8
+       or more, which only a turn can admit, but it cannot see whether a
+       corrected line waited beside that turn
    * - ``dv/tests/test_top_pipeline_cases.py``
      - With one-cycle row timing, misses and a hit of one bank at every offset,
        forced refreshes under row misses in both modes, ALERTs around an ACT or
