@@ -816,10 +816,6 @@ property and the completion watchdog and row 83 by wrong read data.
      - ``mdc_axi_port.sv``
      - ``test_top_basic.write_read_each_port``, assertion in ``mdc_axi_port_sva``
      - 22
-   * - 25
-     - ``mdc_sched.sv``
-     - Survives, waived
-     - 26
    * - 26
      - ``mdc_regs_timing.sv``
      - ``test_top_policy.row_cycle_longer_than_ras_plus_rp``
@@ -1030,10 +1026,10 @@ property and the completion watchdog and row 83 by wrong read data.
      - 7
    * - 87
      - ``mdc_scrub.sv``
-     - ``test_top_scrub.scrub_promotion_under_saturating_traffic``
-     - 50
+     - ``test_top_scrub_yield.ordinary_scrub_read_waits_out_the_write_batch``
+     - 16
 
-Two rows survive, each with a waiver:
+One row survives, with a waiver:
 
 .. list-table::
    :header-rows: 1
@@ -1045,9 +1041,15 @@ Two rows survive, each with a waiver:
      - Reset value of the queue's count of issuable writes
      - The count is rebuilt every cycle and no entry is queued in the first
        cycle after reset
-   * - 25
-     - Reset value of the scheduler's new-line rank register
-     - It is read only while its valid flag is set, which resets to 0
+
+Row 25 (reset value of the scheduler's new-line rank register) was waived
+before, because the register is read only while its valid flag is set, which
+resets to 0. ``make mutant-equiv-25`` now proves the row equivalent. Row 87
+(every scrub line marked first class) survived every scrub and admission test
+once first-class admission became a cause of starvation, because their traffic
+never kept admission busy. ``test_top_scrub_yield`` holds a write batch while
+the scrubber runs, and under the fault the first scrub read comes after 19
+cycles instead of after the 400-cycle cap.
 
 Rows 65 and 66 survived their first run, which named only
 ``test_top_basic.write_read_each_port`` and the first-cycle reset test. Row 65
