@@ -273,6 +273,30 @@ Tests
    * - ``dv/tests/test_top_scrub_rows.py``
      - The walk bound at ``INTERVAL`` 1, and ``SCRUB_ROWS.LAST`` lowered to
        and then below the row in progress while the scrubber runs
+   * - ``dv/tests/test_top_scrub_yield.py``
+     - Full-line writes from four ports hold a write batch on two bank groups
+       of sub-channel A while the scrubber runs at ``INTERVAL`` 4, with
+       ``BATCH.WR_LOW`` at 0 and the batch limits at their largest. A scrub
+       line that is not promoted presses only by its age, so no RD may issue
+       on the sub-channel until the cap (400) has passed since the scrubber
+       started, while B responses less WR commands show writes still queued.
+       With ``PROMOTE`` at 1 and the cap at 4,000, the scrub line is starved
+       from its admission and its RD must issue within one row opening, one
+       turnaround and the command pipeline of the issue bound
+   * - ``dv/tests/test_top_age_cap_zero.py``
+     - A plain and an urgent line accepted on one edge by two idle ports. At
+       ``AGE_CAP`` 512 the urgent line, admitted first and of the higher
+       class, must be activated first, for reads and writes and all four port
+       pairs. At 0 and 1 both lines are starved within a cycle or two of
+       admission, so the pair is sent to two other rows of a bank held open by
+       12 older reads, and the first ACT after them must be for the urgent
+       line, which is then the oldest starved request. A read is granted in its
+       first offered cycle, where it has waited 0 cycles, so this holds at
+       every cap. A write offered while write admission is closed has waited
+       1 cycle when it is granted, which is past a cap of 0, so at 0 the
+       urgent write is checked only on the lower port. Pairs whose order is
+       free (two closed banks at a small cap, a read beside a write, two
+       sub-channels, one port) are logged and must complete
    * - ``dv/tests/test_top_strobes.py``
      - Register writes with partial byte strobes to ``LOG_STATUS``,
        ``INT_STATUS``, ``RETIRE``, ``MRW_CMD``, ``PERF_CTRL``, ``INIT_CTRL``
@@ -385,7 +409,15 @@ Tests
        Every read is corrected and written back as the next access to its
        line, and every write completes within the completion bound over 20,600
        cycles. With six reads in flight per port and an urgent writer, no write
-       waits more than 16 cycles beyond an idle write
+       waits more than 16 cycles beyond an idle write. A third case makes the
+       corrected lines meet write read-outs at every change from reads to
+       writes (batches of 8, two cycles of added read data delay, a port
+       keeping 12 writes queued, reads held while 16 write-backs are owed), so
+       that write admission stays closed until a turn while corrected lines
+       wait in the store. The urgent writer must again wait no more than 16
+       cycles beyond an idle write. The test counts the writes that waited 8
+       or more, which only a turn can admit, but it cannot see whether a
+       corrected line waited beside that turn
    * - ``dv/tests/test_top_pipeline_cases.py``
      - With one-cycle row timing, misses and a hit of one bank at every offset,
        forced refreshes under row misses in both modes, ALERTs around an ACT or
@@ -793,10 +825,6 @@ property and the completion watchdog and row 83 by wrong read data.
      - ``mdc_axi_port.sv``
      - ``test_top_basic.write_read_each_port``, assertion in ``mdc_axi_port_sva``
      - 22
-   * - 25
-     - ``mdc_sched.sv``
-     - Survives, waived
-     - 26
    * - 26
      - ``mdc_regs_timing.sv``
      - ``test_top_policy.row_cycle_longer_than_ras_plus_rp``
@@ -1007,10 +1035,10 @@ property and the completion watchdog and row 83 by wrong read data.
      - 7
    * - 87
      - ``mdc_scrub.sv``
-     - ``test_top_scrub.scrub_promotion_under_saturating_traffic``
-     - 50
+     - ``test_top_scrub_yield.ordinary_scrub_read_waits_out_the_write_batch``
+     - 16
 
-Two rows survive, each with a waiver:
+One row survives, with a waiver:
 
 .. list-table::
    :header-rows: 1
@@ -1022,9 +1050,15 @@ Two rows survive, each with a waiver:
      - Reset value of the queue's count of issuable writes
      - The count is rebuilt every cycle and no entry is queued in the first
        cycle after reset
-   * - 25
-     - Reset value of the scheduler's new-line rank register
-     - It is read only while its valid flag is set, which resets to 0
+
+Row 25 (reset value of the scheduler's new-line rank register) was waived
+before, because the register is read only while its valid flag is set, which
+resets to 0. ``make mutant-equiv-25`` now proves the row equivalent. Row 87
+(every scrub line marked first class) survived every scrub and admission test
+once first-class admission became a cause of starvation, because their traffic
+never kept admission busy. ``test_top_scrub_yield`` holds a write batch while
+the scrubber runs, and under the fault the first scrub read comes after 19
+cycles instead of after the 400-cycle cap.
 
 Rows 65 and 66 survived their first run, which named only
 ``test_top_basic.write_read_each_port`` and the first-cycle reset test. Row 65
