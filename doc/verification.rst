@@ -342,14 +342,11 @@ Tests
        which the plain write goes first, and with ``AGE_CAP`` at 0 the plain
        write must go first after a hold one cycle shorter, and not two
    * - ``dv/tests/test_top_admit_order.py``
-     - A plain read of port 0 and an urgent read of port 1, sent together to
-       closed banks of an idle block, must see the urgent read's row
-       activated first with ``AGE_CAP`` at 1 and at 0, from four start
-       cycles. A plain and an urgent write to one line, sent together at each
-       parity of the start cycle, must be admitted urgent first at both
-       parities with the cap at 1, and with the cap at 0 plain first at
-       exactly one parity, where their first offer meets a closed write
-       admission
+     - A plain write of port 0 and an urgent write of port 1 to one line, sent
+       together twice at each parity of the start cycle, must be admitted
+       urgent first at both parities with ``AGE_CAP`` at 1, and with the cap
+       at 0 plain first at exactly one parity, where their first offer meets a
+       closed write admission
    * - ``dv/tests/test_top_admit_cap.py``
      - With ``ADMIT.OCC_CAP`` at 0, writes to every bank group must not
        complete within 2,000 cycles, and after the cap is raised every one must

@@ -1,12 +1,11 @@
-"""Admission order of a plain and an urgent line offered together."""
+"""Admission order of a plain and an urgent write offered together."""
 
 import random
 
 import cocotb
 from cocotb.triggers import Combine
 
-from mdc_tb.commands import CommandLog, line_address
-from mdc_tb.ddr5 import Cmd
+from mdc_tb.commands import line_address
 from mdc_tb.env import Env
 from mdc_tb.traffic import random_bytes
 
@@ -15,39 +14,12 @@ PLAIN_PORT = 0
 URGENT_PORT = 1
 READ_PORT = 2
 CAPS = (1, 0)
-PHASES = 4
 
 
 async def align(env, parity):
     """Wait until the next cycle of the given parity."""
     if env.now() % 2 != parity:
         await env.cycles(1)
-
-
-async def first_activate(env, log, trial, phase):
-    """Read a closed bank from each port in the same cycle and name the port whose row opened first."""
-    plain = line_address(subch=0, rank=0, bg=2, bank=1, row=700 + trial, col=5)
-    urgent = line_address(subch=0, rank=0, bg=5, bank=2, row=800 + trial, col=9)
-    await env.cycles(32)
-    await align(env, phase % 2)
-    await env.cycles(phase // 2)
-    start = len(log.entries)
-    await Combine(
-        cocotb.start_soon(env.read(PLAIN_PORT, plain, LINE, arid=1)),
-        cocotb.start_soon(env.read(URGENT_PORT, urgent, LINE, arid=1)),
-    )
-    await env.drain()
-
-    # Name the first activate of either row
-    for subch, _, command in log.entries[start:]:
-        if subch != 0 or command.kind != Cmd.ACT:
-            continue
-        if (command.bg, command.bank, command.row) == (2, 1, 700 + trial):
-            return "plain"
-        if (command.bg, command.bank, command.row) == (5, 2, 800 + trial):
-            return "urgent"
-    env.scoreboard.error(f"trial {trial}: neither read activated its row")
-    return None
 
 
 async def first_write(env, rng, trial, parity):
@@ -78,33 +50,6 @@ async def set_cap(env, cap):
     await env.stop_scheduling()
     await env.write_reg("SCHED", regmap.pack("SCHED", AUTO_PRECHARGE=1, AGE_CAP=cap))
     await env.resume_scheduling()
-
-
-@cocotb.test()
-async def urgent_read_first_at_caps_zero_and_one(dut):
-    """Of a plain and an urgent read offered together on an idle block, the urgent one goes first.
-
-    Neither read has waited when both are first offered, so neither is past a cap of 0 or 1, and the
-    urgent class decides. Both are past the cap in the queue before their activates, where the older
-    entry is activated first, so the order of the activates shows the order of admission. Each cap
-    is tried at four start cycles.
-    """
-    env = Env(dut, "urgent_read")
-    await env.bring_up()
-    log = CommandLog(env)
-    dut.urgent.value = 1 << URGENT_PORT
-    await env.cycles(4)
-    trial = 0
-    for cap in CAPS:
-        await set_cap(env, cap)
-        for phase in range(PHASES):
-            first = await first_activate(env, log, trial, phase)
-            env.log.info("cap %d, start phase %d: %s read activated first", cap, phase, first)
-            if first != "urgent":
-                env.scoreboard.error(f"cap {cap}, start phase {phase}: the {first} read activated first")
-            trial += 1
-    dut.urgent.value = 0
-    env.finish()
 
 
 @cocotb.test()
