@@ -2374,8 +2374,8 @@ resource, and what happens.
    * - Meeting
      - Outcome
    * - Two ports write one line in the same cycle
-     - The sub-channel admits one per cycle, and the order between ports is
-       free. Every later access sees the write admitted last.
+     - The sub-channel admits one per cycle, in the order set by Urgency and
+       weights. Every later access sees the write admitted last.
    * - A read and a write to one line are both queued
      - They complete in admission order. A read admitted after a write returns
        the write's data.
