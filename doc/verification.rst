@@ -341,6 +341,12 @@ Tests
        is enabled. With ``AGE_CAP`` at 1 the test finds the shortest hold after
        which the plain write goes first, and with ``AGE_CAP`` at 0 the plain
        write must go first after a hold one cycle shorter, and not two
+   * - ``dv/tests/test_top_admit_order.py``
+     - A plain write of port 0 and an urgent write of port 1 to one line, sent
+       together twice at each parity of the start cycle, must be admitted
+       urgent first at both parities with ``AGE_CAP`` at 1, and with the cap
+       at 0 plain first at exactly one parity, where their first offer meets a
+       closed write admission
    * - ``dv/tests/test_top_admit_cap.py``
      - With ``ADMIT.OCC_CAP`` at 0, writes to every bank group must not
        complete within 2,000 cycles, and after the cap is raised every one must
