@@ -226,6 +226,31 @@ budget input 200 35 {wrdata_en* rddata_en* scheduling started replay_failed}
 budget output 500 20 {rank_idle*}
 budget output 250 15 {rank_state*}
 
+# Firewall setting from the register block into the ports
+# The commit and the shadows are registers, but the routed register block drives its ports through
+# buffers, so their maximum delays are taken from its layout. The commit then fans out to the
+# active setting and the burst counts of the port, which take 391 ps with setup.
+budget input 300 50 {fw_commit}
+budget input 350 35 {fw_shadow*}
+budget output 450 5 {fw_commit}
+budget output 150 0 {fw_shadow*}
+
+# Firewall refusals and status from the ports into the register block
+# The refusals are registers, and the status adds the compare of the port's burst counts.
+budget input 250 30 {fw_refusal*}
+budget input 400 50 {fw_settled* fw_quiet*}
+budget output 150 0 {fw_refusal*}
+budget output 350 50 {fw_settled* fw_quiet*}
+
+# Firewall reset access
+# The block's fw_default input must be tied off or held stable around the end of reset, so it is
+# not timed. Timed against the block budget, it puts a hold chain on the D pins of the default
+# access bits, which the commit shares.
+set reset_access [get_ports -quiet {fw_default* fw_reset_access*}]
+if {[llength $reset_access] > 0} {
+  set_false_path -from $reset_access
+}
+
 # Mode-register writes and idle timers from the initialization sequencer
 budget input 200 30 {mrw.valid mrw.rank* mrw.rcd mrw.addr* mrw.data* pd_idle* sr_idle*}
 budget output 500 20 {mrw.done}
