@@ -5,6 +5,7 @@ rtl/sva/mdc_sva_pkg.sv
 rtl/sva/mdc_sva_gate.sv
 rtl/sva/mdc_addr_map_sva.sv
 rtl/sva/mdc_axi_port_sva.sv
+rtl/sva/mdc_sva_burst_track.sv
 rtl/sva/mdc_port_firewall_sva.sv
 rtl/sva/mdc_port_fifo_head_sva.sv
 rtl/sva/mdc_dfi_subch_sva.sv

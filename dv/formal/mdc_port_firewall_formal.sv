@@ -55,6 +55,10 @@ module mdc_port_firewall_formal
   logic [1:0] axi_bresp;
   logic axi_bvalid;
 
+  logic ar_fire;
+  logic aw_fire;
+  logic [FW_PAGE_W-1:0] ar_page;
+  logic [FW_PAGE_W-1:0] aw_page;
   logic read_check;
   logic read_refuse;
   logic write_check;
@@ -91,17 +95,23 @@ module mdc_port_firewall_formal
   logic [NUM_SUBCH-1:0][LINE_MASK_W-1:0] read_mask;
   logic write_busy;
 
+  // Take the handshakes and pages once for the firewall and the properties
+  assign ar_fire = axi_arvalid && axi_arready;
+  assign aw_fire = axi_awvalid && axi_awready;
+  assign ar_page = axi_araddr[AXI_ADDR_W-1:FW_PAGE_LSB];
+  assign aw_page = axi_awaddr[AXI_ADDR_W-1:FW_PAGE_LSB];
+
   mdc_port_firewall u_firewall (
       .clk(clk),
       .rst_n(rst_n),
       .shadow(shadow),
       .commit(commit),
       .reset_access(reset_access),
-      .read_accept(axi_arvalid && axi_arready),
-      .read_page(axi_araddr[AXI_ADDR_W-1:FW_PAGE_LSB]),
+      .read_accept(ar_fire),
+      .read_page(ar_page),
       .read_nonsecure(axi_ar_nonsecure),
-      .write_accept(axi_awvalid && axi_awready),
-      .write_page(axi_awaddr[AXI_ADDR_W-1:FW_PAGE_LSB]),
+      .write_accept(aw_fire),
+      .write_page(aw_page),
       .write_nonsecure(axi_aw_nonsecure),
       .read_check(read_check),
       .read_refuse(read_refuse),
@@ -211,11 +221,11 @@ module mdc_port_firewall_formal
       .writes_open(u_firewall.writes_open_q),
       .reads_old(u_firewall.reads_old_q),
       .writes_old(u_firewall.writes_old_q),
-      .ar_fire(axi_arvalid && axi_arready),
-      .ar_page(axi_araddr[AXI_ADDR_W-1:FW_PAGE_LSB]),
+      .ar_fire(ar_fire),
+      .ar_page(ar_page),
       .ar_nonsecure(axi_ar_nonsecure),
-      .aw_fire(axi_awvalid && axi_awready),
-      .aw_page(axi_awaddr[AXI_ADDR_W-1:FW_PAGE_LSB]),
+      .aw_fire(aw_fire),
+      .aw_page(aw_page),
       .aw_nonsecure(axi_aw_nonsecure),
       .r_last_fire(read_done),
       .b_fire(write_done),

@@ -53,51 +53,34 @@ module mdc_port_firewall_props
   localparam logic [COUNT_W-1:0] IN_FLIGHT_MAX = 8'd64;
 
   fw_port_cfg_t model_q;
-  logic [COUNT_W-1:0] ar_count_q;
-  logic [COUNT_W-1:0] aw_count_q;
-  logic [COUNT_W-1:0] take_count_q;
-  logic [COUNT_W-1:0] w_burst_q;
-  logic [COUNT_W-1:0] r_done_q;
-  logic [COUNT_W-1:0] b_done_q;
-  logic [COUNT_W-1:0] read_boundary_q;
-  logic [COUNT_W-1:0] write_boundary_q;
-  logic ar_pending_q;
-  logic [FW_PAGE_W-1:0] ar_page_q;
-  logic ar_nonsecure_q;
-  logic [FW_PAGE_W-1:0] aw_page_q;
-  logic aw_nonsecure_q;
-  logic [TRACK-1:0] read_expect_q;
-  logic [TRACK-1:0] read_refused_q;
-  logic [TRACK-1:0] write_refused_q;
 
-  logic read_expect_now;
-  logic write_expect_now;
+  logic [COUNT_W-1:0] ar_count;
+  logic [COUNT_W-1:0] aw_count;
+  logic ar_pending;
   logic [COUNT_W-1:0] decoded;
-  logic decoded_expect;
+  logic [COUNT_W-1:0] w_burst;
   logic decoded_refused;
-  logic [1:0] read_resp_expect;
-  logic write_refused_now;
-  logic [1:0] write_resp_expect;
-  logic settled_expect;
-  logic counts_ok;
-  // Bursts before the last commit still without a response
-  // The boundary follows the responses once all of them have answered, so the counts never wrap.
+  logic write_refused;
+  logic [TRACK-1:0] read_refused_burst;
+  logic [TRACK-1:0] write_refused_burst;
+  logic [COUNT_W-1:0] r_done;
+  logic [COUNT_W-1:0] b_done;
   logic [COUNT_W-1:0] old_reads;
   logic [COUNT_W-1:0] old_writes;
+  logic settled_expect;
+  // The responses are checked against the refusals, which already leave out illegal bursts.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [COUNT_W-1:0] take_count;
+  logic decoded_expect;
+  logic write_expect;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [1:0] read_resp_expect;
+  logic [1:0] write_resp_expect;
+  logic counts_ok;
   logic line_ok;
   logic first_ok;
   logic fill_ok;
-
-  function automatic logic allowed(input fw_port_cfg_t setting, input logic [FW_PAGE_W-1:0] page,
-                                   input logic nonsecure, input logic write);
-    allowed = setting.default_access[{nonsecure, write}];
-    for (int index = 0; index < FW_WINDOWS; index++) begin
-      if (setting.window[index].enable && setting.window[index].base <= page &&
-          page <= setting.window[index].limit) begin
-        allowed = setting.window[index].access[{nonsecure, write}];
-      end
-    end
-  endfunction
 
   // Follow the setting from the shadows and the commits
   always_ff @(posedge clk) begin
@@ -110,99 +93,65 @@ module mdc_port_firewall_props
   end
 
   // Number the bursts and note the verdict each must get
-  assign read_expect_now = !allowed(model_q, ar_page_q, ar_nonsecure_q, 1'b0);
-  assign write_expect_now = !allowed(model_q, aw_page_q, aw_nonsecure_q, 1'b1);
-  assign decoded = take_count_q - 1'b1;
-  assign decoded_expect = (ar_pending_q && decoded == ar_count_q - 1'b1) ? read_expect_now :
-      read_expect_q[decoded[TRACK_W-1:0]];
-  assign decoded_refused = decoded_expect && decode_resp != RESP_SLVERR;
+  mdc_sva_burst_track #(
+      .TRACK  (TRACK),
+      .COUNT_W(COUNT_W)
+  ) u_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .setting(model_q),
+      .commit(commit),
+      .ar_fire(ar_fire),
+      .ar_page(ar_page),
+      .ar_nonsecure(ar_nonsecure),
+      .aw_fire(aw_fire),
+      .aw_page(aw_page),
+      .aw_nonsecure(aw_nonsecure),
+      .r_last_fire(r_last_fire),
+      .b_fire(b_fire),
+      .take(take),
+      .check(check),
+      .decode_resp(decode_resp),
+      .aw_pending(aw_pending),
+      .write_decode_resp(write_decode_resp),
+      .w_last_fire(w_last_fire),
+      .ar_count(ar_count),
+      .aw_count(aw_count),
+      .ar_pending(ar_pending),
+      .take_count(take_count),
+      .decoded(decoded),
+      .w_burst(w_burst),
+      .decoded_expect(decoded_expect),
+      .decoded_refused(decoded_refused),
+      .write_expect(write_expect),
+      .write_refused(write_refused),
+      .read_refused_burst(read_refused_burst),
+      .write_refused_burst(write_refused_burst),
+      .r_done(r_done),
+      .b_done(b_done),
+      .old_reads(old_reads),
+      .old_writes(old_writes),
+      .settled_expect(settled_expect)
+  );
+
   assign read_resp_expect = decoded_refused ? RESP_DECERR : decode_resp;
-  assign write_refused_now = write_expect_now && write_decode_resp != RESP_SLVERR;
-  assign write_resp_expect = write_refused_now ? RESP_DECERR : write_decode_resp;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ar_count_q <= '0;
-      aw_count_q <= '0;
-      take_count_q <= '0;
-      w_burst_q <= '0;
-      ar_pending_q <= 1'b0;
-      read_expect_q <= '0;
-      read_refused_q <= '0;
-      write_refused_q <= '0;
-    end else begin
-      ar_count_q <= ar_count_q + COUNT_W'(ar_fire);
-      aw_count_q <= aw_count_q + COUNT_W'(aw_fire);
-      take_count_q <= take_count_q + COUNT_W'(take);
-      w_burst_q <= w_burst_q + COUNT_W'(w_last_fire);
-      ar_pending_q <= ar_fire;
-      if (ar_pending_q) begin
-        read_expect_q[TRACK_W'(ar_count_q-1'b1)] <= read_expect_now;
-      end
-      if (check) begin
-        read_refused_q[decoded[TRACK_W-1:0]] <= decoded_refused;
-      end
-      if (aw_pending) begin
-        write_refused_q[TRACK_W'(aw_count_q-1'b1)] <= write_refused_now;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_fire) begin
-      ar_page_q <= ar_page;
-      ar_nonsecure_q <= ar_nonsecure;
-    end
-    if (aw_fire) begin
-      aw_page_q <= aw_page;
-      aw_nonsecure_q <= aw_nonsecure;
-    end
-  end
+  assign write_resp_expect = write_refused ? RESP_DECERR : write_decode_resp;
 
   // Keep lines of refused bursts away from the mapper's users
   // Only the first line of a read leaves before its decode, and its verdict then drops it.
-  assign line_ok  = !(line_accept && !line_first) || !read_refused_q[decoded[TRACK_W-1:0]];
+  assign line_ok = !(line_accept && !line_first) || !read_refused_burst[decoded[TRACK_W-1:0]];
   assign first_ok = !(verdict_push && decoded_refused) || verdict_drop;
-  assign fill_ok  = !fill || !write_refused_q[w_burst_q[TRACK_W-1:0]];
-
-  // Count responses against the bursts before the last commit
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      r_done_q <= '0;
-      b_done_q <= '0;
-      read_boundary_q <= '0;
-      write_boundary_q <= '0;
-    end else begin
-      r_done_q <= r_done_q + COUNT_W'(r_last_fire);
-      b_done_q <= b_done_q + COUNT_W'(b_fire);
-      if (commit) begin
-        read_boundary_q  <= ar_count_q;
-        write_boundary_q <= aw_count_q;
-      end else begin
-        if (old_reads == '0 || (old_reads == COUNT_W'(1) && r_last_fire)) begin
-          read_boundary_q <= r_done_q + COUNT_W'(r_last_fire);
-        end
-        if (old_writes == '0 || (old_writes == COUNT_W'(1) && b_fire)) begin
-          write_boundary_q <= b_done_q + COUNT_W'(b_fire);
-        end
-      end
-    end
-  end
-
-  assign old_reads = read_boundary_q - r_done_q;
-  assign old_writes = write_boundary_q - b_done_q;
-  assign settled_expect = commit ? (r_done_q == ar_count_q && b_done_q == aw_count_q) :
-      (old_reads == '0 && old_writes == '0);
+  assign fill_ok = !fill || !write_refused_burst[w_burst[TRACK_W-1:0]];
 
   // Relate the firewall's counts to the bursts in flight
   // These make the settled property inductive, so the proof needs no depth.
   assign counts_ok =
-      reads_open == FW_OUTSTANDING_W'(ar_count_q - COUNT_W'(ar_pending_q) - r_done_q) &&
-      writes_open == FW_OUTSTANDING_W'(aw_count_q - COUNT_W'(aw_pending) - b_done_q) &&
+      reads_open == FW_OUTSTANDING_W'(ar_count - COUNT_W'(ar_pending) - r_done) &&
+      writes_open == FW_OUTSTANDING_W'(aw_count - COUNT_W'(aw_pending) - b_done) &&
       reads_old == FW_OUTSTANDING_W'(old_reads) && writes_old == FW_OUTSTANDING_W'(old_writes) &&
-      ar_count_q - COUNT_W'(ar_pending_q) - r_done_q <= IN_FLIGHT_MAX &&
-      aw_count_q - COUNT_W'(aw_pending) - b_done_q <= IN_FLIGHT_MAX &&
-      old_reads <= ar_count_q - r_done_q && old_writes <= aw_count_q - b_done_q;
+      ar_count - COUNT_W'(ar_pending) - r_done <= IN_FLIGHT_MAX &&
+      aw_count - COUNT_W'(aw_pending) - b_done <= IN_FLIGHT_MAX &&
+      old_reads <= ar_count - r_done && old_writes <= aw_count - b_done;
 
 `ifdef FORMAL
   logic started_q = 1'b0;
@@ -224,10 +173,10 @@ module mdc_port_firewall_props
     if (!rst_n) begin
       assume (!r_last_fire && !b_fire);
     end else begin
-      assume (!r_last_fire || r_done_q != ar_count_q - COUNT_W'(ar_pending_q));
-      assume (!b_fire || b_done_q != aw_count_q - COUNT_W'(aw_pending));
-      assume (!ar_fire || ar_count_q - r_done_q < IN_FLIGHT_MAX);
-      assume (!aw_fire || aw_count_q - b_done_q < IN_FLIGHT_MAX);
+      assume (!r_last_fire || r_done != ar_count - COUNT_W'(ar_pending));
+      assume (!b_fire || b_done != aw_count - COUNT_W'(aw_pending));
+      assume (!ar_fire || ar_count - r_done < IN_FLIGHT_MAX);
+      assume (!aw_fire || aw_count - b_done < IN_FLIGHT_MAX);
     end
   end
 
@@ -248,9 +197,9 @@ module mdc_port_firewall_props
   // Reach a refused queued read, a refused write and a commit over bursts in flight
   always_comb begin
     if (started_q && rst_n) begin
-      cover (check && decoded_refused && !(ar_pending_q && decoded == ar_count_q - 1'b1));
-      cover (aw_pending && write_refused_now && w_burst_q != aw_count_q - 1'b1);
-      cover (commit && !settled && r_done_q != ar_count_q && b_done_q != aw_count_q);
+      cover (check && decoded_refused && !(ar_pending && decoded == ar_count - 1'b1));
+      cover (aw_pending && write_refused && w_burst != aw_count - 1'b1);
+      cover (commit && !settled && r_done != ar_count && b_done != aw_count);
     end
   end
 `else

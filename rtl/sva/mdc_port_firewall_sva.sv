@@ -61,23 +61,27 @@ module mdc_port_firewall_sva
   localparam int SIDE_W = $clog2(SIDE);
   localparam int SEQ_W = 32;
 
-  // Expected verdicts in handshake order
-  logic [SEQ_W-1:0] ar_count_q;
-  logic [SEQ_W-1:0] aw_count_q;
-  logic ar_pending_q;
-  logic [FW_PAGE_W-1:0] ar_page_q;
-  logic ar_nonsecure_q;
-  logic [FW_PAGE_W-1:0] aw_page_q;
-  logic aw_nonsecure_q;
-  logic [TRACK-1:0] read_expect_q;
-  logic [TRACK-1:0] read_refused_q;
-  logic [TRACK-1:0] write_refused_q;
-  logic read_expect_now;
-  logic write_expect_now;
-  logic decoded_expect;
-  logic [SEQ_W-1:0] take_count_q;
+  // Burst numbers and verdicts
+  logic [SEQ_W-1:0] aw_count;
+  logic [SEQ_W-1:0] take_count;
   logic [SEQ_W-1:0] decoded;
-  logic [SEQ_W-1:0] w_burst_q;
+  logic [SEQ_W-1:0] w_burst;
+  logic decoded_expect;
+  logic decoded_refused;
+  logic write_expect;
+  logic write_refused_expect;
+  logic [TRACK-1:0] read_refused_burst;
+  logic [TRACK-1:0] write_refused_burst;
+  logic settled_expect;
+  // The response counts are read only through the settled reference.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SEQ_W-1:0] ar_count;
+  logic ar_pending;
+  logic [SEQ_W-1:0] r_done;
+  logic [SEQ_W-1:0] b_done;
+  logic [SEQ_W-1:0] old_reads;
+  logic [SEQ_W-1:0] old_writes;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Lines beside the mapper
   logic [SIDE-1:0][SEQ_W-1:0] side_burst_q;
@@ -86,76 +90,50 @@ module mdc_port_firewall_sva
   logic [SEQ_W-1:0] line_burst;
   logic [SEQ_W-1:0] exit_burst;
 
-  // Settled reference
-  logic [SEQ_W-1:0] r_done_q;
-  logic [SEQ_W-1:0] b_done_q;
-  logic [SEQ_W-1:0] read_boundary_q;
-  logic [SEQ_W-1:0] write_boundary_q;
-  logic settled_expect;
-  // Bursts before the last commit still without a response, negative once all have answered
-  logic [SEQ_W-1:0] old_reads;
-  logic [SEQ_W-1:0] old_writes;
-
-  function automatic logic allowed(input fw_port_cfg_t setting, input logic [FW_PAGE_W-1:0] page,
-                                   input logic nonsecure, input logic write);
-    allowed = setting.default_access[{nonsecure, write}];
-    for (int index = 0; index < FW_WINDOWS; index++) begin
-      if (setting.window[index].enable && setting.window[index].base <= page &&
-          page <= setting.window[index].limit) begin
-        allowed = setting.window[index].access[{nonsecure, write}];
-      end
-    end
-  endfunction
-
-  // Number the bursts and record the verdicts they must get
-  assign read_expect_now = !allowed(active, ar_page_q, ar_nonsecure_q, 1'b0);
-  assign write_expect_now = !allowed(active, aw_page_q, aw_nonsecure_q, 1'b1);
-  assign decoded = take_count_q - 1'b1;
-  assign decoded_expect = (ar_pending_q && decoded == ar_count_q - 1'b1) ? read_expect_now :
-      read_expect_q[decoded[TRACK_W-1:0]];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ar_count_q <= '0;
-      aw_count_q <= '0;
-      ar_pending_q <= 1'b0;
-      take_count_q <= '0;
-      w_burst_q <= '0;
-      read_expect_q <= '0;
-      read_refused_q <= '0;
-      write_refused_q <= '0;
-    end else begin
-      ar_count_q <= ar_count_q + SEQ_W'(ar_fire);
-      aw_count_q <= aw_count_q + SEQ_W'(aw_fire);
-      ar_pending_q <= ar_fire;
-      take_count_q <= take_count_q + SEQ_W'(take);
-      w_burst_q <= w_burst_q + SEQ_W'(w_last_fire);
-      if (ar_pending_q) begin
-        read_expect_q[TRACK_W'(ar_count_q-1'b1)] <= read_expect_now;
-      end
-      if (check) begin
-        read_refused_q[decoded[TRACK_W-1:0]] <= decoded_expect && decode_resp != RESP_SLVERR;
-      end
-      if (aw_pending) begin
-        write_refused_q[TRACK_W'(aw_count_q-1'b1)] <= write_expect_now &&
-            write_decode_resp != RESP_SLVERR;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_fire) begin
-      ar_page_q <= ar_page;
-      ar_nonsecure_q <= ar_nonsecure;
-    end
-    if (aw_fire) begin
-      aw_page_q <= aw_page;
-      aw_nonsecure_q <= aw_nonsecure;
-    end
-  end
+  // Follow every burst against the port's own setting
+  mdc_sva_burst_track #(
+      .TRACK  (TRACK),
+      .COUNT_W(SEQ_W)
+  ) u_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .setting(active),
+      .commit(commit),
+      .ar_fire(ar_fire),
+      .ar_page(ar_page),
+      .ar_nonsecure(ar_nonsecure),
+      .aw_fire(aw_fire),
+      .aw_page(aw_page),
+      .aw_nonsecure(aw_nonsecure),
+      .r_last_fire(r_last_fire),
+      .b_fire(b_fire),
+      .take(take),
+      .check(check),
+      .decode_resp(decode_resp),
+      .aw_pending(aw_pending),
+      .write_decode_resp(write_decode_resp),
+      .w_last_fire(w_last_fire),
+      .ar_count(ar_count),
+      .aw_count(aw_count),
+      .ar_pending(ar_pending),
+      .take_count(take_count),
+      .decoded(decoded),
+      .w_burst(w_burst),
+      .decoded_expect(decoded_expect),
+      .decoded_refused(decoded_refused),
+      .write_expect(write_expect),
+      .write_refused(write_refused_expect),
+      .read_refused_burst(read_refused_burst),
+      .write_refused_burst(write_refused_burst),
+      .r_done(r_done),
+      .b_done(b_done),
+      .old_reads(old_reads),
+      .old_writes(old_writes),
+      .settled_expect(settled_expect)
+  );
 
   // Follow every line through the mapper
-  assign line_burst = map_first ? take_count_q : take_count_q - 1'b1;
+  assign line_burst = map_first ? take_count : take_count - 1'b1;
   assign exit_burst = side_burst_q[side_pop_q];
 
   always_ff @(posedge clk) begin
@@ -173,28 +151,6 @@ module mdc_port_firewall_sva
     end
   end
 
-  // Count responses and the bursts before the last commit
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      r_done_q <= '0;
-      b_done_q <= '0;
-      read_boundary_q <= '0;
-      write_boundary_q <= '0;
-    end else begin
-      r_done_q <= r_done_q + SEQ_W'(r_last_fire);
-      b_done_q <= b_done_q + SEQ_W'(b_fire);
-      if (commit) begin
-        read_boundary_q  <= ar_count_q;
-        write_boundary_q <= aw_count_q;
-      end
-    end
-  end
-
-  assign old_reads = read_boundary_q - r_done_q;
-  assign old_writes = write_boundary_q - b_done_q;
-  assign settled_expect = commit ? (r_done_q == ar_count_q && b_done_q == aw_count_q) :
-      ((old_reads == '0 || old_reads[SEQ_W-1]) && (old_writes == '0 || old_writes[SEQ_W-1]));
-
   // Apply a commit in one cycle and hold the setting otherwise
   a_commit_applies :
   assert property (@(posedge clk) disable iff (!rst_n) commit |=> active == $past(shadow))
@@ -210,28 +166,28 @@ module mdc_port_firewall_sva
   else $error("read burst %0d decoded with the wrong firewall verdict", decoded);
 
   a_write_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_pending |-> write_refuse == write_expect_now)
-  else $error("write burst %0d decoded with the wrong firewall verdict", aw_count_q - 1);
+  assert property (@(posedge clk) disable iff (!rst_n) aw_pending |-> write_refuse == write_expect)
+  else $error("write burst %0d decoded with the wrong firewall verdict", aw_count - 1);
 
   a_read_refusal_reported :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      check |-> read_refused == (decoded_expect && decode_resp != RESP_SLVERR))
+  assert property (@(posedge clk) disable iff (!rst_n) check |-> read_refused == decoded_refused)
   else $error("read refusal of burst %0d reported wrongly", decoded);
 
   a_write_refusal_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aw_pending |-> write_refused == (write_expect_now && write_decode_resp != RESP_SLVERR))
-  else $error("write refusal of burst %0d reported wrongly", aw_count_q - 1);
+      aw_pending |-> write_refused == write_refused_expect)
+  else $error("write refusal of burst %0d reported wrongly", aw_count - 1);
 
   // Keep every line of a refused burst away from admission
   a_refused_read_line_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_keep && !rsp_write |-> !read_refused_q[exit_burst[TRACK_W-1:0]])
+      rsp_keep && !rsp_write |-> !read_refused_burst[exit_burst[TRACK_W-1:0]])
   else $error("line of refused read burst %0d left the mapper for a slot", exit_burst);
 
   a_refused_write_not_staged :
-  assert property (@(posedge clk) disable iff (!rst_n) fill |-> !write_refused_q[w_burst_q[TRACK_W-1:0]])
-  else $error("W beat of refused write burst %0d filled a staging line", w_burst_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill |-> !write_refused_burst[w_burst[TRACK_W-1:0]])
+  else $error("W beat of refused write burst %0d filled a staging line", w_burst);
 
   // Keep each queued verdict until its decode
   a_verdict_room :
