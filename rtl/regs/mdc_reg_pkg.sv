@@ -2783,9 +2783,9 @@ package mdc_reg_pkg;
 
   // Block version
   localparam logic [15:0] ADDR_VERSION = 16'hfff8;
-  localparam logic [31:0] RESET_VERSION = 32'h00000100;
+  localparam logic [31:0] RESET_VERSION = 32'h00000101;
   localparam logic [3:0] LANES_VERSION = 4'b0011;
-  localparam logic [7:0] RESET_VERSION_MINOR = 8'd0;
+  localparam logic [7:0] RESET_VERSION_MINOR = 8'd1;
   localparam logic [7:0] RESET_VERSION_MAJOR = 8'd1;
 
   // Block identifier
