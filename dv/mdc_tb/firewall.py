@@ -212,8 +212,7 @@ class FirewallModel:
                 words |= {(info & ~3, low, high) for info, low, high in self.record_words(clear)}
         if 1 not in valid:
             return words
-        firsts = [f for f in maybe if not any(self.surely_before(other, f) for other in sure if other is not f)]
-        for flight in firsts:
+        for flight in self.possible_firsts(maybe, sure):
             for flag in overflow:
                 info = 1 | flag << 1 | int(flight.write) << 2 | int(flight.nonsecure) << 3
                 info |= flight.port << 4 | (flight.ident & 0xFF) << 8
@@ -221,10 +220,29 @@ class FirewallModel:
         return words
 
     @staticmethod
-    def surely_before(first, second):
-        if first.response is not None and first.response < second.accepted:
-            return True
-        return first.port == second.port and first.write == second.write and first.accepted < second.accepted
+    def possible_firsts(maybe, sure):
+        """Refusals of maybe that no other refusal of sure must have reached the record before.
+
+        A sure refusal comes first when its response is before the other's handshake, or when it
+        is of the same port and direction with an earlier handshake. Only the two earliest
+        responses and the earliest handshake of each port and direction are kept, so a saturating
+        run of refusals stays linear.
+        """
+        responses = sorted((f.response, index) for index, f in enumerate(sure) if f.response is not None)[:2]
+        own = {id(f): index for index, f in enumerate(sure)}
+        earliest = {}
+        for f in sure:
+            key = (f.port, f.write)
+            earliest[key] = min(earliest.get(key, f.accepted), f.accepted)
+        firsts = []
+        for f in maybe:
+            others = [edge for edge, index in responses if index != own.get(id(f))]
+            if others and others[0] < f.accepted:
+                continue
+            if earliest.get((f.port, f.write), f.accepted) < f.accepted:
+                continue
+            firsts.append(f)
+        return firsts
 
     def irq_range(self, sample):
         """Allowed fw_irq at edge sample, open for two cycles after a change of its inputs."""
