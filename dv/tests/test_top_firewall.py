@@ -24,12 +24,31 @@ LAST_PAGE = (1 << 28) - 1
 ALL = S_RD | S_WR | NS_RD | NS_WR
 KINDS = ((False, PROT_SECURE), (True, PROT_SECURE), (False, PROT_NONSECURE), (True, PROT_NONSECURE))
 PORT_DEFAULTS = (0, S_RD | S_WR, NS_RD | NS_WR, ALL)
+FULL_STROBE = (1 << 32) - 1
 
 
-async def started(dut, name):
+async def started(dut, name, seed):
     env = Env(dut, name)
     await env.bring_up()
-    return env
+    return env, random.Random(seed)
+
+
+async def secure_only(env, port, pages, first_window=0):
+    """Cover each page with a secure-only window of its own on one port, then commit."""
+    for window, page in enumerate(pages, first_window):
+        await program_window(env, port, window, page, page, S_RD | S_WR)
+    await commit(env)
+
+
+async def drain_and_finish(env):
+    """Let the traffic drain, compare the firewall registers with the model and end the test."""
+    await env.drain()
+    await check_state(env)
+    env.finish()
+
+
+def full_beats(rng, count):
+    return [(rng.getrandbits(256), FULL_STROBE) for _ in range(count)]
 
 
 def port_base(port):
@@ -51,8 +70,7 @@ async def wait_all(events):
 @cocotb.test()
 async def window_rule_on_every_port(dut):
     """Overlapping, empty and disabled windows, the first and last page and each port's default."""
-    env = await started(dut, "window_rule")
-    rng = random.Random(4101)
+    env, rng = await started(dut, "window_rule", 4101)
 
     # Program the same window layout on every port, with a different default each
     env.log.info("programming eight windows and the default of each port")
@@ -81,21 +99,17 @@ async def window_rule_on_every_port(dut):
                 prot |= rng.choice((0b000, 0b001, 0b100, 0b101))
                 events.append(issue(env, port, write, prot, page * PAGE + offset, LINE, index, rng))
     await wait_all(events)
-    await env.drain()
-    await check_state(env)
-    env.finish()
+    await drain_and_finish(env)
 
 
 @cocotb.test()
 async def refused_bursts_keep_id_order(dut):
     """Refused bursts of four IDs interleaved with allowed ones on one port."""
-    env = await started(dut, "id_order")
-    rng = random.Random(4102)
+    env, rng = await started(dut, "id_order", 4102)
     port = 2
     secure_page = 0x20100
     open_page = 0x20101
-    await program_window(env, port, 0, secure_page, secure_page, S_RD | S_WR)
-    await commit(env)
+    await secure_only(env, port, [secure_page])
 
     # Fill the open page so that its reads check data
     await env.write(port, open_page * PAGE, random_bytes(rng, PAGE), awid=9)
@@ -114,25 +128,21 @@ async def refused_bursts_keep_id_order(dut):
 
     # Check that the refused writes left the page untouched
     await env.read(port, secure_page * PAGE, PAGE, arid=1, prot=PROT_SECURE)
-    await check_state(env)
-    env.finish()
+    await drain_and_finish(env)
 
 
 @cocotb.test()
 async def refused_write_with_data_before_address(dut):
     """A refused write whose W beats come before its AW, then allowed traffic on the same port."""
-    env = await started(dut, "data_first")
-    rng = random.Random(4103)
+    env, rng = await started(dut, "data_first", 4103)
     port = 3
     page = 0x20200
-    await program_window(env, port, 3, page, page, S_RD | S_WR)
-    await commit(env)
+    await secure_only(env, port, [page], first_window=3)
     await env.write(port, page * PAGE, random_bytes(rng, 2 * LINE), awid=2, prot=PROT_SECURE)
 
     # Send the beats, wait, then the AW
     env.log.info("sending two W beats 24 cycles ahead of a refused AW")
-    beats = [(rng.getrandbits(256), (1 << 32) - 1) for _ in range(2)]
-    await env.send_w(port, beats)
+    await env.send_w(port, full_beats(rng, 2))
     await env.cycles(24)
     await env.send_aw(port, page * PAGE, 1, awid=0x35, prot=PROT_NONSECURE)
     await env.drain()
@@ -141,23 +151,17 @@ async def refused_write_with_data_before_address(dut):
     await env.read(port, page * PAGE, 2 * LINE, arid=3, prot=PROT_SECURE)
     await env.write(port, (page + 1) * PAGE, random_bytes(rng, LINE), awid=4)
     await env.read(port, (page + 1) * PAGE, LINE, arid=4)
-    await env.drain()
-    await check_state(env)
-    env.finish()
+    await drain_and_finish(env)
 
 
 @cocotb.test()
 async def exclusive_illegal_and_beyond_capacity(dut):
     """Exclusive accesses, illegal bursts and bursts beyond the capacity on refused and allowed pages."""
-    env = await started(dut, "precedence")
-    rng = random.Random(4104)
+    env, rng = await started(dut, "precedence", 4104)
     port = 1
     refused_page = 0x20300
-    capacity = env.model.capacity
-    high_page = capacity // PAGE + 5
-    await program_window(env, port, 0, refused_page, refused_page, S_RD | S_WR)
-    await program_window(env, port, 1, high_page, high_page, S_RD | S_WR)
-    await commit(env)
+    high_page = env.model.capacity // PAGE + 5
+    await secure_only(env, port, [refused_page, high_page])
 
     # Send exclusive accesses, allowed and refused
     env.log.info("exclusive accesses")
@@ -168,7 +172,7 @@ async def exclusive_illegal_and_beyond_capacity(dut):
 
     # Send illegal bursts to the refused page, which get SLVERR and are not refusals
     env.log.info("illegal bursts to a refused page")
-    beats = [(rng.getrandbits(256), (1 << 32) - 1) for _ in range(4)]
+    beats = full_beats(rng, 4)
     await env.raw_read(port, refused_page * PAGE, 3, 5, BURST_WRAP, prot=PROT_NONSECURE)
     await env.raw_write(port, refused_page * PAGE, 3, 5, BURST_WRAP, beats, prot=PROT_NONSECURE)
     await env.raw_read(port, refused_page * PAGE + PAGE - LINE, 3, 5, BURST_INCR, arid=0xF1, prot=PROT_NONSECURE)
@@ -198,15 +202,13 @@ async def exclusive_illegal_and_beyond_capacity(dut):
     # Record a refused write above 4 GB
     await env.write_reg("FW_CLEAR", env.regmap.pack("FW_CLEAR", RECORD=1))
     await env.write(port, high_page * PAGE + 0x240, random_bytes(rng, 8), awid=0x6E, size=3)
-    await check_state(env)
-    env.finish()
+    await drain_and_finish(env)
 
 
 @cocotb.test()
 async def partial_write_to_write_only_page(dut):
     """A partial write on a page that grants writes but not reads, whose read-modify-write is internal."""
-    env = await started(dut, "write_only")
-    rng = random.Random(4107)
+    env, rng = await started(dut, "write_only", 4107)
     port = 0
     page = 0x20500
     address = page * PAGE
@@ -220,9 +222,7 @@ async def partial_write_to_write_only_page(dut):
     await env.write(port, address + LINE + 40, random_bytes(rng, 3), awid=3)
     await env.read(port, address, 2 * LINE, arid=4, prot=PROT_SECURE)
     await env.read(port, address, LINE, arid=5)
-    await env.drain()
-    await check_state(env)
-    env.finish()
+    await drain_and_finish(env)
 
 
 @cocotb.test()
@@ -258,8 +258,7 @@ async def covering_window_adds_no_latency(dut):
 @cocotb.test()
 async def commit_edge_under_back_to_back_bursts(dut):
     """Single-line bursts on four ports, back to back, across commits that alternately refuse and allow them."""
-    env = await started(dut, "commit_edge")
-    rng = random.Random(4106)
+    env, rng = await started(dut, "commit_edge", 4106)
     page = 0x20400
     for port in range(4):
         await program_window(env, port, 0, page, page, ALL)
@@ -291,20 +290,17 @@ async def commit_edge_under_back_to_back_bursts(dut):
     env.log.info("%d bursts handshaken at a commit edge or the edge after it", near)
     if near < 6:
         env.scoreboard.error(f"only {near} bursts met a commit edge, the test does not reach its case")
-    await check_state(env)
-    env.finish()
+    await drain_and_finish(env)
 
 
 @cocotb.test()
 async def refused_bursts_wait_behind_held_ones(dut):
     """Refused bursts queue behind an allowed read of their ID held in a stopped queue and a write with held beats."""
-    env = await started(dut, "behind_held")
-    rng = random.Random(4108)
+    env, rng = await started(dut, "behind_held", 4108)
     port = 2
     secure_page = 0x20600
     open_page = 0x20601
-    await program_window(env, port, 0, secure_page, secure_page, S_RD | S_WR)
-    await commit(env)
+    await secure_only(env, port, [secure_page])
     await env.write(port, open_page * PAGE, random_bytes(rng, 2 * LINE), awid=1)
 
     # Hold an allowed read and an allowed write, then send refused ones of the same IDs
@@ -321,9 +317,7 @@ async def refused_bursts_wait_behind_held_ones(dut):
 
     # Release both, and let the scoreboard check the order of the answers
     await env.resume_scheduling()
-    await env.send_w(port, [(rng.getrandbits(256), (1 << 32) - 1) for _ in range(2)])
-    await env.send_w(port, [(rng.getrandbits(256), (1 << 32) - 1)])
+    await env.send_w(port, full_beats(rng, 2))
+    await env.send_w(port, full_beats(rng, 1))
     await wait_all([held_read] + refused)
-    await env.drain()
-    await check_state(env)
-    env.finish()
+    await drain_and_finish(env)
