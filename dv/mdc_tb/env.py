@@ -448,6 +448,11 @@ class Env:
         self.log.info("device contents: %d lines decoded and compared", checked)
         return checked
 
+    def expect(self, condition, text):
+        """Report text as a scoreboard error unless condition holds."""
+        if not condition:
+            self.scoreboard.error(text)
+
     def errors(self):
         return self.reset_errors + self.phy.errors + self.scoreboard.errors
 

@@ -388,6 +388,10 @@ async def commit(env):
     await env.write_reg("FW_CTRL", env.regmap.pack("FW_CTRL", COMMIT=1))
 
 
+async def clear_record(env):
+    await env.write_reg("FW_CLEAR", env.regmap.pack("FW_CLEAR", RECORD=1))
+
+
 async def read_settled(env):
     return env.regmap.get_field("FW_STATUS", "SETTLED", await env.read_reg("FW_STATUS"))
 
