@@ -6,9 +6,9 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top mdc_wdb_mutant_formal mdc_pkg.sv mdc_wdb_if.sv fakeram7_64x256_watch.sv fakeregfile_64x64_watch.sv mdc_ram_1p.sv mdc_ram_1r1w.sv mdc_ram_1r1w_sva.sv mdc_wdb.sv mdc_wdb_mutant.sv mdc_wdb_props.sv mdc_wdb_mutant_formal.sv
+read_slang -D FORMAL -D MUTANT --top mdc_wdb_formal mdc_pkg.sv mdc_wdb_if.sv fakeram7_64x256_watch.sv fakeregfile_64x64_watch.sv mdc_ram_1p.sv mdc_ram_1r1w.sv mdc_ram_1r1w_sva.sv mdc_wdb.sv mdc_wdb_mutant.sv mdc_wdb_props.sv mdc_wdb_formal.sv
 chformal -assert -cover -remove t:$check a:src=mdc_wdb_props.sv* %i
-prep -top mdc_wdb_mutant_formal
+prep -top mdc_wdb_formal
 
 [files]
 rtl/mdc_pkg.sv
@@ -20,4 +20,4 @@ rtl/common/mdc_ram_1r1w.sv
 rtl/sva/mdc_ram_1r1w_sva.sv
 rtl/subch/mdc_wdb.sv
 dv/formal/mdc_wdb_props.sv
-dv/formal/mdc_wdb_mutant_formal.sv
+dv/formal/mdc_wdb_formal.sv
