@@ -411,6 +411,21 @@ Tests
      - Random windows, defaults and commits under secure and non-secure
        traffic on four ports with slowed response channels (seed 4301),
        checked by the firewall reference model
+   * - ``dv/tests/test_top_firewall_saturate.py``
+     - The refusal count of one port driven past 65,535 by single-beat refused
+       reads and writes side by side (65,609 refusals in 33,275 cycles), with
+       exact counts at 65,534 and 65,535 and after 64 more, five refusals
+       counted on a second port and none on the two ports with allowed
+       traffic, ``OVERFLOW`` set by a refusal while the record is valid and
+       not by the saturated count, and counting again after the counts are
+       cleared
+   * - ``dv/tests/test_top_firewall_record.py``
+     - Refusals of every port, or of two ports in both directions, handshaken
+       in one cycle (24 trials): the record holds exactly one of them with
+       ``OVERFLOW`` set. A refusal answered before the next ones are
+       handshaken stays recorded, although its port is the highest. Which
+       refusal the record keeps when several reach it in one cycle is not
+       checked, because a refusal may reach it at any edge up to its response
    * - ``dv/tests/test_top_starved_cases.py``
      - Writes queued one per bank behind a long read batch and kept there by a
        stop for twice the age cap, while lines of other rows of their banks
