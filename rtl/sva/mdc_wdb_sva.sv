@@ -156,6 +156,10 @@ module mdc_wdb_sva
   c_collision :
   cover property (@(posedge clk) disable iff (!rst_n) adm_fire && egr_valid ##2 egr_valid);
 
+  // Observe a write admitted in a turn while a write-back waits
+  c_turn_beside_write_back :
+  cover property (@(posedge clk) disable iff (!rst_n) adm_fire && wb_waiting);
+
 endmodule
 
 bind mdc_wdb mdc_wdb_sva #(

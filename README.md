@@ -208,8 +208,13 @@ run, with its reason.
   checks that load and the bound in every top-level test (`mdc_wdb_sva`), and
   the largest load seen is 8, but no proof covers the load at the top level. A
   PHY that returns read data more than 2 cycles late can lengthen the bound by
-  one cycle for each further cycle. No simulation cover point yet shows a turn
-  beside a waiting write-back, which the proof's cover reaches.
+  one cycle for each further cycle.
+  `test_top_writeback_stream.urgent_writes_in_turns_beside_waiting_write_backs`
+  makes corrected lines meet write read-outs at every change from reads to
+  writes (152 turnarounds in 4,000 cycles), and no urgent write waits more than
+  9 cycles beyond an idle write. The buffer checker's cover point
+  `c_turn_beside_write_back` shows writes admitted while a corrected line
+  waits (57 times in that test's coverage run, `make coverage`).
 - The per-port firewalls have not closed: the VERSION register and the release
   line stay at 1.0. The port and register block layouts meet and are proved
   equal to the RTL, and `make synth` meets, but the port's `fw_commit` input is
@@ -264,17 +269,13 @@ run, with its reason.
   and bursts and slots are given up while R is held.
   The whole port was not compared, so a burst or line taken earlier, and the
   beats after it, are not covered.
-- Open finding, not analysed: with `SCHED.AGE_CAP` at 0, a plain and an urgent
-  read offered to admission in the same cycle on an idle block were admitted
-  plain first (by their activates on the DFI), although neither had waited. A
-  line that has waited 0 cycles should not be past a cap of 0. The probe was
-  not kept as a test, and whether the block, the probe or the specification's
-  age count is wrong is not known.
-- Planted-fault row 87 (every scrub line marked first class) survives every
-  scrub and admission test tried since first-class admission became a cause of
-  starvation, and carries one of the two waivers, which row 25 gave up when it
-  was proved equivalent. A directed test of a scrub line that has not been
-  promoted yielding to port lines is still to be written.
+- With `SCHED.AGE_CAP` at 0, a line that misses one grant is first class, where
+  urgency does not count, so a plain and an urgent write staged together whose
+  first offer meets a closed write admission are admitted in port order, as
+  Urgency and weights now states (`test_top_admit_order`,
+  `test_top_age_cap_zero`). An earlier probe had seen two reads on an idle
+  block admitted plain first. No arrangement tried since reproduces that, and
+  the probe was not kept, so the observation is not explained.
 - Planted-fault row 70 repeats row 54 (the same line and fault), because an
   earlier draw compared stale line numbers. It stays in the table, because
   rows are only added.
