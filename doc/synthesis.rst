@@ -559,7 +559,7 @@ measured on the final tree, with both units synthesized alone and timed with
 ideal clocks, and again on their layouts (``make pnr-regs`` and
 ``make pnr-axi_port``). The commit and the shadows are registers, but the
 routed register block drives them through port buffers, so they leave it at
-up to 246 ps and 261 ps after the clock at the slow corner, against 124 ps and
+up to 249 ps and 264 ps after the clock at the slow corner, against 124 ps and
 97 ps in synthesis. At the fast corner they leave no earlier than 53 ps and
 37 ps. As port inputs they get 300 ps and 50 ps, and 350 ps and 35 ps. In the
 port the commit fans out to the active setting and the burst counts, which
@@ -570,11 +570,11 @@ settled and quiet flags at up to 330 ps, and as register block inputs they get
 
 The commit path fits the cycle in the layouts of both units. At the slow
 corner, counted from the register clock pins, the commit leaves the register
-block at 246 ps and reaches the burst counts of the port 818 ps after its
+block at 249 ps and reaches the burst counts of the port 818 ps after its
 port, of which 364 ps are the commit's own logic and 453 ps are a hold chain
 on the counts' D pins. The chain is there for ``axi_rready``, which keeps the
 block's budget. With 40 ps for the wire between the units, the path takes
-1,104 ps of the 1,606 ps that the capturing register allows. No hold buffer is
+1,107 ps of the 1,606 ps that the capturing register allows. No hold buffer is
 placed on the commit's own branch, because its shortest path in the port
 meets hold by 83 ps at the fast corner with the 50 ps minimum.
 
