@@ -47,16 +47,30 @@ module mdc_sched
   dfi_cmd_t row_cmd_q;
 
   // Decoded copies of the command register
+  // The masks are loaded whole with the command and gated by its registered kind, so that the
+  // late kind of a pick is not in series with the 64-bit mask registers.
   logic [NUM_RANKS-1:0] col_rank_hot_q;
-  logic [NUM_BANKS_TOTAL-1:0] col_banks_q;
+  logic [NUM_BANKS_TOTAL-1:0] col_bank_mask_q;
+  logic [NUM_BANKS_TOTAL-1:0] row_bank_mask_q;
+  logic row_act_q;
+  logic row_pre_q;
+  logic row_presb_q;
+  logic row_all_bank_q;
+  logic row_close_all_q;
+  logic [BANK_ID_W-1:0] col_bank_id;
+  logic [BANK_ID_W-1:0] row_bank_id;
   logic [NUM_RANKS-1:0] col_ranks_q;
   logic [NUM_RANKS-1:0] row_ranks_q;
   logic [NUM_RANKS-1:0] row_act_ranks_q;
   logic [NUM_RANKS-1:0] row_all_bank_ranks_q;
-  logic [NUM_BANKS_TOTAL-1:0] row_act_banks_q;
-  logic [NUM_BANKS_TOTAL-1:0] row_pre_banks_q;
-  logic [NUM_BANKS_TOTAL-1:0] row_closing_banks_q;
   logic [NUM_RANKS-1:0] row_sb_ranks_q;
+  logic row_picked_q;
+  logic [QDEPTH-1:0] row_pick_q;
+  logic [QDEPTH-1:0] issued_pick;
+  logic [NUM_BANKS_TOTAL-1:0] col_banks;
+  logic [NUM_BANKS_TOTAL-1:0] row_act_banks;
+  logic [NUM_BANKS_TOTAL-1:0] row_pre_banks;
+  logic [NUM_BANKS_TOTAL-1:0] row_closing_banks;
   logic [NUM_GROUPS-1:0] row_act_groups;
   logic [NUM_GROUPS-1:0] last_group_q;
 
@@ -122,6 +136,11 @@ module mdc_sched
   logic col_pick_valid;
   logic [QDEPTH-1:0] col_pick;
   logic col_pick_auto_pre;
+  logic col_pick_conflict;
+  logic row_pick_conflict;
+  logic row_from_pick;
+  logic row_issue;
+  logic col_issue;
   logic row_pick_valid;
   logic [QDEPTH-1:0] row_pick;
   logic row_pick_act;
@@ -166,15 +185,27 @@ module mdc_sched
       .bank_starved_miss(bank_starved_miss)
   );
 
+  // Gate the bank masks by their kinds
+  always_comb begin
+    col_banks = col_valid_q ? col_bank_mask_q : '0;
+    row_act_banks = row_act_q ? row_bank_mask_q : '0;
+    row_pre_banks = row_pre_q || row_presb_q ? row_bank_mask_q : '0;
+    row_closing_banks = row_pre_q || row_presb_q || row_all_bank_q ? row_bank_mask_q : '0;
+    issued_pick = row_picked_q ? row_pick_q : '0;
+  end
+
   // Combine the decoded command register
+  assign col_bank_id = {col_cmd_q.rank, col_cmd_q.bg, col_cmd_q.bank};
+  assign row_bank_id = {row_cmd_q.rank, row_cmd_q.bg, row_cmd_q.bank};
+
   always_comb begin
     issued_act_ranks = row_act_ranks_q;
     issued_all_bank_ranks = row_all_bank_ranks_q;
     issued_ranks = row_ranks_q | col_ranks_q;
-    issued_banks = col_banks_q | row_pre_banks_q;
-    issued_closing_banks = row_closing_banks_q;
+    issued_banks = col_banks | row_pre_banks;
+    issued_closing_banks = row_closing_banks;
     for (int group = 0; group < NUM_GROUPS; group++) begin
-      row_act_groups[group] = row_act_banks_q[group*NUM_BANK+:NUM_BANK] != '0;
+      row_act_groups[group] = row_act_banks[group*NUM_BANK+:NUM_BANK] != '0;
     end
   end
 
@@ -207,8 +238,8 @@ module mdc_sched
       .issued_all_bank_ranks(issued_all_bank_ranks),
       .issued_sb_ranks(row_sb_ranks_q),
       .issued_act_groups(row_act_groups),
-      .issued_act_banks(row_act_banks_q),
-      .issued_pre_banks(row_pre_banks_q),
+      .issued_act_banks(row_act_banks),
+      .issued_pre_banks(row_pre_banks),
       .bank_col_ok(bank_col_ok),
       .bank_col_free(bank_col_free),
       .bank_auto_pre(bank_auto_pre),
@@ -290,11 +321,15 @@ module mdc_sched
       .last_group(last_group_q),
       .head(head),
       .issued_col(col_valid_q),
-      .issued_row_banks(issued_closing_banks),
+      .issued_row_bank(row_bank_id),
+      .issued_row_pre(row_pre_q),
+      .issued_row_presb(row_presb_q),
+      .issued_row_all_bank(row_close_all_q),
       .run(run),
       .pick_valid(col_pick_valid),
       .pick(col_pick),
-      .pick_auto_pre(col_pick_auto_pre)
+      .pick_auto_pre(col_pick_auto_pre),
+      .pick_conflict(col_pick_conflict)
   );
 
   mdc_sched_row u_row (
@@ -321,14 +356,21 @@ module mdc_sched
       .issued_all_bank_ranks(issued_all_bank_ranks),
       .issued_sb_ranks(row_sb_ranks_q),
       .issued_act_groups(row_act_groups),
-      .issued_act_banks(row_act_banks_q),
-      .issued_pre_banks(row_pre_banks_q),
+      .issued_act_banks(row_act_banks),
+      .issued_pre_banks(row_pre_banks),
       .issued_banks(issued_banks),
+      .issued_pick(issued_pick),
+      .issued_row_bank(row_bank_id),
+      .issued_row_pre(row_pre_q),
+      .issued_row_presb(row_presb_q),
+      .issued_col(col_valid_q),
+      .issued_col_bank(col_bank_id),
       .bank_new_ok(bank_new_ok),
       .bank_new_released(bank_new_released),
       .pick_valid(row_pick_valid),
       .pick(row_pick),
-      .pick_act(row_pick_act)
+      .pick_act(row_pick_act),
+      .pick_conflict(row_pick_conflict)
   );
 
   // Stage two: mux the column command fields
@@ -376,6 +418,7 @@ module mdc_sched
     logic maint_ok;
     row_cmd_d = '0;
     row_valid_d = 1'b0;
+    row_from_pick = 1'b0;
     row_bank_hot_d = '0;
     row_rank_hot_d = '0;
     maint_ok = maint_valid_q && (maint_rank_hot_q & issued_ranks) == '0;
@@ -386,6 +429,7 @@ module mdc_sched
       row_rank_hot_d = maint_rank_hot_q;
     end else if (row_pick_valid && !thaw_row_q) begin
       row_valid_d = 1'b1;
+      row_from_pick = 1'b1;
       row_cmd_d.kind = row_pick_act ? CMD_ACT : CMD_PRE;
       for (int entry = 0; entry < QDEPTH; entry++) begin
         if (row_pick[entry]) begin
@@ -421,6 +465,7 @@ module mdc_sched
     // Give the row slot to power and mode-register commands first
     if (inject_now) begin
       row_valid_d = 1'b1;
+      row_from_pick = 1'b0;
       row_cmd_d = inject_cmd_now;
       row_bank_hot_d = '0;
       row_rank_hot_d = NUM_RANKS'(1) << inject_cmd_now.rank;
@@ -472,6 +517,8 @@ module mdc_sched
   end
 
   assign row_take = row_valid_d && !thaw_q;
+  assign row_issue = row_take && !(row_from_pick && row_pick_conflict);
+  assign col_issue = col_valid_d && !thaw_q && !col_pick_conflict;
 
   // Load the command register
   always_ff @(posedge clk) begin
@@ -485,12 +532,14 @@ module mdc_sched
       last_group_q <= '0;
       col_rank_hot_q <= '0;
     end else if (!freeze) begin
-      col_valid_q <= col_valid_d && !thaw_q;
-      row_valid_q <= row_take;
+      col_valid_q <= col_issue;
+      row_valid_q <= row_issue;
       row_inject_q <= row_take && inject_now;
       if (col_valid_d && !thaw_q) begin
         col_cmd_q <= col_cmd_d;
         col_tag_q <= col_tag_d;
+      end
+      if (col_issue) begin
         last_group_q <= col_group_hot_d;
         col_rank_hot_q <= col_rank_hot_d;
       end
@@ -500,40 +549,47 @@ module mdc_sched
     end
   end
 
-  // Decode the next command into bank and rank masks
-  // The masks are cleared when no command issues, so stage one reads them without a valid.
+  // Decode the next command into rank masks and kinds, and keep its bank masks
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      col_banks_q <= '0;
       col_ranks_q <= '0;
       row_ranks_q <= '0;
       row_act_ranks_q <= '0;
       row_all_bank_ranks_q <= '0;
-      row_act_banks_q <= '0;
-      row_pre_banks_q <= '0;
-      row_closing_banks_q <= '0;
       row_sb_ranks_q <= '0;
+      col_bank_mask_q <= '0;
+      row_bank_mask_q <= '0;
+      row_act_q <= 1'b0;
+      row_pre_q <= 1'b0;
+      row_presb_q <= 1'b0;
+      row_all_bank_q <= 1'b0;
+      row_close_all_q <= 1'b0;
+      row_picked_q <= 1'b0;
+      row_pick_q <= '0;
     end else if (!freeze) begin
       logic row_act;
       logic row_same_bank;
-      logic row_pre;
       logic row_all_bank;
-      row_act = row_take && row_cmd_d.kind == CMD_ACT;
-      row_same_bank = row_take && (row_cmd_d.kind == CMD_REFSB || row_cmd_d.kind == CMD_RFMSB);
-      row_pre = row_take && (row_cmd_d.kind == CMD_PRE || row_cmd_d.kind == CMD_PRESB);
-      row_all_bank = row_take && (row_cmd_d.kind == CMD_PREAB || row_cmd_d.kind == CMD_REFAB
+      row_act = row_issue && row_cmd_d.kind == CMD_ACT;
+      row_same_bank = row_issue && (row_cmd_d.kind == CMD_REFSB || row_cmd_d.kind == CMD_RFMSB);
+      row_all_bank = row_issue && (row_cmd_d.kind == CMD_PREAB || row_cmd_d.kind == CMD_REFAB
           || row_cmd_d.kind == CMD_RFMAB);
-      col_banks_q <= col_valid_d && !thaw_q ? col_bank_hot_d : '0;
-      col_ranks_q <= col_valid_d && !thaw_q ? col_rank_hot_d : '0;
-      row_ranks_q <= row_take ? row_rank_hot_d : '0;
+      col_ranks_q <= col_issue ? col_rank_hot_d : '0;
+      row_ranks_q <= row_issue ? row_rank_hot_d : '0;
       // A same-bank refresh holds off activates of its rank like an activate does
-      row_act_ranks_q <= (row_act || row_same_bank) ? row_rank_hot_d : '0;
+      row_act_ranks_q <= row_act || row_same_bank ? row_rank_hot_d : '0;
       row_sb_ranks_q <= row_same_bank ? row_rank_hot_d : '0;
       row_all_bank_ranks_q <= row_all_bank ? row_rank_hot_d : '0;
-      row_act_banks_q <= row_act ? row_bank_hot_d : '0;
-      row_pre_banks_q <= row_pre ? row_bank_hot_d : '0;
-      // An all-bank command names every bank of its rank
-      row_closing_banks_q <= row_pre || row_all_bank ? row_bank_hot_d : '0;
+      col_bank_mask_q <= col_bank_hot_d;
+      row_bank_mask_q <= row_bank_hot_d;
+      row_act_q <= row_act;
+      row_pre_q <= row_issue && row_cmd_d.kind == CMD_PRE;
+      row_presb_q <= row_issue && row_cmd_d.kind == CMD_PRESB;
+      row_all_bank_q <= row_all_bank;
+      // The power unit's all-bank precharge names no bank in the masks
+      row_close_all_q <= row_all_bank && !inject_now;
+      row_picked_q <= row_issue && row_from_pick;
+      row_pick_q <= row_pick;
     end
   end
 

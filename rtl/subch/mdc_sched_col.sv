@@ -19,12 +19,16 @@ module mdc_sched_col
 
     // Commands issued this cycle
     input logic issued_col,
-    input logic [NUM_BANKS_TOTAL-1:0] issued_row_banks,
+    input logic [BANK_ID_W-1:0] issued_row_bank,
+    input logic issued_row_pre,
+    input logic issued_row_presb,
+    input logic issued_row_all_bank,
     input logic run,
 
     output logic pick_valid,
     output logic [QDEPTH-1:0] pick,
-    output logic pick_auto_pre
+    output logic pick_auto_pre,
+    output logic pick_conflict
 );
 
   typedef enum logic [1:0] {
@@ -40,10 +44,11 @@ module mdc_sched_col
   logic [NUM_CLASSES-1:0][QDEPTH-1:0] class_q;
   logic [QDEPTH-1:0] auto_pre_d;
   logic [QDEPTH-1:0] auto_pre_q;
+  logic [QDEPTH-1:0][BANK_ID_W-1:0] bank_id_q;
   logic merge_free_q;
   logic merge_free_now;
   logic head_rmw;
-  logic [QDEPTH-1:0] drop;
+  logic [QDEPTH-1:0] conflict;
   logic [NUM_CLASSES-1:0][QDEPTH-1:0] oldest;
   logic [NUM_CLASSES-1:0] class_any;
 
@@ -85,23 +90,34 @@ module mdc_sched_col
     if (!rst_n) begin
       class_q <= '0;
       auto_pre_q <= '0;
+      bank_id_q <= '0;
     end else begin
       class_q <= class_d;
       auto_pre_q <= auto_pre_d;
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        bank_id_q[entry] <= {queue.rank[entry], queue.bg[entry], queue.bank[entry]};
+      end
     end
   end
 
-  // Stage two: drop banks closed by the command now issuing
+  // Stage two: find entries whose bank the command now issuing closes
+  // These are not taken out before the age matrices. A winner among them cancels the pick.
+  // The bank is compared with the row command's fields, as in the row picker.
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
-      drop[entry] = (bank_hot[entry] & issued_row_banks) != '0;
+      logic same_rank;
+      logic same_index;
+      same_rank = bank_id_q[entry][BANK_ID_W-1-:RANK_W] == issued_row_bank[BANK_ID_W-1-:RANK_W];
+      same_index = same_rank && bank_id_q[entry][BANK_W-1:0] == issued_row_bank[BANK_W-1:0];
+      conflict[entry] = (issued_row_pre && bank_id_q[entry] == issued_row_bank)
+          || (issued_row_presb && same_index) || (issued_row_all_bank && same_rank);
     end
   end
 
   // Pick the oldest of each class in parallel
   for (genvar class_idx = 0; class_idx < NUM_CLASSES; class_idx++) begin : g_class
     mdc_sched_oldest u_oldest (
-        .candidate(class_q[class_idx] & ~drop),
+        .candidate(class_q[class_idx]),
         .older(queue.older),
         .oldest(oldest[class_idx]),
         .any(class_any[class_idx])
@@ -118,6 +134,7 @@ module mdc_sched_col
     end
     pick_valid = class_any != '0 && !issued_col && run;
     pick_auto_pre = (pick & auto_pre_q) != '0;
+    pick_conflict = (pick & conflict) != '0;
   end
 
 endmodule

@@ -37,6 +37,12 @@ module mdc_sched_row
     input logic [NUM_BANKS_TOTAL-1:0] issued_act_banks,
     input logic [NUM_BANKS_TOTAL-1:0] issued_pre_banks,
     input logic [NUM_BANKS_TOTAL-1:0] issued_banks,
+    input logic [QDEPTH-1:0] issued_pick,
+    input logic [BANK_ID_W-1:0] issued_row_bank,
+    input logic issued_row_pre,
+    input logic issued_row_presb,
+    input logic issued_col,
+    input logic [BANK_ID_W-1:0] issued_col_bank,
 
     // Closed banks that a line in admission may activate, and the head's one if it yields
     output logic [NUM_BANKS_TOTAL-1:0] bank_new_ok,
@@ -44,7 +50,8 @@ module mdc_sched_row
 
     output logic pick_valid,
     output logic [QDEPTH-1:0] pick,
-    output logic pick_act
+    output logic pick_act,
+    output logic pick_conflict
 );
 
   localparam int BANK_IN_RANK_W = BG_W + BANK_W;
@@ -73,7 +80,10 @@ module mdc_sched_row
   logic [NUM_CLASSES-1:0][QDEPTH-1:0] class_d;
   logic [NUM_CLASSES-1:0][QDEPTH-1:0] class_q;
   logic [QDEPTH-1:0] act_q;
-  logic [QDEPTH-1:0] drop;
+  logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_q;
+  logic [QDEPTH-1:0][BANK_ID_W-1:0] bank_id_q;
+  logic [QDEPTH-1:0] keep;
+  logic [QDEPTH-1:0] conflict;
   logic [NUM_CLASSES-1:0][QDEPTH-1:0] oldest;
   logic [NUM_CLASSES-1:0] class_any;
 
@@ -166,25 +176,46 @@ module mdc_sched_row
     if (!rst_n) begin
       class_q <= '0;
       act_q   <= '0;
+      rank_q  <= '0;
+      bank_id_q <= '0;
     end else begin
       class_q <= class_d;
       act_q   <= ~queue.bank_open;
+      rank_q  <= rank_hot;
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        bank_id_q[entry] <= {queue.rank[entry], queue.bg[entry], queue.bank[entry]};
+      end
     end
   end
 
-  // Pick stage: drop entries that meet the command now issuing
+  // Pick stage: leave out entries that meet the command now issuing by its rank
+  // The entry whose own command is issuing is left out too. These terms come from registers
+  // and the class stage's copy of each entry's rank, so they are ready before the age inputs.
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
-      drop[entry] = (rank_hot[entry] & issued_all_bank_ranks) != '0
-          || (act_q[entry] && (rank_hot[entry] & issued_act_ranks) != '0)
-          || (bank_hot[entry] & issued_banks) != '0;
+      keep[entry] = (rank_q[entry] & issued_all_bank_ranks) == '0
+          && !(act_q[entry] && (rank_q[entry] & issued_act_ranks) != '0) && !issued_pick[entry];
+    end
+  end
+
+  // Pick stage: find entries whose bank is precharged or takes a column command now
+  // These are not taken out before the age matrices. A winner among them cancels the pick.
+  // The bank is compared with the command register's fields, which reach every entry with
+  // less wire than the one-hot masks. An entry keeps its bank while it has a class bit.
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      logic same_index;
+      same_index = bank_id_q[entry][BANK_ID_W-1-:RANK_W] == issued_row_bank[BANK_ID_W-1-:RANK_W]
+          && bank_id_q[entry][BANK_W-1:0] == issued_row_bank[BANK_W-1:0];
+      conflict[entry] = (issued_row_pre && bank_id_q[entry] == issued_row_bank)
+          || (issued_row_presb && same_index) || (issued_col && bank_id_q[entry] == issued_col_bank);
     end
   end
 
   // Pick the oldest of each class in parallel
   for (genvar class_idx = 0; class_idx < NUM_CLASSES; class_idx++) begin : g_class
     mdc_sched_oldest u_oldest (
-        .candidate(class_q[class_idx] & ~drop),
+        .candidate(class_q[class_idx] & keep),
         .older(queue.older),
         .oldest(oldest[class_idx]),
         .any(class_any[class_idx])
@@ -200,7 +231,8 @@ module mdc_sched_row
       end
     end
     pick_valid = class_any != '0;
-    pick_act   = (pick & act_q) != '0;
+    pick_act = (pick & act_q) != '0;
+    pick_conflict = (pick & conflict) != '0;
   end
 
 endmodule

@@ -17,7 +17,15 @@ module mdc_sched_sva
     /* verilator lint_on UNUSEDSIGNAL */
     input logic injected,
     input logic inject_offered,
-    input logic withdraw
+    input logic withdraw,
+
+    // Command register before the freeze gate, and its bank masks
+    input logic col_loaded,
+    input logic row_loaded,
+    input logic [NUM_BANKS_TOTAL-1:0] col_banks,
+    input logic [NUM_BANKS_TOTAL-1:0] row_act_banks,
+    input logic [NUM_BANKS_TOTAL-1:0] row_pre_banks,
+    input logic [QDEPTH-1:0] issued_pick
 );
 
   logic [BANK_ID_W-1:0] col_bank;
@@ -58,6 +66,28 @@ module mdc_sched_sva
   // Withdraw a power command only when no other one arrives, because one is kept at a time
   assert property (@(posedge clk) disable iff (!rst_n) withdraw |-> !inject_offered)
   else $error("power command withdrawn while another arrived");
+
+  // Check that the bank masks, kept whole and gated by kind, name the loaded command's bank
+  assert property (@(posedge clk) disable iff (!rst_n)
+      col_banks == (col_loaded ? NUM_BANKS_TOTAL'(1) << col_bank : '0))
+  else $error("column bank mask differs from the column command");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_act_banks == (row_loaded && row_cmd.kind == CMD_ACT ? NUM_BANKS_TOTAL'(1) << row_bank : '0))
+  else $error("activate bank mask differs from the row command");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_loaded && row_cmd.kind == CMD_PRE |-> row_pre_banks == NUM_BANKS_TOTAL'(1) << row_bank)
+  else $error("precharge bank mask differs from the row command");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !row_loaded || row_cmd.kind inside {CMD_ACT, CMD_MRW, CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX}
+      |-> row_pre_banks == '0)
+  else $error("precharge bank mask without a precharge");
+
+  // The row picker leaves out at most the one entry whose command is loaded
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issued_pick))
+  else $error("more than one entry marked as issuing");
 
   // Check the run bit, which the command list does not need
   // A stopping block still issues the refresh and refresh-management commands that are forced.
@@ -229,5 +259,11 @@ bind mdc_sched mdc_sched_sva u_sched_sva (
     .row_cmd(row_cmd_q),
     .injected(inject_now),
     .inject_offered(power.inject_valid),
-    .withdraw(withdraw)
+    .withdraw(withdraw),
+    .col_loaded(col_valid_q),
+    .row_loaded(row_valid_q),
+    .col_banks(col_banks),
+    .row_act_banks(row_act_banks),
+    .row_pre_banks(row_pre_banks),
+    .issued_pick(issued_pick)
 );
