@@ -44,6 +44,8 @@ module mdc_sched_head
   logic head_valid;
   logic head_ready_early;
   logic head_rmw;
+  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] claim_hot;
+  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] reserve_hot;
 
   assign waiting = queue.col_read | queue.col_write;
   assign starved_waiting = waiting & queue.starved;
@@ -70,12 +72,30 @@ module mdc_sched_head
     end
   end
 
-  // Register the head together with its bank and claim
+  // Form each entry's claim and reserved group as if it were the head
   // The claim is taken with the merge state of the next cycle, so the row picker's class
-  // stage reads it as a flop. A head that is issuing its column keeps its claim one cycle
-  // longer, which only holds the other entries back. While the head waits for its activate,
-  // the other banks of its group are not activated either, because each such activate would
-  // push the head's one back by the group's spacing.
+  // stage reads it as a flop. While the head waits for its activate, the other banks of its
+  // group are not activated either, because each such activate would push the head's one
+  // back by the group's spacing. The queue's per-entry open flag follows the entry's bank,
+  // so it stands for that bank's bit of bank_is_open. Forming these ahead leaves only the
+  // select of the oldest entry after the age matrix.
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      logic closed;
+      logic ready;
+      closed = !queue.bank_open[entry];
+      ready  = !queue.rmw_read[entry] || queue.merge_free_next;
+      claim_hot[entry] = (queue.row_hit[entry] || closed) && ready ? bank_hot[entry] : '0;
+      for (int index = 0; index < NUM_BANKS_TOTAL; index++) begin
+        reserve_hot[entry][index] = !queue.row_hit[entry] && closed && ready
+            && queue.group_hot[entry][index/NUM_BANK];
+      end
+    end
+  end
+
+  // Register the head together with its bank and claim
+  // A head that is issuing its column keeps its claim one cycle longer, which only holds the
+  // other entries back.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_q <= '0;
@@ -86,32 +106,27 @@ module mdc_sched_head
       head_rmw_q <= 1'b0;
     end else begin
       logic [NUM_BANKS_TOTAL-1:0] bank;
-      logic [NUM_BANKS_TOTAL-1:0] group;
-      logic hit;
+      logic [NUM_BANKS_TOTAL-1:0] claim;
+      logic [NUM_BANKS_TOTAL-1:0] reserve;
       logic rmw;
-      logic closed;
-      logic ready;
       bank = '0;
-      hit  = 1'b0;
-      rmw  = 1'b0;
+      claim = '0;
+      reserve = '0;
+      rmw = 1'b0;
       for (int entry = 0; entry < QDEPTH; entry++) begin
         if (oldest[entry]) begin
           bank = bank | bank_hot[entry];
-          hit  = hit | queue.row_hit[entry];
-          rmw  = rmw | queue.rmw_read[entry];
+          claim = claim | claim_hot[entry];
+          reserve = reserve | reserve_hot[entry];
+          rmw = rmw | queue.rmw_read[entry];
         end
       end
-      for (int index = 0; index < NUM_BANKS_TOTAL; index++) begin
-        group[index] = bank[(index/NUM_BANK)*NUM_BANK+:NUM_BANK] != '0;
-      end
-      closed = (bank & queue.bank_is_open) == '0;
-      ready  = !rmw || queue.merge_free_next;
       head_q <= oldest_any ? oldest : '0;
       head_any_q <= oldest_any;
       head_rmw_q <= rmw;
       head_bank_q <= bank;
-      head_claim_q <= (hit || closed) && ready ? bank : '0;
-      head_reserve_q <= !hit && closed && ready ? group : '0;
+      head_claim_q <= claim;
+      head_reserve_q <= reserve;
     end
   end
 

@@ -12,7 +12,10 @@ module mdc_sched_head_sva
     input logic [NUM_BANKS_TOTAL-1:0] rule_starved_q,
     input logic [NUM_BANKS_TOTAL-1:0] rule_free_q,
     input logic [NUM_BANKS_TOTAL-1:0] head_bank,
-    input logic [NUM_BANKS_TOTAL-1:0] head_claim
+    input logic [NUM_BANKS_TOTAL-1:0] head_claim,
+    input logic [QDEPTH-1:0] waiting,
+    input logic [QDEPTH-1:0] entry_bank_open,
+    input logic [NUM_BANKS_TOTAL-1:0] bank_is_open
 );
 
   logic [NUM_BANKS_TOTAL-1:0] hits;
@@ -54,6 +57,13 @@ module mdc_sched_head_sva
   a_head_claim_in_bank :
   assert property (@(posedge clk) disable iff (!rst_n) (head_claim & ~head_bank) == '0);
 
+  // The head's claim reads the queue's per-entry open flag in place of its bank's bit
+  for (genvar entry = 0; entry < QDEPTH; entry++) begin : g_entry
+    a_entry_open_follows_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waiting[entry] |-> entry_bank_open[entry] == ((bank_hot[entry] & bank_is_open) != '0));
+  end
+
 endmodule
 
 bind mdc_sched mdc_sched_head_sva u_sched_head_sva (
@@ -66,5 +76,8 @@ bind mdc_sched mdc_sched_head_sva u_sched_head_sva (
     .rule_starved_q (rule_starved_q),
     .rule_free_q    (rule_free_q),
     .head_bank      (head_bank),
-    .head_claim     (head_claim)
+    .head_claim     (head_claim),
+    .waiting        (queue.col_read | queue.col_write),
+    .entry_bank_open(queue.bank_open),
+    .bank_is_open   (queue.bank_is_open)
 );
