@@ -15,7 +15,8 @@ module mdc_sched_head
     output logic [QDEPTH-1:0] head,
     output logic [QDEPTH-1:0] head_able,
     output logic head_write,
-    output logic head_ready,
+    output logic head_ready_line,
+    output logic head_merge,
     output logic head_yield,
     output logic [NUM_BANKS_TOTAL-1:0] head_bank,
     // Head's bank while it holds a hit there or waits for it to open, and its bank group
@@ -77,25 +78,23 @@ module mdc_sched_head
   // stage reads it as a flop. While the head waits for its activate, the other banks of its
   // group are not activated either, because each such activate would push the head's one
   // back by the group's spacing. The queue's per-entry open flag follows the entry's bank,
-  // so it stands for that bank's bit of bank_is_open. Forming these ahead leaves only the
-  // select of the oldest entry after the age matrix.
+  // so it stands for that bank's bit of bank_is_open.
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
       logic closed;
-      logic ready;
       closed = !queue.bank_open[entry];
-      ready  = !queue.rmw_read[entry] || queue.merge_free_next;
-      claim_hot[entry] = (queue.row_hit[entry] || closed) && ready ? bank_hot[entry] : '0;
+      claim_hot[entry] = queue.row_hit[entry] || closed ? bank_hot[entry] : '0;
       for (int index = 0; index < NUM_BANKS_TOTAL; index++) begin
-        reserve_hot[entry][index] = !queue.row_hit[entry] && closed && ready
+        reserve_hot[entry][index] = !queue.row_hit[entry] && closed
             && queue.group_hot[entry][index/NUM_BANK];
       end
     end
   end
 
   // Register the head together with its bank and claim
-  // A head that is issuing its column keeps its claim one cycle longer, which only holds the
-  // other entries back.
+  // Read-modify-write reads are selected apart, so that the late merge state only gates their
+  // select after the age matrix. A head that is issuing its column keeps its claim one cycle
+  // longer, which only holds the other entries back.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_q <= '0;
@@ -108,25 +107,34 @@ module mdc_sched_head
       logic [NUM_BANKS_TOTAL-1:0] bank;
       logic [NUM_BANKS_TOTAL-1:0] claim;
       logic [NUM_BANKS_TOTAL-1:0] reserve;
+      logic [NUM_BANKS_TOTAL-1:0] claim_merge;
+      logic [NUM_BANKS_TOTAL-1:0] reserve_merge;
       logic rmw;
       bank = '0;
       claim = '0;
       reserve = '0;
+      claim_merge = '0;
+      reserve_merge = '0;
       rmw = 1'b0;
       for (int entry = 0; entry < QDEPTH; entry++) begin
         if (oldest[entry]) begin
           bank = bank | bank_hot[entry];
-          claim = claim | claim_hot[entry];
-          reserve = reserve | reserve_hot[entry];
-          rmw = rmw | queue.rmw_read[entry];
+          rmw  = rmw | queue.rmw_read[entry];
+          if (queue.rmw_read[entry]) begin
+            claim_merge = claim_merge | claim_hot[entry];
+            reserve_merge = reserve_merge | reserve_hot[entry];
+          end else begin
+            claim = claim | claim_hot[entry];
+            reserve = reserve | reserve_hot[entry];
+          end
         end
       end
       head_q <= oldest_any ? oldest : '0;
       head_any_q <= oldest_any;
       head_rmw_q <= rmw;
       head_bank_q <= bank;
-      head_claim_q <= claim;
-      head_reserve_q <= reserve;
+      head_claim_q <= claim | (queue.merge_free_next ? claim_merge : '0);
+      head_reserve_q <= reserve | (queue.merge_free_next ? reserve_merge : '0);
     end
   end
 
@@ -149,7 +157,8 @@ module mdc_sched_head
   assign head_ready_early = head_valid && (!head_rmw || merge_free_q);
   // Cycle-exact merge state, the column picker's own test, so the rights end as a line is taken
   assign head_yield = head_rmw && !queue.merge_free_next;
-  assign head_ready = head_ready_early && !head_yield;
+  assign head_ready_line = head_ready_early;
+  assign head_merge = head_rmw;
   assign head_bank = head_bank_q;
   assign head_claim = head_claim_q;
 
