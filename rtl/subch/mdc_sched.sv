@@ -91,7 +91,8 @@ module mdc_sched
   logic [QDEPTH-1:0] head;
   logic [QDEPTH-1:0] head_able;
   logic head_write;
-  logic head_ready;
+  logic head_ready_line;
+  logic head_merge;
   logic head_yield;
   logic [NUM_BANKS_TOTAL-1:0] head_bank;
   logic [NUM_BANKS_TOTAL-1:0] head_claim;
@@ -175,7 +176,8 @@ module mdc_sched
       .head(head),
       .head_able(head_able),
       .head_write(head_write),
-      .head_ready(head_ready),
+      .head_ready_line(head_ready_line),
+      .head_merge(head_merge),
       .head_yield(head_yield),
       .head_bank(head_bank),
       .head_claim(head_claim),
@@ -273,15 +275,16 @@ module mdc_sched
       .maint_rank_hot_q(maint_rank_hot_q)
   );
 
-  // Give the head's bank back to the column picker when the head yields
+  // Find the entries that get the head's bank back if the head yields
   // The head yields when it is a read-modify-write read and no merge line is free next cycle,
   // which is known late. Its bank is then ruled as if there were no head, and because the head
-  // holds one bank, the release is joined per entry after the picker's bank reduction.
+  // holds one bank, the release is joined per entry after the picker's bank reduction. The
+  // column picker joins the yield itself at its class register.
   assign release_col = (head_bank & bank_col_free) != '0;
 
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
-      col_released[entry] = (bank_hot[entry] & head_bank) != '0 && release_col && head_yield;
+      col_released[entry] = (bank_hot[entry] & head_bank) != '0 && release_col;
     end
   end
 
@@ -608,7 +611,8 @@ module mdc_sched
       .rst_n(rst_n),
       .cfg(cfg),
       .queue(queue),
-      .head_ready(head_ready),
+      .head_ready_line(head_ready_line),
+      .head_merge(head_merge),
       .head_write(head_write),
       .drain_any(drain_any),
       .issued_col(issue.col_valid),

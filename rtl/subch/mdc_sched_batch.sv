@@ -11,8 +11,9 @@ module mdc_sched_batch
     /* verilator lint_on UNUSEDSIGNAL */
     mdc_qsched_if.sched queue,
 
-    // Oldest starved entry
-    input logic head_ready,
+    // Oldest starved entry, ready if a merge line is free next cycle, and its kind
+    input logic head_ready_line,
+    input logic head_merge,
     input logic head_write,
 
     input logic drain_any,
@@ -32,13 +33,11 @@ module mdc_sched_batch
   logic [BATCH_W-1:0] batch_cmds_q;
   logic [CYCLE_W-1:0] batch_cycles_q;
   logic switch_mode;
+  logic [1:0] switch_by_merge;
   logic [QDEPTH-1:0] ready_hits;
   logic [QDEPTH-1:0] merge_hits;
-  logic hit_ready;
-  logic head_own;
 
   assign write_mode = mode_q == MODE_WRITE;
-  assign head_own = head_ready && head_write == write_mode;
 
   // Find row hits of the batch direction that can issue
   // Read-modify-write reads are gathered apart, so that the late merge state joins after the
@@ -53,41 +52,52 @@ module mdc_sched_batch
     end
   end
 
-  // Cycle-exact merge state, as the registered one moves the turn when a line is taken or freed
-  assign hit_ready = ready_hits != '0 || (merge_hits != '0 && queue.merge_free_next);
-
   // Switch between read and write batches
+  // The turn is formed for both values of the next cycle's merge state, which arrives late,
+  // and that state selects one. It is cycle-exact, as the registered one moves the turn when
+  // a line is taken or freed.
   always_comb begin
-    logic write_count_zero;
-    logic batch_min_done;
-    logic cycles_done;
-    logic head_blocks;
-    write_count_zero = queue.write_ready_count == '0;
-    batch_min_done = batch_cmds_q >= cfg.batch_min;
-    cycles_done = batch_cycles_q >= cfg.batch_cycles_max;
-    // A batch of the other direction without a row hit that can issue turns at once. Its
-    // misses may need the bank that the head keeps or wants, and its hits may wait on the
-    // head through a hazard, so it could otherwise sit idle until the cycle limit.
-    head_blocks = head_ready && !head_own && !hit_ready;
-    // A batch of the head's direction runs until the head has issued, unless a refresh
-    // drains, its own requests run out or it reaches the cycle limit. A batch of the other
-    // direction turns after its minimum length, because the head presses.
-    if (mode_q == MODE_READ) begin
-      // A read batch that has reads waiting runs its minimum length before the high
-      // watermark ends it, or a steady write stream would end every read batch at once.
-      // While either rank drains for a refresh, waiting reads keep the bus from writes
-      switch_mode = !write_count_zero && !(drain_any && queue.read_waiting) && (
-          !queue.read_waiting || cycles_done || head_blocks || (!head_own && (
-          (queue.write_ready_count >= cfg.wr_high && batch_min_done) || queue.merge_pressing
-          || (batch_min_done && queue.write_pressing)
-          || batch_cmds_q >= cfg.rd_batch_max)));
-    end else begin
-      switch_mode = write_count_zero || (queue.read_waiting && (drain_any || cycles_done
-          || head_blocks || (!head_own && (queue.write_ready_count <= cfg.wr_low
-          || batch_cmds_q >= cfg.wr_batch_max
-          || (batch_min_done && queue.read_pressing)))));
+    for (int merge = 0; merge < 2; merge++) begin
+      logic hit_ready;
+      logic head_ready;
+      logic head_own;
+      logic write_count_zero;
+      logic batch_min_done;
+      logic cycles_done;
+      logic head_blocks;
+      hit_ready = ready_hits != '0 || (merge_hits != '0 && merge == 1);
+      // Without a free line a read-modify-write head yields
+      head_ready = head_ready_line && (merge == 1 || !head_merge);
+      head_own = head_ready && head_write == write_mode;
+      write_count_zero = queue.write_ready_count == '0;
+      batch_min_done = batch_cmds_q >= cfg.batch_min;
+      cycles_done = batch_cycles_q >= cfg.batch_cycles_max;
+      // A batch of the other direction without a row hit that can issue turns at once. Its
+      // misses may need the bank that the head keeps or wants, and its hits may wait on the
+      // head through a hazard, so it could otherwise sit idle until the cycle limit.
+      head_blocks = head_ready && !head_own && !hit_ready;
+      // A batch of the head's direction runs until the head has issued, unless a refresh
+      // drains, its own requests run out or it reaches the cycle limit. A batch of the other
+      // direction turns after its minimum length, because the head presses.
+      if (mode_q == MODE_READ) begin
+        // A read batch that has reads waiting runs its minimum length before the high
+        // watermark ends it, or a steady write stream would end every read batch at once.
+        // While either rank drains for a refresh, waiting reads keep the bus from writes
+        switch_by_merge[merge] = !write_count_zero && !(drain_any && queue.read_waiting) && (
+            !queue.read_waiting || cycles_done || head_blocks || (!head_own && (
+            (queue.write_ready_count >= cfg.wr_high && batch_min_done) || queue.merge_pressing
+            || (batch_min_done && queue.write_pressing)
+            || batch_cmds_q >= cfg.rd_batch_max)));
+      end else begin
+        switch_by_merge[merge] = write_count_zero || (queue.read_waiting && (drain_any
+            || cycles_done || head_blocks || (!head_own && (queue.write_ready_count <= cfg.wr_low
+            || batch_cmds_q >= cfg.wr_batch_max
+            || (batch_min_done && queue.read_pressing)))));
+      end
     end
   end
+
+  assign switch_mode = switch_by_merge[queue.merge_free_next];
 
   // Count the commands and cycles of the batch
   always_ff @(posedge clk) begin

@@ -40,13 +40,13 @@ module mdc_sched_col
 
   localparam int NUM_CLASSES = 4;
 
-  logic [NUM_CLASSES-1:0][QDEPTH-1:0] class_d;
+  logic [NUM_CLASSES-1:0][QDEPTH-1:0] class_free;
+  logic [NUM_CLASSES-1:0][QDEPTH-1:0] class_held;
   logic [NUM_CLASSES-1:0][QDEPTH-1:0] class_q;
   logic [QDEPTH-1:0] auto_pre_d;
   logic [QDEPTH-1:0] auto_pre_q;
   logic [QDEPTH-1:0][BANK_ID_W-1:0] bank_id_q;
   logic merge_free_q;
-  logic merge_free_now;
   logic head_rmw;
   logic [QDEPTH-1:0] conflict;
   logic [NUM_CLASSES-1:0][QDEPTH-1:0] oldest;
@@ -63,25 +63,34 @@ module mdc_sched_col
     end
   end
 
-  assign merge_free_now = merge_free_q && queue.merge_free_next;
-
   // Keep the merge lines for a head that is a read-modify-write read
   // A younger read-modify-write read would otherwise take the line that the head waits for.
   assign head_rmw = (head & queue.rmw_read) != '0;
 
   // Stage one: register eligibility and class of each entry
+  // The classes are formed for both values of the next cycle's merge state, which arrives
+  // late, and it selects between them at the register. Without a free line the head yields
+  // and gives its bank back.
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
       logic pending;
-      logic eligible;
+      logic ready;
+      logic eligible_free;
+      logic eligible_held;
       pending = write_mode ? queue.col_write[entry] : queue.col_read[entry];
-      eligible = pending && queue.hazard_clear[entry] && queue.row_hit[entry]
-          && ((bank_hot[entry] & bank_col_ok) != '0 || bank_released[entry])
-          && (!queue.rmw_read[entry] || (merge_free_now && (!head_rmw || head[entry])));
-      class_d[CLASS_STARVED][entry] = eligible && queue.starved[entry];
-      class_d[CLASS_URGENT][entry] = eligible && queue.urgent[entry];
-      class_d[CLASS_OTHER_GROUP][entry] = eligible && (group_hot[entry] & last_group) == '0;
-      class_d[CLASS_ANY][entry] = eligible;
+      ready = pending && queue.hazard_clear[entry] && queue.row_hit[entry];
+      eligible_free = ready && (bank_hot[entry] & bank_col_ok) != '0
+          && (!queue.rmw_read[entry] || (merge_free_q && (!head_rmw || head[entry])));
+      eligible_held = ready && ((bank_hot[entry] & bank_col_ok) != '0
+          || (bank_released[entry] && head_rmw)) && !queue.rmw_read[entry];
+      class_free[CLASS_STARVED][entry] = eligible_free && queue.starved[entry];
+      class_free[CLASS_URGENT][entry] = eligible_free && queue.urgent[entry];
+      class_free[CLASS_OTHER_GROUP][entry] = eligible_free && (group_hot[entry] & last_group) == '0;
+      class_free[CLASS_ANY][entry] = eligible_free;
+      class_held[CLASS_STARVED][entry] = eligible_held && queue.starved[entry];
+      class_held[CLASS_URGENT][entry] = eligible_held && queue.urgent[entry];
+      class_held[CLASS_OTHER_GROUP][entry] = eligible_held && (group_hot[entry] & last_group) == '0;
+      class_held[CLASS_ANY][entry] = eligible_held;
       auto_pre_d[entry] = (bank_hot[entry] & bank_auto_pre) != '0;
     end
   end
@@ -92,7 +101,7 @@ module mdc_sched_col
       auto_pre_q <= '0;
       bank_id_q <= '0;
     end else begin
-      class_q <= class_d;
+      class_q <= queue.merge_free_next ? class_free : class_held;
       auto_pre_q <= auto_pre_d;
       for (int entry = 0; entry < QDEPTH; entry++) begin
         bank_id_q[entry] <= {queue.rank[entry], queue.bg[entry], queue.bank[entry]};

@@ -78,6 +78,7 @@ module mdc_sched_row
   logic release_row;
   logic release_row_starved;
   logic [NUM_CLASSES-1:0][QDEPTH-1:0] class_d;
+  logic [NUM_CLASSES-1:0][QDEPTH-1:0] class_released;
   logic [NUM_CLASSES-1:0][QDEPTH-1:0] class_q;
   logic [QDEPTH-1:0] act_q;
   logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_q;
@@ -145,30 +146,44 @@ module mdc_sched_row
   assign bank_new_released = free & ~bank_open_q & head_bank;
 
   // Class stage: register eligibility and class of each entry
+  // The classes are formed apart for the entry's own rules and for the head's released bank,
+  // and the late head_yield only joins the second set at the register.
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
-      logic eligible;
       logic same_direction;
       logic in_head_bank;
+      logic waiting;
       logic bank_ok;
+      logic released;
+      logic eligible;
+      logic eligible_released;
       // Entries of the other direction may only open closed banks, to avoid row thrashing.
       // The head may also close its bank in either batch.
       same_direction = write_mode ? queue.col_write[entry] : queue.col_read[entry];
-      in_head_bank   = (bank_hot[entry] & head_bank) != '0;
+      in_head_bank = (bank_hot[entry] & head_bank) != '0;
+      waiting = (queue.col_read[entry] || queue.col_write[entry]) && !queue.row_hit[entry]
+          && (same_direction || !queue.bank_open[entry] || head_able[entry]);
       if (head_able[entry]) begin
-        bank_ok = (bank_hot[entry] & head_ok) != '0;
+        bank_ok  = (bank_hot[entry] & head_ok) != '0;
+        released = 1'b0;
       end else if (queue.starved[entry]) begin
-        bank_ok = (bank_hot[entry] & starved_ok) != '0
-            || (in_head_bank && release_row_starved && head_yield);
+        bank_ok  = (bank_hot[entry] & starved_ok) != '0;
+        released = in_head_bank && release_row_starved;
       end else begin
-        bank_ok = (bank_hot[entry] & free_ok) != '0 || (in_head_bank && release_row && head_yield);
+        bank_ok  = (bank_hot[entry] & free_ok) != '0;
+        released = in_head_bank && release_row;
       end
-      eligible = (queue.col_read[entry] || queue.col_write[entry]) && !queue.row_hit[entry]
-          && bank_ok && (same_direction || !queue.bank_open[entry] || head_able[entry]);
+      eligible = waiting && bank_ok;
+      eligible_released = waiting && released;
       class_d[CLASS_STARVED][entry] = eligible && queue.starved[entry];
       class_d[CLASS_URGENT][entry] = eligible && same_direction && queue.urgent[entry];
       class_d[CLASS_DIRECTION][entry] = eligible && same_direction;
       class_d[CLASS_ANY][entry] = eligible;
+      class_released[CLASS_STARVED][entry] = eligible_released && queue.starved[entry];
+      class_released[CLASS_URGENT][entry] = eligible_released && same_direction
+          && queue.urgent[entry];
+      class_released[CLASS_DIRECTION][entry] = eligible_released && same_direction;
+      class_released[CLASS_ANY][entry] = eligible_released;
     end
   end
 
@@ -179,7 +194,7 @@ module mdc_sched_row
       rank_q  <= '0;
       bank_id_q <= '0;
     end else begin
-      class_q <= class_d;
+      class_q <= class_d | (head_yield ? class_released : '0);
       act_q   <= ~queue.bank_open;
       rank_q  <= rank_hot;
       for (int entry = 0; entry < QDEPTH; entry++) begin
