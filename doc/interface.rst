@@ -1355,7 +1355,9 @@ cycle, those with ``CTRL.ENABLE`` at 0 included, and leaves out only the cycles
 that the rank spends in self-refresh (see Refresh in power-down and
 self-refresh). A rank or bank index that has no queued request when a refresh
 becomes owed is refreshed as soon as the timing rules and, in same-bank mode,
-the round allow, whatever the other rank is doing. In all-bank mode its count
+the round allow, in the first row command slot that is not picked for a queued
+request (see Row command slot), whatever the other rank is doing. In all-bank
+mode its count
 therefore falls at most one behind. In same-bank mode one busy bank index can
 hold the idle indexes of its rank back by up to ``POSTPONE_MAX - 1`` intervals,
 because the round sends no second REFSB to an index before the busy one has
@@ -1840,6 +1842,16 @@ takes the first of these that has a command ready, across both ranks:
 #. ACT and PRE for queued requests,
 #. owed and pulled-in refreshes and refresh management of idle banks, in
    otherwise empty slots.
+
+The ACT or PRE of a queued request is picked one cycle before it is shown. The
+pick is dropped when, in the cycle of the pick, the request's bank takes a PRE,
+a PRESB of its bank index, a RD or a WR. The slot then stays empty for that
+cycle, and neither the early ACT of a newly admitted line nor an owed or
+pulled-in refresh or refresh management takes it. A column command is withheld
+for one cycle in the same way when the row command shown in the cycle of its
+pick closes its bank. Neither case holds back the oldest starved request longer
+than the rules of Starved requests allow, because its own pick is dropped only
+in cycles in which its command could not issue in any case.
 
 No refresh or refresh-management command goes to a rank that the power unit
 has taken. It takes a rank for an entry once the rank's target state is
