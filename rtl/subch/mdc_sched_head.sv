@@ -45,8 +45,6 @@ module mdc_sched_head
   logic head_valid;
   logic head_ready_early;
   logic head_rmw;
-  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] claim_hot;
-  logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] reserve_hot;
 
   assign waiting = queue.col_read | queue.col_write;
   assign starved_waiting = waiting & queue.starved;
@@ -73,28 +71,14 @@ module mdc_sched_head
     end
   end
 
-  // Form each entry's claim and reserved group as if it were the head
+  // Register the head together with its bank and claim
   // The claim is taken with the merge state of the next cycle, so the row picker's class
   // stage reads it as a flop. While the head waits for its activate, the other banks of its
   // group are not activated either, because each such activate would push the head's one
-  // back by the group's spacing. The queue's per-entry open flag follows the entry's bank,
-  // so it stands for that bank's bit of bank_is_open.
-  always_comb begin
-    for (int entry = 0; entry < QDEPTH; entry++) begin
-      logic closed;
-      closed = !queue.bank_open[entry];
-      claim_hot[entry] = queue.row_hit[entry] || closed ? bank_hot[entry] : '0;
-      for (int index = 0; index < NUM_BANKS_TOTAL; index++) begin
-        reserve_hot[entry][index] = !queue.row_hit[entry] && closed
-            && queue.group_hot[entry][index/NUM_BANK];
-      end
-    end
-  end
-
-  // Register the head together with its bank and claim
-  // Read-modify-write reads are selected apart, so that the late merge state only gates their
-  // select after the age matrix. A head that is issuing its column keeps its claim one cycle
-  // longer, which only holds the other entries back.
+  // back by the group's spacing. A head that is issuing its column keeps its claim one cycle
+  // longer, which only holds the other entries back. The queue's per-entry open flag follows
+  // the entry's bank, so it stands for that bank's bit of bank_is_open and needs no reduction
+  // after the select.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_q <= '0;
@@ -105,36 +89,36 @@ module mdc_sched_head
       head_rmw_q <= 1'b0;
     end else begin
       logic [NUM_BANKS_TOTAL-1:0] bank;
-      logic [NUM_BANKS_TOTAL-1:0] claim;
-      logic [NUM_BANKS_TOTAL-1:0] reserve;
-      logic [NUM_BANKS_TOTAL-1:0] claim_merge;
-      logic [NUM_BANKS_TOTAL-1:0] reserve_merge;
+      logic [NUM_RANKS*NUM_BG-1:0] group;
+      logic [NUM_BANKS_TOTAL-1:0] group_banks;
+      logic hit;
       logic rmw;
+      logic closed;
+      logic ready;
       bank = '0;
-      claim = '0;
-      reserve = '0;
-      claim_merge = '0;
-      reserve_merge = '0;
+      group = '0;
+      hit = 1'b0;
       rmw = 1'b0;
+      closed = 1'b0;
       for (int entry = 0; entry < QDEPTH; entry++) begin
         if (oldest[entry]) begin
           bank = bank | bank_hot[entry];
-          rmw  = rmw | queue.rmw_read[entry];
-          if (queue.rmw_read[entry]) begin
-            claim_merge = claim_merge | claim_hot[entry];
-            reserve_merge = reserve_merge | reserve_hot[entry];
-          end else begin
-            claim = claim | claim_hot[entry];
-            reserve = reserve | reserve_hot[entry];
-          end
+          group = group | queue.group_hot[entry];
+          hit = hit | queue.row_hit[entry];
+          rmw = rmw | queue.rmw_read[entry];
+          closed = closed | !queue.bank_open[entry];
         end
       end
+      for (int index = 0; index < NUM_BANKS_TOTAL; index++) begin
+        group_banks[index] = group[index/NUM_BANK];
+      end
+      ready = !rmw || queue.merge_free_next;
       head_q <= oldest_any ? oldest : '0;
       head_any_q <= oldest_any;
       head_rmw_q <= rmw;
       head_bank_q <= bank;
-      head_claim_q <= claim | (queue.merge_free_next ? claim_merge : '0);
-      head_reserve_q <= reserve | (queue.merge_free_next ? reserve_merge : '0);
+      head_claim_q <= (hit || closed) && ready ? bank : '0;
+      head_reserve_q <= !hit && closed && ready ? group_banks : '0;
     end
   end
 
