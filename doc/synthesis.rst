@@ -90,6 +90,24 @@ starvation head is found and registered in one stage. A row command for a
 queued request leaves one cycle later than before, and the admitted line's
 early activate keeps its depth, so the idle read latency is unchanged.
 
+The age matrices of both pickers run on the registered class bits. In front of
+them the row picker leaves out only what registers give early: the entry whose
+own command is issuing, and the entries that an activate or all-bank command of
+their rank stops. The check of the winner's bank against the command now
+issuing (a precharge or column command for the row picker, a closing row
+command for the column picker) runs beside the matrices, and a winner that
+meets it cancels the pick instead of letting the next oldest entry through
+(see Row command slot in ``doc/interface.rst``). That check compares each
+entry's bank number, copied in the class stage, with the command register's
+fields. The command register keeps its 64-bit bank masks whole and gates them
+with registered kind flags where they are read, so neither the late kind of a
+pick nor the conflict is in series with them. The next cycle's merge state,
+which arrives late, joins the class registers, the batch turn and the head's
+claim only at the register, through forms computed for both of its values.
+``make perf-random`` gives 75.5 % (78.2 % with same-bank refresh) and
+``make perf-tile`` 94.6 % (96.6 %), and the idle read latency stays at 18
+cycles (``make perf-latency``).
+
 The queue keeps its next two free indexes in registers and refills them from
 the lowest and highest free index of the pool, so that the admission grant
 only selects between refills formed a cycle ahead. The refresh manager
@@ -98,22 +116,44 @@ limiter sum, with the levels that every command outcome of the cycle would
 give, so that the command only picks a registered result. The write data
 buffer's ready to admission is a register computed a cycle ahead.
 
-The scheduler's layout (``make pnr-sched``) was run twice on the new
-structure. The first run, on the first version of the stage, missed setup by
-350.5 ps at the slow corner, mostly because the queue's one-hot location inputs
-had no budget and took the block's 550 ps. The constraints now budget them at
-250 ps, like the queue's other registered entry fields. The second run, on the
-final tree, routes every net with no router violation (106,162 cells, 39.6 %
-utilization, 15 minutes on 4 cores) and meets hold at both corners (19.7 ps
-and 9.0 ps), but misses setup by 216.0 ps at the slow corner (a total of
--121.8 ns) and by 17.4 ps at the fast corner. Both worst paths end in the row
-command masks (``row_pre_banks_q``) of the pick stage. One starts at the
-queue's ``bank_hot`` input, the other at the registered column bank mask
-(``col_banks_q``, 205 ps late), and both run through the blind-cycle drop, the
-age matrices of the oldest pick and the one-hot select of the picked entry's
-bank into the mask decode. Decoding the masks from a registered pick a cycle
-later would shorten them, but it widens the blind cycles again, and that was
-not done.
+The scheduler's layout (``make pnr-sched``) was run twice on the structure
+with the blind-cycle drop in front of the age matrices. The first run missed
+setup by 350.5 ps at the slow corner, mostly because the queue's one-hot
+location inputs had no budget and took the block's 550 ps. The constraints now
+budget them at 250 ps, like the queue's other registered entry fields. The
+second run missed setup by 216.0 ps at the slow corner and by 17.4 ps at the
+fast corner, with both worst paths through the drop, the age matrices and the
+select of the picked entry's bank into the row command masks.
+
+On the final tree, with the cancelled picks, the layout routes every net with
+no router violation (98,027 cells, 40.9 % utilization, 7 minutes on 4 cores)
+and meets hold at both corners (35.3 ps and 9.6 ps), but misses setup by
+78.3 ps at the slow corner and by 2.8 ps at the fast corner. The worst paths at
+the slow corner are of three kinds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack
+   * - Replay freeze and ALERT inputs through the valid gate to
+       ``issue.col_valid`` and ``issue.row_valid``, whose budgets leave 76 ps
+       between the pins
+     - -78.3 ps and -70.1 ps
+   * - ``queue.starved`` (600 ps budget) through the head's age matrix and
+       select into the head's claim and bank registers
+     - -55.1 ps
+   * - Command register to ``issue.row_cmd`` (1,470 ps budget)
+     - -51.7 ps
+   * - Worst path between registers, the issuing activate's rank through the
+       keep mask, the age matrices and the select into the row bank mask
+     - -38.8 ps
+
+An earlier run of the same pick structure, before the merge state was moved
+to the registers, met every path between registers with 13.6 ps to spare, and
+each of its misses started or ended at a port. The paths at ports are set by
+the unit's budgets and by where the pins fall on its 8,857-pin edge, and they
+are internal nets in the sub-channel's layout.
 
 Earlier trees
 ~~~~~~~~~~~~~
