@@ -155,6 +155,18 @@ each of its misses started or ended at a port. The paths at ports are set by
 the unit's budgets and by where the pins fall on its 8,857-pin edge, and they
 are internal nets in the sub-channel's layout.
 
+The sub-channel's layout (``make pnr-subch``) on the final tree routes every
+net with no router violation (349,785 cells, 40.5 % utilization, 13 minutes
+on 4 cores) and meets hold at both corners (51.4 ps and 8.4 ps) and setup at
+the fast corner (319.5 ps), but misses setup by 85.7 ps at the slow corner,
+against 154.5 ps before. Its worst paths are still in the column picker, now
+from the class register through the age matrices and the select into the last
+bank group, the column bank mask and the column command register. About
+560 ps of each goes to spreading a class bit to the 64 rows of the matrices,
+which sit beside the queue's age registers. The row picker misses by up to
+24.7 ps and the head register by up to 41.1 ps. Every other unit of the
+sub-channel meets setup but for 5.7 ps in the admission's write data.
+
 Earlier trees
 ~~~~~~~~~~~~~
 
