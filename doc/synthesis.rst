@@ -164,8 +164,9 @@ from the class register through the age matrices and the select into the last
 bank group, the column bank mask and the column command register. About
 560 ps of each goes to spreading a class bit to the 64 rows of the matrices,
 which sit beside the queue's age registers. The row picker misses by up to
-24.7 ps and the head register by up to 41.1 ps. Every other unit of the
-sub-channel meets setup but for 5.7 ps in the admission's write data.
+24.7 ps and the head register by up to 41.1 ps. Outside the scheduler only
+the admission's write data (5.7 ps) and the queue's shared-hit flags (4.2 ps)
+miss.
 
 Earlier trees
 ~~~~~~~~~~~~~
