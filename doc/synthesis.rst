@@ -128,8 +128,8 @@ select of the picked entry's bank into the row command masks.
 On the final tree, with the cancelled picks, the layout routes every net with
 no router violation (98,027 cells, 40.9 % utilization, 7 minutes on 4 cores)
 and meets hold at both corners (35.3 ps and 9.6 ps), but misses setup by
-78.3 ps at the slow corner and by 2.8 ps at the fast corner. The worst paths at
-the slow corner are of three kinds:
+78.3 ps at the slow corner and by 2.8 ps at the fast corner. These are the
+worst paths at the slow corner:
 
 .. list-table::
    :header-rows: 1
@@ -137,8 +137,8 @@ the slow corner are of three kinds:
    * - Path
      - Slack
    * - Replay freeze and ALERT inputs through the valid gate to
-       ``issue.col_valid`` and ``issue.row_valid``, whose budgets leave 76 ps
-       between the pins
+       ``issue.col_valid`` and ``issue.row_valid``, whose budgets leave 176 ps
+       and 76 ps between the pins
      - -78.3 ps and -70.1 ps
    * - ``queue.starved`` (600 ps budget) through the head's age matrix and
        select into the head's claim and bank registers
@@ -152,8 +152,9 @@ the slow corner are of three kinds:
 An earlier run of the same pick structure, before the merge state was moved
 to the registers, met every path between registers with 13.6 ps to spare, and
 each of its misses started or ended at a port. The paths at ports are set by
-the unit's budgets and by where the pins fall on its 8,857-pin edge, and they
-are internal nets in the sub-channel's layout.
+the unit's budgets, and keeping the four freeze-gate pins side by side did not
+help (-84.0 ps in a trial that is not kept). They are internal nets in the
+sub-channel's layout.
 
 The sub-channel's layout (``make pnr-subch``) on the final tree routes every
 net with no router violation (349,785 cells, 40.5 % utilization, 13 minutes
