@@ -15,7 +15,8 @@ module mdc_sched_head
     output logic [QDEPTH-1:0] head,
     output logic [QDEPTH-1:0] head_able,
     output logic head_write,
-    output logic head_ready,
+    output logic head_ready_line,
+    output logic head_merge,
     output logic head_yield,
     output logic [NUM_BANKS_TOTAL-1:0] head_bank,
     // Head's bank while it holds a hit there or waits for it to open, and its bank group
@@ -72,10 +73,12 @@ module mdc_sched_head
 
   // Register the head together with its bank and claim
   // The claim is taken with the merge state of the next cycle, so the row picker's class
-  // stage reads it as a flop. A head that is issuing its column keeps its claim one cycle
-  // longer, which only holds the other entries back. While the head waits for its activate,
-  // the other banks of its group are not activated either, because each such activate would
-  // push the head's one back by the group's spacing.
+  // stage reads it as a flop. While the head waits for its activate, the other banks of its
+  // group are not activated either, because each such activate would push the head's one
+  // back by the group's spacing. A head that is issuing its column keeps its claim one cycle
+  // longer, which only holds the other entries back. The queue's per-entry open flag follows
+  // the entry's bank, so it stands for that bank's bit of bank_is_open and needs no reduction
+  // after the select.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_q <= '0;
@@ -86,32 +89,36 @@ module mdc_sched_head
       head_rmw_q <= 1'b0;
     end else begin
       logic [NUM_BANKS_TOTAL-1:0] bank;
-      logic [NUM_BANKS_TOTAL-1:0] group;
+      logic [NUM_RANKS*NUM_BG-1:0] group;
+      logic [NUM_BANKS_TOTAL-1:0] group_banks;
       logic hit;
       logic rmw;
       logic closed;
       logic ready;
       bank = '0;
-      hit  = 1'b0;
-      rmw  = 1'b0;
+      group = '0;
+      hit = 1'b0;
+      rmw = 1'b0;
+      closed = 1'b0;
       for (int entry = 0; entry < QDEPTH; entry++) begin
         if (oldest[entry]) begin
           bank = bank | bank_hot[entry];
-          hit  = hit | queue.row_hit[entry];
-          rmw  = rmw | queue.rmw_read[entry];
+          group = group | queue.group_hot[entry];
+          hit = hit | queue.row_hit[entry];
+          rmw = rmw | queue.rmw_read[entry];
+          closed = closed | !queue.bank_open[entry];
         end
       end
       for (int index = 0; index < NUM_BANKS_TOTAL; index++) begin
-        group[index] = bank[(index/NUM_BANK)*NUM_BANK+:NUM_BANK] != '0;
+        group_banks[index] = group[index/NUM_BANK];
       end
-      closed = (bank & queue.bank_is_open) == '0;
-      ready  = !rmw || queue.merge_free_next;
+      ready = !rmw || queue.merge_free_next;
       head_q <= oldest_any ? oldest : '0;
       head_any_q <= oldest_any;
       head_rmw_q <= rmw;
       head_bank_q <= bank;
       head_claim_q <= (hit || closed) && ready ? bank : '0;
-      head_reserve_q <= !hit && closed && ready ? group : '0;
+      head_reserve_q <= !hit && closed && ready ? group_banks : '0;
     end
   end
 
@@ -134,7 +141,8 @@ module mdc_sched_head
   assign head_ready_early = head_valid && (!head_rmw || merge_free_q);
   // Cycle-exact merge state, the column picker's own test, so the rights end as a line is taken
   assign head_yield = head_rmw && !queue.merge_free_next;
-  assign head_ready = head_ready_early && !head_yield;
+  assign head_ready_line = head_ready_early;
+  assign head_merge = head_rmw;
   assign head_bank = head_bank_q;
   assign head_claim = head_claim_q;
 
