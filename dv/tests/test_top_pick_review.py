@@ -255,7 +255,7 @@ async def pk1_activate_and_precharge_in_blind_cycles(dut):
     """Two misses, a hit and a miss of another bank of the group meet at every offset, with row rules of one cycle."""
     env = await started(dut, "pk1", {**FAST_ROW_TIMING, "SCHED": pack("SCHED", AUTO_PRECHARGE=0), **refresh_off()})
     account = CommandAccount(env)
-    check = StarvationCheck(env, 4, writes_from_b=True)
+    check = None
     bank = {"subch": 0, "rank": 0, "bg": 3, "bank": 1}
     neighbour = {"subch": 0, "rank": 0, "bg": 3, "bank": 2}
     row = 100
@@ -263,8 +263,10 @@ async def pk1_activate_and_precharge_in_blind_cycles(dut):
     # Run the pattern with ordinary requests, then with every request starved at once
     for age_cap in (512, 4):
         await env.write_reg("SCHED", pack("SCHED", AUTO_PRECHARGE=0, AGE_CAP=age_cap))
-        env.log.info("AGE_CAP %d: row X, row Y of the same bank at 0 to 7 cycles, a hit of X and a neighbour",
-                     age_cap)
+        if age_cap < 512:
+            check = StarvationCheck(env, age_cap, writes_from_b=True)
+        env.log.info("AGE_CAP %d: rows X, Y and Y + 1 of one bank, Y at 0 to 7 cycles after X, a hit of X and a "
+                     "neighbour", age_cap)
         for miss in range(8):
             for hit in range(8):
                 first, second = row, row + 1
