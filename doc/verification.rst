@@ -394,6 +394,22 @@ Tests
        distance across four bank groups of a rank for three values of
        ``T_RRD_S``, and check that a write to a closed bank is activated during
        a read batch
+   * - ``dv/tests/test_top_pick_review.py``
+     - One case per finding PK-1 to PK-5 and per case of the pick-stage
+       review: two misses, a hit and a neighbour of one bank at every offset
+       with one-cycle row timing, forced and pulled-in refreshes meeting the
+       pipe, ALERTs on sub-channel B at every offset from commands of
+       sub-channel A, the oldest request beside a steady stream of ACTs of its
+       rank, refresh-management and limiter blocks, a line admitted while a
+       starved write waits for its closed bank, hits and partial writes
+       closed under them by PRE, PREAB and PRESB, a head that finds every merge
+       line held, misses to every bank of one rank, and run-time MRWs under
+       hits. Every case counts the column commands that reach the DRAM per
+       line against the requests sent (one per read or full write, two per
+       partial write). The replay case also checks that nothing new is shown
+       in ``A + 3 + S`` and no ACT or PRE in ``A + 4 + S``, and the bound cases
+       that a column command follows within ``W`` of every cycle in which a
+       request is past the age cap
    * - ``dv/tests/test_top_firewall.py``
      - The window rule on every port (overlapping, empty and disabled windows,
        the first and last page, each default, the four access kinds), refused
