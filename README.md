@@ -6,14 +6,13 @@ protected by x4 chipkill ECC (eight Reed-Solomon (10,8) codewords per burst).
 The block runs at 600 MHz, the DFI clock at a 1:4 ratio to the 2,400 MHz DRAM
 clock, and ends at a DFI-style per-phase command and data interface.
 
-Release 1.0. The `ID` and `VERSION` registers at the top of the
+Release 1.1. The `ID` and `VERSION` registers at the top of the
 register space read the block identifier (0x4D444D43, "MDMC") and the version
-1.0. The release holds every feature below but the per-port firewalls, which
-are built and tested on this tree but have not finished their sign-off, so the
-version stays at 1.0. The release has not passed its sign-off either: the
-layouts that still miss are in the known issues. The measured results and the
-known issues, none of which is a data corruption, a hang or a missing feature
-of the release, follow further down.
+1.1. The release holds every feature below, the per-port firewalls included,
+but it has not passed its sign-off: the layouts of the scheduler and of the
+sub-channel miss setup at the slow corner, as the known issues give. The
+measured results and the known issues, none of which is a data corruption, a
+hang or a missing feature of the release, follow further down.
 
 ```
   s0..s3 AXI4 ──► mdc_axi_port ──► mdc_addr_map ──► staging ─┐
@@ -69,7 +68,7 @@ of the release, follow further down.
   performance counters per sub-channel and per port.
 - APB4 register block with a generated C header (`sw/mdc_regs.h`), and a block
   identifier and version (1.0) in the last two words of its address space.
-- Per-port address-range firewalls (new on this tree): eight windows of 4 KB
+- Per-port address-range firewalls (new in 1.1): eight windows of 4 KB
   pages per port, each with secure and non-secure read and write access chosen
   by AxPROT[1], per-port default access from the `fw_default` input at reset,
   shadow registers applied to all ports by one commit, a settled status per
@@ -136,14 +135,14 @@ testbench.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports fetching 2D blocks from tiled frames, refresh and limiter on, 20,000 cycles | at least 85 % | 95.1 % (same-bank refresh: 97.5 %) | `make perf-tile` |
-| Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 75.5 %, 17.6 turnarounds per 1,000 cycles (same-bank refresh: 77.6 %) | `make perf-random` |
+| Data-bus utilization, four ports fetching 2D blocks from tiled frames, refresh and limiter on, 20,000 cycles | at least 85 % | 94.6 % (same-bank refresh: 96.6 %) | `make perf-tile` |
+| Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 75.5 %, 17.6 turnarounds per 1,000 cycles (same-bank refresh: 78.2 %) | `make perf-random` |
 | Idle read latency added, AR to first R beat, closed bank / open-row hit | at most 20 cycles | 18 / 18 cycles (linear and tiled alike, and with every page behind a firewall window, `MDC_FIREWALL_WINDOW=1`); waking a rank adds 9 cycles from power-down and 187 from self-refresh | `make perf-latency` |
 | Traffic resumes after ALERT, falling edge of ALERT to the first replayed command | within 64 cycles | 4 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 30 cycles with CL 123 and CWL 16 | `make perf-alert` |
-| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 10 ps to spare (1,656 ps), 926,737 cells; the latest path is in the scheduler's column pick | `make synth` |
-| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel) route every net with no router violation and meet hold at both corners, and 16 meet setup at both corners; the scheduler misses setup by 216.0 ps at the slow corner and 17.4 ps at the fast one, and the sub-channel by 154.5 ps at the slow corner, both in the scheduler's pickers (see the known issues) | `make pnr-UNIT` |
+| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 39 ps to spare (1,627 ps), 933,796 cells; the latest path runs from the replay's failed flag into the queue's shared-hit flags | `make synth` |
+| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel) route every net with no router violation and meet hold at both corners, and 16 meet setup at both corners; the scheduler misses setup by 78.3 ps at the slow corner and 2.8 ps at the fast one, mostly at its ports, and the sub-channel by 85.7 ps at the slow corner in the scheduler's column picker (see the known issues) | `make pnr-UNIT` |
 | Equivalence of the routed layouts to the final RTL | proved | 17 of the 18 layouts proved equal to the final RTL from one cycle of reset, the sub-channel's in 1,297 s and the mapper's in 2,953 s; the queue's proof ended without a verdict after 2,989 s of its 3,000 s budget | `make equiv-routed` |
-| Equivalence of the synthesized units to the RTL | proved | not run on the final tree (the 25 rows took more than 90 minutes at the last release); the routed proofs above cover the units' final RTL | `make equiv` |
+| Equivalence of the synthesized units to the RTL | proved | all 25 rows proved equal to the final RTL, run a few rows at a time as each unit's RTL became final (the longest, the mapper, in 3,197 s) | `make equiv` |
 | Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on the final netlist with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
 | Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found | `make model` |
 | Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (4,972 of 4,983) and 99.3 % of branches (1,297 of 1,306), 68 of 68 cover points, from every coverage run of the last CI run below, merged by hand because that run stopped before its report | `make coverage` |
@@ -156,38 +155,42 @@ testbench.
 Each line is a missed target, a failing test, an open finding or a check not
 run, with its reason.
 
-- Layout of the scheduler (`make pnr-sched`), on the final tree of this
-  change: it routes with no router violation and meets hold at both corners,
-  but misses setup by 216.0 ps at the slow corner and by 17.4 ps at the fast
-  corner. Both worst paths end in the pick stage's row command masks
-  (`row_pre_banks_q`), from the queue's `bank_hot` input or the registered
-  column bank mask, through the blind-cycle drop, the age matrices and the
-  one-hot select of the picked entry's bank. This was the second layout of the
-  new row-pick structure (the first missed by 350.5 ps, before the location
-  masks had a budget), so the miss is listed here with its best figure and the
-  path is given in the layout section of `doc/synthesis.rst`. A likely fix is to
-  decode the masks from a registered pick, which widens the blind cycles again.
+- Layout of the scheduler (`make pnr-sched`), on the final tree: it routes
+  with no router violation and meets hold at both corners, but misses setup by
+  78.3 ps at the slow corner and 2.8 ps at the fast corner. Most of its worst
+  paths start or end at the unit's ports: the replay's freeze and ALERT inputs
+  through the valid gate to `issue.col_valid` and `issue.row_valid` (-78.3 ps
+  and -70.1 ps, where the budgets leave 176 ps and 76 ps between the pins),
+  `queue.starved` into the head register (-55.1 ps) and the command register
+  to `issue.row_cmd` (-51.7 ps). The worst path between registers, from the
+  issuing activate's rank through the keep mask, the age matrices and the
+  select into the row bank mask, misses by 38.8 ps. The row pick has now been
+  restructured twice, and this is the second layout of the cancelled picks
+  (the first missed by 98.6 ps), so the miss is listed with its best figure.
+  The paths are given in the layout section of `doc/synthesis.rst`.
 - Layout of the sub-channel (`make pnr-subch`), on the final tree: it routes
-  with no router violation and meets hold at both corners and setup at the
-  fast corner, but misses setup at the slow corner by 154.5 ps in the
-  scheduler's column picker, from the registered banks closed by the row
-  command (`row_closing_banks_q`) through the blind-cycle drop, the age
-  matrices and the field select into the column command register. This is the
-  first sub-channel layout of the new structure. Its row pick, where the two
-  layouts of the old structure missed (by 110.9 ps and 107.8 ps), no longer
-  fails there. No second attempt was made. The queue now meets at both corners
-  (45.4 ps of setup at the slow corner).
+  with no router violation, meets hold at both corners and setup at the fast
+  corner, but misses setup at the slow corner by 85.7 ps (154.5 ps in its
+  first layout of the new structure) in the scheduler's column picker, from
+  the class register through the four age matrices and the select into the
+  last bank group, the column bank mask and the column command register. About
+  560 ps of that path goes to spreading each class bit to the 64 rows of the
+  matrices. The row picker misses by up to 24.7 ps, the head register by
+  41.1 ps, and outside the scheduler the admission's write data by 5.7 ps and
+  the queue's shared-hit flags by 4.2 ps. This is the second sub-channel layout
+  of the new structure, so the miss is listed with its best figure. One age
+  matrix per picker, chosen by class flags registered a stage earlier, or a
+  registered column pick would shorten the path. Neither was tried.
 - The whole block as one layout (`make pnr-top`) was not run again. Its last
   result stands: on a tree before the read-latency, scheduler and register
   changes, it reached global routing after 3 hours 7 minutes (peak 11.2 GB) and
   was stopped there, with -333 ps of setup slack after clock tree synthesis and
   an overflow of 920 tracks. It has had two attempts, so the unit and
   sub-channel layouts are the sign-off.
-- Equivalence: the queue's routed proof (`make equiv-routed-txq`) ended
-  without a verdict after 2,989 s of its 3,000 s budget, on a machine shared
-  with CI, so the queue's final layout is not proved. The 17 other layouts are
-  proved equal to the final RTL. `make equiv` (the synthesized units) and
-  `make synth-units` were not run on the final tree.
+- Equivalence: every layout of the final tree is proved equal to its RTL
+  from one cycle of reset (`make equiv-routed`). The queue's routed proof had
+  no verdict within 3,000 s until the proof was given the stages of the
+  layout's own synthesis, after which it passed in 51 s.
 - Starvation bounds: the issue bound of a starved entry allows one limiter
   window of 9 sub-windows for the first activate and for each of four refresh
   events, an allowance that only the top-level runs show to hold. A stream of
@@ -215,19 +218,15 @@ run, with its reason.
   9 cycles beyond an idle write. The buffer checker's cover point
   `c_turn_beside_write_back` shows writes admitted while a corrected line
   waits (57 times in that test's coverage run, `make coverage`).
-- The per-port firewalls have not closed: the VERSION register and the release
-  line stay at 1.0. The port and register block layouts meet and are proved
-  equal to the RTL, and `make synth` meets, but the port's `fw_commit` input is
-  laid out against the block's default budgets. Its path through the port
-  carries about 900 ps of hold buffers placed against the 30 ps minimum input
-  delay, which together with the register block's 391 ps output would not fit
-  the cycle in the whole block, so it needs a true minimum delay or a port-side
-  register. The firewall proof of verdicts and lines is bounded at 16 cycles,
-  with 2 windows and 3-bit pages (settled is proved unbounded). The port write
-  path's own proof models no refusal. Untested: a refusal count reaching its
-  saturation at 65,535, and the record's choice among refusals of several
-  ports in one cycle, which the model checks only loosely because the
-  specification lets a refusal reach the record any time up to its response.
+- Per-port firewalls: the proof of verdicts and lines is bounded at 16
+  cycles, with 2 windows and 3-bit pages (settled is proved unbounded), and the
+  port write path's own proof models no refusal. The commit path is budgeted
+  from the layouts of the register block and the port and takes 1,107 ps of
+  the 1,606 ps at the slow corner (`make pnr-regs`, `make pnr-axi_port`).
+  453 ps of that is a hold chain on the port's burst counts that the layout
+  places for `axi_rready`, which keeps the block's budget, so a whole-block
+  layout (not run) may lengthen it. The `fw_default` input is not timed,
+  because it must be tied off or held stable around the end of reset.
 - The proofs of the reorder buffer (16 cycles), the port write path
   (12 cycles), the four-entry queue (15 cycles), the limiter rate (19 cycles)
   and starvation progress (28 cycles, and 34 cycles for the command gap with a
