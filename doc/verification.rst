@@ -489,6 +489,16 @@ Tests
        for both. In the second case each held read is followed by a write to
        its line, and the oldest queued write of each sub-channel must keep its
        row
+   * - ``dv/tests/test_top_oldest_claim.py``
+     - A write to bank B is queued at the start of a long read batch with an
+       age cap of 64, and reads of two other rows of B follow once the write
+       is starved. A read stream to another bank keeps the batch running, and
+       a tRP of 800 tCK keeps B closed after the write's PRE, so the reads
+       pass the cap while B is closed and again while it is open at the
+       write's row. In each of 6 rounds, from the fourth cycle after the write
+       became the oldest starved request until its WR, no PRE may close its
+       row and no ACT may open another row of B. The younger starved reads
+       must be seen waiting in each of the two bank states in some round
    * - ``dv/tests/test_top_hammer.py``
      - Refresh management at the programmed thresholds, bank-group limiter
    * - ``dv/tests/test_top_replay.py``
