@@ -14,7 +14,8 @@ released specification to read, and added FW-1 to FW-5. When the row pick, the
 queue's free index and the activate blocks were pipelined for the clock, a
 reviewer who had only the specification and a page on each pipeline worked
 cases through them and added RP-1 to RP-8, and the write data buffer's store
-for corrected lines was reviewed the same way (WB-1 and WB-2). The table keeps
+for corrected lines was reviewed the same way (WB-1 and WB-2). The pickers'
+cancelled picks were reviewed the same way and added PK-1 to PK-6. The table keeps
 every case, its severity, the fix and the test or run that covers it. Tests
 named ``test_*`` are in ``dv/tests``.
 
@@ -371,3 +372,33 @@ named ``test_*`` are in ``dv/tests``.
      - Specification wrong
      - The RAM order is read-out, parked line, corrected line, admitted line (outside a turn), and admission closes from the cycle after an announcement.
      - ``a_parked_admission_waits_one_cycle`` in every simulation; ``test_top_writeback_stream``
+   * - PK-1
+     - A column pick that meets a closing command to its bank in its own cycle is cancelled, and the pick-stage description did not say whether the merge line of a read-modify-write read, the entry's issued state, the batch counts and the write data read-out follow the pick or the issue. A merge line taken by a cancelled pick would leak, and eight leaks would stop every read-modify-write for good.
+     - Hang, had it been built that way
+     - Every side effect of a column command is taken from the issue port's valid bit, and the merge line is taken when the RD is shown. A cancelled pick leaves only the command and tag registers, which every reader gates with the valid bit.
+     - ``test_top_pick_review.pk7_column_pick_cancelled_by_precharge_all_bank`` and ``_same_bank``
+   * - PK-2
+     - The valid bit, the kind flags and the one-hot pick of the row command register were said to load only for a command that issues, while the masks reload every cycle. Held flags would pair a stale kind with a cancelled winner's masks and show every reader a command that never issued, also in the first cycle after a freeze.
+     - Phantom command, had it been built that way
+     - Outside a freeze the flags and the one-hot pick are loaded every cycle with the issuing command or cleared, the thaw cycle included, and they hold only through the freeze.
+     - ``test_top_pick_review.pk1_activate_and_precharge_in_blind_cycles`` and ``pk3_alert_freeze_in_each_stage``; the issue-point checker's bank state
+   * - PK-3
+     - The slot of a cancelled pick stays empty, and neither the early activate of an admitted line nor an owed refresh takes it, while Row command slot gave owed refreshes every otherwise empty slot and Refresh said "as soon as".
+     - Specification incomplete
+     - Row command slot states that a pick whose bank takes a PRE, a PRESB of its bank index, a RD or a WR in its own cycle is dropped and its slot stays empty, and Refresh counts only slots not picked for a queued request.
+     - ``test_top_pick_review.pk2_forced_refresh_mid_pipe_all_bank``, ``_same_bank`` and ``pk9_misses_keep_row_slot_busy``; the device model's refresh-debt check
+   * - PK-4
+     - The column conflict names the PREAB of the refresh manager only, so a column pick of a rank could meet the power unit's PREAB before a power entry or a run-time MRW unless the power hold had already stopped it.
+     - Protocol violation, had the hold been late
+     - Column picks of a rank stop two cycles after the power unit takes it (stage one reads the hold), and the power unit's PREAB follows the hold by at least three cycles, as in the old stage.
+     - ``test_top_pick_review.pk10_mode_write_precharge_meets_column_picks``
+   * - PK-5
+     - If the row conflict used only the open banks that a PRESB closes, an ACT to a closed bank of the index could follow an owed PRESB in the next cycle, where the old pick stage withheld every bank of the index.
+     - Lost bandwidth
+     - The banks of a PRESB in the conflict are its index in every bank group of the rank, open or not.
+     - ``test_top_pick_review.pk2_owed_same_bank_refresh_meets_new_lines``
+   * - PK-6
+     - The starvation head's claim and reserved group were moved ahead of the age matrix without a description of the cycles from which the next oldest request's claim holds.
+     - Design undocumented
+     - The claim and reservation keep their function. They are formed from the head register's bank group and open flag, with the oldest's rules from the fourth cycle after the column command of the request before it.
+     - ``test_top_oldest_claim.oldest_write_keeps_bank_from_starved_reads``, ``test_top_starved_cases.oldest_starved_write_keeps_its_row`` and ``test_top_pick_review.pk4_oldest_pick_meets_issuing_command``; ``mdc_sched_starved_sva`` in every top-level simulation

@@ -226,7 +226,12 @@ run, with its reason.
   453 ps of that is a hold chain on the port's burst counts that the layout
   places for `axi_rready`, which keeps the block's budget, so a whole-block
   layout (not run) may lengthen it. The `fw_default` input is not timed,
-  because it must be tied off or held stable around the end of reset.
+  because it must be tied off or held stable around the end of reset. The
+  record's choice among refusals that reach it in one cycle cannot be seen at
+  the ports, because a refusal may reach the record at any edge up to its
+  response, so `test_top_firewall_record` checks only that the record holds
+  one of the refusals handshaken together, with `OVERFLOW` set. Count
+  saturation at 65,535 is tested by `test_top_firewall_saturate`.
 - The proofs of the reorder buffer (16 cycles), the port write path
   (12 cycles), the four-entry queue (15 cycles), the limiter rate (19 cycles)
   and starvation progress (28 cycles, and 34 cycles for the command gap with a
