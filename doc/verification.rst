@@ -725,7 +725,7 @@ location decode, and rows 82 and 83 with ``--files`` and ``--match`` on the
 port's mapper response ready and its admission offers, which reset no longer
 masks. Rows 84 to 87 were drawn with ``--per-file 1`` from the files that held
 no row, leaving out ``mdc_sched.sv``. Rows 48, 62, 64 to 67, 80 and 81 left
-the table later, when their lines were removed by the pipelined row pick. Rows
+the table later, when the pipeline changes for the clock removed their lines. Rows
 88 to 103 were drawn on the firewall, the queue's free indexes, the write data
 buffer, the limiter and the row pick. Rows 104 to 109 were drawn with
 ``--files`` and ``--match`` on the pickers' cancelled picks, their keep mask
