@@ -87,6 +87,31 @@ if [[ -n $netlist ]]; then
   cells="$(grep -cE '^\s*(\S+_ASAP7_75t_R|fakeram7_\S+) ' "$out/in/net.v") cells"
 fi
 
+# Add the stages of the layout's own synthesis to the hints. The router starts from a netlist made
+# against the unit constraints, not from the one above, and the queue's routed proof had no verdict
+# without them. They are used only where this run makes that netlist again exactly.
+hints="'in/stages'"
+layout_netlist=
+if [[ -n $netlist ]]; then
+  layout_netlist=$(dirname "$netlist")/synth/$top.v
+fi
+if [[ -f $layout_netlist ]]; then
+  layout_sdc=$(ls "$(dirname "$netlist")"/flow/results/asap7/*/base/1_2_yosys.sdc 2>/dev/null | head -n 1 || true)
+  layout_sdc=${layout_sdc:-$root/pnr/mdc_unit.sdc}
+  echo "equiv: synthesizing $top again against $layout_sdc"
+  gatesyn --top "$top" "${lib_flags[@]}" --threads "$threads" --sdc "$layout_sdc" \
+    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+    --same-polarity "${params[@]}" "${by_params[@]}" --stages "$out/in/layout_stages" -o "$out/layout.v" \
+    "${sources[@]}" > "$out/layout_synth.log" 2>&1 || true
+  if [[ -s $out/layout.v ]] && cmp -s "$out/layout.v" "$layout_netlist"; then
+    echo "equiv: guided by the stages of the layout's synthesis too"
+    hints="'in/layout_stages', $hints"
+  else
+    echo "equiv: the layout's synthesis was not made again exactly, so its stages are left out"
+    rm -rf "$out/in/layout_stages"
+  fi
+fi
+
 # Write the reference from the RTL at the same parameters
 echo "equiv: writing the reference of $top"
 gatesyn ref --top "$top" --lib "${cell_libs[0]}" "${params[@]}" "${by_params[@]}" \
@@ -121,7 +146,7 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
-hints: ['in/stages']
+hints: [$hints]
 $reset_yaml
 threads: $threads
 budget_wall_s: $wall
