@@ -40,7 +40,7 @@ Timing
 
 The clock figure is the tool's estimate of the slow corner after layout, from
 ``make synth``. ``make synth`` on the final tree of this change, with the
-pipelined row pick, the queue's registered free indexes, the registered
+pickers' cancelled picks, the queue's registered free indexes, the registered
 activate blocks, the write data buffer's registered ready and the per-port
 firewalls, gives these figures:
 
@@ -50,28 +50,31 @@ firewalls, gives these figures:
    * - Measure
      - Result
    * - Clock
-     - met with 10 ps to spare (1,656 ps, 604 MHz)
+     - met with 39 ps to spare (1,627 ps, 614 MHz)
    * - Cells
-     - 926,737, of them 154,771 registers
+     - 933,796, of them 155,808 registers
    * - Area
-     - 157,016 um\ :sup:`2`
+     - 157,562 um\ :sup:`2`
    * - Latest path
-     - Sub-channel B's scheduler, from the registered banks closed by the row
-       command (``row_closing_banks_q``) into the column command register
-       (``col_tag_q``), 9.7 ps to spare
+     - The replay unit's failed flag (``u_replay.u_ctrl.failed_q``) into
+       sub-channel A's shared-hit flags of the queue (``hit_shared_q``),
+       39.3 ps to spare
    * - Run time
-     - 9 minutes 15 seconds on 2 threads (``SYNTH_THREADS=2``) on a busy
-       machine, 2.7 GB of memory at most
+     - 99 seconds on 4 threads (``SYNTH_THREADS=4``), 3.0 GB of memory at
+       most
 
-The next latest paths are the row command masks of sub-channel A's scheduler
-(18 ps to spare) and the replay unit's failed flag into the decoder's syndrome
-register (20 ps). Timed with ideal clocks and before any repair, the worst
-endpoints in ``synth_checks.txt`` are the error log entries from the APB byte
-strobes (``pstrb``), 450 ps late against the block's 550 ps input budget. The
-estimate repairs them, and no scheduler, queue or refresh endpoint is among the
-forty worst.
+The next latest path is sub-channel A's scheduler, from the all-bank rank
+flags of the command register into its activate rank flags (41.4 ps to
+spare). Timed with ideal clocks and before any repair, the worst endpoints in
+``synth_checks.txt`` are the queue's shared-hit flags from the replay unit's
+replay flag (324 ps late), the queue's per-bank read and write counts from the
+admitted line (267 ps late) and the register block's held word from ``paddr``
+(237 ps late). The estimate repairs them, and no scheduler or refresh endpoint
+is among the forty worst.
 
-The release tree before this change missed the clock by 141 ps (1,807 ps,
+The tree before the cancelled picks met the clock with 10 ps to spare (1,656 ps,
+926,737 cells), with its latest path in the scheduler's column pick. The
+release tree before the pipeline changes missed the clock by 141 ps (1,807 ps,
 897,448 cells). Its worst endpoints with ideal clocks were the scheduler's row
 command masks from the queue's stored location (373 ps late), the queue's free
 index from a port's staging pick (355 ps late) and the refresh manager's
@@ -683,10 +686,11 @@ Results
 
 Each layout below was run with ``make pnr-UNIT`` on two or four cores, on a
 machine shared with simulations and proofs, so the run times are only a guide.
-The scheduler, the queue and the sub-channel were laid out on the final tree
-of this change. The other units were laid out on earlier trees of the same
-change, and every one of their routed netlists is proved equal to the final
-tree's RTL (see Equivalence), so their layouts stand for it. The cells after
+The scheduler, the queue, the sub-channel, the AXI4 port and the register block
+were laid out on the final tree of this change. The other units' RTL has not
+changed since their layouts, and every one of their routed netlists is proved
+equal to the final tree's RTL (see Equivalence), so their layouts stand for
+it. The cells after
 synthesis are those of the layout's module synthesized alone against
 ``pnr/mdc_unit.sdc``. The cells after layout count every placed cell but
 fillers, taps and macros, with port, clock-tree and repair buffers, and the
@@ -694,9 +698,9 @@ area and utilization are taken over the same cells, macros included, and the
 core. The slacks are the worst setup and hold slack in picoseconds. The run
 time covers synthesis, layout and the GDS merge, and the peak memory is that of
 the largest process of the flow. Sixteen of the eighteen layouts meet setup and
-hold at both corners. The scheduler and the sub-channel miss setup at the slow
-corner in the scheduler's pickers (see Pipelined paths), and the scheduler also
-at the fast corner.
+hold at both corners. The scheduler misses setup at both corners, mostly at its
+ports, and the sub-channel at the slow corner in the scheduler's column picker
+(see Pipelined paths).
 
 .. list-table::
    :header-rows: 1
@@ -735,16 +739,16 @@ at the fast corner.
      - 12:08
      - 2,251
    * - Scheduler (``mdc_sched``)
-     - 74,532
-     - 106,162
-     - 11,780
-     - 40 %
-     - -216.0 / 19.7
-     - -17.4 / 9.0
+     - 64,155
+     - 98,027
+     - 11,107
+     - 41 %
+     - -78.3 / 35.3
+     - -2.8 / 9.6
      - 0
      - 0
-     - 15:05
-     - 2,414
+     - 6:48
+     - 2,923
    * - Timing engine (``mdc_timing``)
      - 33,224
      - 35,769
@@ -790,16 +794,16 @@ at the fast corner.
      - 5:19
      - 673
    * - AXI4 port front end (``mdc_axi_port``)
-     - 54,944
-     - 88,791
-     - 16,845
+     - 54,653
+     - 85,924
+     - 16,586
      - 42 %
-     - 63.0 / 25.0
-     - 239.4 / 8.5
+     - 50.1 / 25.3
+     - 260.3 / 9.1
      - 0
      - 0
-     - 13:43
-     - 1,351
+     - 2:13
+     - 1,235
    * - DFI data path (``mdc_dfi_subch``)
      - 27,917
      - 39,608
@@ -823,16 +827,16 @@ at the fast corner.
      - 2:04
      - 497
    * - Register block (``mdc_regs``)
-     - 22,265
-     - 36,172
-     - 4,378
-     - 48 %
-     - 65.7 / 64.9
-     - 306.4 / 8.8
+     - 22,306
+     - 33,553
+     - 4,116
+     - 45 %
+     - 28.4 / 47.9
+     - 297.5 / 9.0
      - 0
      - 0
-     - 3:06
-     - 678
+     - 1:00
+     - 668
    * - Initialization sequencer (``mdc_init_seq``)
      - 9,282
      - 12,608
@@ -900,38 +904,34 @@ at the fast corner.
      - 1:02
      - 383
    * - Sub-channel (``mdc_subch``)
-     - 284,093
-     - 343,450
-     - 46,378
-     - 40 %
-     - -154.5 / 11.4
-     - 225.9 / 4.8
+     - 280,708
+     - 349,785
+     - 46,955
+     - 41 %
+     - -85.7 / 51.4
+     - 319.5 / 8.4
      - 0
      - 0
-     - 23:56
-     - 5,269
+     - 13:00
+     - 5,266
 
 
 
 Every layout in the table routes every net without a router violation and
 meets hold at both corners. The misses are these.
 
-* The scheduler misses setup by 216.0 ps at the slow corner (a total of
-  -121.8 ns) and by 17.4 ps at the fast corner. Both worst paths end in the
-  pick stage's row command masks (``row_pre_banks_q``), one from the queue's
-  ``bank_hot`` input and one from the registered column bank mask
-  (``col_banks_q``, -205.0 ps), through the blind-cycle drop, the age matrices
-  of the oldest pick and the one-hot select of the picked entry's bank. This
-  is the second layout of the new row-pick structure, after a first that
-  missed by 350.5 ps while the location masks had no budget.
-* The sub-channel misses setup at the slow corner by 154.5 ps (a total of
-  -67.5 ns) and meets it at the fast corner with 225.9 ps to spare. Its worst
-  path runs in the scheduler's column picker, from the registered banks closed
-  by the row command (``u_sched.row_closing_banks_q``) through the
-  blind-cycle drop, the age matrices and the field select into the column
-  command register (``u_sched.col_cmd_q``). It is the first sub-channel
-  layout of the new structure. Its two attempts on the old structure missed by
-  110.9 ps and 107.8 ps in the row pick, which no longer fails.
+* The scheduler misses setup by 78.3 ps at the slow corner (a total of
+  -3.5 ns) and by 2.8 ps at the fast corner. Most of its worst paths start or
+  end at its ports, and the worst path between registers misses by 38.8 ps
+  (see Pipelined paths). This is the second layout of the cancelled picks,
+  after a first that missed by 98.6 ps, and the fourth of the scheduler's
+  redesign.
+* The sub-channel misses setup at the slow corner by 85.7 ps (a total of
+  -5.0 ns) and meets it at the fast corner with 319.5 ps to spare. Its worst
+  paths run in the scheduler's column picker, from the class register through
+  the age matrices and the select into the last bank group, the column bank
+  mask and the column command register. It is the second sub-channel layout
+  of the new structure, after a first that missed by 154.5 ps.
 
 The queue now meets at both corners. The write data buffer's ready, on which
 it missed by 0.01 ps of setup and 1.0 ps of hold, is a register output of the
@@ -1049,25 +1049,12 @@ the row. Where a ``unique case`` of the RTL matches no item, the reference
 holds an unknown value, which the netlist may fill as it likes. The rows with
 "don't care" under unknowns were proved in this way.
 
-``make equiv`` was not run again on the final tree of this change, so the
-rows below are those of the tree at commit bf204b8. Every unit's layout of the
-final tree is proved equal to the final RTL by the routed proofs further down.
-The results below are from the rows of ``make equiv`` on the tree at commit
-bf204b8, each with a budget of 7,200 s (``EQUIV_WALL_S=7200``). The mapper's
-row ran alone, and the other 24 rows ran two at a time beside it, each as
-``make equiv-ROW``. ``make equiv-summary`` then collected all 25 results. The
-machine was shared with the layouts and with simulations, so the times are
-only a guide. Every row whose result reads proved ended with a proof within
-its budget.
-
-The release's RTL differs from that tree only in the scheduler's split into
-more modules. On the release tree, ``make equiv-sched`` proved the scheduler
-again in 104 s. The split scheduler was also synthesized and proved equal to
-the RTL of the scheduler of commit bf204b8, with both started from one cycle
-of synchronous reset, in 249 s. Without that reset the checker found no
-relation between the registers, because the synthesis stages that guide it
-name registers that moved into the new modules, and it ended without a
-verdict after 1,744 s.
+``make equiv`` was run on the final tree of this change a few rows at a time,
+each row once the RTL of its unit was final, with budgets of 3,600 s to
+5,400 s, on a machine shared with the layouts and with simulations, so the
+times are only a guide. The mapper's row took 3,197 s of its 3,600 s budget,
+and every other row ended within 45 s. Every row whose result reads proved
+ended with a proof within its budget.
 
 .. list-table::
    :header-rows: 1
@@ -1085,21 +1072,21 @@ verdict after 1,744 s.
      - 9,078
      - none
      - proved
-     - 5,855
+     - 3,197
    * - txq
      - ``mdc_txq``
      -
-     - 87,585
+     - 99,095
      - don't care
      - proved
-     - 72
+     - 41
    * - sched
      - ``mdc_sched``
      -
-     - 81,250
+     - 65,391
      - none
      - proved
-     - 77
+     - 22
    * - reset_sync
      - ``mdc_reset_sync``
      -
@@ -1110,115 +1097,115 @@ verdict after 1,744 s.
    * - regs
      - ``mdc_regs``
      -
-     - 13,149
+     - 22,233
      - don't care
      - proved
-     - 5
+     - 7
    * - err_mgr
      - ``mdc_err_mgr``
      -
      - 26,254
      - none
      - proved
-     - 11
+     - 8
    * - init_seq
      - ``mdc_init_seq``
      -
      - 9,139
      - don't care
      - proved
-     - 4
+     - 3
    * - perf
      - ``mdc_perf``
      -
      - 34,785
      - none
      - proved
-     - 16
+     - 9
    * - replay
      - ``mdc_replay``
      -
      - 18,276
      - don't care
      - proved
-     - 9
+     - 6
    * - admit
      - ``mdc_admit``
      -
      - 3,913
      - none
      - proved
-     - 3
+     - 2
    * - power
      - ``mdc_power``
      -
      - 717
      - don't care
      - proved
-     - 2
+     - 1
    * - perf_probe
      - ``mdc_perf_probe``
      -
      - 429
      - none
      - proved
-     - 2
+     - 1
    * - timing
      - ``mdc_timing``
      -
      - 30,867
      - none
      - proved
-     - 18
+     - 8
    * - refresh
      - ``mdc_refresh``
      -
-     - 18,043
+     - 24,813
      - don't care
      - proved
-     - 12
+     - 11
    * - wdb
      - ``mdc_wdb``
      -
-     - 20,886
+     - 23,279
      - none
      - proved
-     - 7
+     - 5
    * - dfi_subch
      - ``mdc_dfi_subch``
      -
      - 27,948
      - none
      - proved
-     - 28
+     - 18
    * - port0
      - ``mdc_axi_port``
      - ``PORT_INDEX=0``
-     - 49,705
+     - 53,123
      - don't care
      - proved
-     - 15
+     - 9
    * - port1
      - ``mdc_axi_port``
      - ``PORT_INDEX=1``
-     - 49,730
+     - 53,332
      - don't care
      - proved
-     - 18
+     - 10
    * - port2
      - ``mdc_axi_port``
      - ``PORT_INDEX=2``
-     - 49,998
+     - 52,960
      - don't care
      - proved
-     - 16
+     - 10
    * - port3
      - ``mdc_axi_port``
      - ``PORT_INDEX=3``
-     - 50,704
+     - 53,044
      - don't care
      - proved
-     - 13
+     - 9
    * - scrub_a
      - ``mdc_scrub``
      - ``SUBCH_INDEX=0``
@@ -1239,21 +1226,21 @@ verdict after 1,744 s.
      - 349
      - none
      - proved
-     - 3
+     - 2
    * - subch_b
      - ``mdc_subch``
      - ``SUBCH_INDEX=1``
      - 349
      - none
      - proved
-     - 3
+     - 2
    * - top
      - ``mdc_top``
      -
-     - 68
+     - 65
      - none
      - proved
-     - 3
+     - 1
 
 ``make equiv-routed`` takes ``6_final.v`` of every layout that ``make pnr``
 lists in ``pnr/units.txt``, from ``build/pnr/UNIT``, with the RTL file list
@@ -1261,12 +1248,20 @@ that the layout was synthesized from, so every unit and the sub-channel are
 proved at full size. The routed netlist replaces the layout's own synthesis in
 the proof, and the stages of that synthesis only guide the search.
 
-The proofs below were run with ``make equiv-routed`` (which now starts every
-proof from one cycle of the unit's synchronous reset, ``rst_n=0``) on the
-routed netlists of the layout table, against the RTL of the final tree, up to
-three at a time on two threads each, on a machine shared with the layouts and
-simulations. A layout made on an earlier tree of this change is proved equal
-to the final RTL, so it stands for the final tree.
+The proofs below were run with ``make equiv-routed`` (which starts every proof
+from one cycle of the unit's synchronous reset, ``rst_n=0``) on the routed
+netlists of the layout table, against the RTL of the final tree, on a machine
+shared with the layouts and simulations. The scheduler, queue, sub-channel,
+AXI4 port and register block layouts were proved on this tree. The other rows
+are from the last release, and their units' RTL has not changed since.
+
+Where the layout folder holds the netlist that its own synthesis made against
+the unit constraints, the proof synthesizes the unit again in the same way and
+takes that run's stages as guides as well, but only when the netlist comes out
+the same byte for byte. The queue's proof needed this. Guided only by its own
+synthesis at a bare period, whose netlist has 99,095 cells against the
+layout's 105,890, it ended without a verdict after 2,989 s of a 3,000 s
+budget, and again after about 7,000 s, when it was stopped.
 
 .. list-table::
    :header-rows: 1
@@ -1278,24 +1273,24 @@ to the final RTL, so it stands for the final tree.
      - Proof (s)
    * - subch
      - ``mdc_subch``
-     - 343,452
-     - proved
-     - 1,297
+     - 349,785
+     - no verdict
+     - 5,383
    * - sched
      - ``mdc_sched``
-     - 106,162
+     - 98,027
      - proved
-     - 430
+     - 37
    * - txq
      - ``mdc_txq``
      - 141,297
-     - no verdict
-     - 2,989
+     - proved
+     - 46
    * - axi_port
      - ``mdc_axi_port``
-     - 88,795
+     - 85,928
      - proved
-     - 17
+     - 10
    * - perf
      - ``mdc_perf``
      - 47,877
@@ -1338,9 +1333,9 @@ to the final RTL, so it stands for the final tree.
      - 10
    * - regs
      - ``mdc_regs``
-     - 36,172
+     - 33,553
      - proved
-     - 15
+     - 8
    * - power
      - ``mdc_power``
      - 1,130
@@ -1367,11 +1362,8 @@ to the final RTL, so it stands for the final tree.
      - proved
      - 2,953
 
-The queue's proof spent its budget of 3,000 s without a verdict on a machine
-shared with CI and the other proofs, so the queue's final layout has no routed
-proof. Its earlier layouts were proved in 2,641 s, and in this change one on
-the queue's own branch was still being checked when it was stopped. Every
-other layout, the sub-channel's included, is proved equal to the final RTL.
+Every layout of the final tree but the sub-channel's is proved equal to the
+final RTL. The sub-channel's proof had no verdict within its budget.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
@@ -1411,7 +1403,7 @@ It also reports unknown bits of the data outputs (IDs, responses, ``rlast``,
 ``rdata``, ``prdata`` and ``dfi_wrdata``) without failing on them.
 
 The results below are from ``build/synth/mdc_top.v`` of ``make synth`` on the
-final tree of this change (926,737 cells).
+final tree of this change (933,796 cells).
 
 .. list-table::
    :header-rows: 1

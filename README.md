@@ -47,7 +47,7 @@ hang or a missing feature of the release, follow further down.
   configured capacity, urgency inputs and bandwidth weights.
 - Eight programmable address regions, linear or tiled, with an XOR fold into the
   sub-channel, bank-group and bank bits.
-- Per sub-channel: a 64-entry queue with same-line hazard ordering, a two-stage
+- Per sub-channel: a 64-entry queue with same-line hazard ordering, a
   pipelined scheduler with row-hit-first selection, age cap, read and write
   batching and auto-precharge, and a timing engine with every DDR5 rule as a
   run-time register.
@@ -141,14 +141,14 @@ testbench.
 | Traffic resumes after ALERT, falling edge of ALERT to the first replayed command | within 64 cycles | 4 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 30 cycles with CL 123 and CWL 16 | `make perf-alert` |
 | Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 39 ps to spare (1,627 ps), 933,796 cells; the latest path runs from the replay's failed flag into the queue's shared-hit flags | `make synth` |
 | Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel) route every net with no router violation and meet hold at both corners, and 16 meet setup at both corners; the scheduler misses setup by 78.3 ps at the slow corner and 2.8 ps at the fast one, mostly at its ports, and the sub-channel by 85.7 ps at the slow corner in the scheduler's column picker (see the known issues) | `make pnr-UNIT` |
-| Equivalence of the routed layouts to the final RTL | proved | 17 of the 18 layouts proved equal to the final RTL from one cycle of reset, the sub-channel's in 1,297 s and the mapper's in 2,953 s; the queue's proof ended without a verdict after 2,989 s of its 3,000 s budget | `make equiv-routed` |
+| Equivalence of the routed layouts to the final RTL | proved | missed: 17 of the 18 layouts proved equal to the final RTL from one cycle of reset; on this tree the queue's in 46 s (guided by the stages of the layout's own synthesis), the scheduler's in 37 s, the port's in 10 s and the register block's in 8 s; the other 13 are unchanged since the last release; the sub-channel's final layout had no verdict after 5,383 s (see the known issues) | `make equiv-routed` |
 | Equivalence of the synthesized units to the RTL | proved | all 25 rows proved equal to the final RTL, run a few rows at a time as each unit's RTL became final (the longest, the mapper, in 3,197 s) | `make equiv` |
 | Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on the final netlist with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
 | Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found | `make model` |
-| Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (4,972 of 4,983) and 99.3 % of branches (1,297 of 1,306), 68 of 68 cover points, from every coverage run of the last CI run below, merged by hand because that run stopped before its report | `make coverage` |
-| Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 88 rows: in the last CI run 81 killed, rows 57, 92 and 103 proved equivalent, rows 18 and 25 surviving under their waivers, and rows 87 and 93 surviving against their cases. After that run, row 93 was given a case that kills it, row 25 was proved equivalent (`make mutant-equiv-25`) and its waiver moved to row 87 (see the known issues), each run alone | `make mutants-check` |
-| Formal proofs at small sizes, and the same properties in the simulator | every proof passes, each bounded proof with its depth | 29 tasks of 10 jobs pass (their depths are in `dv/formal/README.rst`), and `test_top_basic` passes with the properties bound in, in the last CI run below | `make formal` |
-| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 1,452 s from a clean clone with an empty HOME, on a machine shared with equivalence proofs; status 2, because `make mutants-check` found rows 87 and 93 surviving; every test, proof and coverage run passed. The tree was not run through `.ci/run` again after the rows' cases were changed | `.ci/run` |
+| Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (5,044 of 5,055) and 99.4 % of branches (1,304 of 1,312), 69 of 69 cover points, in the CI run below | `make coverage` |
+| Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 94 rows in the CI run below: 89 killed, rows 25, 57, 92 and 103 proved equivalent (`make mutant-equiv-N`), and row 18 surviving under its waiver | `make mutants-check` |
+| Formal proofs at small sizes, and the same properties in the simulator | every proof passes, each bounded proof with its depth | 29 tasks of 10 jobs pass (their depths are in `dv/formal/README.rst`), and `test_top_basic` passes with the properties bound in, in the CI run below | `make formal` |
+| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 2,146 s from a clean clone with an empty HOME, status 0, on a machine shared with an equivalence proof, on the final RTL and tests of this change (later commits changed only documents and `tools/`) | `.ci/run` |
 
 ## Known issues
 
@@ -187,10 +187,14 @@ run, with its reason.
   was stopped there, with -333 ps of setup slack after clock tree synthesis and
   an overflow of 920 tracks. It has had two attempts, so the unit and
   sub-channel layouts are the sign-off.
-- Equivalence: every layout of the final tree is proved equal to its RTL
-  from one cycle of reset (`make equiv-routed`). The queue's routed proof had
-  no verdict within 3,000 s until the proof was given the stages of the
-  layout's own synthesis, after which it passed in 51 s.
+- Equivalence: the sub-channel's routed proof (`make equiv-routed-subch`) on
+  its final layout had no verdict after 5,383 s, with the stages of the
+  layout's own synthesis as guides, on a machine shared with CI for its first
+  40 minutes, so the sub-channel's final layout is not proved. Its layout of
+  the last release was proved in 1,297 s. Every other layout of the final
+  tree is proved equal to its RTL. The queue's routed proof had no verdict
+  within 3,000 s until the proof was given the stages of the layout's own
+  synthesis, after which it passed in 46 s.
 - Starvation bounds: the issue bound of a starved entry allows one limiter
   window of 9 sub-windows for the first activate and for each of four refresh
   events, an allowance that only the top-level runs show to hold. A stream of
