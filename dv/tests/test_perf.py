@@ -16,6 +16,12 @@ SEED = os.environ.get("MDC_SEED")
 WARMUP = 400
 LINE = 64
 
+# Targets of the requirements
+TILE_UTILIZATION = 0.85
+TILE_WINDOW = 20000
+RANDOM_UTILIZATION = 0.65
+ADDED_LATENCY = 20
+
 
 def record(env, name, lines):
     path = env.build / f"perf_{name}.txt"
@@ -86,7 +92,13 @@ async def tile_run(env, same_bank):
     if same_bank:
         target = "reported beside the all-bank target"
     else:
-        target = f"target >= 85 % ({verdict(utilization, 0.85)})"
+        target = f"target >= 85 % over {TILE_WINDOW} cycles ({verdict(utilization, TILE_UTILIZATION)})"
+
+        # Fail a miss, and a window too short to measure the target
+        if utilization < TILE_UTILIZATION:
+            env.phy.dimm.error(f"perf_tile {mode}: data-bus utilization {100 * utilization:.1f} %, target 85 %")
+        if CYCLES < TILE_WINDOW:
+            env.phy.dimm.error(f"perf_tile {mode}: window of {CYCLES} cycles, the target is over {TILE_WINDOW}")
     return [
         f"perf_tile {mode}: data-bus utilization {100 * utilization:.1f} % over {CYCLES} cycles "
         f"(counters {100 * counted:.1f} %), {target}",
@@ -129,7 +141,9 @@ async def random_run(env, same_bank):
     if same_bank:
         target = "reported beside the all-bank target"
     else:
-        target = f"target >= 65 % ({verdict(utilization, 0.65)})"
+        target = f"target >= 65 % ({verdict(utilization, RANDOM_UTILIZATION)})"
+        if utilization < RANDOM_UTILIZATION:
+            env.phy.dimm.error(f"perf_random {mode}: data-bus utilization {100 * utilization:.1f} %, target 65 %")
     return [
         f"perf_random {mode}: data-bus utilization {100 * utilization:.1f} % over {CYCLES} cycles "
         f"(counters {100 * counted:.1f} %), {target}",
@@ -214,8 +228,12 @@ async def perf_latency(dut):
             worst = max(values)
             lines.append(
                 f"perf_latency {name} {kind}: added latency mean {sum(values) / len(values):.1f}, "
-                f"max {worst:.1f} cycles over {len(values)} reads, target <= 20 ({verdict(worst, 20, False)})"
+                f"max {worst:.1f} cycles over {len(values)} reads, "
+                f"target <= {ADDED_LATENCY} ({verdict(worst, ADDED_LATENCY, False)})"
             )
+            if worst > ADDED_LATENCY:
+                env.phy.dimm.error(f"perf_latency {name} {kind}: idle read adds {worst:.1f} cycles, "
+                                   f"target {ADDED_LATENCY}")
 
     # Check the latency counters of port 0 over every read so far, with the block idle
     await env.drain()
