@@ -27,6 +27,9 @@ high. While it is in reset:
 * ``dfi_reset_n`` and ``dfi_init_start`` are low,
 * every register returns to its reset value, and every request held in the
   block is dropped without a response,
+* ``irq`` and ``fw_irq`` are low from the second cycle of the reset. The
+  interrupt registers take their reset values at its second edge, so both
+  outputs can stay high in its first cycle,
 * the default access bits of the firewalls follow ``fw_default``.
 
 The first AXI transfer can complete at the second rising edge after the one
@@ -35,6 +38,10 @@ register block takes the address of an access only in a cycle outside reset,
 so an APB access phase at the second edge is held for one wait state. AXI requests accepted before scheduling begins
 are held (see Bring-up and initialization). Because the block has one clock
 domain, there is no partial reset.
+
+After a reset the block takes ``dfi_rddata_valid`` at once, with no read in
+flight. The PHY must return no read data for a read shown before a reset of
+the block, so reset its read path with the block.
 
 Ports
 -----
@@ -321,8 +328,10 @@ an MRW that the RCD discards is replayed before the DRAM sees the reset change.
 A RESET entry changes ``dfi_reset_n`` no later than ``K + 4`` cycles after the
 last appearance of the last MRW command before it, with ``K`` as in
 Acknowledgement, or 4 cycles after the last change of ``dfi_reset_n`` before
-it, whichever is later. Each WAIT of ``n`` cycles in between adds ``n + 2``
-cycles.
+it, whichever is later. With neither before it, a RESET entry changes
+``dfi_reset_n`` no later than ``K + 4`` cycles after the ``START`` write. Each
+WAIT of ``n`` cycles in between adds ``n + 2`` cycles, and each MRW entry that
+issues nothing adds 4 cycles.
 
 A WAIT of ``n`` cycles right after a RESET entry holds the next entry of any
 kind, RESET included, for at least ``n`` cycles after ``dfi_reset_n`` changes.
@@ -444,9 +453,9 @@ the line's admission wherever this specification counts cycles from it. A line
 that has waited longer than ``SCHED.AGE_CAP`` cycles for admission goes first,
 then lines of ports whose ``urgent`` input is high, then the remaining ports
 share admission by deficit-weighted round robin with the ``PORT_WEIGHT``
-values. Within the queue, urgent lines form a higher priority class than
-ordinary lines, and every entry older than ``SCHED.AGE_CAP`` cycles is served
-ahead of both (see Starved requests). The block registers ``urgent`` at its
+values. A weight of 0 acts as 1. Within the queue, urgent lines form a higher
+priority class than ordinary lines, and every entry older than
+``SCHED.AGE_CAP`` cycles is served ahead of both (see Starved requests). The block registers ``urgent`` at its
 input, so a line offered in a cycle is urgent when its port's ``urgent`` input
 was high in the cycle before. A port compares the age of its lines with
 ``SCHED.AGE_CAP`` one cycle ahead, so a new cap applies to port lines from the
@@ -977,7 +986,9 @@ region.
 
 Only a write to ``REGIONn_CFG`` checks a region, so you must write its base and
 size first and its ``CFG`` last. The check and the pitch reciprocal take 41
-cycles per region, and checks of several regions run one after another. While
+cycles for an enabled tiled setting that passes the checks needing no
+division, and any other check takes 3 cycles. Checks of several regions run
+one after another. While
 a check runs, ``REGIONn_STATUS.READY`` is 0 and ``STATUS.DIV_BUSY`` is 1, and a
 write that sets ``CTRL.ENABLE`` is refused. When the check ends, ``READY``
 returns to 1 and ``CFG_ERR`` gives the result. A line in no region reports
@@ -1083,9 +1094,13 @@ For a WR at tCK ``w``, ``dfi_wrdata_en`` is high on exactly the eight phases
 ``w + CWL`` to ``w + CWL + 7``, and the i-th of them carries beats ``2i`` and
 ``2i + 1`` of the burst. For an RD at tCK ``r``, ``dfi_rddata_en`` is high on
 exactly the eight phases ``r + CL`` to ``r + CL + 7``. The PHY returns read
-data with ``dfi_rddata_valid`` on phases of its choosing, in command order, two
-beats per valid phase. The block captures read data only by
-``dfi_rddata_valid``, so a PHY that adds a fixed delay needs no register change.
+data with ``dfi_rddata_valid`` in command order, two beats per valid phase, and
+it must return each read-data phase no more than 28 cycles after its
+``dfi_rddata_en`` phase. The block holds at most 32 reads per sub-channel
+between their RD and their decoded line, and it does not hold back an RD for
+room, so a later return loses reads. The block captures read data only by
+``dfi_rddata_valid``, so a PHY that adds a fixed delay within this limit needs
+no register change.
 
 Timing rules
 ~~~~~~~~~~~~
@@ -1302,9 +1317,11 @@ different bank groups with nothing else holding them are therefore
 After a REFSB or RFMSB it waits ``cdiv(REFSBRD)`` cycles before any ACT, REFSB or
 RFMSB of the rank, its own bank index included.
 
-RD or WR with ``ap`` is issued only when a PRE to its bank would be legal at
-the same time, because the DRAM's internal precharge must also meet ``T_RAS``
-and the write recovery of earlier writes. The data bus carries one burst every
+RD or WR with ``ap`` is issued only when a PRE to its bank in phase 2 of the
+same cycle would be legal, because the DRAM's internal precharge must also meet
+``T_RAS`` and the write recovery of earlier writes. That precharge follows the
+RD by ``T_RTP`` and the WR by ``CWL + 8 + T_WR``, which is never earlier than
+the PRE in phase 2 would be. The data bus carries one burst every
 two cycles at most, so two column commands of one sub-channel are at least
 8 tCK apart. ``CL`` must lie between 16 and 123 tCK and ``CWL`` between 16 and
 83 tCK.
@@ -1329,6 +1346,8 @@ register (up to 65,535 tCK, an interval of 16,383 cycles) takes effect as
 written. A new ``T_REFI`` applies from the next interval of each rank. A REFAB
 lowers the four debts of its rank by one, and a REFSB lowers the debt of its
 own rank and bank index by one. ``REFRESH.SAME_BANK`` selects the command.
+While ``REFRESH.ENABLE`` is 0, no refresh is issued, the debts are kept and the
+interval count waits at its start.
 
 In all-bank mode (``SAME_BANK`` 0) a rank is refreshed with REFAB as soon as no
 queued request targets it, while its largest debt is at least 1 or its smallest
@@ -1354,21 +1373,26 @@ within a round is free. A REFAB does not count toward the round.
 
 Because the debts grow together, the index that a round has not reached yet
 always carries the largest debt, and a forced refresh never waits for the
-round. A device model may therefore check, for every rank and bank index, that
-the refreshes issued by cycle ``T`` after scheduling first begins (a REFAB counts
-once for each of the four indexes of its rank, a REFSB for its own index) number
-at least ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``. ``T`` counts every
-cycle, those with ``CTRL.ENABLE`` at 0 included, and leaves out only the cycles
-that the rank spends in self-refresh (see Refresh in power-down and
-self-refresh). A rank or bank index that has no queued request when a refresh
-becomes owed is refreshed as soon as the timing rules and, in same-bank mode,
-the round allow, in the first row command slot that is not picked for a queued
-request (see Row command slot), whatever the other rank is doing. In all-bank
-mode its count
+round. A device model may therefore check, for every rank and bank
+index, that the refreshes issued by cycle ``T`` after scheduling first begins
+(a REFAB counts once for each of the four indexes of its rank, a REFSB for its
+own index) number at least ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``.
+``T`` counts every cycle, those with ``CTRL.ENABLE`` at 0 included, and leaves
+out only the cycles that the rank spends in self-refresh (see Refresh in
+power-down and self-refresh). The bound is guaranteed while the refresh
+interval ``floor(T_REFI / 4)`` is at least ``C_refresh`` of Starved requests,
+taken for the refresh mode in use, and a shorter interval voids it. At the
+reset timings this asks for a ``T_REFI`` of at least 1,352 tCK in same-bank
+mode and 708 tCK in all-bank mode.
+
+A rank or bank index that has no queued request when a refresh becomes owed is
+refreshed as soon as the timing rules and, in same-bank mode, the round allow,
+in the first row command slot that is not picked for a queued request (see Row
+command slot), whatever the other rank is doing. In all-bank mode its count
 therefore falls at most one behind. In same-bank mode one busy bank index can
 hold the idle indexes of its rank back by up to ``POSTPONE_MAX - 1`` intervals,
-because the round sends no second REFSB to an index before the busy one has
-had its first, and the busy index is forced at ``POSTPONE_MAX``. Power-down and
+because the round sends no second REFSB to an index before the busy one has had
+its first, and the busy index is forced at ``POSTPONE_MAX``. Power-down and
 self-refresh change these rules as the section on them describes.
 
 ``REFRESH`` is a static register, so the mode can change only while
@@ -1589,6 +1613,7 @@ of its burst) arrives, so the rule for lines already in flight is exact:
 
 A line decoded normally after its device was retired is handled by the normal
 rules, so a line corrected at that device is written back and logged once more.
+It does not raise the retired device's count.
 No line is decoded in a mixed mode, and no scrub or read is lost or repeated by a
 retirement.
 
@@ -1784,8 +1809,8 @@ Row-hammer management
 ---------------------
 
 Each bank has a rolling activation counter. Every ACT to the bank raises it by
-one. Only a refresh-management command to the bank (RFMAB of its rank or RFMSB
-of its bank index) lowers it, by ``RAA_DECREMENT`` and not below zero. A
+one, up to 1,023. Only a refresh-management command to the bank (RFMAB of its
+rank or RFMSB of its bank index) lowers it, by ``RAA_DECREMENT`` and not below zero. A
 ``RAA_DECREMENT`` of 0 acts as 1, so a bank blocked at ``RAA.BLOCK`` always
 leaves its block after the refresh-management command. An
 ordinary refresh leaves it unchanged, because otherwise a row activated just
@@ -1972,7 +1997,10 @@ In self-refresh the DRAM refreshes itself. Each rank has its own interval
 count, which stops at its SRE and continues from the same value at its SRX. The
 time in self-refresh therefore adds nothing to the debt, and the interval that
 was running at SRE ends once its remaining cycles have passed after SRX. Each
-stay may shift the intervals that follow by up to 2 cycles either way. The debt
+stay may shift the intervals that follow by up to 2 cycles either way. A power
+command that a replay sends again counts from its first showing, so a replayed
+SRE or SRX can shift the intervals that follow by up to ``S`` cycles more (see
+Clear word and replay). The debt
 at SRE, including refreshes pulled in ahead (a negative debt), is carried
 unchanged to SRX, so the postponement limit holds across self-refresh as DDR5
 requires. The refresh-management counts of the banks are kept. A device model
@@ -2058,7 +2086,10 @@ Setting ``PERF_CTRL.FREEZE`` stops every counter and clearing it lets them run.
 Writing ``PERF_CTRL`` with ``CLEAR`` set sets every counter to 0. The snapshots
 keep their values until the next ``SNAPSHOT``. A write with both ``CLEAR`` and
 ``SNAPSHOT`` set copies the values from before the clear. ``CYCLES`` counts
-every cycle in which the counters are not frozen.
+every cycle in which the counters are not frozen. The 8-cycle window of
+``SNAPSHOT`` holds for ``CLEAR`` and ``FREEZE`` too, so an event up to 8 cycles
+before the write's access phase may be counted after the clear or the change
+of ``FREEZE``.
 
 Sub-channel counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -2120,7 +2151,8 @@ counts once, in the cycle it issues.
    * - 13
      - ``PD_CYCLES``
      - For each rank, the cycles from its PDE to its PDX, counting the PDX
-       cycle and not the PDE cycle
+       cycle and not the PDE cycle. A PDE or PDX that a replay sends again
+       counts from its first showing.
    * - 14
      - ``SR_CYCLES``
      - The same for SRE and SRX
