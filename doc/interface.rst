@@ -274,6 +274,8 @@ The list has 64 entries, ``SEQn_ENTRY`` for n = 0 to 63. It is held in flops,
 because 2,048 bits lie under the size at which the block uses a RAM macro and
 the list is read by software and by the sequencer. The sequencer runs the
 entries one at a time from entry 0 upward and stops at the first DONE entry.
+The list issues nothing while ``STATUS.RUNNING`` is 0. It waits at the entry
+it has reached and goes on from there once you set ``CTRL.ENABLE`` again.
 An entry holds its opcode and the fields of that opcode. Bits that an opcode
 does not use are ignored. The bit positions of the opcode and of every field are
 given under ``SEQn_ENTRY`` in the register reference.
@@ -1329,8 +1331,10 @@ two cycles at most, so two column commands of one sub-channel are at least
 Commands also follow the bank state. ACT goes only to a closed bank, RD and WR
 only to an open bank at its open row, and PRE only to an open bank. PREAB closes
 every bank of the rank, and PRESB every open bank of its index in the rank.
-PREAB and PRESB are issued only when a PRE to each open bank that they close
-would be legal at the same time.
+PREAB and PRESB are issued only when a PRE in phase 2 of the same cycle would
+be legal to every bank of the rank (PREAB) or of the bank index (PRESB),
+counting an RD or WR in phase 0 of that cycle and a bank still closing by
+auto-precharge.
 
 Refresh
 ~~~~~~~
@@ -1346,6 +1350,7 @@ register (up to 65,535 tCK, an interval of 16,383 cycles) takes effect as
 written. A new ``T_REFI`` applies from the next interval of each rank. A REFAB
 lowers the four debts of its rank by one, and a REFSB lowers the debt of its
 own rank and bank index by one. ``REFRESH.SAME_BANK`` selects the command.
+While ``GEOMETRY.TWO_RANKS`` is 0, rank 1 keeps no debt and receives no command.
 While ``REFRESH.ENABLE`` is 0, no refresh is issued, the debts are kept and the
 interval count waits at its start.
 
@@ -1373,7 +1378,7 @@ within a round is free. A REFAB does not count toward the round.
 
 Because the debts grow together, the index that a round has not reached yet
 always carries the largest debt, and a forced refresh never waits for the
-round. A device model may therefore check, for every rank and bank
+round. A device model may therefore check, for every populated rank and bank
 index, that the refreshes issued by cycle ``T`` after scheduling first begins
 (a REFAB counts once for each of the four indexes of its rank, a REFSB for its
 own index) number at least ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX``.
@@ -1383,7 +1388,9 @@ power-down and self-refresh). The bound is guaranteed while the refresh
 interval ``floor(T_REFI / 4)`` is at least ``C_refresh`` of Starved requests,
 taken for the refresh mode in use, and a shorter interval voids it. At the
 reset timings this asks for a ``T_REFI`` of at least 1,352 tCK in same-bank
-mode and 708 tCK in all-bank mode.
+mode and 708 tCK in all-bank mode. After a stop that lowers ``POSTPONE_MAX``,
+the bound uses the value from before the stop until the refreshes that the new
+value forces have issued after the SRX (see Reset and disable).
 
 A rank or bank index that has no queued request when a refresh becomes owed is
 refreshed as soon as the timing rules and, in same-bank mode, the round allow,
@@ -1896,8 +1903,9 @@ exit), so it takes an idle rank when its idle count reaches ``PD_IDLE`` (or
 when it is free again. An idle rank therefore pulls in refreshes only until it
 is taken, and then enters with the debt it has. A refresh chosen just before
 can still issue up to 4 cycles after the count reaches the timer or the unit
-becomes free, and the entry command waits for it. A refresh that becomes owed
-before the entry command issues makes the block give up the entry. A refresh
+becomes free, not counting the frozen cycles of an ALERT replay, and the entry
+command waits for it. A refresh that becomes owed before the entry command
+issues makes the block give up the entry. A refresh
 that becomes forced on a rank while a run-time MRW waits for it issues after
 the MRW.
 
@@ -2026,6 +2034,7 @@ requests and brings every populated rank into self-refresh:
 #. forced refreshes are served as usual, and so is refresh management for
    every blocked bank, without waiting for the row hits of its open row,
 #. each rank in power-down leaves it with PDX,
+#. a run-time MRW that still waits issues, before the SRE of its rank,
 #. each rank is closed with PREAB when a bank of it is open, and SRE follows.
 
 These commands keep every rule of the timing table with the register values
@@ -2270,7 +2279,9 @@ during the replay. The bounds on power entry and exit in Entry and exit, and
 "as soon as" in Refresh and Row-hammer management, count only cycles outside
 cycles ``A + 1`` to ``A + 3 + S``. The power unit issues nothing in these
 cycles, which are the frozen cycles, the cycle before them and the two after
-them, so that none of its commands waits in a frozen scheduler.
+them. A power command or run-time MRW that it chose before them and that has
+not issued appears no earlier than cycle ``A + 4 + S``, and the rank's next
+command keeps the timing rules from the cycle in which it appears.
 
 Data of discarded and replayed commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
