@@ -93,6 +93,11 @@ module mdc_refresh_formal
     assume (cfg.hammer_limit <= HAMMER_W'(MAX_LIMIT));
   end
 
+  // Send no command to an absent rank, as the address mapper never maps one there
+  always_comb begin
+    assume (!row_valid || cfg.two_ranks || row_cmd.rank == '0);
+  end
+
   // Check that the request and block flops hold the levels of the stored counts
   // They are loaded from compares made a cycle ahead, so this shows that the command
   // between the compare and the flop is counted.

@@ -22,6 +22,7 @@ module mdc_refresh
   localparam logic signed [DEBT_W-1:0] DEBT_LOW = {1'b1, {(DEBT_W - 1) {1'b0}}};
 
   logic run;
+  logic [NUM_RANKS-1:0] populated;
   logic all_bank_run;
   logic same_bank_run;
   logic [NUM_RANKS-1:0][REFI_W-1:0] interval_q;
@@ -53,13 +54,20 @@ module mdc_refresh
   assign postpone_limit = DEBT_W'(cfg.ref_postpone_max);
   assign pullin_limit = -DEBT_W'(cfg.ref_pullin_max);
 
-  // Count one refresh interval per rank, paused while the rank is in self-refresh
+  // Find the populated ranks
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      populated[r] = (r == 0) || cfg.two_ranks;
+    end
+  end
+
+  // Count one refresh interval per populated rank, paused while the rank is in self-refresh
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       interval_q <= '0;
     end else begin
       for (int r = 0; r < NUM_RANKS; r++) begin
-        if (!run) begin
+        if (!run || !populated[r]) begin
           interval_q[r] <= tcyc.refi;
         end else if (!self_refresh_q[r]) begin
           interval_q[r] <= (interval_q[r] <= REFI_W'(1)) ? tcyc.refi : interval_q[r] - 1'b1;
@@ -70,7 +78,7 @@ module mdc_refresh
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      tick[r] = run && !self_refresh_q[r] && (interval_q[r] == REFI_W'(1));
+      tick[r] = run && populated[r] && !self_refresh_q[r] && (interval_q[r] == REFI_W'(1));
     end
   end
 
@@ -107,6 +115,7 @@ module mdc_refresh
   end
 
   // Add owed intervals and take off issued refreshes, per rank and bank index
+  // An absent rank owes nothing, so a debt left from a two-rank geometry is dropped.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       for (int i = 0; i < NUM_BANK; i++) begin
@@ -119,6 +128,9 @@ module mdc_refresh
           debt_d[r][i] = debt_q[r][i] + 1'b1;
         end else if (shrink && !grow && (debt_q[r][i] != DEBT_LOW)) begin
           debt_d[r][i] = debt_q[r][i] - 1'b1;
+        end
+        if (!populated[r]) begin
+          debt_d[r][i] = '0;
         end
       end
     end
@@ -143,7 +155,7 @@ module mdc_refresh
       if (row_refsb && row_rank_hit[r]) begin
         visited_d[r] = visited_q[r] | row_index_hit;
       end
-      if (visited_d[r] == '1) begin
+      if (visited_d[r] == '1 || !populated[r]) begin
         visited_d[r] = '0;
       end
     end
@@ -176,9 +188,9 @@ module mdc_refresh
           all_above_pullin = all_above_pullin && (debt_d[r][i] > pullin_limit);
           any_forced = any_forced || (debt_d[r][i] >= postpone_limit);
         end
-        req.ref_due[r] <= all_bank_run && any_due;
-        req.ref_pullin[r] <= all_bank_run && (any_due || all_above_pullin);
-        req.ref_force[r] <= all_bank_run && any_forced;
+        req.ref_due[r] <= all_bank_run && populated[r] && any_due;
+        req.ref_pullin[r] <= all_bank_run && populated[r] && (any_due || all_above_pullin);
+        req.ref_force[r] <= all_bank_run && populated[r] && any_forced;
       end
     end
   end
@@ -191,9 +203,9 @@ module mdc_refresh
     end else begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         for (int i = 0; i < NUM_BANK; i++) begin
-          req.sb_pullin[r][i] <= same_bank_run && !visited_d[r][i]
+          req.sb_pullin[r][i] <= same_bank_run && populated[r] && !visited_d[r][i]
               && (debt_d[r][i] > pullin_limit);
-          req.sb_force[r][i] <= same_bank_run && !visited_d[r][i]
+          req.sb_force[r][i] <= same_bank_run && populated[r] && !visited_d[r][i]
               && (debt_d[r][i] >= postpone_limit);
         end
       end
@@ -221,6 +233,7 @@ module mdc_refresh
       .manage_threshold(cfg.raa_manage),
       .block_threshold(cfg.raa_block),
       .decrement(cfg.raa_decrement),
+      .populated(populated),
       .act(bank_act),
       .manage(bank_manage),
       .rfm_req(req.rfm_req),

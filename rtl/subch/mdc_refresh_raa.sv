@@ -8,6 +8,7 @@ module mdc_refresh_raa
     input logic [RAA_W-1:0] manage_threshold,
     input logic [RAA_W-1:0] block_threshold,
     input logic [RAA_W-1:0] decrement,
+    input logic [NUM_RANKS-1:0] populated,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] act,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] manage,
     output logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] rfm_req,
@@ -71,6 +72,9 @@ module mdc_refresh_raa
         end else if (manage[r][i]) begin
           count_d[r][i] = count_less[r][i];
         end
+        if (!populated[r]) begin
+          count_d[r][i] = '0;
+        end
       end
     end
   end
@@ -113,9 +117,9 @@ module mdc_refresh_raa
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       for (int i = 0; i < BANKS_PER_RANK; i++) begin
-        request_d[r][i] = manage_on && (act[r][i] ? request_if_act[r][i]
+        request_d[r][i] = populated[r] && manage_on && (act[r][i] ? request_if_act[r][i]
             : manage[r][i] ? request_if_rfm[r][i] : request_if_idle[r][i]);
-        blocked_d[r][i] = block_on && (act[r][i] ? blocked_if_act[r][i]
+        blocked_d[r][i] = populated[r] && block_on && (act[r][i] ? blocked_if_act[r][i]
             : manage[r][i] ? blocked_if_rfm[r][i] : blocked_if_idle[r][i]);
       end
     end

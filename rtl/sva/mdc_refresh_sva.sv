@@ -15,7 +15,10 @@ module mdc_refresh_sva
     /* verilator lint_on UNUSEDSIGNAL */
     input logic signed [DEBT_W-1:0] debt[NUM_RANKS][NUM_BANK],
     input logic [NUM_RANKS-1:0] ref_due,
+    input logic [NUM_RANKS-1:0] ref_pullin,
     input logic [NUM_RANKS-1:0] ref_force,
+    input logic [NUM_RANKS-1:0][NUM_BANK-1:0] sb_pullin,
+    input logic [NUM_RANKS-1:0][NUM_BANK-1:0] sb_force,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_act,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_manage,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][RAA_W-1:0] raa_count,
@@ -49,6 +52,20 @@ module mdc_refresh_sva
   assign raa_held = cfg.raa_manage == raa_manage_q && cfg.raa_block == raa_block_q;
   assign limiter_held = limiter_active == limiter_active_q && cfg.hammer_limit == hammer_limit_q;
 
+  // Find the populated ranks, and those absent since the last cycle too
+  logic [NUM_RANKS-1:0] populated;
+  logic [NUM_RANKS-1:0] absent_q;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      populated[r] = (r == 0) || cfg.two_ranks;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    absent_q <= ~populated;
+  end
+
   // Activates of each bank since its last refresh management
   logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][SHADOW_W-1:0] since_manage_q;
 
@@ -58,7 +75,7 @@ module mdc_refresh_sva
     end else begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         for (int i = 0; i < BANKS_PER_RANK; i++) begin
-          if (bank_manage[r][i]) begin
+          if (bank_manage[r][i] || !populated[r]) begin
             since_manage_q[r][i] <= '0;
           end else if (bank_act[r][i] && (since_manage_q[r][i] != '1)) begin
             since_manage_q[r][i] <= since_manage_q[r][i] + 1'b1;
@@ -206,6 +223,20 @@ module mdc_refresh_sva
         );
     end
 
+    // Check that an absent rank owes and asks for nothing
+    a_absent_rank_quiet :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        absent_q[r] |-> !ref_pullin[r] && !ref_force[r] && sb_pullin[r] == '0
+        && sb_force[r] == '0 && rfm_req[r] == '0 && bank_act_block[r] == '0)
+    else $error("absent rank %0d asks for refresh or refresh management", r);
+
+    for (genvar i = 0; i < NUM_BANK; i++) begin : g_absent_index
+      a_absent_rank_debt :
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+          absent_q[r] |-> debt[r][i] == '0)
+      else $error("absent rank %0d bank index %0d owes %0d refreshes", r, i, $sampled(debt[r][i]));
+    end
+
     a_force_is_due :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         ref_force[r] && (cfg.ref_postpone_max != '0) |-> ref_due[r])
@@ -222,7 +253,10 @@ bind mdc_refresh mdc_refresh_sva #(
     .cfg(cfg),
     .debt(debt_q),
     .ref_due(req.ref_due),
+    .ref_pullin(req.ref_pullin),
     .ref_force(req.ref_force),
+    .sb_pullin(req.sb_pullin),
+    .sb_force(req.sb_force),
     .bank_act(bank_act),
     .bank_manage(bank_manage),
     .raa_count(u_raa.count_q),
