@@ -10,7 +10,7 @@ module mdc_progress_formal
     parameter int BATCH_MIN = 1,
     parameter int CYCLES_MAX = 2,
     parameter int DATA_LATENCY = 4,
-    parameter int PIPELINE = 8
+    parameter int PIPELINE = 10
 ) (
     input logic clk,
     input logic rst_n,

@@ -4,7 +4,8 @@ package mdc_sva_pkg;
   import mdc_pkg::*;
 
   localparam int BOUND_W = 20;
-  localparam int COMMAND_PIPELINE = 8;
+  localparam int COMMAND_PIPELINE = 10;
+  localparam int REFRESH_STEP = 8;
   localparam int LIMITER_SUBS = 9;
 
   // Each function reads only its own fields of the configuration and timing words.
@@ -63,7 +64,7 @@ package mdc_sva_pkg;
     logic [BOUND_W-1:0] per_bank;
     if (cfg.refresh_same_bank) begin
       per_bank = close_cycles(tcyc) + cycles(tcyc.pre_to_act) + cycles(tcyc.refsb_to_other);
-      per_bank = per_bank + BOUND_W'(COMMAND_PIPELINE);
+      per_bank = per_bank + BOUND_W'(REFRESH_STEP);
       refresh  = BOUND_W'(NUM_BANK) * per_bank;
       refresh  = refresh + larger(cycles(tcyc.refsb_to_any), cycles(tcyc.rfmsb_to_any));
     end else begin
