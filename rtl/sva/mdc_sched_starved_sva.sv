@@ -6,6 +6,7 @@ module mdc_sched_starved_sva
     input logic clk,
     input logic rst_n,
     input logic [15:0] age_cap,
+    input logic freeze,
 
     // Admission and issue
     input logic adm_valid,
@@ -130,6 +131,8 @@ module mdc_sched_starved_sva
   end
 
   // Follow every entry from admission to free
+  // Ages, the grace and the merge history stand still while a replay freezes the scheduler, so
+  // the command held through the freeze is judged as in the first frozen cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       waiting_q <= '0;
@@ -148,12 +151,12 @@ module mdc_sched_starved_sva
       end
 
       for (int entry = 0; entry < QDEPTH; entry++) begin
-        if (age_q[entry] != AGE_MAX) begin
+        if (!freeze && age_q[entry] != AGE_MAX) begin
           age_q[entry] <= age_q[entry] + 1'b1;
         end
         if (!starved[entry]) begin
           starved_for_q[entry] <= '0;
-        end else if (starved_for_q[entry] != GRACE_MAX) begin
+        end else if (!freeze && starved_for_q[entry] != GRACE_MAX) begin
           starved_for_q[entry] <= starved_for_q[entry] + 1'b1;
         end
 
@@ -215,7 +218,7 @@ module mdc_sched_starved_sva
       end
       if (issuer_oldest) begin
         handover_q <= '0;
-      end else if (handover_q != HANDOVER_MAX) begin
+      end else if (!freeze && handover_q != HANDOVER_MAX) begin
         handover_q <= handover_q + 1'b1;
       end
     end
@@ -258,7 +261,7 @@ module mdc_sched_starved_sva
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       merge_free_history_q <= '1;
-    end else begin
+    end else if (!freeze) begin
       merge_free_history_q <= {merge_free_history_q[1:0], merge_free_next};
     end
   end
@@ -462,6 +465,7 @@ bind mdc_subch mdc_sched_starved_sva u_sched_starved_sva (
     .clk(clk),
     .rst_n(rst_n),
     .age_cap(sched_cfg.age_cap),
+    .freeze(replay.freeze),
     .adm_valid(qadmit_if.valid),
     .adm_idx(qadmit_if.qidx),
     .adm_line(qadmit_if.line),
