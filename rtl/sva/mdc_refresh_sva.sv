@@ -186,18 +186,61 @@ module mdc_refresh_sva
     end
   end
 
-  logic signed [DEBT_W:0] postpone_bound;
-  logic signed [DEBT_W:0] pullin_bound;
+  localparam int BOUND_W = DEBT_W + 1;
+  localparam logic signed [BOUND_W-1:0] ONE = BOUND_W'(1);
 
-  // A REFAB after a mode switch can take an index one below the pull-in limit
-  assign postpone_bound = (DEBT_W + 1)'(cfg.ref_postpone_max) + 1'sb1;
-  assign pullin_bound   = -(DEBT_W + 1)'(cfg.ref_pullin_max) - 1'sb1;
+  logic postpone_changed;
+  logic pullin_changed;
+  logic [3:0] postpone_max_q;
+  logic [3:0] pullin_max_q;
+  logic signed [BOUND_W-1:0] postpone_limit;
+  logic signed [BOUND_W-1:0] pullin_limit;
+  logic signed [BOUND_W-1:0] ceiling_q[NUM_RANKS][NUM_BANK];
+  logic signed [BOUND_W-1:0] ceiling[NUM_RANKS][NUM_BANK];
+  logic signed [BOUND_W-1:0] floor_q[NUM_RANKS][NUM_BANK];
+  logic signed [BOUND_W-1:0] floor[NUM_RANKS][NUM_BANK];
+
+  // Notice a new postponement or pull-in limit
+  always_ff @(posedge clk) begin
+    postpone_max_q <= cfg.ref_postpone_max;
+    pullin_max_q   <= cfg.ref_pullin_max;
+  end
+
+  assign postpone_changed = rst_n !== 1'b1 || cfg.ref_postpone_max != postpone_max_q;
+  assign pullin_changed = rst_n !== 1'b1 || cfg.ref_pullin_max != pullin_max_q;
+  assign postpone_limit = BOUND_W'(cfg.ref_postpone_max);
+  assign pullin_limit = -BOUND_W'(cfg.ref_pullin_max);
+
+  // Allow each debt its limit, or the debt that a new smaller limit found
+  // A stop keeps the debt through self-refresh, so a limit written then can leave a debt beyond
+  // it. That debt is paid off after the SRX and may never move further out, so the allowance
+  // follows it back towards the limit.
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int i = 0; i < NUM_BANK; i++) begin
+        logic signed [BOUND_W-1:0] debt_now;
+        logic signed [BOUND_W-1:0] kept_ceiling;
+        logic signed [BOUND_W-1:0] kept_floor;
+        debt_now = BOUND_W'(debt[r][i]);
+        kept_ceiling = (postpone_changed || debt_now < ceiling_q[r][i]) ? debt_now : ceiling_q[r][i];
+        kept_floor = (pullin_changed || debt_now > floor_q[r][i]) ? debt_now : floor_q[r][i];
+        ceiling[r][i] = kept_ceiling > postpone_limit ? kept_ceiling : postpone_limit;
+        floor[r][i] = kept_floor < pullin_limit ? kept_floor : pullin_limit;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ceiling_q <= ceiling;
+    floor_q   <= floor;
+  end
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
     for (genvar i = 0; i < NUM_BANK; i++) begin : g_index
+      // Allow one interval beyond the allowance, which a forced refresh may still be waiting out
       a_debt_postponed :
       assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-          (DEBT_W + 1)'(debt[r][i]) <= postpone_bound)
+          BOUND_W'(debt[r][i]) <= ceiling[r][i] + ONE)
       else
         $error(
             "rank %0d bank index %0d owes %0d refreshes, more than %0d",
@@ -206,20 +249,26 @@ module mdc_refresh_sva
             $sampled(
                 debt[r][i]
             ),
-            postpone_bound
+            $sampled(
+                ceiling[r][i]
+            ) + 1
         );
 
+      // A REFAB after a mode switch can take an index one below the pull-in limit
       a_debt_pulled_in :
       assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-          (DEBT_W + 1)'(debt[r][i]) >= pullin_bound)
+          BOUND_W'(debt[r][i]) >= floor[r][i] - ONE)
       else
         $error(
-            "rank %0d bank index %0d is %0d refreshes ahead, more than allowed",
+            "rank %0d bank index %0d is %0d refreshes ahead, more than %0d",
             r,
             i,
-            -$sampled(
+            -int'($sampled(
                 debt[r][i]
-            )
+            )),
+            1 - int'($sampled(
+                floor[r][i]
+            ))
         );
     end
 
@@ -232,8 +281,7 @@ module mdc_refresh_sva
 
     for (genvar i = 0; i < NUM_BANK; i++) begin : g_absent_index
       a_absent_rank_debt :
-      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-          absent_q[r] |-> debt[r][i] == '0)
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) absent_q[r] |-> debt[r][i] == '0)
       else $error("absent rank %0d bank index %0d owes %0d refreshes", r, i, $sampled(debt[r][i]));
     end
 
