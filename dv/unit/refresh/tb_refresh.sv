@@ -44,6 +44,7 @@ module tb_refresh
   always_comb begin
     cfg = '0;
     cfg.enable = enable;
+    cfg.two_ranks = 1'b1;
     cfg.refresh_enable = refresh_enable;
     cfg.refresh_same_bank = same_bank;
     cfg.ref_postpone_max = postpone_max;
