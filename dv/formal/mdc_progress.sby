@@ -5,7 +5,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 28
+bmc: depth 30
 stall: mode bmc
 stall: depth 34
 cover: mode cover
