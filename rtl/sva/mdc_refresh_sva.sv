@@ -15,7 +15,10 @@ module mdc_refresh_sva
     /* verilator lint_on UNUSEDSIGNAL */
     input logic signed [DEBT_W-1:0] debt[NUM_RANKS][NUM_BANK],
     input logic [NUM_RANKS-1:0] ref_due,
+    input logic [NUM_RANKS-1:0] ref_pullin,
     input logic [NUM_RANKS-1:0] ref_force,
+    input logic [NUM_RANKS-1:0][NUM_BANK-1:0] sb_pullin,
+    input logic [NUM_RANKS-1:0][NUM_BANK-1:0] sb_force,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_act,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_manage,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][RAA_W-1:0] raa_count,
@@ -49,6 +52,20 @@ module mdc_refresh_sva
   assign raa_held = cfg.raa_manage == raa_manage_q && cfg.raa_block == raa_block_q;
   assign limiter_held = limiter_active == limiter_active_q && cfg.hammer_limit == hammer_limit_q;
 
+  // Find the populated ranks, and those absent since the last cycle too
+  logic [NUM_RANKS-1:0] populated;
+  logic [NUM_RANKS-1:0] absent_q;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      populated[r] = (r == 0) || cfg.two_ranks;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    absent_q <= ~populated;
+  end
+
   // Activates of each bank since its last refresh management
   logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][SHADOW_W-1:0] since_manage_q;
 
@@ -58,7 +75,7 @@ module mdc_refresh_sva
     end else begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         for (int i = 0; i < BANKS_PER_RANK; i++) begin
-          if (bank_manage[r][i]) begin
+          if (bank_manage[r][i] || !populated[r]) begin
             since_manage_q[r][i] <= '0;
           end else if (bank_act[r][i] && (since_manage_q[r][i] != '1)) begin
             since_manage_q[r][i] <= since_manage_q[r][i] + 1'b1;
@@ -169,18 +186,61 @@ module mdc_refresh_sva
     end
   end
 
-  logic signed [DEBT_W:0] postpone_bound;
-  logic signed [DEBT_W:0] pullin_bound;
+  localparam int BOUND_W = DEBT_W + 1;
+  localparam logic signed [BOUND_W-1:0] ONE = BOUND_W'(1);
 
-  // A REFAB after a mode switch can take an index one below the pull-in limit
-  assign postpone_bound = (DEBT_W + 1)'(cfg.ref_postpone_max) + 1'sb1;
-  assign pullin_bound   = -(DEBT_W + 1)'(cfg.ref_pullin_max) - 1'sb1;
+  logic postpone_changed;
+  logic pullin_changed;
+  logic [3:0] postpone_max_q;
+  logic [3:0] pullin_max_q;
+  logic signed [BOUND_W-1:0] postpone_limit;
+  logic signed [BOUND_W-1:0] pullin_limit;
+  logic signed [BOUND_W-1:0] ceiling_q[NUM_RANKS][NUM_BANK];
+  logic signed [BOUND_W-1:0] ceiling[NUM_RANKS][NUM_BANK];
+  logic signed [BOUND_W-1:0] floor_q[NUM_RANKS][NUM_BANK];
+  logic signed [BOUND_W-1:0] floor[NUM_RANKS][NUM_BANK];
+
+  // Notice a new postponement or pull-in limit
+  always_ff @(posedge clk) begin
+    postpone_max_q <= cfg.ref_postpone_max;
+    pullin_max_q   <= cfg.ref_pullin_max;
+  end
+
+  assign postpone_changed = rst_n !== 1'b1 || cfg.ref_postpone_max != postpone_max_q;
+  assign pullin_changed = rst_n !== 1'b1 || cfg.ref_pullin_max != pullin_max_q;
+  assign postpone_limit = BOUND_W'(cfg.ref_postpone_max);
+  assign pullin_limit = -BOUND_W'(cfg.ref_pullin_max);
+
+  // Allow each debt its limit, or the debt that a new smaller limit found
+  // A stop keeps the debt through self-refresh, so a limit written then can leave a debt beyond
+  // it. That debt is paid off after the SRX and may never move further out, so the allowance
+  // follows it back towards the limit.
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int i = 0; i < NUM_BANK; i++) begin
+        logic signed [BOUND_W-1:0] debt_now;
+        logic signed [BOUND_W-1:0] kept_ceiling;
+        logic signed [BOUND_W-1:0] kept_floor;
+        debt_now = BOUND_W'(debt[r][i]);
+        kept_ceiling = (postpone_changed || debt_now < ceiling_q[r][i]) ? debt_now : ceiling_q[r][i];
+        kept_floor = (pullin_changed || debt_now > floor_q[r][i]) ? debt_now : floor_q[r][i];
+        ceiling[r][i] = kept_ceiling > postpone_limit ? kept_ceiling : postpone_limit;
+        floor[r][i] = kept_floor < pullin_limit ? kept_floor : pullin_limit;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ceiling_q <= ceiling;
+    floor_q   <= floor;
+  end
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
     for (genvar i = 0; i < NUM_BANK; i++) begin : g_index
+      // Allow one interval beyond the allowance, which a forced refresh may still be waiting out
       a_debt_postponed :
       assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-          (DEBT_W + 1)'(debt[r][i]) <= postpone_bound)
+          BOUND_W'(debt[r][i]) <= ceiling[r][i] + ONE)
       else
         $error(
             "rank %0d bank index %0d owes %0d refreshes, more than %0d",
@@ -189,21 +249,40 @@ module mdc_refresh_sva
             $sampled(
                 debt[r][i]
             ),
-            postpone_bound
+            $sampled(
+                ceiling[r][i]
+            ) + 1
         );
 
+      // A REFAB after a mode switch can take an index one below the pull-in limit
       a_debt_pulled_in :
       assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-          (DEBT_W + 1)'(debt[r][i]) >= pullin_bound)
+          BOUND_W'(debt[r][i]) >= floor[r][i] - ONE)
       else
         $error(
-            "rank %0d bank index %0d is %0d refreshes ahead, more than allowed",
+            "rank %0d bank index %0d is %0d refreshes ahead, more than %0d",
             r,
             i,
-            -$sampled(
+            -int'($sampled(
                 debt[r][i]
-            )
+            )),
+            1 - int'($sampled(
+                floor[r][i]
+            ))
         );
+    end
+
+    // Check that an absent rank owes and asks for nothing
+    a_absent_rank_quiet :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        absent_q[r] |-> !ref_pullin[r] && !ref_force[r] && sb_pullin[r] == '0
+        && sb_force[r] == '0 && rfm_req[r] == '0 && bank_act_block[r] == '0)
+    else $error("absent rank %0d asks for refresh or refresh management", r);
+
+    for (genvar i = 0; i < NUM_BANK; i++) begin : g_absent_index
+      a_absent_rank_debt :
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) absent_q[r] |-> debt[r][i] == '0)
+      else $error("absent rank %0d bank index %0d owes %0d refreshes", r, i, $sampled(debt[r][i]));
     end
 
     a_force_is_due :
@@ -222,7 +301,10 @@ bind mdc_refresh mdc_refresh_sva #(
     .cfg(cfg),
     .debt(debt_q),
     .ref_due(req.ref_due),
+    .ref_pullin(req.ref_pullin),
     .ref_force(req.ref_force),
+    .sb_pullin(req.sb_pullin),
+    .sb_force(req.sb_force),
     .bank_act(bank_act),
     .bank_manage(bank_manage),
     .raa_count(u_raa.count_q),
