@@ -263,3 +263,194 @@ def starved_issue_bound(timing, cycles_max, refresh=False, same_bank=False, sub_
             refresh_term = max(cycles_of(t.RFC), cycles_of(t.RFM))
         bound += 4 * (reopen + refresh_term)
     return bound + 45 * sub_cycles
+
+
+@dataclass
+class Line:
+    """One line of a burst, from its address handshake to its last column command."""
+
+    kind: Cmd
+    partial: bool
+    port: int
+    identifier: int
+    subch: int
+    location: tuple
+    accepted: int
+    answered: int = None
+    merged: int = None
+    served: int = None
+
+
+class OldestBound:
+    """Checks W of Starved requests from the writes, whose B shows that they were admitted.
+
+    While a write surely past the age cap waits, the oldest request of its sub-channel is past the
+    cap as well, so the sub-channel must issue a column command within W counted cycles, whether the
+    oldest issues it or another request does. Cycles in which every merge line may be held are
+    not counted, because a read-modify-write read that finds them held stops the count.
+    """
+
+    def __init__(self, env, bound, age_cap, merge_lines=8, margin=4):
+        self.env = env
+        self.bound = bound
+        self.age_cap = age_cap
+        self.merge_lines = merge_lines
+        self.margin = margin
+        self.lines = []
+        self.pending = []
+        self.unanswered = {}
+        self.open_rows = {}
+        self.columns = ([], [])
+        self.violations = []
+        self.longest = [(0, None), (0, None)]
+        self.monitors = []
+        dut = env.dut
+        for port in range(4):
+            prefix = f"s{port}_axi"
+            for monitor_class, bus_class, record in ((AxiARMonitor, AxiARBus, self.read_handshake),
+                                                     (AxiAWMonitor, AxiAWBus, self.write_handshake),
+                                                     (AxiBMonitor, AxiBBus, self.write_answer)):
+                monitor = monitor_class(bus_class.from_prefix(dut, prefix), dut.clk, dut.rst_n,
+                                        reset_active_level=False)
+                monitor.queue = Tap(record(port))
+                self.monitors.append(monitor)
+
+        # A merge line is given back at the acknowledgement of its write, K cycles after the WR
+        self.acknowledge = max(env.phy.dimm.timing.CWL // PHASES, 8)
+        env.phy.command_listeners.append(self.on_command)
+
+    # Requests seen at the ports
+    def add_lines(self, port, identifier, kind, address, length, size):
+        count = (length + 1) << size
+        first = address // LINE
+        last = (address + count - 1) // LINE
+        added = []
+        for line in range(first, last + 1):
+            covered = min(address + count, (line + 1) * LINE) - max(address, line * LINE)
+            where = mapping.map_line(self.env.map_cfg, line)
+            location = (where.subch, where.rank, where.bg, where.bank, where.row, where.col)
+            entry = Line(kind, kind == Cmd.WR and covered < LINE, port, identifier, where.subch, location,
+                         self.env.now())
+            self.lines.append(entry)
+            self.pending.append(entry)
+            added.append(entry)
+        return added
+
+    def read_handshake(self, port):
+        def record(transfer):
+            self.add_lines(port, int(transfer.arid), Cmd.RD, int(transfer.araddr), int(transfer.arlen),
+                           int(transfer.arsize))
+
+        return record
+
+    def write_handshake(self, port):
+        def record(transfer):
+            lines = self.add_lines(port, int(transfer.awid), Cmd.WR, int(transfer.awaddr), int(transfer.awlen),
+                                   int(transfer.awsize))
+            self.unanswered.setdefault((port, int(transfer.awid)), []).append(lines)
+
+        return record
+
+    def write_answer(self, port):
+        def record(transfer):
+            waiting = self.unanswered.get((port, int(transfer.bid)))
+            if waiting:
+                for entry in waiting.pop(0):
+                    entry.answered = self.env.now()
+
+        return record
+
+    # Column commands seen on the DFI
+    def on_command(self, subch, t, command):
+        key = (subch, command.rank, command.bg, command.bank)
+        if command.kind == Cmd.ACT:
+            self.open_rows[key] = command.row
+        elif command.kind == Cmd.PRE:
+            self.open_rows.pop(key, None)
+        elif command.kind == Cmd.PRESB:
+            for bg in range(NUM_BG):
+                self.open_rows.pop((subch, command.rank, bg, command.bank), None)
+        elif command.kind == Cmd.PREAB:
+            for bg in range(NUM_BG):
+                for bank in range(NUM_BANK):
+                    self.open_rows.pop((subch, command.rank, bg, bank), None)
+        elif command.kind in (Cmd.RD, Cmd.WR):
+            self.columns[subch].append(t // PHASES)
+            self.column(subch, t, command, key)
+            if command.ap:
+                self.open_rows.pop(key, None)
+
+    def column(self, subch, t, command, key):
+        row = self.open_rows.get(key)
+        location = (*key, row, command.col // COLUMN_STEP)
+        for entry in self.pending:
+            if entry.location != location:
+                continue
+            if command.kind == Cmd.RD and (entry.kind == Cmd.RD or (entry.partial and entry.merged is None)):
+                if entry.kind == Cmd.RD:
+                    entry.served = t // PHASES
+                    self.pending.remove(entry)
+                else:
+                    entry.merged = t // PHASES
+                return
+            if command.kind == Cmd.WR and entry.kind == Cmd.WR and (not entry.partial or entry.merged is not None):
+                entry.served = t // PHASES
+                self.pending.remove(entry)
+                return
+
+    # Results
+    def merge_held(self, subch, end):
+        """Per cycle, whether every merge line of the sub-channel may be held."""
+        counts = [0] * (end + 2)
+        for entry in self.lines:
+            if entry.subch != subch or not entry.partial or entry.merged is None:
+                continue
+            last = end if entry.served is None else min(end, entry.served + self.acknowledge)
+            for cycle in range(entry.merged, last + 1):
+                counts[cycle] += 1
+        return [count >= self.merge_lines - 1 for count in counts]
+
+    def starved(self, subch, end):
+        """Per cycle, whether a write of the sub-channel surely past the age cap waits."""
+        waiting = [False] * (end + 2)
+        for entry in self.lines:
+            if entry.subch != subch or entry.kind != Cmd.WR or entry.answered is None:
+                continue
+            last = end if entry.served is None else min(end, entry.served)
+            first = entry.answered + self.age_cap + 1 + self.margin
+            for cycle in range(first, last):
+                waiting[cycle] = True
+        return waiting
+
+    def check(self):
+        """Measure the counted cycles without a column command while a starved write waits."""
+        end = self.env.now()
+        for subch in range(2):
+            held = self.merge_held(subch, end)
+            waiting = self.starved(subch, end)
+            columns = set(self.columns[subch])
+            counted = 0
+            since = None
+            for cycle in range(end + 1):
+                if cycle in columns or not waiting[cycle]:
+                    if counted > self.longest[subch][0]:
+                        self.longest[subch] = (counted, (since, cycle))
+                    if counted > self.bound:
+                        self.violations.append(
+                            f"sub-channel {'AB'[subch]}: no column command from cycle {since} to {cycle}, "
+                            f"{counted} counted cycles while a write past the age cap waited, W is {self.bound}")
+                    counted = 0
+                    since = None
+                    continue
+                if since is None:
+                    since = cycle
+                if not held[cycle]:
+                    counted += 1
+
+    def report(self, scoreboard):
+        self.check()
+        for subch, (counted, span) in enumerate(self.longest):
+            self.env.log.info("oldest bound, sub-channel %s: longest wait %d of W %d counted cycles%s", "AB"[subch],
+                              counted, self.bound, "" if span is None else f", cycles {span[0]} to {span[1]}")
+        for text in self.violations:
+            scoreboard.error(text)
