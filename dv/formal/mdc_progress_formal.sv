@@ -204,6 +204,7 @@ module mdc_progress_formal
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
+      .tcyc(tcyc),
       .timing(timing),
       .refresh(refresh),
       .issue(issue),

@@ -8,6 +8,7 @@ module mdc_sched_mutant_formal
     input logic clk,
     input logic rst_n,
     input sched_cfg_t cfg,
+    input timing_cyc_t tcyc,
     input logic freeze,
     input logic alert
 );
@@ -37,6 +38,7 @@ module mdc_sched_mutant_formal
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
+      .tcyc(tcyc),
       .timing(timing),
       .refresh(refresh),
       .issue(reference_issue),
@@ -50,6 +52,7 @@ module mdc_sched_mutant_formal
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
+      .tcyc(tcyc),
       .timing(timing),
       .refresh(refresh),
       .issue(mutant_issue),

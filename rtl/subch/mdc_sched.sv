@@ -8,6 +8,8 @@ module mdc_sched
     // The admission and refresh fields are used elsewhere.
     /* verilator lint_off UNUSEDSIGNAL */
     input sched_cfg_t cfg,
+    // Only the column-to-column gaps of other bank groups are read.
+    input timing_cyc_t tcyc,
     /* verilator lint_on UNUSEDSIGNAL */
     mdc_timing_if.sched timing,
     mdc_refresh_if.sched refresh,
@@ -77,6 +79,8 @@ module mdc_sched
   // Column rules of this cycle and row rules of the cycle before
   logic run;
   logic write_mode;
+  logic rd_s_short_q;
+  logic wr_s_short_q;
   logic [NUM_BANKS_TOTAL-1:0] bank_col_ok;
   logic [NUM_BANKS_TOTAL-1:0] bank_col_free;
   logic [NUM_BANKS_TOTAL-1:0] bank_auto_pre;
@@ -211,6 +215,17 @@ module mdc_sched
     end
   end
 
+  // Note whether tCCD_S fits in two cycles, for each direction
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_s_short_q <= 1'b0;
+      wr_s_short_q <= 1'b0;
+    end else begin
+      rd_s_short_q <= tcyc.rd_to_rd_s <= TCYC_W'(TIMING_LOOKAHEAD);
+      wr_s_short_q <= tcyc.wr_to_wr_s <= TCYC_W'(TIMING_LOOKAHEAD);
+    end
+  end
+
   // Rule each bank for column commands now and row commands three cycles on
   // Give the head its bank: its open row is kept from every other entry, and its bank is
   // closed for it and then opened only for it. Without this a starved entry can lose its row
@@ -221,6 +236,8 @@ module mdc_sched
       .run(run),
       .auto_precharge(cfg.auto_precharge),
       .write_mode(write_mode),
+      .rd_s_short(rd_s_short_q),
+      .wr_s_short(wr_s_short_q),
       .timing(timing),
       .refresh(refresh),
       .queue(queue),

@@ -8,6 +8,8 @@ module mdc_sched_bank
     input logic run,
     input logic auto_precharge,
     input logic write_mode,
+    input logic rd_s_short,
+    input logic wr_s_short,
     mdc_timing_if.sched timing,
     // Only the activate blocks are read.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -86,9 +88,10 @@ module mdc_sched_bank
           && timing.rank_act_ok[rank] && !refresh.bank_act_block[rank][in_rank]
           && !refresh.bg_act_block[rank][group];
 
-      // Allow a column two cycles after another only in the same direction and rank, other group
+      // Allow a column two cycles after another only in the same direction and rank, other group,
+      // and only while tCCD_S fits in those two cycles
       col_spaced = col_kind == (write_mode ? CMD_WR : CMD_RD) && col_rank_hot[rank]
-          && !last_group[rank*NUM_BG+group];
+          && !last_group[rank*NUM_BG+group] && (write_mode ? wr_s_short : rd_s_short);
       col_blocked = (col_valid && !col_spaced) || issued_closing_banks[bank];
       // An activate issuing now is not yet in the timing counters. Another may follow it only
       // in another bank group, where the timing engine has checked tRRD_S and the

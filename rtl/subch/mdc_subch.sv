@@ -189,6 +189,7 @@ module mdc_subch
       .clk    (clk),
       .rst_n  (rst_n),
       .cfg    (sched_cfg),
+      .tcyc   (tcyc),
       .timing (timing_if),
       .refresh(refresh_if),
       .issue  (issue_if),
