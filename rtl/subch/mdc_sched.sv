@@ -121,6 +121,8 @@ module mdc_sched
   dfi_cmd_t maint_cmd_q;
   logic [NUM_BANKS_TOTAL-1:0] maint_banks_q;
   logic [NUM_RANKS-1:0] maint_rank_hot_q;
+  logic maint_all_bank;
+  logic maint_col_met;
 
   // Admitted line as an early activate
   logic new_act_q;
@@ -328,6 +330,8 @@ module mdc_sched
   end
 
   // Column and row pickers
+  assign maint_all_bank = maint_cmd_q.kind inside {CMD_PREAB, CMD_REFAB, CMD_RFMAB};
+
   mdc_sched_col u_col (
       .clk(clk),
       .rst_n(rst_n),
@@ -346,6 +350,10 @@ module mdc_sched
       .issued_row_presb(row_presb_q),
       .issued_row_all_bank(row_close_all_q),
       .run(run),
+      .maint_rank(maint_cmd_q.rank),
+      .maint_index(maint_cmd_q.bank),
+      .maint_all_bank(maint_all_bank),
+      .maint_met(maint_col_met),
       .pick_valid(col_pick_valid),
       .pick(col_pick),
       .pick_auto_pre(col_pick_auto_pre),
@@ -441,7 +449,10 @@ module mdc_sched
     row_from_pick = 1'b0;
     row_bank_hot_d = '0;
     row_rank_hot_d = '0;
-    maint_ok = maint_valid_q && (maint_rank_hot_q & issued_ranks) == '0;
+    // Hold the maintenance command while a column candidate could be loaded to one of its
+    // banks. The choice a cycle ahead cannot see that column command, which would reach the
+    // DRAM in the same cycle, ahead of a close inside tRTP or write recovery.
+    maint_ok = maint_valid_q && (maint_rank_hot_q & issued_ranks) == '0 && !maint_col_met;
     if (maint_ok && maint_urgent_q) begin
       row_valid_d = 1'b1;
       row_cmd_d = maint_cmd_q;

@@ -25,6 +25,12 @@ module mdc_sched_col
     input logic issued_row_all_bank,
     input logic run,
 
+    // Maintenance command that stage two may load beside the pick
+    input logic [RANK_W-1:0] maint_rank,
+    input logic [BANK_W-1:0] maint_index,
+    input logic maint_all_bank,
+    output logic maint_met,
+
     output logic pick_valid,
     output logic [QDEPTH-1:0] pick,
     output logic pick_auto_pre,
@@ -49,6 +55,7 @@ module mdc_sched_col
   logic merge_free_q;
   logic head_rmw;
   logic [QDEPTH-1:0] conflict;
+  logic [QDEPTH-1:0] maint_covered;
   logic [NUM_CLASSES-1:0][QDEPTH-1:0] oldest;
   logic [NUM_CLASSES-1:0] class_any;
 
@@ -121,6 +128,19 @@ module mdc_sched_col
       conflict[entry] = (issued_row_pre && bank_id_q[entry] == issued_row_bank)
           || (issued_row_presb && same_index) || (issued_row_all_bank && same_rank);
     end
+  end
+
+  // Stage two: find candidates in the banks of the maintenance command
+  // Every class is a subset of the last, so a column command loaded now can only go to a bank
+  // that holds one of these. The term comes from registers, beside the age matrices.
+  always_comb begin
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      logic same_rank;
+      same_rank = bank_id_q[entry][BANK_ID_W-1-:RANK_W] == maint_rank;
+      maint_covered[entry] = same_rank
+          && (maint_all_bank || bank_id_q[entry][BANK_W-1:0] == maint_index);
+    end
+    maint_met = (class_q[CLASS_ANY] & maint_covered) != '0 && !issued_col && run;
   end
 
   // Pick the oldest of each class in parallel

@@ -35,6 +35,8 @@ module mdc_sched_sva
   logic row_all_bank;
   logic row_presb;
   logic row_maint;
+  logic row_rank_maint;
+  logic row_index_maint;
   logic [NUM_BANKS_TOTAL-1:0] open_q;
 
   assign col_bank = {col_cmd.rank, col_cmd.bg, col_cmd.bank};
@@ -45,6 +47,8 @@ module mdc_sched_sva
   assign row_presb = row_valid && row_cmd.kind == CMD_PRESB;
   assign row_maint = row_valid && (row_cmd.kind inside {CMD_PREAB, CMD_REFAB, CMD_RFMAB, CMD_PRESB,
       CMD_REFSB, CMD_RFMSB});
+  assign row_rank_maint = row_valid && row_cmd.kind inside {CMD_PREAB, CMD_REFAB, CMD_RFMAB};
+  assign row_index_maint = row_valid && row_cmd.kind inside {CMD_PRESB, CMD_REFSB, CMD_RFMSB};
 
   // Check command kinds
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,8 +118,8 @@ module mdc_sched_sva
   // Check the commands of one cycle against each other
   assert property (@(posedge clk) disable iff (!rst_n)
       col_valid && row_valid |-> !(row_pre && row_bank == col_bank)
-      && !(row_all_bank && row_cmd.rank == col_cmd.rank)
-      && !(row_presb && row_cmd.rank == col_cmd.rank && row_cmd.bank == col_cmd.bank)
+      && !(row_rank_maint && row_cmd.rank == col_cmd.rank)
+      && !(row_index_maint && row_cmd.rank == col_cmd.rank && row_cmd.bank == col_cmd.bank)
       && !(row_act && row_bank == col_bank))
   else $error("row command meets the column command of its cycle");
 
