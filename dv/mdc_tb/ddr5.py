@@ -321,11 +321,16 @@ class SubchannelModel:
 
     def close_bank(self, t, rank_index, bg, bank_index, closing_time, where, explicit):
         bank = self.banks[(rank_index, bg, bank_index)]
+        timing = self.timing
         if bank.open_row is None:
             if explicit:
                 self.error(t, f"{where} to a closed bank")
+            elif t < bank.closed_at:
+                # The row of an auto-precharge stays open until its internal precharge, so a PRESB or
+                # PREAB before then cuts its write recovery or read-to-precharge time short
+                self.require(t, bank.last_rd, timing.RTP, "tRTP", f"{where} during an auto-precharge")
+                self.require(t, bank.last_wr, timing.wr_to_pre(), "tWR", f"{where} during an auto-precharge")
             return
-        timing = self.timing
         self.require(t, bank.act_time, timing.RAS, "tRAS", where)
         self.require(t, bank.last_rd, timing.RTP, "tRTP", where)
         self.require(t, bank.last_wr, timing.wr_to_pre(), "tWR", where)

@@ -165,6 +165,21 @@ def test_read_auto_precharge_meets_write_recovery():
     assert any("WR to PRE" in e for e in model.errors), model.errors
 
 
+@pytest.mark.parametrize("close", [Cmd.PRESB, Cmd.PREAB])
+def test_close_during_auto_precharge_keeps_write_recovery(close):
+    model = fresh()
+    act(model, 0, bank=2)
+    write_time = TIMING["RAS"]
+    column(model, write_time, Cmd.WR, bank=2, ap=True)
+    model.command(write_time + 2, Command(close, bank=2 if close == Cmd.PRESB else 0))
+    assert any("tWR violated" in e and "auto-precharge" in e for e in model.errors), model.errors
+    model = fresh()
+    act(model, 0, bank=2)
+    column(model, write_time, Cmd.WR, bank=2, ap=True)
+    model.command(write_time + TIMING["CWL"] + 8 + TIMING["WR"], Command(close, bank=2 if close == Cmd.PRESB else 0))
+    assert model.errors == []
+
+
 def reads_of(model, key, count, start=1000):
     """Issue count reads of one stored burst, far apart, and return what each one carried."""
     rank, bg, bank, row, col = key
