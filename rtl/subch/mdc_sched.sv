@@ -265,6 +265,8 @@ module mdc_sched
       .row_valid(row_valid_q),
       .row_cmd(row_cmd_q),
       .issued_ranks(issued_ranks),
+      .head_claim(head_claim),
+      .head_reserve(head_reserve),
       .drain(drain),
       .index_drain(index_drain),
       .drain_any(drain_any),

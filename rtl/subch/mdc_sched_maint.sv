@@ -21,6 +21,10 @@ module mdc_sched_maint
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_RANKS-1:0] issued_ranks,
 
+    // Oldest starved entry's bank and bank group, set while it waits for its activate
+    input logic [NUM_BANKS_TOTAL-1:0] head_claim,
+    input logic [NUM_BANKS_TOTAL-1:0] head_reserve,
+
     // Banks to close for a forced refresh or a blocked refresh-management request
     output logic [NUM_RANKS-1:0] drain,
     output logic [NUM_RANKS-1:0][NUM_BANK-1:0] index_drain,
@@ -99,7 +103,10 @@ module mdc_sched_maint
   // Find blocked banks whose open row still has queued hits
   // The rank or bank index is closed for refresh management only after those hits, because
   // the activate that reached the block threshold would otherwise lose its row every time.
-  // A stopping block serves no hits, so it closes the rank at once.
+  // A stopping block serves no hits, so it closes the rank at once. The hits are not waited
+  // for while the oldest starved entry waits to activate a blocked bank there, because they
+  // can be held behind that entry (a read-modify-write head keeps the merge lines from
+  // younger reads), and neither side would then move until a forced refresh.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       blocked_hits_q <= '0;
@@ -107,17 +114,24 @@ module mdc_sched_maint
     end else begin
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
         logic [BANKS_PER_RANK-1:0] hits;
+        logic [BANKS_PER_RANK-1:0] head_blocked;
         hits = refresh.bank_act_block[rank]
             & (queue.bank_read_hits[rank*BANKS_PER_RANK+:BANKS_PER_RANK]
             | queue.bank_write_hits[rank*BANKS_PER_RANK+:BANKS_PER_RANK]);
-        blocked_hits_q[rank] <= hits != '0;
+        head_blocked = refresh.bank_act_block[rank]
+            & head_claim[rank*BANKS_PER_RANK+:BANKS_PER_RANK]
+            & head_reserve[rank*BANKS_PER_RANK+:BANKS_PER_RANK];
+        blocked_hits_q[rank] <= hits != '0 && head_blocked == '0;
         for (int index = 0; index < NUM_BANK; index++) begin
           logic index_hits;
+          logic index_head;
           index_hits = 1'b0;
+          index_head = 1'b0;
           for (int group = 0; group < NUM_BG; group++) begin
             index_hits = index_hits || hits[group*NUM_BANK+index];
+            index_head = index_head || head_blocked[group*NUM_BANK+index];
           end
-          index_blocked_hits_q[rank][index] <= index_hits;
+          index_blocked_hits_q[rank][index] <= index_hits && !index_head;
         end
       end
     end
