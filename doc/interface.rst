@@ -1837,6 +1837,9 @@ requests always get their column commands. Once no queued request hits the open
 row of any blocked bank of the rank (in same-bank mode, of any blocked bank of
 the bank index), the rank or index has a blocked refresh-management request,
 which the rules below and the slot order serve ahead of ordinary traffic.
+The request is raised at once, whatever the hits, while the oldest starved
+request (see Starved requests) waits for an ACT to a blocked bank of the rank
+or index, because those hits can wait on that request.
 
 In all-bank mode, while a bank of a rank requests refresh management, the block
 issues RFMAB to the rank as soon as no queued request targets it. For a blocked
