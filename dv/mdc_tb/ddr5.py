@@ -187,6 +187,10 @@ class SubchannelModel:
         self.limiter_virtual_acts = []
         self.limiter_phases = None
 
+    def populated(self):
+        """(index, rank) of each rank that GEOMETRY populates."""
+        return list(enumerate(self.ranks[:self.num_ranks]))
+
     # Error reporting
     def error(self, t, message):
         text = f"subch {self.name} tCK {t}: {message}"
@@ -744,6 +748,11 @@ class DimmModel:
                 rank.selfrefresh_tck = 0
                 rank.selfrefresh_entries = 0
 
+    def set_ranks(self, count):
+        """Populate one or both ranks, as GEOMETRY.TWO_RANKS does; a command to another rank is an error."""
+        for sub in self.subch:
+            sub.num_ranks = count
+
     def stop_scheduling(self, cycle):
         """CTRL.ENABLE went to 0 after scheduling had begun.
 
@@ -782,7 +791,7 @@ class DimmModel:
         self.check_refresh_age(cycle)
         interval = self.timing.REFI // PHASES
         for sub in self.subch:
-            for index, rank in enumerate(sub.ranks):
+            for index, rank in sub.populated():
                 if rank.power == "selfrefresh":
                     continue
                 paused = rank.selfrefresh_tck // PHASES
@@ -814,7 +823,7 @@ class DimmModel:
             return
         limit = DDR5_REFRESH_INTERVALS * self.timing.REFI // PHASES + REFRESH_SLACK_CYCLES
         for sub in self.subch:
-            for index, rank in enumerate(sub.ranks):
+            for index, rank in sub.populated():
                 if rank.power == "selfrefresh":
                     continue
                 for bank in range(NUM_BANK):

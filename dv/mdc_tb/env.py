@@ -266,6 +266,7 @@ class Env:
         self.configure_hammer_checks()
         two_ranks = self.regmap.get_field("GEOMETRY", "TWO_RANKS", geometry)
         row_bits = self.regmap.get_field("GEOMETRY", "ROW_BITS", geometry)
+        self.phy.dimm.set_ranks(2 if two_ranks else 1)
         self.model.capacity = mapping.capacity_bytes(self.map_cfg)
         assert self.model.capacity == 1 << (6 + 1 + 3 + 7 + 2 + two_ranks + row_bits)
 

@@ -364,6 +364,18 @@ def test_refresh_pull_in_limit():
     assert any("more than 3 allowed with pull-in" in e for e in dimm.errors), dimm.errors
 
 
+
+def test_one_rank_refuses_rank_one_and_owes_it_nothing():
+    dimm = refresh_dimm()
+    dimm.set_ranks(1)
+    for sub in dimm.subch:
+        for count in range(4):
+            sub.command(count * TIMING["RFC"], Command(Cmd.REFAB))
+    dimm.check_refresh(5 * INTERVAL + 10)
+    assert dimm.errors == []
+    dimm.subch[1].command(4 * TIMING["RFC"], Command(Cmd.REFAB, rank=1))
+    assert any("REFAB to rank 1, which is not populated" in e for e in dimm.errors), dimm.errors
+
 def self_refresh_dimm(refreshes_after):
     """Three refreshes postponed at SRE, ten intervals in self-refresh, then refreshes_after REFABs."""
     dimm = refresh_dimm()
