@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import Combine
 
 from mdc_tb.commands import CommandLog, cycle_of, line_address, rank_traffic
-from mdc_tb.ddr5 import Cmd, InitChecker, seq_done, seq_mrw, seq_wait
+from mdc_tb.ddr5 import SEQ_ENTRY, Cmd, InitChecker, seq_done, seq_mrw, seq_wait
 from mdc_tb.env import Env
 from mdc_tb.traffic import random_bytes
 from test_top_init import list_acknowledge, load_list, start_list, wait_list_end
@@ -86,7 +86,7 @@ async def list_waits_while_disabled(dut):
 
     # Interrupt after the first MRW, then after the first MRW of the third entry
     await start_list(env)
-    env.log.info("list started at cycle %d, WAIT %d cycles", env.now(), entries[1] & 0xFFFF)
+    env.log.info("list started at cycle %d, WAIT %d cycles", env.now(), SEQ_ENTRY.unpack(entries[1])[1]["CYCLES"])
     await wait_for_commands(env, log, Cmd.MRW, 1)
     await interrupt(env, log, "after the first MRW")
     await wait_for_commands(env, log, Cmd.MRW, 2 * 2 + 1)
