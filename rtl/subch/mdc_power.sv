@@ -7,6 +7,7 @@ module mdc_power
     input logic rst_n,
     input logic scheduling,
     input logic started,
+    input logic freeze,
     input logic two_ranks,
     input logic [PD_IDLE_W-1:0] pd_idle,
     input logic [IDLE_COUNT_W-1:0] sr_idle,
@@ -75,6 +76,7 @@ module mdc_power
   logic inject_valid_q;
   dfi_cmd_t inject_cmd_q;
   logic mrw_done_q;
+  logic pause_q;
 
   // Choice of the idle engine
   logic start;
@@ -266,6 +268,17 @@ module mdc_power
     end
   end
 
+  // Pause the wait counts while a replay holds the scheduler
+  // A command raised just before or during a freeze is kept by the scheduler and reaches the
+  // DRAM only after the thaw, so its settle time must not run until then.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pause_q <= 1'b0;
+    end else begin
+      pause_q <= freeze || power.inject_held;
+    end
+  end
+
   // Run the engine
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -298,10 +311,12 @@ module mdc_power
           end
         end
         ENGINE_DRAIN, ENGINE_SETTLE: begin
-          if (wait_q == '0) begin
-            engine_q <= ENGINE_STEP;
-          end else begin
-            wait_q <= wait_q - 1'b1;
+          if (!pause_q) begin
+            if (wait_q == '0) begin
+              engine_q <= ENGINE_STEP;
+            end else begin
+              wait_q <= wait_q - 1'b1;
+            end
           end
         end
         default: begin

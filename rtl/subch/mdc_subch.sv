@@ -204,6 +204,7 @@ module mdc_subch
       .rst_n       (rst_n),
       .scheduling  (sched_cfg.enable),
       .started     (started),
+      .freeze      (replay.freeze),
       .two_ranks   (sched_cfg.two_ranks),
       .pd_idle     (pd_idle),
       .sr_idle     (sr_idle),
