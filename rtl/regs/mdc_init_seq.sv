@@ -83,6 +83,7 @@ module mdc_init_seq
   mrw_cmd_layout_t issuer_word;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_SUBCH-1:0] done_in;
+  logic offer_open;
 
   // Register decode
   logic running;
@@ -241,9 +242,9 @@ module mdc_init_seq
   assign wait_entry = entry_q;
   assign reset_entry = entry_q;
 
-  // Run the command list, stopping with the schedulers
+  // Run the command list, stopping with the schedulers and while the block is disabled
   // A start that arrives during a freeze is still taken, because the write is not refused.
-  assign list_start = seq_q == SEQ_EXEC && !replay_freeze
+  assign list_start = seq_q == SEQ_EXEC && running && !replay_freeze
       && done_entry.opcode == OPCODE_SEQ_ENTRY_MRW;
 
   always_ff @(posedge clk) begin
@@ -256,7 +257,7 @@ module mdc_init_seq
       entry_q <= '0;
       wait_q <= '0;
       reset_level_q <= 1'b1;
-    end else if (seq_q == SEQ_IDLE || !replay_freeze) begin
+    end else if (seq_q == SEQ_IDLE || (running && !replay_freeze)) begin
       unique case (seq_q)
         SEQ_IDLE: begin
           if (start_commit) begin
@@ -380,8 +381,11 @@ module mdc_init_seq
   end
 
   // Offer the current write to the selected sub-channels
-  assign mrw_a.valid = pending_q[0];
-  assign mrw_b.valid = pending_q[1];
+  // A list write is taken back while the block is disabled and offered again from the same rank
+  // when it is enabled. A run-time write still issues, ahead of the stop's SRE.
+  assign offer_open = running || mrw_busy_q;
+  assign mrw_a.valid = pending_q[0] && offer_open;
+  assign mrw_b.valid = pending_q[1] && offer_open;
   assign mrw_a.rank = rank_now;
   assign mrw_b.rank = rank_now;
   assign mrw_a.rcd = rcd_q;

@@ -89,6 +89,7 @@ module mdc_power
   logic job_open;
   logic other_exit;
   logic job_wanted;
+  logic mrw_withdrawn;
   logic step_finish;
   logic step_release;
   logic step_issue;
@@ -232,7 +233,12 @@ module mdc_power
     step_issue = 1'b0;
     step_cmd = '0;
     step_cmd.rank = job_rank_q;
-    if (job_state == job_goal && job_q != JOB_MRW) begin
+    mrw_withdrawn = job_q == JOB_MRW && !mrw_issued_q && !mrw.valid;
+    if (mrw_withdrawn) begin
+      // Give up a list write that a disable took back
+      step_finish  = 1'b1;
+      step_release = 1'b1;
+    end else if (job_state == job_goal && job_q != JOB_MRW) begin
       step_finish  = 1'b1;
       step_release = job_q == JOB_EXIT;
     end else if (job_state != POWER_ACTIVE) begin

@@ -5,12 +5,14 @@ module mdc_init_seq_sva
 (
     input logic clk,
     input logic rst_n,
+    input logic running,
     input logic busy,
     input logic done,
     input logic err,
     input logic mrw_busy,
     input logic list_write,
     input logic [NUM_SUBCH-1:0] mrw_valid,
+    input logic [NUM_SUBCH-1:0] mrw_offer,
     input logic [NUM_SUBCH-1:0] mrw_done,
     input logic [RANK_W-1:0] mrw_rank,
     input logic [7:0] mrw_addr,
@@ -18,7 +20,8 @@ module mdc_init_seq_sva
     input logic freeze,
     input logic settled,
     input logic reset_level,
-    input logic [SEQ_WAIT_W-1:0] wait_count
+    input logic [SEQ_WAIT_W-1:0] wait_count,
+    input logic [SEQ_IDX_W-1:0] pointer
 );
 
   // Status bits exclude each other
@@ -44,6 +47,17 @@ module mdc_init_seq_sva
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       freeze |=> $stable(wait_count) && $stable(reset_level))
   else $error("sequencer moved during a replay freeze");
+
+  // Hold the list and its writes while the block is disabled
+  a_disabled_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      busy && !running |=> $stable(pointer) && $stable(wait_count) && $stable(reset_level) && busy)
+  else $error("command list moved while the block was disabled");
+
+  a_disabled_quiet :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      busy && !running |-> mrw_offer == '0)
+  else $error("list MRW offered while the block was disabled");
 
   // Change the reset level only when every command is acknowledged
   a_reset_settled :
@@ -74,12 +88,14 @@ endmodule
 bind mdc_init_seq mdc_init_seq_sva u_init_seq_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .running(running),
     .busy(busy_q),
     .done(done_q),
     .err(err_q),
     .mrw_busy(mrw_busy_q),
     .list_write(write_commit && access_seq),
     .mrw_valid(pending_q),
+    .mrw_offer({mrw_b.valid, mrw_a.valid}),
     .mrw_done(done_in),
     .mrw_rank(rank_now),
     .mrw_addr(addr_q),
@@ -87,5 +103,6 @@ bind mdc_init_seq mdc_init_seq_sva u_init_seq_sva (
     .freeze(replay_freeze),
     .settled(settled),
     .reset_level(reset_level_q),
-    .wait_count(wait_q)
+    .wait_count(wait_q),
+    .pointer(pointer_q)
 );

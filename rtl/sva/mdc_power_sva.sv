@@ -53,6 +53,12 @@ module mdc_power_sva
   )))
   else $error("injected %s was not issued in the next cycle", $past(inject_cmd.kind));
 
+  // Inject a mode-register write only while the sequencer offers it
+  a_inject_mrw_offered :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      inject_valid && inject_cmd.kind == CMD_MRW |-> $past(mrw_valid))
+  else $error("MRW injected to rank %0d without a request", inject_cmd.rank);
+
   // Only held ranks receive injected commands
   a_inject_held :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
