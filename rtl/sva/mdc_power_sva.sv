@@ -5,6 +5,7 @@ module mdc_power_sva
 (
     input logic clk,
     input logic rst_n,
+    input logic freeze,
     input logic [NUM_RANKS-1:0] hold,
     input logic inject_valid,
     input dfi_cmd_t inject_cmd,
@@ -24,14 +25,16 @@ module mdc_power_sva
 
   localparam int SPACING = 3;
 
-  // Ranks held in each of the last cycles
+  // Ranks held in each of the last cycles outside a replay freeze
+  // The frozen cycles are left out, so the command held through a freeze is judged as if it
+  // issued in the first frozen cycle.
   logic [NUM_RANKS-1:0][SPACING-1:0] held_q;
   logic [NUM_RANKS-1:0] held_long;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_q <= '0;
-    end else begin
+    end else if (!freeze) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         held_q[r] <= {held_q[r][SPACING-2:0], hold[r]};
       end
@@ -151,6 +154,7 @@ endmodule
 bind mdc_power mdc_power_sva u_power_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .freeze(freeze),
     .hold(hold_q),
     .inject_valid(inject_valid_q),
     .inject_cmd(inject_cmd_q),
