@@ -10,7 +10,18 @@ interface mdc_mrw_if;
   logic [7:0] data;
   logic done;
 
-  modport src(output valid, output rank, output rcd, output addr, output data, input done);
+  // Ranks that a run-time write still owes an MRW on this sub-channel
+  logic [NUM_RANKS-1:0] owed;
 
-  modport dst(input valid, input rank, input rcd, input addr, input data, output done);
+  modport src(
+      output valid,
+      output rank,
+      output rcd,
+      output addr,
+      output data,
+      output owed,
+      input done
+  );
+
+  modport dst(input valid, input rank, input rcd, input addr, input data, input owed, output done);
 endinterface

@@ -84,6 +84,7 @@ module mdc_init_seq
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_SUBCH-1:0] done_in;
   logic offer_open;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] owed;
 
   // Register decode
   logic running;
@@ -383,9 +384,22 @@ module mdc_init_seq
   // Offer the current write to the selected sub-channels
   // A list write is taken back while the block is disabled and offered again from the same rank
   // when it is enabled. A run-time write still issues, ahead of the stop's SRE.
-  assign offer_open = running || mrw_busy_q;
+  assign offer_open  = running || mrw_busy_q;
   assign mrw_a.valid = pending_q[0] && offer_open;
   assign mrw_b.valid = pending_q[1] && offer_open;
+
+  // Name the ranks still owed a run-time write, so that a stop keeps them out of self-refresh
+  always_comb begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      owed[s] = mrw_busy_q && subch_q[s] ? ranks_left_q : '0;
+      if (pending_q != '0 && !pending_q[s]) begin
+        owed[s][rank_now] = 1'b0;
+      end
+    end
+  end
+
+  assign mrw_a.owed = owed[0];
+  assign mrw_b.owed = owed[1];
   assign mrw_a.rank = rank_now;
   assign mrw_b.rank = rank_now;
   assign mrw_a.rcd = rcd_q;

@@ -153,8 +153,10 @@ module mdc_power
         logic want_pd;
         logic want_sr;
         quiet   = scheduling && populated[r] && !requested[r] && !owes[r];
-        // A stopping block sends every rank to self-refresh once nothing is forced on it
-        want_sr = (quiet && target_sr_q[r]) || (parking && populated[r] && !urgent[r]);
+        // A stopping block sends every rank to self-refresh once nothing is forced on it and its
+        // run-time write has issued
+        want_sr = (quiet && target_sr_q[r])
+            || (parking && populated[r] && !urgent[r] && !mrw.owed[r]);
         want_pd = quiet && target_pd_q[r] && !target_sr_q[r];
         want_pd_q[r] <= want_pd;
         want_sr_q[r] <= want_sr;
