@@ -7,6 +7,7 @@ module mdc_power
     input logic rst_n,
     input logic scheduling,
     input logic started,
+    input logic freeze,
     input logic two_ranks,
     input logic [PD_IDLE_W-1:0] pd_idle,
     input logic [IDLE_COUNT_W-1:0] sr_idle,
@@ -75,6 +76,7 @@ module mdc_power
   logic inject_valid_q;
   dfi_cmd_t inject_cmd_q;
   logic mrw_done_q;
+  logic pause_q;
 
   // Choice of the idle engine
   logic start;
@@ -87,6 +89,7 @@ module mdc_power
   logic job_open;
   logic other_exit;
   logic job_wanted;
+  logic mrw_withdrawn;
   logic step_finish;
   logic step_release;
   logic step_issue;
@@ -150,8 +153,10 @@ module mdc_power
         logic want_pd;
         logic want_sr;
         quiet   = scheduling && populated[r] && !requested[r] && !owes[r];
-        // A stopping block sends every rank to self-refresh once nothing is forced on it
-        want_sr = (quiet && target_sr_q[r]) || (parking && populated[r] && !urgent[r]);
+        // A stopping block sends every rank to self-refresh once nothing is forced on it and its
+        // run-time write has issued
+        want_sr = (quiet && target_sr_q[r])
+            || (parking && populated[r] && !urgent[r] && !mrw.owed[r]);
         want_pd = quiet && target_pd_q[r] && !target_sr_q[r];
         want_pd_q[r] <= want_pd;
         want_sr_q[r] <= want_sr;
@@ -230,7 +235,12 @@ module mdc_power
     step_issue = 1'b0;
     step_cmd = '0;
     step_cmd.rank = job_rank_q;
-    if (job_state == job_goal && job_q != JOB_MRW) begin
+    mrw_withdrawn = job_q == JOB_MRW && !mrw_issued_q && !mrw.valid;
+    if (mrw_withdrawn) begin
+      // Give up a list write that a disable took back
+      step_finish  = 1'b1;
+      step_release = 1'b1;
+    end else if (job_state == job_goal && job_q != JOB_MRW) begin
       step_finish  = 1'b1;
       step_release = job_q == JOB_EXIT;
     end else if (job_state != POWER_ACTIVE) begin
@@ -266,6 +276,17 @@ module mdc_power
     end
   end
 
+  // Pause the wait counts while a replay holds the scheduler
+  // A command raised just before or during a freeze is kept by the scheduler and reaches the
+  // DRAM only after the thaw, so its settle time must not run until then.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pause_q <= 1'b0;
+    end else begin
+      pause_q <= freeze || power.inject_held;
+    end
+  end
+
   // Run the engine
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -298,10 +319,12 @@ module mdc_power
           end
         end
         ENGINE_DRAIN, ENGINE_SETTLE: begin
-          if (wait_q == '0) begin
-            engine_q <= ENGINE_STEP;
-          end else begin
-            wait_q <= wait_q - 1'b1;
+          if (!pause_q) begin
+            if (wait_q == '0) begin
+              engine_q <= ENGINE_STEP;
+            end else begin
+              wait_q <= wait_q - 1'b1;
+            end
           end
         end
         default: begin
