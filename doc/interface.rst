@@ -275,7 +275,9 @@ because 2,048 bits lie under the size at which the block uses a RAM macro and
 the list is read by software and by the sequencer. The sequencer runs the
 entries one at a time from entry 0 upward and stops at the first DONE entry.
 The list issues nothing while ``STATUS.RUNNING`` is 0. It waits at the entry
-it has reached and goes on from there once you set ``CTRL.ENABLE`` again.
+and rank it has reached, with the count of a WAIT entry held, and goes on from
+there once you set ``CTRL.ENABLE`` again. An MRW that the block chose before
+the write that clears ``ENABLE`` can still appear up to 2 cycles after it.
 An entry holds its opcode and the fields of that opcode. Bits that an opcode
 does not use are ignored. The bit positions of the opcode and of every field are
 given under ``SEQn_ENTRY`` in the register reference.
