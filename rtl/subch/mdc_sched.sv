@@ -8,6 +8,8 @@ module mdc_sched
     // The admission and refresh fields are used elsewhere.
     /* verilator lint_off UNUSEDSIGNAL */
     input sched_cfg_t cfg,
+    // Only the column-to-column gaps of other bank groups are read.
+    input timing_cyc_t tcyc,
     /* verilator lint_on UNUSEDSIGNAL */
     mdc_timing_if.sched timing,
     mdc_refresh_if.sched refresh,
@@ -77,6 +79,8 @@ module mdc_sched
   // Column rules of this cycle and row rules of the cycle before
   logic run;
   logic write_mode;
+  logic rd_s_short_q;
+  logic wr_s_short_q;
   logic [NUM_BANKS_TOTAL-1:0] bank_col_ok;
   logic [NUM_BANKS_TOTAL-1:0] bank_col_free;
   logic [NUM_BANKS_TOTAL-1:0] bank_auto_pre;
@@ -117,6 +121,8 @@ module mdc_sched
   dfi_cmd_t maint_cmd_q;
   logic [NUM_BANKS_TOTAL-1:0] maint_banks_q;
   logic [NUM_RANKS-1:0] maint_rank_hot_q;
+  logic maint_all_bank;
+  logic maint_col_met;
 
   // Admitted line as an early activate
   logic new_act_q;
@@ -211,6 +217,17 @@ module mdc_sched
     end
   end
 
+  // Note whether tCCD_S fits in two cycles, for each direction
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_s_short_q <= 1'b0;
+      wr_s_short_q <= 1'b0;
+    end else begin
+      rd_s_short_q <= tcyc.rd_to_rd_s <= TCYC_W'(TIMING_LOOKAHEAD);
+      wr_s_short_q <= tcyc.wr_to_wr_s <= TCYC_W'(TIMING_LOOKAHEAD);
+    end
+  end
+
   // Rule each bank for column commands now and row commands three cycles on
   // Give the head its bank: its open row is kept from every other entry, and its bank is
   // closed for it and then opened only for it. Without this a starved entry can lose its row
@@ -221,6 +238,8 @@ module mdc_sched
       .run(run),
       .auto_precharge(cfg.auto_precharge),
       .write_mode(write_mode),
+      .rd_s_short(rd_s_short_q),
+      .wr_s_short(wr_s_short_q),
       .timing(timing),
       .refresh(refresh),
       .queue(queue),
@@ -311,6 +330,8 @@ module mdc_sched
   end
 
   // Column and row pickers
+  assign maint_all_bank = maint_cmd_q.kind inside {CMD_PREAB, CMD_REFAB, CMD_RFMAB};
+
   mdc_sched_col u_col (
       .clk(clk),
       .rst_n(rst_n),
@@ -329,6 +350,10 @@ module mdc_sched
       .issued_row_presb(row_presb_q),
       .issued_row_all_bank(row_close_all_q),
       .run(run),
+      .maint_rank(maint_cmd_q.rank),
+      .maint_index(maint_cmd_q.bank),
+      .maint_all_bank(maint_all_bank),
+      .maint_met(maint_col_met),
       .pick_valid(col_pick_valid),
       .pick(col_pick),
       .pick_auto_pre(col_pick_auto_pre),
@@ -424,7 +449,10 @@ module mdc_sched
     row_from_pick = 1'b0;
     row_bank_hot_d = '0;
     row_rank_hot_d = '0;
-    maint_ok = maint_valid_q && (maint_rank_hot_q & issued_ranks) == '0;
+    // Hold the maintenance command while a column candidate could be loaded to one of its
+    // banks. The choice a cycle ahead cannot see that column command, which would reach the
+    // DRAM in the same cycle, ahead of a close inside tRTP or write recovery.
+    maint_ok = maint_valid_q && (maint_rank_hot_q & issued_ranks) == '0 && !maint_col_met;
     if (maint_ok && maint_urgent_q) begin
       row_valid_d = 1'b1;
       row_cmd_d = maint_cmd_q;
