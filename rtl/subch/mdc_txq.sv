@@ -578,12 +578,14 @@ module mdc_txq
   );
 
   // Register the starved flag of each cause
-  // A re-read is served in the class of starved entries. The flag is formed a cycle ahead so
-  // that the scheduler reads it straight from a register.
+  // A re-read is served in the class of starved entries until its column command. The write of
+  // a read-modify-write or the write-back that follows it is not a re-read, and keeping it
+  // starved would let it take the oldest starved entry's rights. The flag is formed a cycle
+  // ahead so that the scheduler reads it straight from a register.
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
       retry_next[entry] = !(admit_valid && admit_idx == QIDX_W'(entry))
-          && (retry_q[entry] || retry_now[entry]);
+          && ((retry_q[entry] && sched.col_read[entry]) || retry_now[entry]);
     end
   end
 
