@@ -581,6 +581,9 @@ A queued request that waits for its column command is starved when it has been
 in the queue for more than ``SCHED.AGE_CAP`` cycles, counted from its
 admission, when it was admitted in the first class (see Urgency and weights),
 when a younger request to its line waits on it, or when it is a re-read. A
+re-read is starved for that reason only until its RD issues, so the write of a
+read-modify-write or the write-back that follows it is starved only by its own
+age, class or a younger request that waits on it. A
 younger request waits on the request from the cycle in which it is admitted.
 The block keeps the following rules for starved requests, in both batch
 directions:
