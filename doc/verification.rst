@@ -66,6 +66,16 @@ the simulator. Its parts sit in ``dv/mdc_tb``:
    * - Traffic
      - ``traffic.py``
      - Random and 2D tile workloads
+   * - Starvation checks
+     - ``starvation.py``
+     - ``StarvationCheck`` judges every PRE, auto-precharge and ACT against
+       the requests past the age cap, as the AXI handshakes and the DFI show
+       them. ``OldestBound`` checks ``W`` of Starved requests at the ports.
+       While a write whose B has been seen is surely past the age cap, the
+       oldest request of its sub-channel is past the cap too, so a column
+       command of that sub-channel must follow within ``W`` counted cycles.
+       Cycles in which every merge line may be held are not counted.
+       ``starved_issue_bound`` computes ``W`` from the timing values in tCK
    * - RCD model
      - ``rcd.py``
      - Sits between the DFI commands and the device model, gives chosen or
@@ -120,7 +130,9 @@ kinds, the run bit, column spacing, the two commands of one cycle against each
 other and the blind cycles of the pickers. It also follows the bank state from
 the issued commands, so an ACT to an open bank or a PRE or column command to a
 closed one fails, and it keeps the ACTs of one bank group at least four cycles
-apart, which the activation counters and limiters rely on.
+apart, which the activation counters and limiters rely on. A column command
+must not share its cycle with a PREAB, REFAB or RFMAB of its rank, or with a
+PRESB, REFSB or RFMSB of its rank and bank index.
 
 ``mdc_sched_starved_sva`` checks the row and bank rules of Starved requests
 from each queue entry's admission, the queue write of the line. An entry is
@@ -149,10 +161,53 @@ auto-precharge and ACT is judged against it:
 The entry that gains must be starved in the cycle of the command. PRESB and
 PREAB are not judged, because refresh, refresh management and power entry keep
 their precedence, and column commands are judged only by ``test_top_starved``.
+While an ALERT replay freezes the scheduler, the checker holds the entry ages,
+the 4-cycle grace, the hand-over count of the oldest and the merge history.
+A command held through the freeze and shown in ``A + 2 + S`` is therefore
+judged with the state of cycle ``A + 2``.
 The checker and the issue-bound checker ``mdc_sched_progress_sva`` follow the
 entries with one tracker, ``rtl/sva/mdc_sva_entry_track.sv``, which the
 progress proof uses as well. It holds each entry from admission until a read's
 freeing verdict or a write's later of acknowledgement and read-out.
+
+``mdc_sched_progress_sva`` counts, on each sub-channel, the cycles in which the
+oldest entry is past the age cap without its first column command, and the
+cycles without any command while a starved request waits. ``a_starved_issues``
+asserts the first count against ``W`` of Starved requests and
+``a_starved_served`` the second against ``S``. Both bounds are computed from
+the programmed registers by the functions of ``rtl/sva/mdc_sva_pkg.sv``, with
+the command-pipeline term of 10 cycles in ``W``, ``S`` and ``C_reopen`` and
+8 cycles per bank index in the same-bank ``C_refresh``. The counts restart
+while the block is disabled, while ``PD_IDLE`` or ``SR_IDLE`` is not 0 and
+during a replay freeze. Cycles in which a read-modify-write read finds every
+merge line held are not counted.
+
+``mdc_refresh_sva`` checks every refresh debt against the postponement and
+pull-in limits. A static write during a stop can lower ``POSTPONE_MAX`` or
+``PULLIN_MAX`` below a debt that self-refresh carries to the SRX, so the
+checker keeps a ceiling and a floor per rank and bank index. In a cycle in
+which the limit changes, the ceiling takes the larger of the limit and the
+debt. Otherwise it takes the larger of the limit and the smaller of the last
+ceiling and the debt, so it follows a carried debt down as the forced
+refreshes pay it off and never rises again. The floor mirrors this for
+pull-in. ``a_debt_postponed`` allows one refresh above the ceiling and
+``a_debt_pulled_in`` one below the floor. A carried debt that is not paid off
+after the SRX still fires. From the cycle after ``GEOMETRY.TWO_RANKS`` leaves
+rank 1 absent, ``a_absent_rank_quiet`` asserts that it raises no refresh or
+refresh-management request and no activate block, and ``a_absent_rank_debt``
+that every bank index of it owes nothing.
+
+``mdc_power_sva`` refuses a scheduler command to a rank that the power unit
+has held for four counted cycles (``a_hold_row`` and ``a_hold_column``).
+Cycles of a replay freeze are not counted, so a command held through the
+freeze and shown in ``A + 2 + S`` is judged with the hold of cycles ``A - 1``
+to ``A + 1``. ``a_inject_mrw_offered`` asserts that an MRW is injected only
+in the cycle after the sequencer offered it.
+
+``mdc_init_seq_sva`` asserts that a started list, while ``STATUS.RUNNING`` is
+0, stays busy and holds its entry, its WAIT count and its reset level
+(``a_disabled_held``), and that no MRW is offered to either sub-channel then
+(``a_disabled_quiet``).
 
 Device model rules
 ------------------
@@ -165,6 +220,13 @@ model checks these rules of the specification on every command it sees:
 
    * - Commands
      - Checks
+   * - Any command
+     - Only to a rank that ``GEOMETRY.TWO_RANKS`` populates. Bring-up gives
+       the model the number of populated ranks
+   * - PRESB, PREAB
+     - A bank still closing by auto-precharge keeps ``CWL + 8 + tWR`` after
+       its WR and ``tRTP`` after its RD, as an open bank does. An explicit PRE
+       to such a bank is a PRE to a closed bank
    * - REFSB, RFMSB
      - The eight banks of the index closed for ``T_RP``, ``T_RFCSB`` or
        ``T_RFMSB`` before the next ACT, REFSB or RFMSB to the index and before
@@ -172,14 +234,14 @@ model checks these rules of the specification on every command it sees:
        index, every index refreshed once before any is refreshed again, RFMSB
        clearing the row counts of its index only
    * - Refresh debt
-     - Per rank and bank index (a REFAB counts for all four), at least
-       ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX`` refreshes and at most
-       ``PULLIN_MAX + 1`` more than owed. T counts every cycle since
+     - Per populated rank and bank index (a REFAB counts for all four), at
+       least ``floor(T / floor(T_REFI / 4)) - POSTPONE_MAX`` refreshes and
+       at most ``PULLIN_MAX + 1`` more than owed. T counts every cycle since
        scheduling began outside self-refresh, cycles with ``CTRL.ENABLE`` at 0
        included. The one refresh more allows for a switch to all-bank mode
    * - Refresh age
-     - Per rank and bank index, no more than 9 x ``T_REFI`` between two
-       refreshes, or from the start of scheduling to the first, counted in
+     - Per populated rank and bank index, no more than 9 x ``T_REFI`` between
+       two refreshes, or from the start of scheduling to the first, counted in
        every cycle outside self-refresh, including cycles with ``CTRL.ENABLE``
        at 0. This is the DDR5 limit with 4 refreshes pulled in and 4 postponed
    * - PDE, SRE
@@ -386,6 +448,12 @@ Tests
    * - ``dv/tests/test_top_phase.py``
      - DFI data timing at every phase offset of CL and CWL, and partial
        writes at odd offsets
+   * - ``dv/tests/test_top_ccd_s.py``
+     - Sixty-four lines in one open row of every bank group of rank 0, written
+       and then read back over the four ports with ``T_CCD_S`` from 9 to 16
+       tCK and ``T_CCD_L`` of at least 12. The device model checks tCCD_S on
+       every pair of column commands in other bank groups, and each direction
+       must show at least 16 such pairs
    * - ``dv/tests/test_top_policy.py``
      - An idle rank refreshed on time, the row cycle when it is longer than
        tRAS plus tRP, and starved reads and writes beside write streams
@@ -499,6 +567,12 @@ Tests
        became the oldest starved request until its WR, no PRE may close its
        row and no ACT may open another row of B. The younger starved reads
        must be seen waiting in each of the two bank states in some round
+   * - ``dv/tests/test_top_starved_bound.py``
+     - Four ports of random one- and two-beat bursts over 2^20 lines for
+       2,500 cycles, 16 in flight per port, with all-bank refresh, ``RAA``
+       ``MANAGE`` 2 and ``BLOCK`` 4 and ``RAA_DECREMENT`` 1 at the reset
+       timings. ``OldestBound`` checks ``W`` (1,620 cycles here) at the ports,
+       and every ACT is checked against the block threshold
    * - ``dv/tests/test_top_hammer.py``
      - Refresh management at the programmed thresholds, bank-group limiter
    * - ``dv/tests/test_top_replay.py``
@@ -520,6 +594,30 @@ Tests
        disable longer than the postponement, with every rank in self-refresh
        until the re-enable, and short disables repeated; a busy bank index
        holding the idle ones back by at most ``POSTPONE_MAX - 1`` intervals
+   * - ``dv/tests/test_top_close_beside_write.py``
+     - Same-bank refresh at ``T_REFI`` 600 tCK with ``POSTPONE_MAX`` and
+       ``PULLIN_MAX`` 4 pulls REFSBs in beside bursts of 4 to 12 partial writes
+       per port to one rank and bank index, with idle gaps of 20 to 140
+       cycles, and auto-precharge off and on. The re-read cases add 40 %
+       reads and make the next read of half the lines uncorrectable, so that
+       re-reads and the writes of read-modify-writes become ready in place.
+       The device model checks tWR and tRTP at every PRESB, and each case must
+       see a PRESB within 200 tCK of a column command to one of its banks
+   * - ``dv/tests/test_top_one_rank_refresh.py``
+     - One rank with 16 row bits and ``T_REFI`` 4000 tCK, 1,500 cycles of
+       random lines over the capacity, a stop of 12,000 to 16,000 cycles and a
+       resume with more traffic. Rank 1 must receive no command, and no rank
+       any command while stopped
+   * - ``dv/tests/test_top_debt_change.py``
+     - ``T_REFI`` 800 tCK with ``T_RFC`` 160 and ``T_RFCSB`` 40. Two cases
+       postpone refreshes with ``POSTPONE_MAX`` 6 under 2,500 cycles of random
+       lines, in all-bank and in same-bank mode, then stop and write
+       ``POSTPONE_MAX`` 1, below the carried debt. A third pulls refreshes in
+       with ``PULLIN_MAX`` 8 over 1,200 idle cycles, stops and writes
+       ``PULLIN_MAX`` 1. After the resume the device model keeps the old limit
+       until the forced refreshes or the intervals can have caught up, and the
+       new one from then on. Every refresh after the resume must leave the
+       debt within the new ``PULLIN_MAX``
    * - ``dv/tests/test_top_power.py``
      - Power-down and self-refresh under traffic that starts and stops, on one
        rank and both, with the counters compared afterwards; an idle rank
@@ -543,6 +641,16 @@ Tests
        one-rank list, an illegal entry and a list without DONE, run-time MRW
        under traffic and to sleeping ranks, reset pulses as long as their
        WAIT entries
+   * - ``dv/tests/test_top_list_disable.py``
+     - A list of MRW, WAIT, MRW, MRW and DONE, each MRW to both ranks and
+       sub-channels, with ``CTRL.ENABLE`` cleared for 400 cycles after its
+       first MRW and again inside its third entry. While ``STATUS.RUNNING`` is
+       0 the list must stay busy with no DFI command from the fifth cycle
+       after the clearing write, and it must then go on where it stopped,
+       issue each of the 12 MRWs once and end with DONE. A second case writes
+       ``MRW_CMD`` to both ranks and sub-channels under traffic and stops the
+       block at once. Each rank must take exactly one MRW, before its SRE, and
+       no rank may leave self-refresh until the resume
    * - ``dv/tests/test_top_replay_power.py``
      - ALERTs on PDE, PDX, SRE and SRX, on a window holding the PDEs or SREs
        of every rank, on run-time MRWs under traffic and to a rank in
@@ -553,6 +661,24 @@ Tests
        outside the freeze; ALERTs on activates to one
        bank group with the limiter at 3 activates in sub-windows of 4 cycles,
        ``L`` of 64, ``CL`` 123 and ``CWL`` 16
+   * - ``dv/tests/test_top_freeze_power.py``
+     - Bad parity on a PDX or SRX of sub-channel B while a read for a sleeping
+       rank of sub-channel A follows 0 to 24 cycles later, on a sub-channel B
+       command 0 to 9 cycles after the PREAB of a run-time MRW to a rank with
+       queued traffic, and on the SRX of each rank in turn as scheduling
+       resumes with reads queued for every rank. An exit or MRW of another
+       rank raised just before or in the freeze is held through it, and the
+       device model checks tXP, tXS, tMRD and tMRW before the next command of
+       its rank. Each case must hold such a command through at least one
+       freeze
+   * - ``dv/tests/test_top_hold_freeze.py``
+     - Same-bank refresh at ``T_REFI`` 2000 tCK pulls REFSBs in on every idle
+       rank. ``PD_IDLE`` (17 to 20, one value per reset) is written 16 cycles
+       after the enable, a read for rank 0 of sub-channel B follows 25 cycles
+       later, and the first PDE of sub-channel B gets bad parity. The REFSB
+       chosen just before the power unit takes the rank is held through the
+       freeze and must show in ``A + 2 + S``, with nothing new in
+       ``A + 3 + S``
    * - ``dv/tests/test_top_regs.py``
      - Every register after reset, random writes with random strobes and
        read-back of every writable field, static registers refused while
@@ -572,7 +698,12 @@ Tests
      - The four stated performance targets, with a same-bank line beside the
        tiled and random ones, utilization, turnarounds and latency checked
        against the performance counters, and the wake-up latency from
-       power-down and self-refresh
+       power-down and self-refresh. A run fails when the tiled utilization
+       with all-bank refresh is below 85 % or measured over fewer than 20,000
+       cycles (``MDC_PERF_CYCLES``), the random utilization below 65 %, the
+       worst idle read of any kind more than 20 cycles beyond the device's
+       own latency, or the ALERT resume later than 64 cycles. The same-bank
+       figures are reported only
    * - ``dv/unit/ecc``
      - Encoder and decoder against galois, every single-symbol error, whole
        devices, double errors, poison, erasure decoding with a second device
@@ -659,7 +790,7 @@ unreached fails the target.
    * - ``mdc_progress``
      - The oldest queue entry issues within the bound of Starved requests once
        it passes the age cap, with 4 entries
-     - Bounded, 28 cycles
+     - Bounded, 30 cycles
    * - ``mdc_port_firewall``
      - Each burst gets the verdict of the setting in the cycle after its
        handshake, no line or staging line of a refused burst goes on, and the
@@ -1632,7 +1763,8 @@ the seed that CI uses. To repeat one run, name the seed and the case:
 The sweep below ran these cases two at a time on the release tree, on seeds
 counting up from 1 (1007 takes the place of 7 in the random-initial-state
 runs, because 7 is the seed of CI). The performance figures are the data-bus
-utilization over the 20,000-cycle window with all-bank refresh.
+utilization over the 20,000-cycle window with all-bank refresh. The present
+tree has not been swept, and the README gives its figures on the CI seed.
 
 .. list-table::
    :header-rows: 1
@@ -1656,11 +1788,11 @@ utilization over the 20,000-cycle window with all-bank refresh.
    * - ``test_perf.perf_random``
      - 1 to 8
      - none
-     - 75.5 % to 76.8 %, mean 76.1 % (target 65 %, 77.3 % on the CI seed)
+     - 75.5 % to 76.8 %, mean 76.1 % (target 65 %)
    * - ``test_perf.perf_tile``
      - 1 to 8
      - none
-     - 94.3 % to 95.2 %, mean 95.0 % (target 85 %, 94.7 % on the CI seed)
+     - 94.3 % to 95.2 %, mean 95.0 % (target 85 %)
    * - ``test_top_replay.random_alerts_mixed_traffic``
      - 1 to 13
      - none
