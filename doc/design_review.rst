@@ -106,7 +106,7 @@ named ``test_*`` are in ``dv/tests``.
      - Target at risk
      - The budget counts 8.6 percent; the first read after a write batch
        prefers another bank group.
-     - ``make perf-random`` (77.3 percent, 18.2 turnarounds per 1,000
+     - ``make perf-random`` (75.5 percent, 17.6 turnarounds per 1,000
        cycles)
    * - DR-10
      - Refresh debt was cleared on self-refresh exit, so seven refreshes were
