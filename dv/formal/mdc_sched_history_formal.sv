@@ -10,6 +10,7 @@ module mdc_sched_history_formal
     input logic clk,
     input logic rst_n,
     input sched_cfg_t cfg,
+    input timing_cyc_t tcyc,
     input logic freeze,
     input logic alert,
 
@@ -238,6 +239,7 @@ module mdc_sched_history_formal
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
+      .tcyc(tcyc),
       .timing(timing),
       .refresh(refresh),
       .issue(issue),
