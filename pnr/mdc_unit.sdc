@@ -1,47 +1,53 @@
 # Layout constraints of the units, the sub-channel and the block (ASAP7 times are in ps)
 
 set clock_period 1666
+set clock_uncertainty 40
+set wire_delay 40
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 40 [get_clocks clk]
-
-# Block ports
-# Every data port starts with the budget of a port of the whole block, a third of the cycle on
-# each side. The unit ports below get the budget of the neighbour that drives or reads them.
-set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk -max 550 $data_inputs
-set_input_delay -clock clk -min 30 $data_inputs
-set_output_delay -clock clk -max 550 [all_outputs]
-set_output_delay -clock clk -min 30 [all_outputs]
+set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 
 # Clock of the neighbouring units
 # A neighbour's registers hang on the same clock tree as this unit's, so the budgeted port delays
 # count from the clock at one of this unit's register clock pins. With ideal port clocks a
 # reg-to-port path would pay the whole tree once it is built, and a port-to-reg path would gain it.
-set reference_pin {}
+set reference {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
   if {[string match */CLK [get_full_name $pin]]} {
-    set reference_pin $pin
+    set reference [list -reference_pin $pin]
     break
   }
 }
 
-# Budget one class of unit ports
-# An input's maximum delay is the latest arrival from the neighbour at the slow corner plus 40 ps
-# of wire, rounded up, and its minimum is the neighbour's earliest arrival at the fast corner. An
-# output's maximum delay is the neighbour's logic up to its registers and their setup, plus 40 ps
-# of wire, and its minimum is the neighbour's shortest path to a register less its hold time.
-# Both were taken from the units synthesized with their ports kept and timed with ideal clocks.
-proc budget {direction max min patterns} {
-  global reference_pin
-  set reference {}
-  if {[llength $reference_pin] > 0} {
-    set reference [list -reference_pin $reference_pin]
-  }
+# Ports of this layout by direction
+set classed [dict create]
+proc port_names {direction patterns} {
+  set names {}
   foreach pattern $patterns {
-    set ports [get_ports -quiet -filter "direction == $direction" $pattern]
-    if {[llength $ports] == 0} {
-      continue
+    foreach port [get_ports -quiet -filter "direction == $direction" $pattern] {
+      set name [get_full_name $port]
+      regsub {\[[0-9]+\]$} $name {} name
+      if {$name ni $names} {
+        lappend names $name
+      }
     }
+  }
+  return $names
+}
+
+# Set one side of a class and note its ports
+# A port that two classes match stops the run, because the later class would hide the earlier.
+set sealed 0
+proc constrain {direction max min patterns} {
+  global classed reference sealed
+  if {$sealed} {
+    return
+  }
+  foreach name [port_names $direction $patterns] {
+    if {[dict exists $classed $name]} {
+      error "mdc_unit.sdc: port $name is in two budget classes"
+    }
+    dict set classed $name 1
+    set ports [get_ports [string map {[ \\[ ] \\]} $name]]
     if {$direction eq "input"} {
       set_input_delay -clock clk -max $max {*}$reference $ports
       set_input_delay -clock clk -min $min {*}$reference $ports
@@ -52,195 +58,51 @@ proc budget {direction max min patterns} {
   }
 }
 
+# Budget one wire class from its split of the cycle
+# The split is the time after the clock edge by which the signal must be at the receiver's pin,
+# and the hold figure the earliest time at which it may change there. The driver gets the rest of
+# the cycle less the wire, so out_max + in_max = period - uncertainty + wire and
+# out_min + in_min = uncertainty, and the two layouts together time the whole wire.
+proc crossing {split hold drivers receivers} {
+  global clock_period clock_uncertainty wire_delay
+  set out_max [expr {$clock_period - $clock_uncertainty + $wire_delay - $split}]
+  set out_min [expr {$clock_uncertainty - $hold}]
+  constrain output $out_max $out_min $drivers
+  constrain input $split $hold $receivers
+}
+
+# Ports of the block keep a third of the cycle on each side
+proc block_ports {patterns} {
+  constrain input 550 30 $patterns
+  constrain output 550 30 $patterns
+}
+
+# Layouts whose port names mean different wires
+proc has_port {direction name} {
+  return [expr {[llength [get_ports -quiet -filter "direction == $direction" $name]] > 0}]
+}
+set whole_block [has_port input s0_axi_awvalid]
+set data_path [expr {[has_port input dfi_rddata_valid*] && [has_port input issue.col_valid]}]
+set power_unit [has_port input power.inject_held]
+set mapper [has_port input map.req_valid]
+
+# Whole block
+# Every port of the block keeps the block budget, and the unit classes below then set nothing.
+if {$whole_block} {
+  block_ports {*}
+  set sealed 1
+}
+
+# Block ports that end in a unit
+constrain input 550 30 {axi_aw* axi_w* axi_bready axi_ar* axi_rready urgent}
+constrain output 550 30 {axi_awready axi_wready axi_bid* axi_bresp* axi_bvalid axi_rid* axi_rdata* axi_rresp*}
+block_ports {paddr* psel penable pwrite pwdata* pstrb* pprot* prdata* pready pslverr irq fw_irq}
+block_ports {dfi_init_start dfi_reset_n dram_reset_level dfi_init_complete dfi_alert_n*}
+block_ports {dfi_cmd_* dfi_wrdata dfi_wrdata\[* dfi_rddata dfi_rddata\[* dfi_rddata_valid*}
+
 # Reset from the synchronizer's register, through the block's reset tree down to the unit
-# The block's own reset input has no APB select beside it in a unit, and keeps the block budget.
-if {[llength [get_ports -quiet psel]] == 0} {
-  budget input 400 30 {rst_n}
-}
-
-# Configuration from register block flops
-budget input 200 30 {cfg* tcyc* sched_cfg* map_cfg* row_bits* two_ranks run}
-
-# Scheduler commands into the queue, timing, refresh, power and probe units
-# The valid bits pass the replay freeze after the scheduler's command register.
-budget input 150 35 {issue.col_cmd* issue.col_tag* issue.row_valid issue.row_cmd*}
-budget input 250 65 {issue.col_valid}
-budget output 1000 0 {issue.col_tag*}
-budget output 1200 0 {issue.col_valid}
-budget output 1300 0 {issue.col_cmd* issue.row_valid}
-budget output 1470 0 {issue.row_cmd*}
-
-# Commands from the replay unit into the data path
-# The data path's issue port is fed by the replay buffer's output select, not by the scheduler.
-if {[llength [get_ports -quiet dfi_rddata*]] > 0} {
-  budget input 400 50 {issue.* dfi_issue.*}
-}
-budget output 300 0 {dfi_a.col_tag* dfi_b.col_tag*}
-budget output 800 0 {dfi_a.* dfi_b.*}
-
-# Scheduler commands into the replay unit
-budget input 150 35 {sched_a.* sched_b.*}
-budget output 600 0 {sched_issue.*}
-
-# Replay control into the sub-channel
-budget input 250 35 {freeze cmd_gate failed rollback_* replay.freeze replay.cmd_gate replay.failed}
-budget input 250 35 {replay.rollback_* replay.started replay_start}
-# The acknowledged index is read from the acknowledgement queue, and its valid bit adds the age compare.
-budget input 450 40 {wr_ack_qidx* replay.wr_ack_qidx*}
-budget input 550 65 {wr_ack_valid replay.wr_ack_valid}
-# The scheduler's ALERT is the replay gate less a failed replay, one gate after the replay registers.
-budget input 250 35 {alert}
-budget output 500 10 {ctrl_a.cmd_gate ctrl_b.cmd_gate}
-budget output 800 15 {ctrl_a.rollback_valid ctrl_b.rollback_valid}
-budget output 1000 20 {ctrl_a.wr_ack_* ctrl_b.wr_ack_* ctrl_a.failed ctrl_b.failed}
-budget output 1000 20 {ctrl_a.rollback_depth* ctrl_b.rollback_depth*}
-budget output 1200 0 {ctrl_a.freeze ctrl_b.freeze}
-
-# Queue state into the scheduler, registered in the queue but for the age and new-entry bits
-budget input 150 30 {queue.row_hit* queue.bank_open* queue.urgent* queue.col queue.port*}
-budget input 150 30 {queue.slot* queue.merge queue.retry* queue.bank_is_open* queue.bank_*_hits*}
-budget input 150 30 {queue.bank_hit_shared* queue.bank_force_* queue.write_ready_count* queue.*_waiting}
-budget input 150 30 {queue.*_pressing queue.merge_free_idx* queue.new_valid queue.new_rank* queue.new_bg*}
-budget input 150 30 {queue.new_bank queue.new_row* queue.rank_idle*}
-budget input 250 35 {queue.hazard_clear* queue.older* queue.rank}
-budget input 250 35 {queue.bg queue.bank queue.row queue.tag_kind* queue.merge_idx*}
-budget input 250 35 {queue.bank_hot* queue.group_hot* queue.rank_hot*}
-budget input 400 40 {queue.col_read* queue.col_write* queue.rmw_read*}
-budget input 600 30 {queue.starved*}
-# The next-cycle merge state is looked up from the write indexes of the data path and the replay unit.
-budget input 1100 50 {queue.merge_free_next}
-budget output 150 0 {sched.starved* sched.urgent* sched.merge_free_idx* sched.new_row*}
-budget output 300 -5 {sched.hazard_clear* sched.row_hit* sched.bank_open*}
-budget output 500 -5 {sched.col_read* sched.col_write*}
-budget output 500 -5 {sched.row sched.col sched.port* sched.slot* sched.tag_kind* sched.merge}
-budget output 500 -5 {sched.merge_idx* sched.retry* sched.bank_hit_shared* sched.read_waiting}
-budget output 500 -5 {sched.*_pressing sched.new_valid sched.new_rank* sched.new_bg* sched.new_bank}
-budget output 800 35 {sched.bank_*_hits* sched.bank_force_* sched.write_ready_count* sched.rank_idle*}
-budget output 1000 -5 {sched.older* sched.bank_is_open*}
-# The scheduler reads these fields and the location masks early in its pickers.
-budget output 1300 20 {sched.rmw_read* sched.rank sched.bg* sched.bank}
-budget output 1300 20 {sched.bank_hot* sched.group_hot* sched.rank_hot*}
-# The scheduler registers the merge state and gates its read-modify-write picks with it.
-budget output 400 0 {sched.merge_free_next}
-
-# Queue and admission, each side registered but for the grant
-budget input 150 30 {queue.free_valid queue.wdb_ready queue.bg_full*}
-budget input 250 40 {queue.free_idx*}
-budget input 150 30 {admit.valid admit.line* admit.wdata* admit.wmask* admit.qidx*}
-budget input 600 30 {admit.grant}
-budget output 150 5 {admit.free_idx*}
-budget output 1200 35 {admit.free_valid admit.wdb_ready admit.bg_full*}
-budget output 800 10 {queue.grant}
-budget output 1200 0 {queue.valid queue.qidx*}
-budget output 1300 5 {queue.line*}
-
-# Decoder results into the queue
-budget input 150 35 {dpath.dec_valid dpath.dec_action*}
-budget input 250 35 {dpath.dec_tag* dpath.dec_status*}
-budget input 400 45 {dpath.wr_out_valid}
-budget input 600 60 {dpath.wr_out_qidx*}
-budget output 800 20 {dpath.wr_out_*}
-budget output 1200 30 {dpath.dec_valid}
-budget output 1300 35 {dpath.dec_tag* dpath.dec_action* dpath.dec_status*}
-
-# Timing engine, refresh manager and power unit into the scheduler
-# The power unit reads the timing bits through the sub-channel's replay gate.
-budget input 350 35 {timing.*}
-budget input 150 35 {refresh.*}
-budget input 150 35 {power.*}
-budget output 850 70 {ok.*}
-budget output 850 20 {req.*}
-budget output 950 0 {power.*}
-
-# Staged lines from the ports into admission
-# The write data and mask come from the port's staging select after its line registers.
-budget input 400 40 {port?.valid port?.line* port?.age*}
-budget input 950 40 {port?.wdata* port?.wmask*}
-budget output 300 0 {admit?.wdata* admit?.wmask*}
-budget output 800 10 {admit?.age*}
-budget output 1200 5 {admit?.valid admit?.line*}
-
-# Admission grants into the ports
-# The grant is the end of the admission pick, and the group block passes the queue's flags.
-budget input 150 30 {admit?.bg_block*}
-budget input 1250 110 {admit?.grant}
-budget output 300 15 {port?.grant}
-budget output 800 35 {port?.bg_block*}
-
-# Scrub lines into admission
-budget input 350 35 {scrub.valid scrub.line* scrub.wdata* scrub.wmask* scrub.age*}
-budget output 900 5 {scrub.valid}
-budget output 1100 5 {scrub.line*}
-budget output 600 10 {scrub.age*}
-budget output 200 5 {scrub.wdata* scrub.wmask*}
-budget input 1250 110 {scrub.grant}
-budget input 150 30 {scrub.bg_block*}
-budget output 300 30 {scrub.grant scrub.bg_block*}
-
-# Port requests into the mapper
-# The line address is built by the port's burst splitter after its address registers.
-budget input 150 35 {map.req_tag*}
-budget input 600 80 {map.rsp_ready}
-budget input 950 70 {map.req_valid}
-budget input 1250 55 {map.req_addr*}
-budget output 150 0 {map.req_valid map.req_addr* map.req_tag*}
-budget output 800 20 {map.rsp_ready}
-
-# Mapper responses into the ports
-budget input 150 35 {map.rsp_valid map.rsp_tag* map.rsp_loc* map.rsp_tiled map.rsp_region*}
-budget input 400 100 {map.req_ready}
-budget output 500 25 {map.req_ready}
-budget output 1000 30 {map.rsp_valid}
-budget output 1200 0 {map.rsp_loc* map.rsp_tag* map.rsp_tiled map.rsp_region*}
-
-# Read returns into the ports
-# Read data is zeroed after the data path's result register when the line is poisoned.
-budget input 150 30 {rdret?.valid}
-budget input 250 45 {rdret?.port* rdret?.slot* rdret?.error}
-budget input 400 50 {rdret?.data*}
-budget output 500 -30 {rdret.data* rdret.error}
-budget output 1200 0 {rdret.valid rdret.port* rdret.slot*}
-
-# Write buffer and its clients
-# The admission ready comes from a register in the buffer, whose layout puts hold buffers on the
-# port, so it leaves the buffer at 218 ps at the slow corner.
-budget input 260 30 {wdb.adm_ready}
-budget input 200 30 {wdb.egr_r* wdb.egr_poison}
-budget input 400 30 {wdb.adm_valid wdb.adm_idx* wdb.adm_data* wdb.adm_mask* wdb.egr_valid wdb.egr_idx*}
-budget input 400 30 {wdb.egr_merge* wdb.mrg_* wdb.wb_*}
-budget output 900 0 {wdb.adm_ready wdb.egr_r* wdb.egr_poison}
-budget output 800 -25 {wdb.adm_* wdb.egr_valid wdb.egr_idx* wdb.egr_merge* wdb.mrg_* wdb.wb_*}
-
-# Error manager and the sub-channel
-budget input 250 30 {erase_* err.erase_* interval* promote* row_last* err.scrub_*}
-budget output 800 0 {err.* err_valid err_line* walk_done verdict_loc*}
-# The line location is looked up in the queue from the decoder's tag.
-budget input 800 30 {err_a.line_loc* err_b.line_loc*}
-budget input 150 30 {err_a.adm_* err_b.adm_* err_a.line_valid err_b.line_valid err_a.line}
-budget input 150 30 {err_b.line err_a.walk_done err_b.walk_done}
-budget output 250 0 {err_a.erase_* err_b.erase_* err_a.scrub_* err_b.scrub_*}
-
-# Queue state into the power unit, and unit states out to the counters
-budget input 150 35 {rank_idle* bank_is_open* rank_state*}
-budget input 200 35 {wrdata_en* rddata_en* scheduling started replay_failed}
-budget output 500 20 {rank_idle*}
-budget output 250 15 {rank_state*}
-
-# Firewall setting from the register block into the ports
-# The commit and the shadows are registers, but the routed register block drives its ports through
-# buffers, so their maximum delays are taken from its layout. The commit then fans out to the
-# active setting and the burst counts of the port, which take 391 ps with setup.
-budget input 300 50 {fw_commit}
-budget input 350 35 {fw_shadow*}
-budget output 450 5 {fw_commit}
-budget output 150 0 {fw_shadow*}
-
-# Firewall refusals and status from the ports into the register block
-# The refusals are registers, and the status adds the compare of the port's burst counts.
-budget input 250 30 {fw_refusal*}
-budget input 400 50 {fw_settled* fw_quiet*}
-budget output 150 0 {fw_refusal*}
-budget output 350 50 {fw_settled* fw_quiet*}
+# The synchronizer is glue of the top and is not laid out, so only the receiving side is timed.
+constrain input 400 30 {rst_n}
 
 # Firewall reset access
 # The block's fw_default input must be tied off or held stable around the end of reset, so it is
@@ -249,8 +111,237 @@ budget output 350 50 {fw_settled* fw_quiet*}
 set reset_access [get_ports -quiet {fw_default* fw_reset_access*}]
 if {[llength $reset_access] > 0} {
   set_false_path -from $reset_access
+  foreach name [port_names input {fw_default* fw_reset_access*}] {
+    dict set classed $name 1
+  }
 }
 
-# Mode-register writes and idle timers from the initialization sequencer
-budget input 200 30 {mrw.valid mrw.rank* mrw.rcd mrw.addr* mrw.data* pd_idle* sr_idle*}
-budget output 500 20 {mrw.done}
+# Scheduler commands
+# The row valid passes the freeze and ALERT gates after the command register, and the queue
+# reads it and the row command deep into its bank state. The split leaves the replay register,
+# the scheduler gate and the queue the same shortfall, about 60 ps each in layout.
+set issue_receivers {sched_a sched_b}
+if {!$data_path} {
+  lappend issue_receivers issue
+}
+proc issue_fields {ports fields} {
+  set patterns {}
+  foreach port $ports {
+    foreach field $fields {
+      lappend patterns $port.$field
+    }
+  }
+  return $patterns
+}
+crossing 260 35 {issue.row_valid sched_issue.row_valid} [issue_fields $issue_receivers row_valid]
+crossing 200 40 {issue.row_cmd* sched_issue.row_cmd*} [issue_fields $issue_receivers row_cmd*]
+# The column valid adds the 56 ps freeze gate and feeds the queue's merge state.
+crossing 330 50 {issue.col_valid sched_issue.col_valid} [issue_fields $issue_receivers col_valid]
+crossing 320 40 {issue.col_cmd* sched_issue.col_cmd*} [issue_fields $issue_receivers col_cmd*]
+crossing 400 40 {issue.col_tag* sched_issue.col_tag*} [issue_fields $issue_receivers col_tag*]
+
+# Replay buffer output into the data path
+# The replay unit passes the scheduler's command through its select, 130 ps for the row valid,
+# and the data path drives the block's DFI command from it within the block budget.
+set dfi_receivers {dfi_issue.*}
+if {$data_path} {
+  lappend dfi_receivers issue.*
+}
+crossing 580 40 {dfi_a.* dfi_b.*} $dfi_receivers
+
+# Replay controls into the sub-channel
+# The freeze is registered in the replay unit and gates the scheduler's valids (see above).
+crossing 220 55 {ctrl_a.freeze ctrl_b.freeze} {freeze replay.freeze replay_freeze}
+crossing 190 45 {ctrl_?.cmd_gate ctrl_?.failed} {cmd_gate failed replay.cmd_gate replay.failed}
+# The scheduler's ALERT is the command gate less a failed replay, one gate of the sub-channel.
+constrain input 230 45 {alert}
+crossing 450 30 {ctrl_?.rollback_*} {rollback_* replay.rollback_*}
+crossing 870 45 {ctrl_?.started} {replay_start replay.started}
+# The acknowledged index and its age compare feed the queue's next-cycle merge state.
+crossing 570 30 {ctrl_?.wr_ack_*} {wr_ack_* replay.wr_ack_*}
+
+# Replay status and command counts into the ports and the initialization sequencer
+crossing 750 40 {replay_failed replay_running ack_cycles*} {replay_failed replay_running ack_cycles*}
+# The shown command is an OR of the replay unit's valids in the top.
+constrain input 620 35 {command_shown}
+
+# Queue state into the scheduler
+# Registered in the queue. The splits follow how early the scheduler reads each group in its
+# pickers, latest first.
+crossing 470 35 {sched.col_read* sched.col_write* sched.rmw_read*} \
+  {queue.col_read* queue.col_write* queue.rmw_read*}
+crossing 400 40 {sched.row_hit* sched.starved*} {queue.row_hit* queue.starved*}
+crossing 440 35 {sched.older* sched.bank_is_open*} {queue.older* queue.bank_is_open* bank_is_open*}
+crossing 470 25 {sched.bank_read_hits* sched.bank_write_hits* sched.bank_force_* sched.write_ready_count*} \
+  {queue.bank_read_hits* queue.bank_write_hits* queue.bank_force_* queue.write_ready_count*}
+crossing 580 25 {sched.hazard_clear* sched.bank_hit_shared* sched.rank_idle*} \
+  {queue.hazard_clear* queue.bank_hit_shared* queue.rank_idle*}
+crossing 650 30 {rank_idle*} {rank_idle*}
+crossing 680 40 {sched.rank sched.rank\[* sched.rank_hot* sched.bg sched.bg\[* sched.bank sched.bank\[* sched.row sched.row\[* sched.col sched.col\[*
+  sched.bank_open* sched.bank_hot* sched.group_hot*} \
+  {queue.rank queue.rank\[* queue.rank_hot* queue.bg queue.bg\[* queue.bank queue.bank\[* queue.row queue.row\[*
+  queue.col queue.col\[* queue.bank_open* queue.bank_hot* queue.group_hot*}
+crossing 720 40 {sched.port* sched.slot* sched.tag_kind* sched.merge sched.merge\[* sched.merge_idx* sched.retry*
+  sched.urgent*} \
+  {queue.port* queue.slot* queue.tag_kind* queue.merge queue.merge\[* queue.merge_idx* queue.retry* queue.urgent*}
+crossing 680 25 {sched.read_waiting sched.*_pressing sched.merge_free_idx*} \
+  {queue.read_waiting queue.*_pressing queue.merge_free_idx*}
+# The new-entry fields pass from the admitted line through the queue.
+crossing 670 30 {sched.new_*} {queue.new_*}
+# The queue looks the next-cycle merge state up from the data path's and the replay unit's write
+# indexes and the column tag, 640 ps after its inputs, and the scheduler registers it.
+crossing 1160 55 {sched.merge_free_next} {queue.merge_free_next}
+
+# Timing engine, refresh manager and power unit into the scheduler
+crossing 440 30 {ok.*} [expr {$power_unit ? {} : {timing.*}}]
+# The power unit reads the timing bits through the sub-channel's replay gate, one gate after the
+# later of the timing bits and the replay controls.
+if {$power_unit} {
+  constrain input 480 30 {timing.*}
+}
+crossing 430 25 {req.*} {refresh.*}
+crossing 420 40 {power.rank_hold* power.inject_valid power.inject_cmd* power.parking} \
+  {power.rank_hold* power.inject_valid power.inject_cmd* power.parking}
+# The held flag adds the scheduler's ALERT gate and is read by nothing in the power unit.
+crossing 1000 50 {power.inject_held} {power.inject_held}
+
+# Admission and the queue
+# The lines are registered in the admission arbiter, and the queue passes the admitted line
+# through to the write buffer and its new-entry fields.
+crossing 200 35 {queue.valid queue.line* queue.qidx* err.adm_*} {admit.valid admit.line* admit.qidx* err_?.adm_*}
+crossing 400 35 {queue.wdata* queue.wmask*} {admit.wdata* admit.wmask*}
+# The grant is the end of the admission pick, about 300 ps after the lines.
+crossing 980 35 {queue.grant} {admit.grant}
+crossing 350 40 {admit.free_valid admit.free_idx* admit.bg_full*} {queue.free_valid queue.free_idx* queue.bg_full*}
+# The buffer's ready passes the queue on one gate.
+crossing 400 35 {admit.wdb_ready} {queue.wdb_ready}
+
+# Decoder results into the queue
+crossing 280 20 {dpath.dec_*} {dpath.dec_*}
+crossing 550 25 {dpath.wr_out_*} {dpath.wr_out_*}
+
+# Write data buffer and its clients
+# The queue passes the admitted line to the buffer, about 190 ps after the admission split.
+crossing 700 45 {wdb.adm_valid wdb.adm_idx* wdb.adm_data* wdb.adm_mask*} \
+  {wdb.adm_valid wdb.adm_idx* wdb.adm_data* wdb.adm_mask*}
+# The buffer's ready is a register that its layout drives at 218 ps through hold buffers.
+crossing 250 30 {wdb.adm_ready} {wdb.adm_ready}
+# The egress request passes the data path from the replay unit's column command.
+crossing 820 45 {wdb.egr_valid wdb.egr_idx* wdb.egr_merge wdb.egr_merge_idx*} \
+  {wdb.egr_valid wdb.egr_idx* wdb.egr_merge wdb.egr_merge_idx*}
+crossing 540 35 {wdb.mrg_* wdb.wb_*} {wdb.mrg_* wdb.wb_*}
+crossing 400 40 {wdb.egr_rvalid wdb.egr_rdata* wdb.egr_poison} {wdb.egr_rvalid wdb.egr_rdata* wdb.egr_poison}
+
+# Scrub lines into admission
+# The scrub valid adds the credit compare from the error manager's interval.
+crossing 550 35 {scrub.valid scrub.line* scrub.age* scrub.wdata* scrub.wmask*} \
+  {scrub.valid scrub.line* scrub.age* scrub.wdata* scrub.wmask*}
+crossing 1230 75 {scrub.grant scrub.bg_block*} {scrub.grant scrub.bg_block*}
+
+# Staged lines from the ports into admission
+# Registered in the port but for the age, which adds the group block from the queue.
+crossing 480 35 {admit?.valid admit?.line*} {port?.valid port?.line*}
+crossing 1010 35 {admit?.age*} {port?.age*}
+# The write data and mask come from the port's staging select after its line registers.
+crossing 1170 40 {admit?.wdata* admit?.wmask*} {port?.wdata* port?.wmask*}
+
+# Admission grants into the ports
+# The grant is the end of the admission pick, about 700 ps after the staged lines, and the
+# group block passes the queue's flags.
+crossing 1330 75 {port?.grant} {admit?.grant}
+crossing 450 40 {port?.bg_block*} {admit?.bg_block*}
+
+# Port requests into the mapper
+# The line address is built by the port's burst splitter after its address registers.
+crossing 1290 40 {map.req_valid map.req_addr* map.req_tag*} {map.req_valid map.req_addr* map.req_tag*}
+# The port's response ready adds the response location, and the mapper's request ready passes it
+# on, so the two crossings chain.
+crossing 620 45 {map.rsp_ready} {map.rsp_ready}
+crossing 1030 90 {map.req_ready} {map.req_ready}
+crossing 270 40 {map.rsp_valid map.rsp_tag* map.rsp_loc* map.rsp_tiled map.rsp_region*} \
+  {map.rsp_valid map.rsp_tag* map.rsp_loc* map.rsp_tiled map.rsp_region*}
+
+# Read returns into the ports
+crossing 330 40 {rdret.valid rdret.port* rdret.slot*} {rdret?.valid rdret?.port* rdret?.slot*}
+# Read data is zeroed after the data path's result register when the line is poisoned.
+crossing 830 50 {rdret.data* rdret.error} {rdret?.data* rdret?.error}
+
+# Error manager and the sub-channel
+crossing 610 40 {err_valid err_line* err.line_valid err.line err.line\[*} {err_?.line_valid err_?.line err_?.line\[*}
+# The line location is looked up in the queue from the decoder's tag.
+crossing 1020 55 {verdict_loc* err.line_loc*} {err_?.line_loc*}
+crossing 560 30 {walk_done err.walk_done} {err_?.walk_done}
+crossing 800 35 {err_?.erase_*} {erase_* err.erase_*}
+# The scrub interval feeds the scrubber's valid through its credit compare.
+crossing 180 35 {err_?.scrub_*} {interval* promote* row_last* err.scrub_*}
+
+# Configuration from the register block
+# The enable is gated in the top with the initialization sequencer's go flag.
+set sched_config_inputs {sched_cfg* scheduling started two_ranks run}
+if {!$mapper} {
+  lappend sched_config_inputs cfg*
+}
+crossing 300 35 {sched_cfg* sched_go} $sched_config_inputs
+crossing 490 40 {map_cfg*} [concat {map_cfg* row_bits*} [expr {$mapper ? {cfg*} : {}}]]
+crossing 340 40 {tcyc*} {tcyc*}
+
+# Power unit, initialization sequencer and counters
+crossing 540 30 {pd_idle* sr_idle*} {pd_idle* sr_idle*}
+crossing 680 35 {mrw_?.valid mrw_?.rank* mrw_?.rcd mrw_?.addr* mrw_?.data*} \
+  {mrw.valid mrw.rank* mrw.rcd mrw.addr* mrw.data*}
+crossing 780 25 {mrw.done} {mrw_?.done}
+crossing 500 35 {rank_state*} {rank_state*}
+crossing 370 30 {events*} {subch_events*}
+# The DFI data enables also leave the block, and the data path drives them early enough for both.
+if {$data_path} {
+  crossing 750 25 {dfi_wrdata_en* dfi_rddata_en*} {}
+} else {
+  block_ports {dfi_wrdata_en* dfi_rddata_en*}
+}
+constrain input 750 25 {wrdata_en* rddata_en*}
+# The AXI handshakes are counted in the top from the ports' outputs and the block's own inputs,
+# one gate after the block's input budget.
+crossing 590 40 {axi_arready axi_rvalid axi_rlast} {}
+constrain input 590 40 {ar_fire* r_fire* r_last*}
+# The line counts gate the admission grant with the port's staged line in the top.
+constrain input 1370 30 {read_lines* write_lines*}
+
+# Register interface between the register block and the units it serves
+# The address and the write fields pass from the APB inputs through the register block.
+crossing 700 40 {csr\[*\].addr*} {csr.addr*}
+crossing 400 40 {csr\[*\].access csr\[*\].access_addr* csr\[*\].enabled} {csr.access csr.access_addr* csr.enabled}
+crossing 860 40 {csr\[*\].write csr\[*\].wdata* csr\[*\].strobe* csr\[*\].written_ones*} \
+  {csr.write csr.wdata* csr.strobe* csr.written_ones*}
+# A unit refuses a write from its fields, and the register block turns the refusals into the
+# commit, so the three crossings chain.
+crossing 1100 25 {csr.refuse} {csr\[*\].refuse}
+crossing 1360 35 {csr\[*\].commit} {csr.commit}
+crossing 1200 40 {csr.hit csr.hit_static csr.rdata*} {csr\[*\].hit csr\[*\].hit_static csr\[*\].rdata*}
+
+# Interrupts, idle and stop flags into the register block
+crossing 930 35 {int_* fail_set cfg_refused} {int_set*}
+crossing 900 40 {idle} {idle}
+crossing 910 40 {stopped} {stopped}
+
+# Firewall setting from the register block into the ports
+# The commit and the shadows are registers, but the routed register block drives its ports through
+# buffers, at up to 249 ps and 264 ps. In the port the commit fans out to the active setting and
+# the burst counts.
+crossing 720 50 {fw_commit} {fw_commit}
+crossing 850 35 {fw_shadow*} {fw_shadow*}
+crossing 840 35 {fw_refusal*} {fw_refusal*}
+# The status adds the compare of the port's burst counts.
+crossing 800 25 {fw_settled* fw_quiet*} {fw_settled* fw_quiet*}
+
+# Every port must be in a class
+set unclassed {}
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_full_name $port]
+  regsub {\[[0-9]+\]$} $name {} name
+  if {$name ne "clk" && ![dict exists $classed $name] && $name ni $unclassed} {
+    lappend unclassed $name
+  }
+}
+if {[llength $unclassed] > 0} {
+  error "mdc_unit.sdc: no budget class for [llength $unclassed] ports: [join $unclassed { }]"
+}
