@@ -138,16 +138,16 @@ crossing 200 40 {issue.row_cmd* sched_issue.row_cmd*} [issue_fields $issue_recei
 # The column valid adds the 56 ps freeze gate and feeds the queue's merge state.
 crossing 330 50 {issue.col_valid sched_issue.col_valid} [issue_fields $issue_receivers col_valid]
 crossing 320 40 {issue.col_cmd* sched_issue.col_cmd*} [issue_fields $issue_receivers col_cmd*]
-crossing 400 40 {issue.col_tag* sched_issue.col_tag*} [issue_fields $issue_receivers col_tag*]
+crossing 380 40 {issue.col_tag* sched_issue.col_tag*} [issue_fields $issue_receivers col_tag*]
 
 # Replay buffer output into the data path
 # The replay unit passes the scheduler's command through its select, 130 ps for the row valid,
-# and the data path drives the block's DFI command from it within the block budget.
+# and the data path drives the block's DFI command and its write indexes to the queue from it.
 set dfi_receivers {dfi_issue.*}
 if {$data_path} {
   lappend dfi_receivers issue.*
 }
-crossing 580 40 {dfi_a.* dfi_b.*} $dfi_receivers
+crossing 470 40 {dfi_a.* dfi_b.*} $dfi_receivers
 
 # Replay controls into the sub-channel
 # The freeze is registered in the replay unit and gates the scheduler's valids (see above).
@@ -218,7 +218,8 @@ crossing 400 35 {admit.wdb_ready} {queue.wdb_ready}
 
 # Decoder results into the queue
 crossing 280 20 {dpath.dec_*} {dpath.dec_*}
-crossing 550 25 {dpath.wr_out_*} {dpath.wr_out_*}
+# The write indexes pass the data path from the replay unit's column command in about 110 ps.
+crossing 660 25 {dpath.wr_out_*} {dpath.wr_out_*}
 
 # Write data buffer and its clients
 # The queue passes the admitted line to the buffer, about 190 ps after the admission split.
@@ -233,10 +234,11 @@ crossing 540 35 {wdb.mrg_* wdb.wb_*} {wdb.mrg_* wdb.wb_*}
 crossing 400 40 {wdb.egr_rvalid wdb.egr_rdata* wdb.egr_poison} {wdb.egr_rvalid wdb.egr_rdata* wdb.egr_poison}
 
 # Scrub lines into admission
-# The scrub valid adds the credit compare from the error manager's interval.
-crossing 550 35 {scrub.valid scrub.line* scrub.age* scrub.wdata* scrub.wmask*} \
+# The scrub valid adds the credit compare from the error manager's interval, and the admission
+# pick takes 670 ps from it to the scrub grant, which leaves each of the three units about 5 ps.
+crossing 545 35 {scrub.valid scrub.line* scrub.age* scrub.wdata* scrub.wmask*} \
   {scrub.valid scrub.line* scrub.age* scrub.wdata* scrub.wmask*}
-crossing 1230 75 {scrub.grant scrub.bg_block*} {scrub.grant scrub.bg_block*}
+crossing 1265 75 {scrub.grant scrub.bg_block*} {scrub.grant scrub.bg_block*}
 
 # Staged lines from the ports into admission
 # Registered in the port but for the age, which adds the group block from the queue.
@@ -273,7 +275,7 @@ crossing 1020 55 {verdict_loc* err.line_loc*} {err_?.line_loc*}
 crossing 560 30 {walk_done err.walk_done} {err_?.walk_done}
 crossing 800 35 {err_?.erase_*} {erase_* err.erase_*}
 # The scrub interval feeds the scrubber's valid through its credit compare.
-crossing 180 35 {err_?.scrub_*} {interval* promote* row_last* err.scrub_*}
+crossing 175 35 {err_?.scrub_*} {interval* promote* row_last* err.scrub_*}
 
 # Configuration from the register block
 # The enable is gated in the top with the initialization sequencer's go flag.
@@ -307,19 +309,25 @@ constrain input 590 40 {ar_fire* r_fire* r_last*}
 constrain input 1370 30 {read_lines* write_lines*}
 
 # Register interface between the register block and the units it serves
-# The address and the write fields pass from the APB inputs through the register block.
+# The address, the access strobe and the write fields pass from the APB inputs through the
+# register block.
 crossing 700 40 {csr\[*\].addr*} {csr.addr*}
-crossing 400 40 {csr\[*\].access csr\[*\].access_addr* csr\[*\].enabled} {csr.access csr.access_addr* csr.enabled}
-crossing 860 40 {csr\[*\].write csr\[*\].wdata* csr\[*\].strobe* csr\[*\].written_ones*} \
+crossing 710 40 {csr\[*\].access csr\[*\].enabled} {csr.access csr.enabled}
+# The access address is a register, and a unit's refusal compares it.
+crossing 410 40 {csr\[*\].access_addr*} {csr.access_addr*}
+# The write data into a unit's refusal and back out on pslverr does not fit the cycle within the
+# block budgets, and the split leaves the register block and the unit about 65 ps short each.
+crossing 790 40 {csr\[*\].write csr\[*\].wdata* csr\[*\].strobe* csr\[*\].written_ones*} \
   {csr.write csr.wdata* csr.strobe* csr.written_ones*}
 # A unit refuses a write from its fields, and the register block turns the refusals into the
-# commit, so the three crossings chain.
-crossing 1100 25 {csr.refuse} {csr\[*\].refuse}
-crossing 1360 35 {csr\[*\].commit} {csr.commit}
+# commit, so the crossings chain. The commit leaves a unit about 400 ps to its registers.
+crossing 955 25 {csr.refuse} {csr\[*\].refuse}
+crossing 1220 35 {csr\[*\].commit} {csr.commit}
 crossing 1200 40 {csr.hit csr.hit_static csr.rdata*} {csr\[*\].hit csr\[*\].hit_static csr\[*\].rdata*}
 
 # Interrupts, idle and stop flags into the register block
-crossing 930 35 {int_* fail_set cfg_refused} {int_set*}
+# The error manager raises the retirement interrupt from a committed register write.
+crossing 1470 35 {int_* fail_set cfg_refused} {int_set*}
 crossing 900 40 {idle} {idle}
 crossing 910 40 {stopped} {stopped}
 
