@@ -235,7 +235,7 @@ crossing 400 40 {wdb.egr_rvalid wdb.egr_rdata* wdb.egr_poison} {wdb.egr_rvalid w
 
 # Scrub lines into admission
 # The scrub valid adds the credit compare from the error manager's interval, and the admission
-# pick takes 670 ps from it to the scrub grant, which leaves each of the three units about 5 ps.
+# pick takes 670 ps from it to the scrub grant, which leaves each of the three units little room.
 crossing 545 35 {scrub.valid scrub.line* scrub.age* scrub.wdata* scrub.wmask*} \
   {scrub.valid scrub.line* scrub.age* scrub.wdata* scrub.wmask*}
 crossing 1265 75 {scrub.grant scrub.bg_block*} {scrub.grant scrub.bg_block*}
@@ -275,7 +275,8 @@ crossing 1020 55 {verdict_loc* err.line_loc*} {err_?.line_loc*}
 crossing 560 30 {walk_done err.walk_done} {err_?.walk_done}
 crossing 800 35 {err_?.erase_*} {erase_* err.erase_*}
 # The scrub interval feeds the scrubber's valid through its credit compare.
-crossing 175 35 {err_?.scrub_*} {interval* promote* row_last* err.scrub_*}
+crossing 190 35 {err_?.scrub_interval*} {interval* err.scrub_interval*}
+crossing 400 35 {err_?.scrub_promote* err_?.scrub_row_last*} {promote* row_last* err.scrub_promote* err.scrub_row_last*}
 
 # Configuration from the register block
 # The enable is gated in the top with the initialization sequencer's go flag.
