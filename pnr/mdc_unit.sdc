@@ -136,9 +136,10 @@ proc issue_fields {ports fields} {
 crossing 260 35 {issue.row_valid sched_issue.row_valid} [issue_fields $issue_receivers row_valid]
 crossing 200 40 {issue.row_cmd* sched_issue.row_cmd*} [issue_fields $issue_receivers row_cmd*]
 # The column valid adds the 56 ps freeze gate and feeds the queue's merge state.
+# The replay unit's layout takes about 100 ps to pass a column tag or command through its select.
 crossing 330 50 {issue.col_valid sched_issue.col_valid} [issue_fields $issue_receivers col_valid]
 crossing 320 40 {issue.col_cmd* sched_issue.col_cmd*} [issue_fields $issue_receivers col_cmd*]
-crossing 380 40 {issue.col_tag* sched_issue.col_tag*} [issue_fields $issue_receivers col_tag*]
+crossing 330 40 {issue.col_tag* sched_issue.col_tag*} [issue_fields $issue_receivers col_tag*]
 
 # Replay buffer output into the data path
 # The replay unit passes the scheduler's command through its select, 130 ps for the row valid,
