@@ -319,7 +319,7 @@ crossing 710 40 {csr\[*\].access csr\[*\].enabled} {csr.access csr.enabled}
 crossing 410 40 {csr\[*\].access_addr*} {csr.access_addr*}
 # The write data into a unit's refusal and back out on pslverr does not fit the cycle within the
 # block budgets, and the split leaves the register block and the unit about 65 ps short each.
-crossing 790 40 {csr\[*\].write csr\[*\].wdata* csr\[*\].strobe* csr\[*\].written_ones*} \
+crossing 775 40 {csr\[*\].write csr\[*\].wdata* csr\[*\].strobe* csr\[*\].written_ones*} \
   {csr.write csr.wdata* csr.strobe* csr.written_ones*}
 # A unit refuses a write from its fields, and the register block turns the refusals into the
 # commit, so the crossings chain. The commit leaves a unit about 400 ps to its registers.
