@@ -547,99 +547,110 @@ Port budgets
 The constraints keep the 1,666 ps clock and its 40 ps of uncertainty. A port
 of the block, and a unit port that a block port drives or reads, gets the
 block's own budget of ``syn/mdc_top.sdc``: 550 ps of maximum and 30 ps of
-minimum delay, counted from the clock at the block's clock port.
+minimum delay. ``make pnr-top`` gives every port of ``mdc_top`` this budget.
 
-Every port between two units is budgeted from what the neighbouring unit does
-at that port. The budgets come in classes, one for each group of signals of an
-interface that the neighbour drives or reads alike, and each class states its
-reason in the SDC. They were measured on the tree before the merged queue,
-register and write-buffer changes, with the block synthesized with the unit
-borders kept and each unit then timed alone with ideal clocks:
+Every wire between two units is budgeted once, as a class of signals that one
+unit drives and others read alike. A class has one split of the cycle and one
+hold figure:
 
-* The maximum delay of an input is the latest arrival from the neighbour at
-  the slow corner plus 40 ps for the wire between the units, rounded up to a
-  step of the class. A neighbour that drives the port from a register gives
-  150 to 250 ps, and one with logic after its register gives more (the
-  admission grant into the ports, 1,250 ps).
-* The minimum delay of an input is the neighbour's earliest arrival at the
-  fast corner (30 to 110 ps).
-* The maximum delay of an output is the neighbour's logic from the port to its
-  first register, with its setup time, plus the same 40 ps of wire.
-* The minimum delay of an output is the neighbour's shortest path from the port
-  to a register less its hold time, which is negative where that path is
-  shorter than the hold time (down to -30 ps into the ports' read-data skid
-  register).
+* The split is the time after the clock edge by which the signal must be at
+  the receiver's pin. The 40 ps allowed for the wire between the units are on
+  the driver's side.
+* The hold figure is the earliest time after the clock edge at which the
+  signal may change at the receiver's pin, at the fast corner.
 
-A neighbour's registers hang on the same clock tree as the unit's own, so the
-budgeted delays count from the clock at one of the unit's register clock pins
-(``-reference_pin``), not from the clock port. With delays counted from the
+Both sides of the wire are derived from these two figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Side
+     - Maximum delay
+     - Minimum delay
+   * - Receiver's input
+     - split
+     - hold figure
+   * - Driver's output
+     - 1,666 - 40 + 40 - split
+     - 40 - hold figure
+
+The driver's maximum output delay and the receiver's maximum input delay
+therefore add up to the period less the uncertainty plus the wire, and the
+minimum delays to the uncertainty. A driver that meets its budget delivers the
+signal at the split, and a receiver that meets its budget takes it there, so
+the layouts of the two units together time the whole wire at both corners.
+Where a signal passes through a unit without a register, the unit's layout
+times the path from the input's split to the output's split, so the splits of
+a chain add up across the units as well. Where a wire leaves the block and
+also feeds another unit (the DFI data enables and the AXI handshakes that the
+counters count), the driver takes the unit split, which is tighter than the
+block budget.
+
+The delays count from the clock at one of the unit's register clock pins
+(``-reference_pin``), not from its clock port, because the neighbouring
+unit's registers hang on the same clock tree. With delays counted from the
 clock port, a path from a register to a port pays the whole clock tree of the
-unit (350 ps at the slow corner in the AXI4 port) and a path from a port to a
-register gains it, and at the fast corner every input needs a hold buffer chain
-as long as the tree.
+unit and a path from a port to a register gains it, and at the fast corner
+every input needs a hold buffer chain as long as the tree.
 
-The queue's next-cycle merge state (``merge_free_next``) was measured later,
-on the tree at commit c6a5a97, with the queue and the scheduler each synthesized
-alone against these constraints and timed with ideal clocks. The queue computes
-it from the write indexes of the data path and the replay unit, so it arrives
-at 1,041 ps at the slow corner and no earlier than 55 ps at the fast corner. The
-scheduler registers it and gates its read-modify-write picks with it, which
-takes 352 ps with setup, and its shortest path is 3 ps longer than the hold
-time. As a scheduler input it gets 1,100 ps and 50 ps, and as a queue output
-400 ps and 0 ps.
+Every port of a layout must fall in exactly one class. A port that matches no
+class, or two, stops the layout with an error when the router reads the
+constraints, so no port keeps a default budget unnoticed. The synthesis tool
+reports the same line only as a warning.
 
-The scheduler's ``alert`` input is the replay unit's command gate less a
-failed replay, one gate in the sub-channel after the replay unit's registers.
-The replay unit alone drives it at 149 ps at the slow corner and 56 ps at the
-fast corner, so it joins the class of the other replay controls (250 ps and
-35 ps).
+The splits were placed where the present units leave the most room on both
+sides. Each unit was synthesized alone against the previous constraints, and
+every port group was timed with ideal clocks: the latest arrival from a
+register at the slow corner on the driver's side, the longest path to a
+register with its setup on the receiver's side, and the same shortest paths at
+the fast corner. The split lies in the middle between the driver's arrival
+plus the wire and the receiver's latest possible arrival, and the hold figure
+in the middle between the driver's earliest arrival and what the receiver's
+shortest path needs. Because each unit was synthesized to fit its previous
+budget, these figures are an upper bound on what its logic needs, and a
+layout on the new budget can do better. Each class states the reason for its
+split in the SDC.
 
-The replay unit's write acknowledgements into the queue were measured on an
-earlier tree, with the replay unit synthesized alone against these
-constraints and timed with ideal clocks. The index (``wr_ack_qidx``) is read
-from the acknowledgement queue at its read pointer. It arrives at 367 ps for
-sub-channel A and 402 ps for sub-channel B at the slow corner, and no earlier
-than 41 ps at the fast corner. The valid bit (``wr_ack_valid``) adds the age
-compare of the queue's head and arrives at 464 ps, and no earlier than 71 ps.
-The index gets 450 ps and 40 ps, and the valid bit 550 ps and 65 ps. Before
-this measurement both shared one class of 600 ps and 65 ps.
+Some chains do not fit the cycle on these figures, and their shortfall is
+shared by the units along them. The layouts did better than these figures for
+the queue and the counters, which meet (see Results):
 
-The configuration outputs of the register block are registers and get 200 ps
-and 30 ps. The reset comes from the synchronizer's register through the
-block's reset tree, which the unit's own buffers continue, and gets 400 ps and
-30 ps. The register interface between the register block and the units it
-serves (``csr``), the interrupt and event lines and the idle and stop flags
-were not measured apart and keep the block's budget.
-
-The firewall ports between the register block and the AXI4 ports were
-measured on the final tree, with both units synthesized alone and timed with
-ideal clocks, and again on their layouts (``make pnr-regs`` and
-``make pnr-axi_port``). The commit and the shadows are registers, but the
-routed register block drives them through port buffers, so they leave it at
-up to 249 ps and 264 ps after the clock at the slow corner, against 124 ps and
-97 ps in synthesis. At the fast corner they leave no earlier than 53 ps and
-37 ps. As port inputs they get 300 ps and 50 ps, and 350 ps and 35 ps. In the
-port the commit fans out to the active setting and the burst counts, which
-takes 391 ps with setup in synthesis, so the register block's commit output
-gets 450 ps and 5 ps. The port's refusals leave it at up to 178 ps and its
-settled and quiet flags at up to 330 ps, and as register block inputs they get
-250 ps and 30 ps, and 400 ps and 50 ps.
-
-The commit path fits the cycle in the layouts of both units. At the slow
-corner, counted from the register clock pins, the commit leaves the register
-block at 249 ps and reaches the burst counts of the port 818 ps after its
-port, of which 364 ps are the commit's own logic and 453 ps are a hold chain
-on the counts' D pins. The chain is there for ``axi_rready``, which keeps the
-block's budget. With 40 ps for the wire between the units, the path takes
-1,107 ps of the 1,606 ps that the capturing register allows. No hold buffer is
-placed on the commit's own branch, because its shortest path in the port
-meets hold by 83 ps at the fast corner with the 50 ps minimum.
+* The replay unit's freeze and command gate registers drive the scheduler's
+  freeze and ALERT gates on the command valids, and the queue reads the row
+  and column valids and the commands deep into its bank state. On the
+  synthesis figures the chain misses by about 175 ps, so the splits of the
+  freeze (220 ps), the ALERT (230 ps) and the row valid (260 ps) leave the
+  replay unit, the scheduler and the queue about 60 ps short each on those
+  figures.
+* The line counters of the performance unit take the admission grant through
+  one gate of the top (split 1,370 ps), and their logic takes about 860 ps.
+* The register interface passes the APB write data through the register
+  block into a unit's refusal, and the register block returns the refusal on
+  ``pslverr`` within the block budget. This misses by about 200 ps, so the
+  write fields (790 ps) and the refusal (955 ps) leave the register block's
+  input side, the unit and the register block's output side about 65 ps short
+  each. The commit that the register block forms from the refusals (1,220 ps)
+  leaves a unit about 400 ps to its registers.
 
 The block's ``fw_default`` input, which sets the reset value of the default
 access bits, is not timed, because you must tie it off or hold it stable
 around the end of reset (see Reset in the firewall section of
 ``doc/interface.rst``). Against the block's budget it would need a hold chain
 on the D pins of the default access bits, which the commit shares.
+
+Some wires of the block are still timed by no layout:
+
+* The reset from the synchronizer is timed only at the receiving units (400 ps
+  and 30 ps), because the synchronizer is glue of the top and is not laid out.
+* The gates of the top and of the sub-channel between units (the ALERT gate,
+  the replay gate on the power unit's timing bits, the shown command, the line
+  counts and the AXI handshake counts) are counted in the 40 ps of wire
+  allowance of the crossing they sit on. The sub-channel layout times its own
+  gates, and the top's gates are not timed.
+* The 40 ps of wire and the clock skew between two units are assumptions. The
+  assembled block has not been timed with the units' parasitics, so the real
+  length of the wires of ``mdc_top`` and the skew between the units' clock
+  trees are not checked.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
@@ -684,23 +695,23 @@ glue of ``mdc_top`` and the reset synchronizer are not laid out on their own.
 Results
 ~~~~~~~
 
-Each layout below was run with ``make pnr-UNIT`` on two or four cores, on a
-machine shared with simulations and proofs, so the run times are only a guide.
-The scheduler, the queue, the sub-channel, the AXI4 port and the register block
-were laid out on the final tree of this change. The other units' RTL has not
-changed since their layouts, and every one of their routed netlists is proved
-equal to the final tree's RTL (see Equivalence), so their layouts stand for
-it. The cells after
-synthesis are those of the layout's module synthesized alone against
-``pnr/mdc_unit.sdc``. The cells after layout count every placed cell but
-fillers, taps and macros, with port, clock-tree and repair buffers, and the
+Each layout below was run with ``make pnr-UNIT`` on two cores, two layouts at
+a time, on a machine shared with simulations and proofs, so the run times are
+only a guide. Every unit whose RTL is final was laid out on the port budgets
+above. A few ran on an earlier step of these budgets, which for that unit
+differs only by an input split that moved earlier since, or by a split of an
+input that its logic does not read, so their layouts stand for the present
+constraints. The scheduler, the power unit, the refresh manager, the
+initialization sequencer and the sub-channel have not been laid out on these
+budgets.
+
+The cells after synthesis are those of the layout's module synthesized alone
+against ``pnr/mdc_unit.sdc``. The cells after layout count every placed cell
+but fillers, taps and macros, with port, clock-tree and repair buffers, and the
 area and utilization are taken over the same cells, macros included, and the
 core. The slacks are the worst setup and hold slack in picoseconds. The run
 time covers synthesis, layout and the GDS merge, and the peak memory is that of
-the largest process of the flow. Sixteen of the eighteen layouts meet setup and
-hold at both corners. The scheduler misses setup at both corners, mostly at its
-ports, and the sub-channel at the slow corner in the scheduler's column picker
-(see Pipelined paths).
+the largest process of the flow.
 
 .. list-table::
    :header-rows: 1
@@ -717,226 +728,171 @@ ports, and the sub-channel at the slow corner in the scheduler's column picker
      - Run time (min:s)
      - Peak memory (MB)
    * - Address mapper (``mdc_addr_map``)
-     - 9,018
-     - 12,449
-     - 1,622
-     - 43 %
-     - 133.1 / 27.9
-     - 309.7 / 9.0
+     - 9,233
+     - 12,631
+     - 1,629
+     - 42 %
+     - 63.9 / 30.8
+     - 150.3 / 8.5
      - 0
      - 0
-     - 1:25
-     - 433
+     - 1:31
+     - 434
    * - Transaction queue (``mdc_txq``)
-     - 105,890
-     - 141,297
-     - 16,343
-     - 42 %
-     - 45.4 / 22.7
-     - 141.6 / 6.0
+     - 104,212
+     - 145,337
+     - 16,711
+     - 44 %
+     - 16.7 / 35.6
+     - 64.0 / 8.1
      - 0
      - 0
-     - 12:08
-     - 2,251
-   * - Scheduler (``mdc_sched``)
-     - 64,155
-     - 98,027
-     - 11,107
-     - 41 %
-     - -78.3 / 35.3
-     - -2.8 / 9.6
-     - 0
-     - 0
-     - 6:48
-     - 2,923
+     - 15:13
+     - 2,331
    * - Timing engine (``mdc_timing``)
-     - 33,224
-     - 35,769
-     - 4,373
+     - 33,686
+     - 35,679
+     - 4,334
      - 37 %
-     - 537.5 / 43.0
-     - 691.7 / 10.1
+     - 256.3 / 41.5
+     - 330.5 / 10.6
      - 0
      - 0
-     - 2:12
-     - 658
-   * - Refresh and row-hammer manager (``mdc_refresh``)
-     - 23,698
-     - 26,556
-     - 3,425
-     - 38 %
-     - 376.0 / 43.9
-     - 683.1 / 9.7
-     - 0
-     - 0
-     - 6:36
-     - 534
+     - 3:11
+     - 651
    * - Admission arbiter (``mdc_admit``)
-     - 3,917
-     - 8,763
-     - 922
-     - 58 %
-     - 80.8 / 30.9
-     - 255.5 / 9.9
+     - 3,930
+     - 8,781
+     - 930
+     - 59 %
+     - 0.2 / 25.3
+     - 29.5 / 10.4
      - 0
      - 0
-     - 1:32
-     - 418
+     - 1:23
+     - 417
    * - Write data buffer (``mdc_wdb``)
-     - 23,293
-     - 33,572
-     - 7,626
-     - 40 %
-     - 538.7 / 22.5
-     - 639.4 / 6.1
+     - 23,211
+     - 33,248
+     - 7,591
+     - 39 %
+     - 85.6 / 15.3
+     - 151.9 / 9.3
      - 0
      - 0
-     - 5:19
-     - 673
+     - 2:45
+     - 648
    * - AXI4 port front end (``mdc_axi_port``)
-     - 54,653
-     - 85,924
-     - 16,586
-     - 42 %
-     - 50.1 / 25.3
-     - 260.3 / 9.1
+     - 54,592
+     - 67,785
+     - 14,964
+     - 38 %
+     - 38.1 / 16.3
+     - 98.5 / 8.5
      - 0
      - 0
-     - 2:13
-     - 1,235
+     - 8:06
+     - 1,141
    * - DFI data path (``mdc_dfi_subch``)
-     - 27,917
-     - 39,608
-     - 5,062
-     - 44 %
-     - 176.2 / 46.0
-     - 252.1 / 5.1
+     - 28,254
+     - 36,496
+     - 4,741
+     - 41 %
+     - 21.5 / 33.1
+     - 82.6 / 3.0
      - 0
      - 0
-     - 2:22
-     - 682
+     - 3:08
+     - 659
    * - Command replay (``mdc_replay``)
-     - 18,512
-     - 24,998
-     - 3,225
-     - 42 %
-     - 94.6 / 42.1
-     - 306.7 / 7.3
+     - 18,498
+     - 24,334
+     - 3,186
+     - 41 %
+     - -19.1 / 33.2
+     - 50.4 / 8.7
      - 0
      - 0
-     - 2:04
-     - 497
+     - 3:29
+     - 493
    * - Register block (``mdc_regs``)
-     - 22,306
-     - 33,553
-     - 4,116
-     - 45 %
-     - 28.4 / 47.9
-     - 297.5 / 9.0
-     - 0
-     - 0
-     - 1:00
-     - 668
-   * - Initialization sequencer (``mdc_init_seq``)
-     - 9,282
-     - 12,608
-     - 1,644
+     - 22,695
+     - 31,305
+     - 3,957
      - 43 %
-     - 54.8 / 69.0
-     - 281.5 / 9.8
+     - -16.7 / 23.0
+     - 48.7 / 4.4
      - 0
      - 0
-     - 1:43
-     - 438
+     - 3:41
+     - 667
    * - Error manager (``mdc_err_mgr``)
-     - 25,976
-     - 34,396
-     - 4,526
-     - 41 %
-     - 33.2 / 43.5
-     - 295.0 / 9.4
+     - 26,457
+     - 32,200
+     - 4,384
+     - 40 %
+     - -7.3 / 21.3
+     - 66.2 / 9.2
      - 0
      - 0
-     - 2:57
-     - 615
+     - 4:41
+     - 604
    * - Counters (``mdc_perf``)
-     - 34,161
-     - 47,877
-     - 6,175
-     - 44 %
-     - 27.9 / 65.5
-     - 295.5 / 7.5
+     - 33,679
+     - 40,516
+     - 5,683
+     - 40 %
+     - 0.9 / 30.9
+     - 127.2 / 9.3
      - 0
      - 0
-     - 3:02
-     - 722
+     - 5:30
+     - 685
    * - Counter probes (``mdc_perf_probe``)
-     - 403
-     - 539
-     - 68
-     - 43 %
-     - 915.0 / 35.9
-     - 994.5 / 8.9
-     - 0
-     - 0
-     - 0:47
-     - 380
-   * - Power unit (``mdc_power``)
-     - 708
-     - 1,130
-     - 118
-     - 48 %
-     - 367.0 / 41.9
-     - 422.9 / 8.9
-     - 0
-     - 0
-     - 0:59
-     - 383
-   * - Scrubber (``mdc_scrub``)
-     - 1,120
-     - 1,259
-     - 100
-     - 33 %
-     - 21.1 / 43.0
-     - 202.1 / 9.4
-     - 0
-     - 0
-     - 1:02
-     - 383
-   * - Sub-channel (``mdc_subch``)
-     - 280,708
-     - 349,785
-     - 46,955
+     - 442
+     - 544
+     - 66
      - 41 %
-     - -85.7 / 51.4
-     - 319.5 / 8.4
+     - 210.1 / 30.1
+     - 273.1 / 9.8
      - 0
      - 0
-     - 13:00
-     - 5,266
+     - 1:01
+     - 380
+   * - Scrubber (``mdc_scrub``)
+     - 1,143
+     - 1,280
+     - 101
+     - 33 %
+     - 18.9 / 44.8
+     - 64.0 / 9.8
+     - 0
+     - 0
+     - 0:54
+     - 382
 
 
+Every layout routes every net without a router violation and meets hold at
+both corners, and ten of the thirteen meet setup at both corners. The misses
+are on the chains that the budgets share out (see Port budgets):
 
-Every layout in the table routes every net without a router violation and
-meets hold at both corners. The misses are these.
+* The replay unit misses setup at the slow corner by 19.1 ps, from its failed
+  and ALERT registers to ``ctrl_a.failed``, ``ctrl_b.failed`` and the command
+  gates. These feed the scheduler's ALERT gate on the row valid.
+* The register block misses by 16.7 ps, from ``paddr`` to the units' address
+  and from a unit's refusal to ``pslverr``.
+* The error manager misses by 7.3 ps, from the write strobe of the register
+  interface to its refusal.
 
-* The scheduler misses setup by 78.3 ps at the slow corner (a total of
-  -3.5 ns) and by 2.8 ps at the fast corner. Most of its worst paths start or
-  end at its ports, and the worst path between registers misses by 38.8 ps
-  (see Pipelined paths). This is the second layout of the cancelled picks,
-  after a first that missed by 98.6 ps, and the fourth of the scheduler's
-  redesign.
-* The sub-channel misses setup at the slow corner by 85.7 ps (a total of
-  -5.0 ns) and meets it at the fast corner with 319.5 ps to spare. Its worst
-  paths run in the scheduler's column picker, from the class register through
-  the age matrices and the select into the last bank group, the column bank
-  mask and the column command register. It is the second sub-channel layout
-  of the new structure, after a first that missed by 154.5 ps.
-
-The queue now meets at both corners. The write data buffer's ready, on which
-it missed by 0.01 ps of setup and 1.0 ps of hold, is a register output of the
-buffer that leaves it at 218 ps, and the queue budgets that input from the
-buffer's layout (260 ps).
+A trial layout of the scheduler on these budgets, at the first step of the
+column-tag split (380 ps), missed setup by 105.0 ps at the slow corner and by
+61.4 ps at the fast corner, with hold met. Its worst paths are the ALERT input
+into the row valid (-105.0 ps), the column valid and row command registers to
+their ports (-65.4 ps and -62.7 ps), and the queue's age matrix, starved and
+row-hit flags into the pickers' registers (down to -43.9 ps). The queue's
+layout reads every command field with more than 80 ps to spare, so the splits
+of the row command, the column valid and the row valid can move later by the
+room that the replay unit's pass select leaves.
 
 Whole block
 ~~~~~~~~~~~
@@ -1250,10 +1206,12 @@ the proof, and the stages of that synthesis only guide the search.
 
 The proofs below were run with ``make equiv-routed`` (which starts every proof
 from one cycle of the unit's synchronous reset, ``rst_n=0``) on the routed
-netlists of the layout table, against the RTL of the final tree, on a machine
-shared with the layouts and simulations. The scheduler, queue, sub-channel,
-AXI4 port and register block layouts were proved on this tree. The other rows
-are from the last release, and their units' RTL has not changed since.
+netlists of the layout table, against the present RTL, one at a time on a
+machine shared with the layouts and simulations. The scheduler's row is its
+trial layout on the present port budgets. The rows of the sub-channel, the
+refresh manager, the initialization sequencer and the power unit are from
+their earlier layouts, and the mapper's layout on the present budgets has not been
+proved (its earlier layout took 2,953 s).
 
 Where the layout folder holds the netlist that its own synthesis made against
 the unit constraints, the proof synthesizes the unit again in the same way and
@@ -1278,49 +1236,49 @@ budget, and again after about 7,000 s, when it was stopped.
      - 5,383
    * - sched
      - ``mdc_sched``
-     - 98,027
+     - 87,137
      - proved
-     - 37
+     - 72
    * - txq
      - ``mdc_txq``
-     - 141,297
+     - 145,337
      - proved
-     - 46
+     - 168
    * - axi_port
      - ``mdc_axi_port``
-     - 85,928
+     - 67,785
      - proved
-     - 10
+     - 35
    * - perf
      - ``mdc_perf``
-     - 47,877
+     - 40,516
      - proved
-     - 13
+     - 22
    * - dfi_subch
      - ``mdc_dfi_subch``
-     - 39,608
+     - 36,496
      - proved
-     - 53
+     - 31
    * - timing
      - ``mdc_timing``
-     - 35,769
+     - 35,679
      - proved
-     - 45
+     - 19
    * - err_mgr
      - ``mdc_err_mgr``
-     - 34,396
+     - 32,200
      - proved
-     - 23
+     - 21
    * - wdb
      - ``mdc_wdb``
-     - 33,574
+     - 33,250
      - proved
-     - 34
+     - 9
    * - replay
      - ``mdc_replay``
-     - 24,998
+     - 24,334
      - proved
-     - 13
+     - 12
    * - refresh
      - ``mdc_refresh``
      - 26,556
@@ -1333,9 +1291,9 @@ budget, and again after about 7,000 s, when it was stopped.
      - 10
    * - regs
      - ``mdc_regs``
-     - 33,553
+     - 31,305
      - proved
-     - 8
+     - 14
    * - power
      - ``mdc_power``
      - 1,130
@@ -1343,27 +1301,28 @@ budget, and again after about 7,000 s, when it was stopped.
      - 4
    * - scrub
      - ``mdc_scrub``
-     - 1,259
+     - 1,280
      - proved
-     - 3
+     - 2
    * - perf_probe
      - ``mdc_perf_probe``
-     - 539
+     - 544
      - proved
-     - 3
+     - 2
    * - admit
      - ``mdc_admit``
-     - 8,763
+     - 8,781
      - proved
-     - 7
+     - 4
    * - addr_map
      - ``mdc_addr_map``
-     - 12,449
-     - proved
-     - 2,953
+     - 12,631
+     - not run
+     -
 
-Every layout of the final tree but the sub-channel's is proved equal to the
-final RTL. The sub-channel's proof had no verdict within its budget.
+Every layout on the present port budgets but the mapper's is proved equal to
+the present RTL. The sub-channel's earlier proof had no verdict within its
+budget.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
