@@ -627,7 +627,7 @@ the queue and the counters, which meet (see Results):
 * The register interface passes the APB write data through the register
   block into a unit's refusal, and the register block returns the refusal on
   ``pslverr`` within the block budget. This misses by about 200 ps, so the
-  write fields (790 ps) and the refusal (955 ps) leave the register block's
+  write fields (775 ps) and the refusal (955 ps) leave the register block's
   input side, the unit and the register block's output side about 65 ps short
   each. The commit that the register block forms from the refusals (1,220 ps)
   leaves a unit about 400 ps to its registers.
