@@ -291,8 +291,9 @@ crossing 340 40 {tcyc*} {tcyc*}
 
 # Power unit, initialization sequencer and counters
 crossing 540 30 {pd_idle* sr_idle*} {pd_idle* sr_idle*}
-crossing 680 35 {mrw_?.valid mrw_?.rank* mrw_?.rcd mrw_?.addr* mrw_?.data*} \
-  {mrw.valid mrw.rank* mrw.rcd mrw.addr* mrw.data*}
+# The owed ranks come from the sequencer's registers through the same select as the valid.
+crossing 680 35 {mrw_?.valid mrw_?.rank* mrw_?.rcd mrw_?.addr* mrw_?.data* mrw_?.owed*} \
+  {mrw.valid mrw.rank* mrw.rcd mrw.addr* mrw.data* mrw.owed*}
 crossing 780 25 {mrw.done} {mrw_?.done}
 crossing 500 35 {rank_state*} {rank_state*}
 crossing 370 30 {events*} {subch_events*}
