@@ -201,8 +201,10 @@ if {$power_unit} {
   constrain input 480 30 {timing.*}
 }
 crossing 430 25 {req.*} {refresh.*}
-crossing 420 40 {power.rank_hold* power.inject_valid power.inject_cmd* power.parking} \
-  {power.rank_hold* power.inject_valid power.inject_cmd* power.parking}
+crossing 420 40 {power.rank_hold* power.inject_valid power.inject_cmd*} \
+  {power.rank_hold* power.inject_valid power.inject_cmd*}
+# The parking flag is two gates of the power unit after the started flag, which arrives at 300 ps.
+crossing 430 40 {power.parking} {power.parking}
 # The held flag adds the scheduler's ALERT gate and is read by nothing in the power unit.
 crossing 1000 50 {power.inject_held} {power.inject_held}
 
