@@ -293,9 +293,11 @@ crossing 340 40 {tcyc*} {tcyc*}
 
 # Power unit, initialization sequencer and counters
 crossing 540 30 {pd_idle* sr_idle*} {pd_idle* sr_idle*}
-# The owed ranks come from the sequencer's registers through the same select as the valid.
-crossing 680 35 {mrw_?.valid mrw_?.rank* mrw_?.rcd mrw_?.addr* mrw_?.data* mrw_?.owed*} \
-  {mrw.valid mrw.rank* mrw.rcd mrw.addr* mrw.data* mrw.owed*}
+crossing 680 35 {mrw_?.rank* mrw_?.rcd mrw_?.addr* mrw_?.data* mrw_?.owed*} \
+  {mrw.rank* mrw.rcd mrw.addr* mrw.data* mrw.owed*}
+# The sequencer gates the write valid with the block input dfi_init_complete, which arrives at
+# 550 ps, and the power unit passes it to its stopped flag in a few gates.
+crossing 720 35 {mrw_?.valid} {mrw.valid}
 crossing 780 25 {mrw.done} {mrw_?.done}
 crossing 500 35 {rank_state*} {rank_state*}
 crossing 370 30 {events*} {subch_events*}
@@ -317,9 +319,10 @@ constrain input 1370 30 {read_lines* write_lines*}
 # The address, the access strobe and the write fields pass from the APB inputs through the
 # register block.
 crossing 700 40 {csr\[*\].addr*} {csr.addr*}
-crossing 710 40 {csr\[*\].access csr\[*\].enabled} {csr.access csr.enabled}
-# The access address is a register, and a unit's refusal compares it.
-crossing 410 40 {csr\[*\].access_addr*} {csr.access_addr*}
+crossing 710 40 {csr\[*\].access} {csr.access}
+# The access address and the enable are registers. A unit's refusal compares the address, and the
+# initialization sequencer gates its write valid with the enable.
+crossing 410 40 {csr\[*\].access_addr* csr\[*\].enabled} {csr.access_addr* csr.enabled}
 # The write data into a unit's refusal and back out on pslverr does not fit the cycle within the
 # block budgets, and the split leaves the register block and the unit about 65 ps short each.
 crossing 775 40 {csr\[*\].write csr\[*\].wdata* csr\[*\].strobe* csr\[*\].written_ones*} \
