@@ -39,10 +39,8 @@ Timing
 ------
 
 The clock figure is the tool's estimate of the slow corner after layout, from
-``make synth``. ``make synth`` on the final tree of this change, with the
-pickers' cancelled picks, the queue's registered free indexes, the registered
-activate blocks, the write data buffer's registered ready and the per-port
-firewalls, gives these figures:
+``make synth``. ``make synth`` on the final tree of this change gives these
+figures:
 
 .. list-table::
    :header-rows: 1
@@ -50,27 +48,26 @@ firewalls, gives these figures:
    * - Measure
      - Result
    * - Clock
-     - met with 39 ps to spare (1,627 ps, 614 MHz)
+     - met with 47 ps to spare (1,619 ps, 618 MHz)
    * - Cells
-     - 933,796, of them 155,808 registers
+     - 937,406, of them 155,811 registers
    * - Area
-     - 157,562 um\ :sup:`2`
+     - 157,777 um\ :sup:`2`
    * - Latest path
-     - The replay unit's failed flag (``u_replay.u_ctrl.failed_q``) into
-       sub-channel A's shared-hit flags of the queue (``hit_shared_q``),
-       39.3 ps to spare
+     - Sub-channel A's admitted line (``u_admit.queue.line``) into the
+       queue's per-bank read counts (``u_txq.u_bank.read_count_q``),
+       47.1 ps to spare
    * - Run time
-     - 99 seconds on 4 threads (``SYNTH_THREADS=4``), 3.0 GB of memory at
+     - 367 seconds on 2 threads (``SYNTH_THREADS=2``), 2.6 GB of memory at
        most
 
-The next latest path is sub-channel A's scheduler, from the all-bank rank
-flags of the command register into its activate rank flags (41.4 ps to
-spare). Timed with ideal clocks and before any repair, the worst endpoints in
-``synth_checks.txt`` are the queue's shared-hit flags from the replay unit's
-replay flag (324 ps late), the queue's per-bank read and write counts from the
-admitted line (267 ps late) and the register block's held word from ``paddr``
-(237 ps late). The estimate repairs them, and no scheduler or refresh endpoint
-is among the forty worst.
+The next latest paths are the same line into the queue's per-bank write
+counts (47.5 ps to spare) and sub-channel B's scheduler row command register
+into the queue's shared-hit flags (55.9 ps to spare). Timed with ideal clocks
+and before any repair, the worst endpoints in ``synth_checks.txt`` are the
+queue's shared-hit flags from the scheduler's row command register (401 ps
+late) and the queue's per-bank read and write counts from the data path's
+result register (348 ps late). The estimate repairs them.
 
 The tree before the cancelled picks met the clock with 10 ps to spare (1,656 ps,
 926,737 cells), with its latest path in the scheduler's column pick. The
@@ -701,9 +698,9 @@ only a guide. Every unit whose RTL is final was laid out on the port budgets
 above. A few ran on an earlier step of these budgets, which for that unit
 differs only by an input split that moved earlier since, or by a split of an
 input that its logic does not read, so their layouts stand for the present
-constraints. The scheduler, the power unit, the refresh manager, the
-initialization sequencer and the sub-channel have not been laid out on these
-budgets.
+constraints. The scheduler ran before the register enable and the write valid
+of the initialization sequencer got their present splits, and it has neither
+port.
 
 The cells after synthesis are those of the layout's module synthesized alone
 against ``pnr/mdc_unit.sdc``. The cells after layout count every placed cell
@@ -739,16 +736,27 @@ the largest process of the flow.
      - 1:31
      - 434
    * - Transaction queue (``mdc_txq``)
-     - 104,212
-     - 145,337
-     - 16,711
-     - 44 %
-     - 16.7 / 35.6
-     - 64.0 / 8.1
+     - 104,432
+     - 143,578
+     - 16,580
+     - 43 %
+     - 15.4 / 32.5
+     - 63.8 / 3.0
      - 0
      - 0
-     - 15:13
-     - 2,331
+     - 14:13
+     - 2,260
+   * - Scheduler (``mdc_sched``)
+     - 59,590
+     - 88,220
+     - 11,132
+     - 42 %
+     - -115.8 / 14.6
+     - -67.5 / 8.7
+     - 0
+     - 0
+     - 20:45
+     - 3,051
    * - Timing engine (``mdc_timing``)
      - 33,686
      - 35,679
@@ -760,6 +768,17 @@ the largest process of the flow.
      - 0
      - 3:11
      - 651
+   * - Refresh and row-hammer manager (``mdc_refresh``)
+     - 23,693
+     - 26,498
+     - 3,428
+     - 38 %
+     - 216.5 / 31.8
+     - 311.4 / 9.4
+     - 0
+     - 0
+     - 3:41
+     - 536
    * - Admission arbiter (``mdc_admit``)
      - 3,930
      - 8,781
@@ -870,11 +889,34 @@ the largest process of the flow.
      - 0
      - 0:54
      - 382
+   * - Initialization sequencer (``mdc_init_seq``)
+     - 9,547
+     - 11,641
+     - 1,577
+     - 40 %
+     - 3.0 / 38.5
+     - 68.6 / 9.0
+     - 0
+     - 0
+     - 1:45
+     - 436
+   * - Power unit (``mdc_power``)
+     - 732
+     - 1,158
+     - 121
+     - 48 %
+     - 9.4 / 33.0
+     - 50.6 / 9.7
+     - 0
+     - 0
+     - 1:17
+     - 383
 
 
 Every layout routes every net without a router violation and meets hold at
-both corners, and ten of the thirteen meet setup at both corners. The misses
-are on the chains that the budgets share out (see Port budgets):
+both corners, and thirteen of the seventeen meet setup at both corners. The
+misses of the replay unit, the register block and the error manager are on the
+chains that the budgets share out (see Port budgets):
 
 * The replay unit misses setup at the slow corner by 19.1 ps, from its failed
   and ALERT registers to ``ctrl_a.failed``, ``ctrl_b.failed`` and the command
@@ -884,15 +926,23 @@ are on the chains that the budgets share out (see Port budgets):
 * The error manager misses by 7.3 ps, from the write strobe of the register
   interface to its refusal.
 
-A trial layout of the scheduler on these budgets, at the first step of the
-column-tag split (380 ps), missed setup by 105.0 ps at the slow corner and by
-61.4 ps at the fast corner, with hold met. Its worst paths are the ALERT input
-into the row valid (-105.0 ps), the column valid and row command registers to
-their ports (-65.4 ps and -62.7 ps), and the queue's age matrix, starved and
-row-hit flags into the pickers' registers (down to -43.9 ps). The queue's
-layout reads every command field with more than 80 ps to spare, so the splits
-of the row command, the column valid and the row valid can move later by the
-room that the replay unit's pass select leaves.
+The scheduler misses setup by 115.8 ps at the slow corner (a total of
+-461 ps over 20 endpoints) and by 67.5 ps at the fast corner, with hold met.
+Every miss but one is at its command outputs:
+
+* The ALERT input into the row valid (``issue.row_valid``) misses by 115.8 ps.
+  The ALERT arrives at 230 ps and the row valid must leave by 220 ps, 40 ps
+  of wire before its 260 ps split, so the scheduler's one gate and its port
+  buffers cannot fit between them.
+* The freeze input into the column valid (``issue.col_valid``) misses by
+  78.8 ps.
+* Seventeen bits of the row command register miss by up to 38.7 ps at their
+  ports (``issue.row_cmd``), against the 200 ps split.
+* The queue's bank flags (``queue.bank_hot``, 680 ps) into the column
+  picker's class register (``u_col.class_q``) miss by 8.1 ps.
+
+At the fast corner only the row valid (-67.5 ps) and the column valid
+(-14.9 ps) miss. Between registers the scheduler meets with 41.1 ps to spare.
 
 Whole block
 ~~~~~~~~~~~
@@ -1006,10 +1056,11 @@ holds an unknown value, which the netlist may fill as it likes. The rows with
 "don't care" under unknowns were proved in this way.
 
 ``make equiv`` was run on the final tree of this change a few rows at a time,
-each row once the RTL of its unit was final, with budgets of 3,600 s to
+each row once the RTL of its unit was final, with budgets of 1,800 s to
 5,400 s, on a machine shared with the layouts and with simulations, so the
 times are only a guide. The mapper's row took 3,197 s of its 3,600 s budget,
-and every other row ended within 45 s. Every row whose result reads proved
+the queue's 131 s and the scheduler's 81 s, and every other row ended within
+45 s. Every row whose result reads proved
 ended with a proof within its budget.
 
 .. list-table::
@@ -1032,17 +1083,17 @@ ended with a proof within its budget.
    * - txq
      - ``mdc_txq``
      -
-     - 99,095
+     - 99,882
      - don't care
      - proved
-     - 41
+     - 131
    * - sched
      - ``mdc_sched``
      -
-     - 65,391
+     - 64,963
      - none
      - proved
-     - 22
+     - 81
    * - reset_sync
      - ``mdc_reset_sync``
      -
@@ -1067,10 +1118,10 @@ ended with a proof within its budget.
    * - init_seq
      - ``mdc_init_seq``
      -
-     - 9,139
+     - 9,188
      - don't care
      - proved
-     - 3
+     - 10
    * - perf
      - ``mdc_perf``
      -
@@ -1095,10 +1146,10 @@ ended with a proof within its budget.
    * - power
      - ``mdc_power``
      -
-     - 717
+     - 719
      - don't care
      - proved
-     - 1
+     - 3
    * - perf_probe
      - ``mdc_perf_probe``
      -
@@ -1116,10 +1167,10 @@ ended with a proof within its budget.
    * - refresh
      - ``mdc_refresh``
      -
-     - 24,813
+     - 24,819
      - don't care
      - proved
-     - 11
+     - 32
    * - wdb
      - ``mdc_wdb``
      -
@@ -1182,14 +1233,14 @@ ended with a proof within its budget.
      - 349
      - none
      - proved
-     - 2
+     - 7
    * - subch_b
      - ``mdc_subch``
      - ``SUBCH_INDEX=1``
      - 349
      - none
      - proved
-     - 2
+     - 6
    * - top
      - ``mdc_top``
      -
@@ -1207,11 +1258,9 @@ the proof, and the stages of that synthesis only guide the search.
 The proofs below were run with ``make equiv-routed`` (which starts every proof
 from one cycle of the unit's synchronous reset, ``rst_n=0``) on the routed
 netlists of the layout table, against the present RTL, one at a time on a
-machine shared with the layouts and simulations. The scheduler's row is its
-trial layout on the present port budgets. The rows of the sub-channel, the
-refresh manager, the initialization sequencer and the power unit are from
-their earlier layouts, and the mapper's layout on the present budgets has not been
-proved (its earlier layout took 2,953 s).
+machine shared with the layouts and simulations. The sub-channel's row is
+from its earlier layout, and the mapper's layout on the present budgets has
+not been proved (its earlier layout took 2,953 s).
 
 Where the layout folder holds the netlist that its own synthesis made against
 the unit constraints, the proof synthesizes the unit again in the same way and
@@ -1236,14 +1285,14 @@ budget, and again after about 7,000 s, when it was stopped.
      - 5,383
    * - sched
      - ``mdc_sched``
-     - 87,137
+     - 88,220
      - proved
-     - 72
+     - 170
    * - txq
      - ``mdc_txq``
-     - 145,337
+     - 143,578
      - proved
-     - 168
+     - 147
    * - axi_port
      - ``mdc_axi_port``
      - 67,785
@@ -1281,14 +1330,14 @@ budget, and again after about 7,000 s, when it was stopped.
      - 12
    * - refresh
      - ``mdc_refresh``
-     - 26,556
+     - 26,498
      - proved
-     - 97
+     - 26
    * - init_seq
      - ``mdc_init_seq``
-     - 12,608
+     - 11,641
      - proved
-     - 10
+     - 13
    * - regs
      - ``mdc_regs``
      - 31,305
@@ -1296,9 +1345,9 @@ budget, and again after about 7,000 s, when it was stopped.
      - 14
    * - power
      - ``mdc_power``
-     - 1,130
+     - 1,158
      - proved
-     - 4
+     - 3
    * - scrub
      - ``mdc_scrub``
      - 1,280
@@ -1362,7 +1411,7 @@ It also reports unknown bits of the data outputs (IDs, responses, ``rlast``,
 ``rdata``, ``prdata`` and ``dfi_wrdata``) without failing on them.
 
 The results below are from ``build/synth/mdc_top.v`` of ``make synth`` on the
-final tree of this change (933,796 cells).
+final tree of this change (937,406 cells).
 
 .. list-table::
    :header-rows: 1
