@@ -337,7 +337,9 @@ crossing 1200 40 {csr.hit csr.hit_static csr.rdata*} {csr\[*\].hit csr\[*\].hit_
 # The error manager raises the retirement interrupt from a committed register write.
 crossing 1470 35 {int_* fail_set cfg_refused} {int_set*}
 crossing 900 40 {idle} {idle}
-crossing 910 40 {stopped} {stopped}
+# The stopped flag ends the power unit's parked check, which passes the write valid, and the
+# register block only registers it.
+crossing 960 40 {stopped} {stopped}
 
 # Firewall setting from the register block into the ports
 # The commit and the shadows are registers, but the routed register block drives its ports through
