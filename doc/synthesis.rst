@@ -698,9 +698,9 @@ only a guide. Every unit whose RTL is final was laid out on the port budgets
 above. A few ran on an earlier step of these budgets, which for that unit
 differs only by an input split that moved earlier since, or by a split of an
 input that its logic does not read, so their layouts stand for the present
-constraints. The scheduler ran before the register enable and the write valid
-of the initialization sequencer got their present splits, and it has neither
-port.
+constraints. The scheduler and the refresh manager ran before the register
+enable and the write valid of the initialization sequencer got their present
+splits, and neither has those ports.
 
 The cells after synthesis are those of the layout's module synthesized alone
 against ``pnr/mdc_unit.sdc``. The cells after layout count every placed cell
@@ -835,16 +835,16 @@ the largest process of the flow.
      - 3:29
      - 493
    * - Register block (``mdc_regs``)
-     - 22,695
-     - 31,305
-     - 3,957
+     - 22,564
+     - 30,892
+     - 3,946
      - 43 %
-     - -16.7 / 23.0
-     - 48.7 / 4.4
+     - -18.4 / 24.7
+     - 47.8 / 6.5
      - 0
      - 0
-     - 3:41
-     - 667
+     - 5:07
+     - 660
    * - Error manager (``mdc_err_mgr``)
      - 26,457
      - 32,200
@@ -901,28 +901,39 @@ the largest process of the flow.
      - 1:45
      - 436
    * - Power unit (``mdc_power``)
-     - 732
-     - 1,158
+     - 727
+     - 1,155
      - 121
      - 48 %
-     - 9.4 / 33.0
-     - 50.6 / 9.7
+     - 9.6 / 32.9
+     - 50.5 / 10.1
      - 0
      - 0
-     - 1:17
+     - 0:57
      - 383
+   * - Sub-channel (``mdc_subch``)
+     - 281,393
+     - 337,749
+     - 45,876
+     - 40 %
+     - -286.9 / 30.1
+     - -145.7 / 4.1
+     - 0
+     - 0
+     - 26:33
+     - 5,173
 
 
 Every layout routes every net without a router violation and meets hold at
-both corners, and thirteen of the seventeen meet setup at both corners. The
+both corners, and thirteen of the eighteen meet setup at both corners. The
 misses of the replay unit, the register block and the error manager are on the
 chains that the budgets share out (see Port budgets):
 
 * The replay unit misses setup at the slow corner by 19.1 ps, from its failed
   and ALERT registers to ``ctrl_a.failed``, ``ctrl_b.failed`` and the command
   gates. These feed the scheduler's ALERT gate on the row valid.
-* The register block misses by 16.7 ps, from ``paddr`` to the units' address
-  and from a unit's refusal to ``pslverr``.
+* The register block misses by 18.4 ps, from a unit's refusal to
+  ``pslverr``.
 * The error manager misses by 7.3 ps, from the write strobe of the register
   interface to its refusal.
 
@@ -943,6 +954,30 @@ Every miss but one is at its command outputs:
 
 At the fast corner only the row valid (-67.5 ps) and the column valid
 (-14.9 ps) miss. Between registers the scheduler meets with 41.1 ps to spare.
+
+The sub-channel misses setup by 286.9 ps at the slow corner (a total of
+-2,035 ps over 77 endpoints) and by 145.7 ps at the fast corner, with hold
+met. The worst paths are these:
+
+* The replay unit's failed flag (``replay.failed``, 190 ps) passes the
+  sub-channel's ALERT gate and the scheduler's gate to ``sched_issue.row_valid``
+  and misses by 286.9 ps. The splits leave the two gates 30 ps, and the path
+  crosses the die in 289 ps.
+* The column valid misses by 117.2 ps and the row command bits by up to
+  65.5 ps at their ports, as in the scheduler's own layout.
+* A port's age (``port3.age``, 1,010 ps) into the admission arbiter's age
+  compare (``u_admit.older_q``) misses by 46.2 ps, and the admitted queue
+  index to the error manager (``err.adm_qidx``) by 43.6 ps.
+* Between registers, the queue's entry state (``u_txq.state_q``) into the
+  scheduler's head claim (``u_sched.u_head.head_claim_q``) misses by 30.3 ps,
+  and the column picker's class register into the column command register by
+  26.1 ps.
+* The write valid (``mrw.valid``, 720 ps) through the power unit's parked
+  check to ``stopped`` misses by 3.7 ps. This layout was made with a 910 ps
+  split on ``stopped``, which is now 960 ps.
+
+At the fast corner only the row valid (-145.7 ps) and the column valid
+(-27.7 ps) miss.
 
 Whole block
 ~~~~~~~~~~~
@@ -1258,9 +1293,11 @@ the proof, and the stages of that synthesis only guide the search.
 The proofs below were run with ``make equiv-routed`` (which starts every proof
 from one cycle of the unit's synchronous reset, ``rst_n=0``) on the routed
 netlists of the layout table, against the present RTL, one at a time on a
-machine shared with the layouts and simulations. The sub-channel's row is
-from its earlier layout, and the mapper's layout on the present budgets has
-not been proved (its earlier layout took 2,953 s).
+machine shared with the layouts and simulations. The sub-channel's layout on
+the present budgets has not been proved, because its earlier proof had no
+verdict after 5,383 s and no such run fitted on the shared machine. The
+mapper's layout on the present budgets has not been proved either (its earlier
+layout took 2,953 s).
 
 Where the layout folder holds the netlist that its own synthesis made against
 the unit constraints, the proof synthesizes the unit again in the same way and
@@ -1280,9 +1317,9 @@ budget, and again after about 7,000 s, when it was stopped.
      - Proof (s)
    * - subch
      - ``mdc_subch``
-     - 349,785
-     - no verdict
-     - 5,383
+     - 337,749
+     - not run
+     -
    * - sched
      - ``mdc_sched``
      - 88,220
@@ -1340,12 +1377,12 @@ budget, and again after about 7,000 s, when it was stopped.
      - 13
    * - regs
      - ``mdc_regs``
-     - 31,305
+     - 30,892
      - proved
-     - 14
+     - 27
    * - power
      - ``mdc_power``
-     - 1,158
+     - 1,155
      - proved
      - 3
    * - scrub
@@ -1369,9 +1406,8 @@ budget, and again after about 7,000 s, when it was stopped.
      - not run
      -
 
-Every layout on the present port budgets but the mapper's is proved equal to
-the present RTL. The sub-channel's earlier proof had no verdict within its
-budget.
+Every layout on the present port budgets but the sub-channel's and the
+mapper's is proved equal to the present RTL.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
