@@ -912,16 +912,16 @@ the largest process of the flow.
      - 0:57
      - 383
    * - Sub-channel (``mdc_subch``)
-     - 281,393
-     - 337,749
-     - 45,876
-     - 40 %
-     - -286.9 / 30.1
-     - -145.7 / 4.1
+     - 282,619
+     - 340,098
+     - 45,772
+     - 39 %
+     - -263.7 / 32.3
+     - -141.6 / 4.5
      - 0
      - 0
-     - 26:33
-     - 5,173
+     - 19:39
+     - 5,049
 
 
 Every layout routes every net without a router violation and meets hold at
@@ -955,29 +955,26 @@ Every miss but one is at its command outputs:
 At the fast corner only the row valid (-67.5 ps) and the column valid
 (-14.9 ps) miss. Between registers the scheduler meets with 41.1 ps to spare.
 
-The sub-channel misses setup by 286.9 ps at the slow corner (a total of
--2,035 ps over 77 endpoints) and by 145.7 ps at the fast corner, with hold
+The sub-channel misses setup by 263.7 ps at the slow corner (a total of
+-5,409 ps over 230 endpoints) and by 141.6 ps at the fast corner, with hold
 met. The worst paths are these:
 
 * The replay unit's failed flag (``replay.failed``, 190 ps) passes the
   sub-channel's ALERT gate and the scheduler's gate to ``sched_issue.row_valid``
-  and misses by 286.9 ps. The splits leave the two gates 30 ps, and the path
-  crosses the die in 289 ps.
-* The column valid misses by 117.2 ps and the row command bits by up to
-  65.5 ps at their ports, as in the scheduler's own layout.
-* A port's age (``port3.age``, 1,010 ps) into the admission arbiter's age
-  compare (``u_admit.older_q``) misses by 46.2 ps, and the admitted queue
-  index to the error manager (``err.adm_qidx``) by 43.6 ps.
-* Between registers, the queue's entry state (``u_txq.state_q``) into the
-  scheduler's head claim (``u_sched.u_head.head_claim_q``) misses by 30.3 ps,
-  and the column picker's class register into the column command register by
-  26.1 ps.
-* The write valid (``mrw.valid``, 720 ps) through the power unit's parked
-  check to ``stopped`` misses by 3.7 ps. This layout was made with a 910 ps
-  split on ``stopped``, which is now 960 ps.
+  and misses by 263.7 ps. The splits leave the two gates 30 ps.
+* The column valid misses by 138.2 ps and 39 row command bits by up to
+  103.9 ps at their ports.
+* Inside the sub-channel, the admission arbiter's age compare
+  (``u_admit.older_q``) misses by 74.7 ps, the decoder's syndrome register
+  (``u_dfi.u_dec.syndrome2_q``) by 67.2 ps, the column picker's class register
+  into the column command register by 58.8 ps and the scheduler's row bank
+  masks (``row_bank_mask_q``) by 52.3 ps. The queue's shared-hit flags miss
+  at 64 endpoints, by up to 18.9 ps.
+* The admitted queue index to the error manager (``err.adm_qidx``) misses by
+  51.6 ps.
 
-At the fast corner only the row valid (-145.7 ps) and the column valid
-(-27.7 ps) miss.
+At the fast corner only the row valid (-141.6 ps) and the column valid
+(-57.4 ps) miss.
 
 Whole block
 ~~~~~~~~~~~
@@ -1317,7 +1314,7 @@ budget, and again after about 7,000 s, when it was stopped.
      - Proof (s)
    * - subch
      - ``mdc_subch``
-     - 337,749
+     - 340,098
      - not run
      -
    * - sched
