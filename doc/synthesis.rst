@@ -700,7 +700,9 @@ differs only by an input split that moved earlier since, or by a split of an
 input that its logic does not read, so their layouts stand for the present
 constraints. The scheduler and the refresh manager ran before the register
 enable and the write valid of the initialization sequencer got their present
-splits, and neither has those ports.
+splits, and neither has those ports. The register block ran with the split of
+the power unit's stopped flag 50 ps earlier than now, and it registers that
+flag with 589 ps to spare.
 
 The cells after synthesis are those of the layout's module synthesized alone
 against ``pnr/mdc_unit.sdc``. The cells after layout count every placed cell
