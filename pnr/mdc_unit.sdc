@@ -201,8 +201,10 @@ if {$power_unit} {
   constrain input 480 30 {timing.*}
 }
 crossing 430 25 {req.*} {refresh.*}
-crossing 420 40 {power.rank_hold* power.inject_valid power.inject_cmd* power.parking} \
-  {power.rank_hold* power.inject_valid power.inject_cmd* power.parking}
+crossing 420 40 {power.rank_hold* power.inject_valid power.inject_cmd*} \
+  {power.rank_hold* power.inject_valid power.inject_cmd*}
+# The parking flag is two gates of the power unit after the started flag, which arrives at 300 ps.
+crossing 430 40 {power.parking} {power.parking}
 # The held flag adds the scheduler's ALERT gate and is read by nothing in the power unit.
 crossing 1000 50 {power.inject_held} {power.inject_held}
 
@@ -291,8 +293,11 @@ crossing 340 40 {tcyc*} {tcyc*}
 
 # Power unit, initialization sequencer and counters
 crossing 540 30 {pd_idle* sr_idle*} {pd_idle* sr_idle*}
-crossing 680 35 {mrw_?.valid mrw_?.rank* mrw_?.rcd mrw_?.addr* mrw_?.data*} \
-  {mrw.valid mrw.rank* mrw.rcd mrw.addr* mrw.data*}
+crossing 680 35 {mrw_?.rank* mrw_?.rcd mrw_?.addr* mrw_?.data* mrw_?.owed*} \
+  {mrw.rank* mrw.rcd mrw.addr* mrw.data* mrw.owed*}
+# The sequencer gates the write valid with the block input dfi_init_complete, which arrives at
+# 550 ps, and the power unit passes it to its stopped flag in a few gates.
+crossing 720 35 {mrw_?.valid} {mrw.valid}
 crossing 780 25 {mrw.done} {mrw_?.done}
 crossing 500 35 {rank_state*} {rank_state*}
 crossing 370 30 {events*} {subch_events*}
@@ -314,9 +319,10 @@ constrain input 1370 30 {read_lines* write_lines*}
 # The address, the access strobe and the write fields pass from the APB inputs through the
 # register block.
 crossing 700 40 {csr\[*\].addr*} {csr.addr*}
-crossing 710 40 {csr\[*\].access csr\[*\].enabled} {csr.access csr.enabled}
-# The access address is a register, and a unit's refusal compares it.
-crossing 410 40 {csr\[*\].access_addr*} {csr.access_addr*}
+crossing 710 40 {csr\[*\].access} {csr.access}
+# The access address and the enable are registers. A unit's refusal compares the address, and the
+# initialization sequencer gates its write valid with the enable.
+crossing 410 40 {csr\[*\].access_addr* csr\[*\].enabled} {csr.access_addr* csr.enabled}
 # The write data into a unit's refusal and back out on pslverr does not fit the cycle within the
 # block budgets, and the split leaves the register block and the unit about 65 ps short each.
 crossing 775 40 {csr\[*\].write csr\[*\].wdata* csr\[*\].strobe* csr\[*\].written_ones*} \
@@ -331,7 +337,9 @@ crossing 1200 40 {csr.hit csr.hit_static csr.rdata*} {csr\[*\].hit csr\[*\].hit_
 # The error manager raises the retirement interrupt from a committed register write.
 crossing 1470 35 {int_* fail_set cfg_refused} {int_set*}
 crossing 900 40 {idle} {idle}
-crossing 910 40 {stopped} {stopped}
+# The stopped flag ends the power unit's parked check, which passes the write valid, and the
+# register block only registers it.
+crossing 960 40 {stopped} {stopped}
 
 # Firewall setting from the register block into the ports
 # The commit and the shadows are registers, but the routed register block drives its ports through
