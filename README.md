@@ -9,10 +9,13 @@ clock, and ends at a DFI-style per-phase command and data interface.
 Release 1.1. The `ID` and `VERSION` registers at the top of the
 register space read the block identifier (0x4D444D43, "MDMC") and the version
 1.1. The release holds every feature below, the per-port firewalls included,
-but it has not passed its sign-off: the layouts of the scheduler and of the
-sub-channel miss setup at the slow corner, as the known issues give. The
-measured results and the known issues, none of which is a data corruption, a
-hang or a missing feature of the release, follow further down.
+but it has not passed its sign-off. With unit port budgets that now divide
+every cycle between the two layouts of each wire, the scheduler and the
+sub-channel miss setup at both corners, and the replay unit, the register
+block and the error manager at the slow corner, as the known issues give.
+The measured results and the known issues follow further down. One known
+issue is a stall: at refresh intervals close to the refresh time, requests
+waited past their bounds in scratch runs.
 
 ```
   s0..s3 AXI4 ──► mdc_axi_port ──► mdc_addr_map ──► staging ─┐
@@ -67,7 +70,7 @@ hang or a missing feature of the release, follow further down.
   register-loaded initialization sequencer, run-time mode-register writes and
   performance counters per sub-channel and per port.
 - APB4 register block with a generated C header (`sw/mdc_regs.h`), and a block
-  identifier and version (1.0) in the last two words of its address space.
+  identifier and version (1.1) in the last two words of its address space.
 - Per-port address-range firewalls (new in 1.1): eight windows of 4 KB
   pages per port, each with secure and non-secure read and write access chosen
   by AxPROT[1], per-port default access from the `fw_default` input at reset,
@@ -139,12 +142,12 @@ testbench.
 | Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 75.5 %, 17.6 turnarounds per 1,000 cycles (same-bank refresh: 78.2 %) | `make perf-random` |
 | Idle read latency added, AR to first R beat, beyond the device's own read latency (tRCD + CL for a closed bank, CL for an open-row hit), closed bank / open-row hit | at most 20 cycles | 18 / 18 cycles (linear and tiled alike, and with every page behind a firewall window, `MDC_FIREWALL_WINDOW=1`); waking a rank adds 9 cycles from power-down and 187 from self-refresh | `make perf-latency` |
 | Traffic resumes after ALERT, falling edge of ALERT to the first replayed command | within 64 cycles | 4 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 30 cycles with CL 123 and CWL 16 | `make perf-alert` |
-| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 39 ps to spare (1,627 ps), 933,796 cells; the latest path runs from the replay's failed flag into the queue's shared-hit flags | `make synth` |
-| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel) route every net with no router violation and meet hold at both corners, and 16 meet setup at both corners; the scheduler misses setup by 78.3 ps at the slow corner and 2.8 ps at the fast one, mostly at its ports, and the sub-channel by 85.7 ps at the slow corner in the scheduler's column picker (see the known issues) | `make pnr-UNIT` |
-| Equivalence of the routed layouts to the final RTL | proved | missed: 17 of the 18 layouts proved equal to the final RTL from one cycle of reset; on this tree the queue's in 46 s (guided by the stages of the layout's own synthesis), the scheduler's in 37 s, the port's in 10 s and the register block's in 8 s; the other 13 are unchanged since the last release; the sub-channel's final layout had no verdict after 5,383 s (see the known issues) | `make equiv-routed` |
-| Equivalence of the synthesized units to the RTL | proved | all 25 rows proved equal to the final RTL, run a few rows at a time as each unit's RTL became final (the longest, the mapper, in 3,197 s) | `make equiv` |
-| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on the final netlist with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
-| Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found | `make model` |
+| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 47 ps to spare (1,619 ps), 937,406 cells; the latest path runs from sub-channel A's admission line into the queue's bank read counts | `make synth` |
+| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel), on unit port budgets split from one cycle per wire, route every net with no router violation and meet hold at both corners, and 13 meet setup at both corners; the scheduler misses setup by 115.8 ps (slow) and 67.5 ps (fast), the sub-channel by 263.7 ps and 141.6 ps, and the replay unit, the register block and the error manager by 19.1, 18.4 and 7.3 ps at the slow corner (see the known issues) | `make pnr-UNIT` |
+| Equivalence of the routed layouts to the final RTL | proved | missed: 16 of the 18 layouts proved equal to the final RTL from one cycle of reset (the scheduler's in 170 s, the queue's in 147 s, guided by the stages of the layout's own synthesis); the mapper's and the sub-channel's new layouts were not proved (see the known issues) | `make equiv-routed` |
+| Equivalence of the synthesized units to the RTL | proved | the 7 rows of the units changed on this tree proved equal to the final RTL (3 to 131 s each); the other 18 rows were proved on the release tree, and the top's glue, which carries the changed mode-register interface, was not proved again | `make equiv` |
+| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on the final netlist (937,406 cells) with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
+| Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found (run on the release tree, whose protocols this tree does not change; not run again) | `make model` |
 | Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (5,044 of 5,055) and 99.4 % of branches (1,304 of 1,312), 69 of 69 cover points, in the CI run below | `make coverage` |
 | Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 94 rows in the CI run below: 89 killed, rows 25, 57, 92 and 103 proved equivalent (`make mutant-equiv-N`), and row 18 surviving under its waiver | `make mutants-check` |
 | Formal proofs at small sizes, and the same properties in the simulator | every proof passes, each bounded proof with its depth | 29 tasks of 10 jobs pass (their depths are in `dv/formal/README.rst`), and `test_top_basic` passes with the properties bound in, in the CI run below | `make formal` |
@@ -155,54 +158,81 @@ testbench.
 Each line is a missed target, a failing test, an open finding or a check not
 run, with its reason.
 
-- Layout of the scheduler (`make pnr-sched`), on the final tree: it routes
-  with no router violation and meets hold at both corners, but misses setup by
-  78.3 ps at the slow corner and 2.8 ps at the fast corner. Most of its worst
-  paths start or end at the unit's ports: the replay's freeze and ALERT inputs
-  through the valid gate to `issue.col_valid` and `issue.row_valid` (-78.3 ps
-  and -70.1 ps, where the budgets leave 176 ps and 76 ps between the pins),
-  `queue.starved` into the head register (-55.1 ps) and the command register
-  to `issue.row_cmd` (-51.7 ps). The worst path between registers, from the
-  issuing activate's rank through the keep mask, the age matrices and the
-  select into the row bank mask, misses by 38.8 ps. The row pick has now been
-  restructured twice, and this is the second layout of the cancelled picks
-  (the first missed by 98.6 ps), so the miss is listed with its best figure.
-  The paths are given in the layout section of `doc/synthesis.rst`.
-- Layout of the sub-channel (`make pnr-subch`), on the final tree: it routes
-  with no router violation, meets hold at both corners and setup at the fast
-  corner, but misses setup at the slow corner by 85.7 ps (154.5 ps in its
-  first layout of the new structure) in the scheduler's column picker, from
-  the class register through the four age matrices and the select into the
-  last bank group, the column bank mask and the column command register. About
-  560 ps of that path goes to spreading each class bit to the 64 rows of the
-  matrices. The row picker misses by up to 24.7 ps, the head register by
-  41.1 ps, and outside the scheduler the admission's write data by 5.7 ps and
-  the queue's shared-hit flags by 4.2 ps. This is the second sub-channel layout
-  of the new structure, so the miss is listed with its best figure. One age
-  matrix per picker, chosen by class flags registered a stage earlier, or a
-  registered column pick would shorten the path. Neither was tried.
+- Layout of the scheduler (`make pnr-sched`), on the final tree and the split
+  budgets: it routes with no router violation and meets hold at both corners,
+  but misses setup by 115.8 ps at the slow corner and 67.5 ps at the fast
+  corner, with 20 failing endpoints at the slow corner. The worst paths are at
+  its ports: `alert` through the valid gate to `issue.row_valid`, for which the
+  splits leave 10 ps less than nothing, `freeze` to `issue.col_valid`
+  (-78.8 ps) and the row command register to `issue.row_cmd` against its
+  200 ps split (-38.7 ps). Its paths between registers meet with 41.1 ps to
+  spare. Under the earlier budgets it missed by 78.3 ps (slow) and 2.8 ps
+  (fast). The row pick has been restructured twice, so the miss is listed with
+  its figures. The queue's layout reads the issue fields with about 80 ps to
+  spare, so the row command and valid splits could move later, which would
+  need the scheduler, replay, queue, timing, refresh, power and probe laid out
+  again. That was not tried.
+- Layout of the sub-channel (`make pnr-subch`), on the final tree and the
+  split budgets: it routes with no router violation and meets hold at both
+  corners, but misses setup by 263.7 ps at the slow corner and 141.6 ps at the
+  fast corner (230 failing endpoints at the slow corner). The worst paths run
+  from the replay unit's failed, freeze and ALERT inputs through the
+  scheduler's valid gate to `sched_issue.row_valid` and `col_valid`. Inside,
+  the admission's age order, the decoder's syndrome register, the column
+  picker and the row bank masks miss by up to 74.7 ps, and these internal
+  misses move from run to run with the synthesis (an earlier run of the same
+  RTL missed by 286.9 ps over 77 endpoints). Under the earlier budgets it
+  missed by 85.7 ps in the column picker. One age matrix per picker, chosen by
+  class flags registered a stage earlier, or a registered column pick would
+  shorten the picker paths, and registering the valid gate would take the
+  freeze and ALERT chain out of one cycle. Neither was tried.
+- Layouts of the replay unit (-19.1 ps), the register block (-18.4 ps) and the
+  error manager (-7.3 ps), at the slow corner only: each misses on a chain
+  that crosses units and does not fit the cycle under any split (next item).
+  Each routes with no router violation and meets hold at both corners.
+- Chains that cross units and do not fit one cycle under the split budgets:
+  the replay unit's freeze and ALERT registers through the scheduler's valid
+  gate into the queue's bank state (about 175 ps short on the synthesis
+  figures, shared among the replay, scheduler and queue layouts), and the APB
+  write data through the register block into a unit's refusal and back out on
+  `pslverr` (about 200 ps short, shared between the register block and the
+  error manager). They need an RTL change, which was not made.
+- Top-level wires: every wire between two units is now budgeted from one
+  split of the cycle, so the driver's and the receiver's layouts together time
+  it (see the layout section of `doc/synthesis.rst`), but these are timed by
+  no layout: the reset from the synchronizer (only its receivers are timed),
+  the top's glue gates (line and handshake counts, the shown command, the
+  `dfi_reset_n` gate), which each unit counts inside its 40 ps wire
+  allowance, and the real wire delays and clock skew between units, for which
+  the 40 ps allowance and the reference clock pin are assumptions. The
+  assembled block has not been timed with the units' parasitics. Some unit
+  layouts ran on an earlier commit of the constraints whose only differences
+  loosen their budget or touch inputs they do not read, and the register
+  block's on the commit before the `stopped` split moved later, as the layout
+  section gives.
 - The whole block as one layout (`make pnr-top`) was not run again. Its last
   result stands: on a tree before the read-latency, scheduler and register
   changes, it reached global routing after 3 hours 7 minutes (peak 11.2 GB) and
   was stopped there, with -333 ps of setup slack after clock tree synthesis and
   an overflow of 920 tracks. It has had two attempts, so the unit and
   sub-channel layouts are the sign-off.
-- Equivalence: the sub-channel's routed proof (`make equiv-routed-subch`) on
-  its final layout had no verdict after 5,383 s, with the stages of the
-  layout's own synthesis as guides, on a machine shared with CI for its first
-  40 minutes, so the sub-channel's final layout is not proved. Its layout of
-  the last release was proved in 1,297 s. Every other layout of the final
-  tree is proved equal to its RTL. The queue's routed proof had no verdict
-  within 3,000 s until the proof was given the stages of the layout's own
-  synthesis, after which it passed in 46 s.
+- Equivalence of the routed layouts: the sub-channel's (`make
+  equiv-routed-subch`) was not run on its final layout, because the last one
+  had no verdict after 5,383 s and the machine was shared, and the mapper's
+  new layout was not proved (its last routed proof took 2,953 s). Every other
+  layout of the final tree is proved equal to its RTL. Of `make equiv`, the
+  rows of the changed units (scheduler, queue, power unit, refresh manager,
+  sequencer and both sub-channel glues) were proved on the final RTL, and the
+  other 18 rows were proved on the release tree. The top's glue carries the
+  changed mode-register interface and was not proved again.
 - Starvation bounds: the issue bound of a starved entry allows one limiter
   window of 9 sub-windows for the first activate and for each of four refresh
   events, an allowance that only the top-level runs show to hold. A stream of
   same-line writes can take over the head and stretch write batches up to
   `CYCLES_MAX`. The command-gap check pauses while a forced refresh, an
   activate block or a power hold is active, so it cannot see a stall inside
-  those periods. The simulator's issue-bound check keeps a command-pipeline
-  term of 8 cycles, 2 below the specification's 10, and passes with it. The
+  those periods. The simulator's issue-bound check computes `W` and `S`
+  exactly as Starved requests gives them. The
   port-level check of the top-level tests treats an entry as starved only 16
   cycles after the age cap from its AXI handshake, because a read's admission
   is not seen at the ports. The exact checker `mdc_sched_starved_sva` judges
@@ -287,3 +317,47 @@ run, with its reason.
 - Planted-fault row 70 repeats row 54 (the same line and fault), because an
   earlier draw compared stale line numbers. It stays in the table, because
   rows are only added.
+- The test of the starved-request checkers across a replay freeze is missing.
+  `a_starved_row_not_auto_closed` and `a_starved_bank_kept` now leave the
+  frozen cycles out and judge a command held through a freeze at `A + 2`, as
+  Starved requests and ALERT replay state, but two attempts at a top-level
+  stimulus (a random one with 23 replays over 6,000 cycles, and a directed
+  one that holds a WR with auto-precharge through the freeze while a line of
+  its bank is admitted) never made the old checkers fire, so no test shows the
+  difference. A directed run of the checker alone showed it and was not kept.
+- `MRW_STATUS.BUSY` clears when the last MRW of a run-time write is handed to
+  the scheduler. An MRW held through an ALERT freeze appears up to `S + 3`
+  cycles later, so `BUSY` can read 0 before the MRW is on the DFI. A WAIT
+  entry after a held list MRW still keeps its spacing, by reasoning, but no
+  test checks it.
+- While scheduling, a rank whose run-time MRW has not been offered yet can
+  still enter power-down or self-refresh on its idle timer and leave it again
+  for the MRW. No assertion covers this.
+- Short refresh intervals: Refresh states that the device-model bound holds
+  only while `floor(T_REFI / 4)` is at least `C_refresh`, but neither the
+  completion bound nor `W` of Starved requests states a condition on the
+  interval. Runs with traffic at `T_REFI` 400 tCK (same-bank) and 708 tCK
+  (all-bank) kept the refresh bound but starved requests past the completion
+  bound and past `W`, and with `T_REFI` 800 tCK, two ranks of traffic and
+  `POSTPONE_MAX` lowered from 6 to 1 during a stop, a request stayed
+  incomplete for 20,000 cycles after the resume, where refresh takes about
+  88 % of every interval. These scratch runs are not kept as tests. The
+  device model's refresh-age check uses 9 intervals whatever `POSTPONE_MAX`
+  is, so it fires at `POSTPONE_MAX` 8 or more with a short `T_REFI`.
+- Refresh management for the oldest starved request: when the oldest starved
+  request waits to activate a bank that `RAA.BLOCK` has blocked, its rank's
+  (or index's) refresh management no longer waits for the row hits of the
+  other blocked banks (`test_top_starved_bound`, which stalled for 8,858
+  cycles before). An oldest read-modify-write read with no free merge line
+  gives up its claim and does not force refresh management, and whether a
+  similar circular wait can form in that state was not examined. No unit
+  check, proof or planted-fault row covers the new term.
+- A re-read is starved only until its RD issues. Only the starved-request
+  checkers in `test_top_close_beside_write` (case `rereads`) show the
+  difference, and no directed test of it was written.
+- The scheduler checker's column-spacing property still allows a column
+  command two cycles after another without knowing `T_CCD_S`. The timing
+  checker and `test_top_ccd_s` cover that rule.
+- The power unit's paused settle count and its withdrawn MRW have no cover
+  point, and the mended `a_hold_row` was not shown to fire on a planted fault
+  in a freeze (it is unchanged outside freezes).
