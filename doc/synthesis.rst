@@ -125,11 +125,13 @@ second run missed setup by 216.0 ps at the slow corner and by 17.4 ps at the
 fast corner, with both worst paths through the drop, the age matrices and the
 select of the picked entry's bank into the row command masks.
 
-On the final tree, with the cancelled picks, the layout routes every net with
+On the release tree, with the cancelled picks and the port budgets that came
+before the split budgets of Port budgets, the layout routed every net with
 no router violation (98,027 cells, 40.9 % utilization, 7 minutes on 4 cores)
-and meets hold at both corners (35.3 ps and 9.6 ps), but misses setup by
-78.3 ps at the slow corner and by 2.8 ps at the fast corner. These are the
-worst paths at the slow corner:
+and met hold at both corners (35.3 ps and 9.6 ps), but missed setup by
+78.3 ps at the slow corner and by 2.8 ps at the fast corner. These were the
+worst paths at the slow corner (the layouts of the present tree are in
+Results under Layout):
 
 .. list-table::
    :header-rows: 1
@@ -156,15 +158,16 @@ the unit's budgets, and keeping the four freeze-gate pins side by side did not
 help (-84.0 ps in a trial that is not kept). They are internal nets in the
 sub-channel's layout.
 
-The sub-channel's layout (``make pnr-subch``) on the final tree routes every
-net with no router violation (349,785 cells, 40.5 % utilization, 13 minutes
-on 4 cores) and meets hold at both corners (51.4 ps and 8.4 ps) and setup at
-the fast corner (319.5 ps), but misses setup by 85.7 ps at the slow corner,
-against 154.5 ps before. Its worst paths are still in the column picker, now
+The sub-channel's layout (``make pnr-subch``) on the release tree, under the
+same earlier budgets, routed every net with no router violation (349,785
+cells, 40.5 % utilization, 13 minutes on 4 cores) and met hold at both
+corners (51.4 ps and 8.4 ps) and setup at the fast corner (319.5 ps), but
+missed setup by 85.7 ps at the slow corner, against 154.5 ps before. Its
+worst paths were still in the column picker, now
 from the class register through the age matrices and the select into the last
 bank group, the column bank mask and the column command register. About
 560 ps of each goes to spreading a class bit to the 64 rows of the matrices,
-which sit beside the queue's age registers. The row picker misses by up to
+which sit beside the queue's age registers. The row picker missed by up to
 24.7 ps and the head register by up to 41.1 ps. Outside the scheduler only
 the admission's write data (5.7 ps) and the queue's shared-hit flags (4.2 ps)
 miss.
