@@ -1313,8 +1313,19 @@ CI time
        and 25 survived under their waivers and row 57 is proved equivalent.
        The rows took 764 s of simulation, and the build of ``mdc_top`` for
        coverage 322 s
+   * - Final tree of this change, with 94 planted-fault rows and eight new
+       top-level test modules, on a machine shared with unit layouts and
+       equivalence proofs for most of the run
+     - 4,097 s (68 min 17 s)
+     - 0
+     - Every test, proof, coverage run and planted-fault row passed, row 18
+       survived under its waiver and rows 25, 57, 92 and 103 are proved
+       equivalent. The rows took 1,506 s of simulation, and the build of
+       ``mdc_top`` for coverage 656 s
 
-The last run meets the aim of about half an hour. The coverage runs repeat
+The release tree's run met the aim of about half an hour. The last run did
+not, on a machine that ran up to three layouts beside it (load 13 to 20), and
+it has not been repeated on a quiet machine. The coverage runs repeat
 every simulation of ``make test``, and the scrub walk, the tiled and random
 targets and the top-level coverage build take the longest.
 
@@ -1458,8 +1469,8 @@ that build stays public.
 Last run
 ~~~~~~~~
 
-The figures below are from the CI run of the release tree (``.ci/run``), in
-which every coverage run passed.
+The figures below are from ``.ci/run`` on the final RTL and tests of this
+tree, in which every coverage run passed.
 
 .. list-table::
    :header-rows: 1
@@ -1468,19 +1479,19 @@ which every coverage run passed.
      - Covered
      - Share
    * - Lines
-     - 4,582 of 4,600
-     - 99.6 %
+     - 5,090 of 5,098
+     - 99.8 %
    * - Branches
-     - 1,179 of 1,186
+     - 1,318 of 1,326
      - 99.4 %
    * - Cover properties
-     - 59 of 59
+     - 69 of 69
      - 100 %
 
 No line is excluded. The report, ``build/coverage/summary.txt``, lists the hit
 count of every cover property. The fewest hits were one each for
-``c_init_illegal`` and ``c_replay_rfmsb`` and two each for
-``c_init_wait_zero`` and ``c_replay_presb``.
+``c_init_illegal``, ``c_replay_presb`` and ``c_replay_rfmsb`` and two each for
+``c_init_wait_zero`` and ``c_replay_refsb``.
 
 These files hold the lines and branch arms that the run did not reach. The
 annotated sources under ``build/coverage/annotated`` mark each of them.
@@ -1491,21 +1502,15 @@ annotated sources under ``build/coverage/annotated`` mark each of them.
    * - File
      - Lines
      - Branches
-   * - ``rtl/port/mdc_port_rob.sv``
-     - 168/173 (97.1 %)
-     - 48/48 (100.0 %)
    * - ``rtl/subch/mdc_txq_bank.sv``
-     - 192/197 (97.5 %)
+     - 196/197 (99.5 %)
      - 32/32 (100.0 %)
-   * - ``rtl/subch/mdc_sched.sv``
-     - 232/235 (98.7 %)
-     - 64/64 (100.0 %)
    * - ``rtl/subch/mdc_power.sv``
-     - 195/195 (100.0 %)
-     - 43/44 (97.7 %)
+     - 206/206 (100.0 %)
+     - 47/48 (97.9 %)
    * - ``rtl/subch/mdc_wdb.sv``
-     - 90/92 (97.8 %)
-     - 29/30 (96.7 %)
+     - 120/124 (96.8 %)
+     - 42/44 (95.5 %)
    * - ``rtl/subch/mdc_dfi_subch.sv``
      - 202/203 (99.5 %)
      - 60/60 (100.0 %)
