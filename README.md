@@ -149,7 +149,7 @@ testbench.
 | Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on the final netlist (937,406 cells) with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
 | Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found (run on the release tree, whose protocols this tree does not change; not run again) | `make model` |
 | Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (5,090 of 5,098) and 99.4 % of branches (1,318 of 1,326), 69 of 69 cover points, in the CI run below | `make coverage` |
-| Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 94 rows in the CI run below: 89 killed, rows 25, 57, 92 and 103 proved equivalent (`make mutant-equiv-N`, run on the release tree and not again), and row 18 surviving under its waiver | `make mutants-check` |
+| Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 94 rows in the CI run below: 89 killed, rows 25, 57, 92 and 103 proved equivalent (`make mutant-equiv-N`, each proved again on the final RTL in under 2 minutes), and row 18 surviving under its waiver | `make mutants-check` |
 | Formal proofs at small sizes, and the same properties in the simulator | every proof passes, each bounded proof with its depth | 29 tasks of 10 jobs pass (their depths are in `dv/formal/README.rst`), and `test_top_basic` passes with the properties bound in, in the CI run below | `make formal` |
 | CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 4,097 s from a clean clone with an empty HOME, status 0, on a machine shared with layouts and equivalence proofs for most of the run, on the final RTL and tests of this change (later commits changed only documents and layout constraints) | `.ci/run` |
 
@@ -361,3 +361,6 @@ run, with its reason.
 - The power unit's paused settle count and its withdrawn MRW have no cover
   point, and the mended `a_hold_row` was not shown to fire on a planted fault
   in a freeze (it is unchanged outside freezes).
+- CI took 4,097 s on this tree (`.ci/run`), against the aim of about
+  30 minutes, on a machine that ran up to three layouts beside it. It has not
+  been timed on a quiet machine since the eight new test modules joined.
