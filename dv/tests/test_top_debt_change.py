@@ -42,6 +42,18 @@ def timing_registers():
     return {"T_REFI": T_REFI, "T_RFC": T_RFC, "T_RFCSB": T_RFCSB}
 
 
+def report_refreshes(env, log, resumed, required):
+    """Report the refreshes that followed each SRX, and fail a rank without one where required."""
+    for subch in range(2):
+        for rank in range(2):
+            refreshes = log.select(REFRESH_KINDS, subch, rank, since=4 * resumed)
+            first = cycle_of(refreshes[0][1]) if refreshes else None
+            env.log.info("sub-channel %s rank %d: %d refreshes after the resume, the first in cycle %s",
+                         "AB"[subch], rank, len(refreshes), first)
+            if required and not refreshes:
+                env.scoreboard.error(f"sub-channel {'AB'[subch]} rank {rank}: no refresh after the resume")
+
+
 async def run_traffic(env, rng, cycles):
     until = env.now() + cycles
     tasks = [cocotb.start_soon(random_lines(env, port, random.Random(rng.random()), until, env.model.capacity,
@@ -103,13 +115,7 @@ async def postponed_above_new_limit(dut, same_bank, seed):
     await env.drain()
     await env.cycles(3 * INTERVAL)
 
-    # Report the refreshes that followed each SRX
-    for subch in range(2):
-        for rank in range(2):
-            refreshes = log.select(REFRESH_KINDS, subch, rank, since=4 * resumed)
-            first = cycle_of(refreshes[0][1]) if refreshes else None
-            env.log.info("sub-channel %s rank %d: %d refreshes after the resume, the first in cycle %s",
-                         "AB"[subch], rank, len(refreshes), first)
+    report_refreshes(env, log, resumed, required=False)
     env.finish()
 
 
@@ -174,12 +180,5 @@ async def pulled_in_debt_beyond_new_limit(dut):
     dimm.pullin_max = new_limit
     env.log.info("device model checks PULLIN_MAX %d from cycle %d", new_limit, env.now())
     await env.cycles(3 * INTERVAL)
-    for subch in range(2):
-        for rank in range(2):
-            refreshes = log.select(REFRESH_KINDS, subch, rank, since=4 * resumed)
-            first = cycle_of(refreshes[0][1]) if refreshes else None
-            env.log.info("sub-channel %s rank %d: %d refreshes after the resume, the first in cycle %s",
-                         "AB"[subch], rank, len(refreshes), first)
-            if not refreshes:
-                env.scoreboard.error(f"sub-channel {'AB'[subch]} rank {rank}: no refresh after the resume")
+    report_refreshes(env, log, resumed, required=True)
     env.finish()
