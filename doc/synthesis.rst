@@ -38,9 +38,8 @@ need not be the cause. Read the other paths in ``synth_estimate.txt`` first.
 Timing
 ------
 
-The clock figure is the tool's estimate of the slow corner after layout, from
-``make synth``. ``make synth`` on the final tree of this change gives these
-figures:
+The clock figure is the tool's estimate of the slow corner after layout.
+``make synth`` on this tree gives these figures:
 
 .. list-table::
    :header-rows: 1
@@ -69,14 +68,12 @@ queue's shared-hit flags from the scheduler's row command register (401 ps
 late) and the queue's per-bank read and write counts from the data path's
 result register (348 ps late). The estimate repairs them.
 
-The tree before the cancelled picks met the clock with 10 ps to spare (1,656 ps,
-926,737 cells), with its latest path in the scheduler's column pick. The
-release tree before the pipeline changes missed the clock by 141 ps (1,807 ps,
-897,448 cells). Its worst endpoints with ideal clocks were the scheduler's row
-command masks from the queue's stored location (373 ps late), the queue's free
-index from a port's staging pick (355 ps late) and the refresh manager's
-activate blocks from the hammer limit register (326 ps late). The three
-changes below remove those paths.
+The estimate moves by tens of picoseconds with changes elsewhere in the
+design, also on paths whose own RTL is unchanged, so a small margin is thin.
+
+The whole block has no routed and timed layout (see Whole block), so for it
+the estimate is the only timing figure. Its units and sub-channel are laid out
+as described under Layout.
 
 Pipelined paths
 ~~~~~~~~~~~~~~~
@@ -86,9 +83,9 @@ bank's row rules (timing readiness, refresh and hammer blocks, drains, the
 batch rule and the starved banks) are registered in ``mdc_sched_bank`` before
 the per-entry class is formed, so the class register is fed by the queue's
 registered ``bank_hot``, the registered rules and a few gates per bank. The
-starvation head is found and registered in one stage. A row command for a
-queued request leaves one cycle later than before, and the admitted line's
-early activate keeps its depth, so the idle read latency is unchanged.
+starvation head is found and registered in one stage. The stage delays a row
+command for a queued request by one cycle, but not the early activate of an
+admitted line, so it adds nothing to the idle read latency.
 
 The age matrices of both pickers run on the registered class bits. In front of
 them the row picker leaves out only what registers give early: the entry whose
@@ -104,9 +101,6 @@ with registered kind flags where they are read, so neither the late kind of a
 pick nor the conflict is in series with them. The next cycle's merge state,
 which arrives late, joins the class registers, the batch turn and the head's
 claim only at the register, through forms computed for both of its values.
-``make perf-random`` gives 75.5 % (78.2 % with same-bank refresh) and
-``make perf-tile`` 94.6 % (96.6 %), and the idle read latency stays at 18
-cycles (``make perf-latency``).
 
 The queue keeps its next two free indexes in registers and refills them from
 the lowest and highest free index of the pool, so that the admission grant
@@ -116,162 +110,8 @@ limiter sum, with the levels that every command outcome of the cycle would
 give, so that the command only picks a registered result. The write data
 buffer's ready to admission is a register computed a cycle ahead.
 
-The scheduler's layout (``make pnr-sched``) was run twice on the structure
-with the blind-cycle drop in front of the age matrices. The first run missed
-setup by 350.5 ps at the slow corner, mostly because the queue's one-hot
-location inputs had no budget and took the block's 550 ps. The constraints now
-budget them at 250 ps, like the queue's other registered entry fields. The
-second run missed setup by 216.0 ps at the slow corner and by 17.4 ps at the
-fast corner, with both worst paths through the drop, the age matrices and the
-select of the picked entry's bank into the row command masks.
-
-On the release tree, with the cancelled picks and the port budgets that came
-before the split budgets of Port budgets, the layout routed every net with
-no router violation (98,027 cells, 40.9 % utilization, 7 minutes on 4 cores)
-and met hold at both corners (35.3 ps and 9.6 ps), but missed setup by
-78.3 ps at the slow corner and by 2.8 ps at the fast corner. These were the
-worst paths at the slow corner (the layouts of the present tree are in
-Results under Layout):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Slack
-   * - Replay freeze and ALERT inputs through the valid gate to
-       ``issue.col_valid`` and ``issue.row_valid``, whose budgets leave 176 ps
-       and 76 ps between the pins
-     - -78.3 ps and -70.1 ps
-   * - ``queue.starved`` (600 ps budget) through the head's age matrix and
-       select into the head's claim and bank registers
-     - -55.1 ps
-   * - Command register to ``issue.row_cmd`` (1,470 ps budget)
-     - -51.7 ps
-   * - Worst path between registers, the issuing activate's rank through the
-       keep mask, the age matrices and the select into the row bank mask
-     - -38.8 ps
-
-An earlier run of the same pick structure, before the merge state was moved
-to the registers, met every path between registers with 13.6 ps to spare, and
-each of its misses started or ended at a port. The paths at ports are set by
-the unit's budgets, and keeping the four freeze-gate pins side by side did not
-help (-84.0 ps in a trial that is not kept). They are internal nets in the
-sub-channel's layout.
-
-The sub-channel's layout (``make pnr-subch``) on the release tree, under the
-same earlier budgets, routed every net with no router violation (349,785
-cells, 40.5 % utilization, 13 minutes on 4 cores) and met hold at both
-corners (51.4 ps and 8.4 ps) and setup at the fast corner (319.5 ps), but
-missed setup by 85.7 ps at the slow corner, against 154.5 ps before. Its
-worst paths were still in the column picker, now
-from the class register through the age matrices and the select into the last
-bank group, the column bank mask and the column command register. About
-560 ps of each goes to spreading a class bit to the 64 rows of the matrices,
-which sit beside the queue's age registers. The row picker missed by up to
-24.7 ps and the head register by up to 41.1 ps. Outside the scheduler only
-the admission's write data (5.7 ps) and the queue's shared-hit flags (4.2 ps)
-miss.
-
-Earlier trees
-~~~~~~~~~~~~~
-
-The table gives the estimate of earlier trees, oldest first. The first row is
-for the tree before the pipeline changes below. The power, initialization,
-counter, error-manager, scrub and replay units were added over the first four
-rows, and they account for most of the growth in cells. Each row is named by
-the changes of its tree.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Tree
-     - Clock
-     - Cells
-     - Area
-     - Latest path
-   * - Before the pipeline changes below
-     - missed by 152 ps (1,818 ps, 550 MHz)
-     - 756,243
-     - 132,227 um\ :sup:`2`
-     - Port write-line queue into the mapper's region compare
-   * - After the changes, without the error manager
-     - missed by 60 ps (1,726 ps, 579 MHz)
-     - 805,755
-     - 140,274 um\ :sup:`2`
-     - Scheduler's row command register into the queue's per-bank row-hit
-       summary
-   * - After the changes, with the error manager
-     - met with 42 ps to spare (1,624 ps, 616 MHz)
-     - 842,974
-     - 145,007 um\ :sup:`2`
-     - Scheduler's rank mask of all-bank commands into its column command
-       register
-   * - Complete design with command replay
-     - met with 17 ps to spare (1,649 ps, 606 MHz)
-     - 885,223
-     - 150,078 um\ :sup:`2`
-     - Mapper's request register through the region compare into the selected
-       reciprocal
-   * - With the review fixes and the scaled poison pattern
-     - met with 3 ps to spare (1,663 ps, 601 MHz)
-     - 881,846
-     - 149,981 um\ :sup:`2`
-     - Scheduler's all-bank rank mask into its column tag register
-   * - With the disable into self-refresh, the byte strobes and the
-       oldest-first admission
-     - met with 44 ps to spare (1,622 ps, 617 MHz)
-     - 884,233
-     - 150,080 um\ :sup:`2`
-     - Scheduler's row command register into the queue's shared row-hit
-       register
-   * - With the queue's kept row-hit counts, the register block review and
-       the byte masks in the register-file macro
-     - met with 29 ps to spare (1,637 ps, 611 MHz)
-     - 821,541
-     - 142,393 um\ :sup:`2`
-     - Mapper's line register into its region offset
-   * - With the oldest-first admission ages and the held power command
-     - met with 29 ps to spare (1,637 ps, 611 MHz)
-     - 824,621
-     - 142,345 um\ :sup:`2`
-     - Queue's stored bank and row (``loc_q``) into the scheduler's column tag
-       register
-   * - With the block-input registers, the read-latency recovery, the
-       register windows and the write buffer's parked admission
-     - met with 59 ps to spare (1,607 ps, 622 MHz)
-     - 824,184
-     - not recorded
-     - Reset synchronizer into ``s3_axi_awready``
-   * - With the scheduler's starvation rules
-     - missed by 314 ps (1,980 ps, 505 MHz)
-     - 845,871
-     - 145,346 um\ :sup:`2`
-     - Mapper's line register through the region compare, which was built as
-       a ripple chain. The miss was over 15%, so the other paths were let
-       miss by as much
-   * - With the starvation rules and the mapper's region compare split into
-       halves
-     - missed by 6 ps (1,672 ps, 598 MHz)
-     - 858,371
-     - 146,427 um\ :sup:`2`
-     - Register block's age cap through the port's starved flag and the
-       admission grant into the queue's free index (``alloc_idx_q``)
-   * - With the port changes and the split region compare, before the
-       queue's free lookups and the scheduler's location decode
-     - met with 39 ps to spare (1,627 ps, 615 MHz)
-     - 868,783
-     - 147,733 um\ :sup:`2`
-     - Port 1's staging pick (``pick_q``) into the queue's free index
-
-The estimate moves by tens of picoseconds with changes elsewhere in the design,
-as the three rows before the starvation rules show for the same RTL of the
-port, mapper and admission, so a margin of 17 ps is thin. The last three rows,
-and the release figure above, were synthesized with the settings of
-``make synth``. The last three rows were built flat, and only the release run
-built each repeated unit once.
-
-The paths below were pipelined or restructured in the RTL. None of them adds a
-timing exception, and the SDC has none.
+The paths below are pipelined or restructured in the same way. None of these
+changes adds a timing exception, and the SDC has none.
 
 .. list-table::
    :header-rows: 1
@@ -302,8 +142,8 @@ timing exception, and the SDC has none.
    * - Line register through the mapper's region compare
      - Every bound compare and offset difference is split into a high and a
        low half, and the high half of the offset is formed for both borrows of
-       the low half. Synthesis of the whole block had built the full-width
-       differences as ripple chains, although the mapper alone met the clock
+       the low half. Synthesis of the whole block builds the full-width
+       differences as ripple chains, although the mapper alone meets the clock
      - None
    * - Staging buffer into admission
      - Each sub-channel's offer is chosen a cycle ahead, for the case that the
@@ -324,47 +164,21 @@ timing exception, and the SDC has none.
        line from its action and pick one of the counts formed ahead
      - None
 
-The queue's free lookups were measured with the queue synthesized alone
-against ``pnr/mdc_unit.sdc`` with the clock tightened to 1,566 ps, so that a
-path that meets keeps 100 ps at 1,666 ps. The paths into ``sched.bank_hot``,
-``sched.rmw_read``, the row-hit summaries and the age counters were set aside,
-with ``verdict_loc`` too in a second run, so that the tool spends no effort on
-them. By the tool's estimate every path from the write indexes into a register
-then meets with more than 29 ps to spare, and the path from ``wr_ack_qidx`` to ``sched.merge_free_next`` misses by
-1.4 ps. The tree before the change misses on ``group_full_q`` by 5 ps in the
-same run. The decoder's tag into ``verdict_loc`` is still a lookup of 64
-entries and misses by 13 to 18 ps at 1,566 ps in both trees. The queue and the
-sub-channel were then laid out again, as given under Layout.
-
-With the added mapper stage and the read-data register at the block's input,
-the idle read latency is 18 cycles for a closed bank and for an open-row hit,
-against the specification's limit of 20 (``make perf-latency``).
-
-The whole block was laid out in one piece twice, and neither attempt reached a
-routed and timed result (see Whole block), so for it the estimate is the only
-timing figure. Its units and sub-channel are laid out as described under
-Layout.
-
 Area
 ----
 
-``make synth-units`` was not run on the final tree of this change. It gives
-the cells and area below for the tree at commit bf204b8. The layout table under
-Layout gives each unit's cells on the final tree. The release's RTL differs from it only in the scheduler's split into more
-modules, which ``make equiv-sched`` and the proof described under Equivalence
-show to be the same logic. The cells column excludes the RAM
-and register-file macros, which are counted apart. Logic that the tool moved
-across a unit's border is counted in the unit where it ended up, so the split
-between neighbours, such as the ports' write-data select and the admission
-arbiter, can shift from run to run. The top level holds the glue between units.
-The clock figure of this run does not count, because kept modules are timed
-apart. The run took 4 minutes 53 seconds on 2 threads (``SYNTH_THREADS=2``)
-with a peak of 1.6 GB. Since the run on the tree with the scheduler's
-starvation rules (839,244 cells), the scheduler grew from 124,020 to 157,166
-cells and the queue from 180,746 to 189,986. Between the two, the scheduler
-took over the decode of every queue entry's location, and the queue's free
-lookups were restructured for timing. How much of the growth each change
-caused was not measured apart.
+``make synth-units`` was not run on this tree. Its last run, on the tree at
+commit bf204b8, gave the cells and area below, and the layout table under
+Layout gives each unit's cells on this tree. The release's RTL differs from
+commit bf204b8 only in the scheduler's split into more modules, which
+``make equiv-sched`` and the proof described under Equivalence show to be the
+same logic. The cells column excludes the RAM and register-file macros, which
+are counted apart. Logic that the tool moved across a unit's border is counted
+in the unit where it ended up, so the split between neighbours, such as the
+ports' write-data select and the admission arbiter, can shift from run to run.
+The top level holds the glue between units. The clock figure of this run does
+not count, because kept modules are timed apart. The run took 4 minutes 53
+seconds on 2 threads (``SYNTH_THREADS=2``) with a peak of 1.6 GB.
 
 .. list-table::
    :header-rows: 1
@@ -512,18 +326,14 @@ which the one-port macro without a write mask cannot serve, and its data array
 is at the RAM wrapper's 4,096-bit limit.
 
 The staging offers and the admission data are AND-OR selects of one-hot
-picks, where earlier trees used priority chains. The mapper's region offset is
-taken from the lower-bound difference instead of a subtraction of its own. In
-earlier runs the mapper grew from 25,909 to 33,302 cells for timing, because
-each copy keeps local registers of the region bounds (552 bits) and registers
-its reciprocal products in twenty parts.
+picks. The mapper's region offset is taken from the lower-bound difference
+instead of a subtraction of its own. For timing, each copy of the mapper keeps
+local registers of the region bounds (552 bits) and registers its reciprocal
+products in twenty parts.
 
 The queue keeps its per-bank row-hit counts up to date, and the write data
-buffer keeps its byte masks in the register-file macro. When these changes
-were made, together with a bank decode in the queue that the scheduler later
-took over, two earlier runs of ``make synth-units`` saw the queue fall from
-213,704 to 184,704 cells and the write data buffer from 72,575 to 42,023
-cells.
+buffer keeps its byte masks in the register-file macro, which saves cells in
+both.
 
 Layout
 ------
@@ -599,15 +409,15 @@ constraints, so no port keeps a default budget unnoticed. The synthesis tool
 reports the same line only as a warning.
 
 The splits were placed where the present units leave the most room on both
-sides. Each unit was synthesized alone against the previous constraints, and
-every port group was timed with ideal clocks: the latest arrival from a
-register at the slow corner on the driver's side, the longest path to a
+sides. Each unit was synthesized alone against the unit budgets that the
+split replaced, and every port group was timed with ideal clocks: the latest
+arrival from a register at the slow corner on the driver's side, the longest path to a
 register with its setup on the receiver's side, and the same shortest paths at
 the fast corner. The split lies in the middle between the driver's arrival
 plus the wire and the receiver's latest possible arrival, and the hold figure
 in the middle between the driver's earliest arrival and what the receiver's
-shortest path needs. Because each unit was synthesized to fit its previous
-budget, these figures are an upper bound on what its logic needs, and a
+shortest path needs. Because each unit was synthesized to fit those budgets,
+these figures are an upper bound on what its logic needs, and a
 layout on the new budget can do better. Each class states the reason for its
 split in the SDC.
 
@@ -638,7 +448,7 @@ around the end of reset (see Reset in the firewall section of
 ``doc/interface.rst``). Against the block's budget it would need a hold chain
 on the D pins of the default access bits, which the commit shares.
 
-Some wires of the block are still timed by no layout:
+Some wires of the block are timed by no layout:
 
 * The reset from the synchronizer is timed only at the receiving units (400 ps
   and 30 ps), because the synchronizer is glue of the top and is not laid out.
@@ -697,15 +507,15 @@ Results
 
 Each layout below was run with ``make pnr-UNIT`` on two cores, two layouts at
 a time, on a machine shared with simulations and proofs, so the run times are
-only a guide. Every unit whose RTL is final was laid out on the port budgets
-above. A few ran on an earlier step of these budgets, which for that unit
-differs only by an input split that moved earlier since, or by a split of an
-input that its logic does not read, so their layouts stand for the present
-constraints. The scheduler and the refresh manager ran before the register
-enable and the write valid of the initialization sequencer got their present
-splits, and neither has those ports. The register block ran with the split of
-the power unit's stopped flag 50 ps earlier than now, and it registers that
-flag with 589 ps to spare.
+only a guide. Every layout is of this tree's RTL on the port budgets above,
+except that a few ran on an earlier commit of the constraints. For each of
+these the difference is only an input split that is earlier in the present
+constraints, or the split of an input that its logic does not read, so their
+layouts stand for the present constraints. The scheduler and the refresh
+manager ran without the present splits of the initialization sequencer's
+register enable and write valid, and neither has those ports. The register
+block ran with the split of the power unit's stopped flag 50 ps earlier than
+the present one, and it registers that flag with 589 ps to spare.
 
 The cells after synthesis are those of the layout's module synthesized alone
 against ``pnr/mdc_unit.sdc``. The cells after layout count every placed cell
@@ -985,22 +795,16 @@ Whole block
 ~~~~~~~~~~~
 
 ``make pnr-top`` lays out ``mdc_top`` in one piece, with its 20 RAM macros
-placed by the flow. It has had two attempts, and neither reached a routed and
-timed result, so the block is laid out only unit by unit and as whole
-sub-channels.
+placed by the flow. It was not run on this tree. It has had two attempts, and
+neither reached a routed and timed result, so the block is laid out only unit
+by unit and as whole sub-channels.
 
-The first attempt ran on the tree before the merged queue, register and
-write-buffer changes, with 550 ps and 30 ps on every port, under a cap of 12 GB
-on two cores. It was stopped during clock tree synthesis after 81 minutes, with
-8.0 GB in use and a worst setup slack of -714 ps before repair, from the
-``urgent`` input into the write counters of the performance unit.
-
-The second attempt ran on an earlier tree, which registers ``dfi_rddata``,
+The last attempt ran on a tree that registers ``dfi_rddata``,
 ``dfi_rddata_valid``, ``dfi_alert_n`` and ``urgent`` at the block's input but
 precedes the read-latency, scheduler, register-window and write-buffer changes
-of the release, with the constraints of that tree, on 8
-cores under a cap of 18 GB (``PNR_CORES=8 PNR_MEMORY_GB=18``). The machine was
-shared with the unit layouts and the simulations. The stages took:
+of the release, with the constraints of that tree, on 8 cores under a cap of
+18 GB (``PNR_CORES=8 PNR_MEMORY_GB=18``), on a machine shared with the unit
+layouts and the simulations. The stages took:
 
 .. list-table::
    :header-rows: 1
@@ -1092,7 +896,7 @@ the row. Where a ``unique case`` of the RTL matches no item, the reference
 holds an unknown value, which the netlist may fill as it likes. The rows with
 "don't care" under unknowns were proved in this way.
 
-``make equiv`` was run on the final tree of this change a few rows at a time,
+``make equiv`` was run on this tree a few rows at a time,
 each row once the RTL of its unit was final, with budgets of 1,800 s to
 5,400 s, on a machine shared with the layouts and with simulations, so the
 times are only a guide. The mapper's row took 3,197 s of its 3,600 s budget,
@@ -1296,18 +1100,18 @@ The proofs below were run with ``make equiv-routed`` (which starts every proof
 from one cycle of the unit's synchronous reset, ``rst_n=0``) on the routed
 netlists of the layout table, against the present RTL, one at a time on a
 machine shared with the layouts and simulations. The sub-channel's layout on
-the present budgets has not been proved, because its earlier proof had no
-verdict after 5,383 s and no such run fitted on the shared machine. The
-mapper's layout on the present budgets has not been proved either (its earlier
-layout took 2,953 s).
+the present budgets has not been proved, because the proof of its previous
+layout had no verdict after 5,383 s and no such run fitted on the shared
+machine. The mapper's layout on the present budgets has not been proved either
+(the proof of its previous layout took 2,953 s).
 
 Where the layout folder holds the netlist that its own synthesis made against
 the unit constraints, the proof synthesizes the unit again in the same way and
 takes that run's stages as guides as well, but only when the netlist comes out
-the same byte for byte. The queue's proof needed this. Guided only by its own
-synthesis at a bare period, whose netlist has 99,095 cells against the
-layout's 105,890, it ended without a verdict after 2,989 s of a 3,000 s
-budget, and again after about 7,000 s, when it was stopped.
+the same byte for byte. The queue's proof needs this. Guided only by a
+synthesis at a bare period, which gives a different netlist, it ended without
+a verdict within a budget of 3,000 s and again in a run stopped after about
+7,000 s.
 
 .. list-table::
    :header-rows: 1
@@ -1449,7 +1253,7 @@ It also reports unknown bits of the data outputs (IDs, responses, ``rlast``,
 ``rdata``, ``prdata`` and ``dfi_wrdata``) without failing on them.
 
 The results below are from ``build/synth/mdc_top.v`` of ``make synth`` on the
-final tree of this change (937,406 cells).
+this tree (937,406 cells).
 
 .. list-table::
    :header-rows: 1
