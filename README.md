@@ -9,13 +9,10 @@ clock, and ends at a DFI-style per-phase command and data interface.
 Release 1.1. The `ID` and `VERSION` registers at the top of the
 register space read the block identifier (0x4D444D43, "MDMC") and the version
 1.1. The release holds every feature below, the per-port firewalls included,
-but it has not passed its sign-off. With unit port budgets that now divide
-every cycle between the two layouts of each wire, the scheduler and the
-sub-channel miss setup at both corners, and the replay unit, the register
-block and the error manager at the slow corner, as the known issues give.
-The measured results and the known issues follow further down. One known
-issue is a stall: at refresh intervals close to the refresh time, requests
-waited past their bounds in scratch runs.
+but it has not passed its sign-off. Five of its eighteen layouts miss setup,
+and one known issue is a stall, in which requests wait past their bounds at
+refresh intervals close to the refresh time. The measured results and the
+known issues follow further down.
 
 ```
   s0..s3 AXI4 ──► mdc_axi_port ──► mdc_addr_map ──► staging ─┐
@@ -130,7 +127,7 @@ tools behind these targets, and their versions, are listed in
 
 ## Measured results
 
-Measured on the final tree of this change, on the simulator with the
+Measured on this tree, on the simulator with the
 testbench's DDR5 device model, DDR5-4800 timing at the reset values, two ranks,
 refresh on, unless a row says otherwise. Each performance target also reads its
 figures from the block's own counters and fails when they disagree with the
@@ -144,128 +141,116 @@ testbench.
 | Traffic resumes after ALERT, falling edge of ALERT to the first replayed command | within 64 cycles | 4 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 30 cycles with CL 123 and CWL 16 | `make perf-alert` |
 | Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 47 ps to spare (1,619 ps), 937,406 cells; the latest path runs from sub-channel A's admission line into the queue's bank read counts | `make synth` |
 | Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel), on unit port budgets split from one cycle per wire, route every net with no router violation and meet hold at both corners, and 13 meet setup at both corners; the scheduler misses setup by 115.8 ps (slow) and 67.5 ps (fast), the sub-channel by 263.7 ps and 141.6 ps, and the replay unit, the register block and the error manager by 19.1, 18.4 and 7.3 ps at the slow corner (see the known issues) | `make pnr-UNIT` |
-| Equivalence of the routed layouts to the final RTL | proved | missed: 16 of the 18 layouts proved equal to the final RTL from one cycle of reset (the scheduler's in 170 s, the queue's in 147 s, guided by the stages of the layout's own synthesis); the mapper's and the sub-channel's new layouts were not proved (see the known issues) | `make equiv-routed` |
-| Equivalence of the synthesized units to the RTL | proved | the 7 rows of the units changed on this tree proved equal to the final RTL (3 to 131 s each); the other 18 rows were proved on the release tree, and the top's glue, which carries the changed mode-register interface, was not proved again | `make equiv` |
-| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on the final netlist (937,406 cells) with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
-| Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found (run on the release tree, whose protocols this tree does not change; not run again) | `make model` |
+| Equivalence of the routed layouts to the RTL | proved | missed: 16 of the 18 layouts proved equal to this tree's RTL from one cycle of reset (the scheduler's in 170 s, the queue's in 147 s, guided by the stages of the layout's own synthesis); the mapper's and the sub-channel's new layouts were not proved (see the known issues) | `make equiv-routed` |
+| Equivalence of the synthesized units to the RTL | proved | the 7 rows of the units changed on this tree proved equal to its RTL (3 to 131 s each); the other 18 rows were proved on the release tree and not run on this tree, and the top's glue, which carries the changed mode-register interface, was not proved on this tree | `make equiv` |
+| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on this tree's netlist (937,406 cells) with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
+| Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found (not run on this tree; its last run was on the release tree, whose protocols this tree does not change) | `make model` |
 | Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (5,090 of 5,098) and 99.4 % of branches (1,318 of 1,326), 69 of 69 cover points, in the CI run below | `make coverage` |
-| Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 94 rows in the CI run below: 89 killed, rows 25, 57, 92 and 103 proved equivalent (`make mutant-equiv-N`, each proved again on the final RTL in under 2 minutes), and row 18 surviving under its waiver | `make mutants-check` |
+| Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 94 rows in the CI run below: 89 killed, rows 25, 57, 92 and 103 proved equivalent (`make mutant-equiv-N`, each proved on this tree's RTL in under 2 minutes), and row 18 surviving under its waiver | `make mutants-check` |
 | Formal proofs at small sizes, and the same properties in the simulator | every proof passes, each bounded proof with its depth | 29 tasks of 10 jobs pass (their depths are in `dv/formal/README.rst`), and `test_top_basic` passes with the properties bound in, in the CI run below | `make formal` |
-| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 4,097 s from a clean clone with an empty HOME, status 0, on a machine shared with layouts and equivalence proofs for most of the run, on the final RTL and tests of this change (later commits changed only documents and layout constraints) | `.ci/run` |
+| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 4,097 s, status 0, on a machine shared with layouts and equivalence proofs for most of the run, on the RTL and tests of this tree (the commits after that run change only documents and layout constraints) | `.ci/run` |
 
 ## Known issues
 
 Each line is a missed target, a failing test, an open finding or a check not
 run, with its reason.
 
-- Layout of the scheduler (`make pnr-sched`), on the final tree and the split
-  budgets: it routes with no router violation and meets hold at both corners,
-  but misses setup by 115.8 ps at the slow corner and 67.5 ps at the fast
-  corner, with 20 failing endpoints at the slow corner. The worst paths are at
-  its ports: `alert` through the valid gate to `issue.row_valid`, for which the
-  splits leave 10 ps less than nothing, `freeze` to `issue.col_valid`
-  (-78.8 ps) and the row command register to `issue.row_cmd` against its
-  200 ps split (-38.7 ps). Its paths between registers meet with 41.1 ps to
-  spare. Under the earlier budgets it missed by 78.3 ps (slow) and 2.8 ps
-  (fast). The row pick has been restructured twice, so the miss is listed with
-  its figures. The queue's layout reads the issue fields with about 80 ps to
-  spare, so the row command and valid splits could move later, which would
-  need the scheduler, replay, queue, timing, refresh, power and probe laid out
-  again. That was not tried.
-- Layout of the sub-channel (`make pnr-subch`), on the final tree and the
-  split budgets: it routes with no router violation and meets hold at both
-  corners, but misses setup by 263.7 ps at the slow corner and 141.6 ps at the
-  fast corner (230 failing endpoints at the slow corner). The worst paths run
-  from the replay unit's failed, freeze and ALERT inputs through the
-  scheduler's valid gate to `sched_issue.row_valid` and `col_valid`. Inside,
-  the admission's age order, the decoder's syndrome register, the column
-  picker and the row bank masks miss by up to 74.7 ps, and these internal
-  misses move from run to run with the synthesis (an earlier run of the same
-  RTL missed by 286.9 ps over 77 endpoints). Under the earlier budgets it
-  missed by 85.7 ps in the column picker. One age matrix per picker, chosen by
-  class flags registered a stage earlier, or a registered column pick would
-  shorten the picker paths, and registering the valid gate would take the
-  freeze and ALERT chain out of one cycle. Neither was tried.
+- Layout of the scheduler (`make pnr-sched`): it routes with no router
+  violation and meets hold at both corners, but misses setup by 115.8 ps at the
+  slow corner and 67.5 ps at the fast corner. The worst paths are at its
+  command outputs, where the splits leave the ALERT gate on `issue.row_valid`
+  10 ps less than nothing, and its paths between registers meet (see Results
+  under Layout in the Synthesis guide). The row pick has been restructured
+  twice, so the miss is listed with its figures. Its best, 78.3 ps (slow) and
+  2.8 ps (fast), was on the release tree under the port budgets before the
+  split. The queue's layout reads the issue fields with about 80 ps to spare, so the row
+  command and valid splits could move later, which would need the scheduler,
+  replay, queue, timing, refresh, power and probe laid out again. That was not
+  tried.
+- Layout of the sub-channel (`make pnr-subch`): it routes with no router
+  violation and meets hold at both corners, but misses setup by 263.7 ps at the
+  slow corner and 141.6 ps at the fast corner. The worst paths run from the
+  replay unit's failed, freeze and ALERT inputs through the scheduler's valid
+  gate to `sched_issue.row_valid` and `col_valid`. Inside, the admission's age
+  order, the decoder's syndrome register, the column picker and the row bank
+  masks miss by up to 74.7 ps, and these internal misses move from run to run
+  with the synthesis. Its best figure, 85.7 ps at the slow corner in the column
+  picker, was on the release tree under the port budgets before the split. One
+  age matrix per picker, chosen by class flags registered a stage earlier, or a
+  registered column pick would shorten the picker paths, and registering the
+  valid gate would take the freeze and ALERT chain out of one cycle. Neither
+  was tried.
 - Layouts of the replay unit (-19.1 ps), the register block (-18.4 ps) and the
   error manager (-7.3 ps), at the slow corner only: each misses on a chain
   that crosses units and does not fit the cycle under any split (next item).
   Each routes with no router violation and meets hold at both corners.
-- Chains that cross units and do not fit one cycle under the split budgets:
-  the replay unit's freeze and ALERT registers through the scheduler's valid
-  gate into the queue's bank state (about 175 ps short on the synthesis
-  figures, shared among the replay, scheduler and queue layouts), and the APB
-  write data through the register block into a unit's refusal and back out on
-  `pslverr` (about 200 ps short, shared between the register block and the
-  error manager). They need an RTL change, which was not made.
-- Top-level wires: every wire between two units is now budgeted from one
-  split of the cycle, so the driver's and the receiver's layouts together time
-  it (see the layout section of `doc/synthesis.rst`), but these are timed by
-  no layout: the reset from the synchronizer (only its receivers are timed),
-  the top's glue gates (line and handshake counts, the shown command, the
-  `dfi_reset_n` gate), which each unit counts inside its 40 ps wire
-  allowance, and the real wire delays and clock skew between units, for which
-  the 40 ps allowance and the reference clock pin are assumptions. The
-  assembled block has not been timed with the units' parasitics. Some unit
-  layouts ran on an earlier commit of the constraints whose only differences
-  loosen their budget or touch inputs they do not read, and the register
-  block's on the commit before the `stopped` split moved later, as the layout
-  section gives.
-- The whole block as one layout (`make pnr-top`) was not run again. Its last
-  result stands: on a tree before the read-latency, scheduler and register
-  changes, it reached global routing after 3 hours 7 minutes (peak 11.2 GB) and
-  was stopped there, with -333 ps of setup slack after clock tree synthesis and
-  an overflow of 920 tracks. It has had two attempts, so the unit and
-  sub-channel layouts are the sign-off.
+- Two chains that cross units do not fit one cycle under the split budgets.
+  The replay unit's freeze and ALERT registers drive the scheduler's valid gate
+  into the queue's bank state, and the APB write data passes through the
+  register block into a unit's refusal and back out on `pslverr`. Port budgets
+  in the Synthesis guide gives their shortfall and how the layouts share it.
+  They need an RTL change, which was not made.
+- Some wires are timed by no layout: the reset from the synchronizer (only its
+  receivers are timed), the top's glue gates, which each unit counts inside its
+  40 ps wire allowance, and the real wire delays and clock skew between units,
+  for which the 40 ps allowance and the reference clock pin are assumptions.
+  The assembled block has not been timed with the units' parasitics (see Port
+  budgets in the Synthesis guide). Some unit layouts ran on an earlier commit
+  of the constraints, as Results under Layout in the Synthesis guide gives.
+- The whole block as one layout (`make pnr-top`) was not run on this tree. Its
+  last run, on a tree before the read-latency, scheduler and register changes
+  of the release, was stopped in global routing after 3 hours 7 minutes (peak
+  11.2 GB), with -333 ps of setup slack after clock tree synthesis and an
+  overflow of 920 tracks. It has had two attempts, so the unit and sub-channel
+  layouts are the sign-off.
 - Equivalence of the routed layouts: the sub-channel's (`make
-  equiv-routed-subch`) was not run on its final layout, because the last one
-  had no verdict after 5,383 s and the machine was shared, and the mapper's
-  new layout was not proved (its last routed proof took 2,953 s). Every other
-  layout of the final tree is proved equal to its RTL. Of `make equiv`, the
-  rows of the changed units (scheduler, queue, power unit, refresh manager,
-  sequencer and both sub-channel glues) were proved on the final RTL, and the
-  other 18 rows were proved on the release tree. The top's glue carries the
-  changed mode-register interface and was not proved again.
+  equiv-routed-subch`) was not run on its present layout, because the proof of
+  its previous layout had no verdict after 5,383 s and the machine was shared,
+  and the mapper's present layout was not proved (the proof of its previous
+  layout took 2,953 s). Every other layout of this tree is proved equal to its
+  RTL. Of `make equiv`, the rows of the changed units (scheduler, queue, power
+  unit, refresh manager, sequencer and both sub-channel glues) were proved on
+  this tree's RTL, and the other 18 rows were proved on the release tree. The
+  top's glue carries the changed mode-register interface and was not proved on
+  this tree.
 - Starvation bounds: the issue bound of a starved entry allows one limiter
   window of 9 sub-windows for the first activate and for each of four refresh
   events, an allowance that only the top-level runs show to hold. A stream of
   same-line writes can take over the head and stretch write batches up to
   `CYCLES_MAX`. The command-gap check pauses while a forced refresh, an
   activate block or a power hold is active, so it cannot see a stall inside
-  those periods. The simulator's issue-bound check computes `W` and `S`
-  exactly as Starved requests gives them. The
-  port-level check of the top-level tests treats an entry as starved only 16
-  cycles after the age cap from its AXI handshake, because a read's admission
-  is not seen at the ports. The exact checker `mdc_sched_starved_sva` judges
-  every PRE, auto-precharge and ACT from each entry's queue write in every
-  top-level simulation, but not PRESB and PREAB (which keep their precedence),
-  and column commands are judged only by `test_top_starved`.
+  those periods. The port-level check of the top-level tests treats an entry
+  as starved only 16 cycles after the age cap from its AXI handshake, because
+  a read's admission is not seen at the ports. The simulator's issue-bound
+  check computes `W` and `S` exactly as Starved requests gives them. The exact
+  checker `mdc_sched_starved_sva` does not judge PRESB and PREAB, and only
+  `test_top_starved` judges column commands (see Testbench in the Verification
+  guide).
 - The 16-cycle bound on closed write admission (Write data buffer) is proved on
-  the buffer alone (`make formal-mdc_wdb`, task `bound`, unbounded), assuming a
-  data-bus load of at most 15 from read-outs and decoded lines. The simulator
-  checks that load and the bound in every top-level test (`mdc_wdb_sva`), and
-  the largest load seen is 8, but no proof covers the load at the top level. A
-  PHY that returns read data more than 2 cycles late can lengthen the bound by
-  one cycle for each further cycle.
+  the buffer alone, under a limit on the data-bus load from read-outs and
+  decoded lines that the simulator checks in every top-level test (see Write
+  data buffer in `dv/formal/README.rst`). The largest load seen is 8, but no
+  proof covers the load at the top level. A PHY that returns read data more
+  than 2 cycles late can lengthen the bound by one cycle for each further
+  cycle. In
   `test_top_writeback_stream.urgent_writes_in_turns_beside_waiting_write_backs`
-  makes corrected lines meet write read-outs at every change from reads to
-  writes (152 turnarounds in 4,000 cycles), and no urgent write waits more than
-  9 cycles beyond an idle write. The buffer checker's cover point
-  `c_turn_beside_write_back` shows writes admitted while a corrected line
-  waits (57 times in that test's coverage run, `make coverage`).
-- Per-port firewalls: the proof of verdicts and lines is bounded at 16
-  cycles, with 2 windows and 3-bit pages (settled is proved unbounded), and the
-  port write path's own proof models no refusal. The commit path is budgeted
-  from the layouts of the register block and the port and takes 1,107 ps of
-  the 1,606 ps at the slow corner (`make pnr-regs`, `make pnr-axi_port`).
-  453 ps of that is a hold chain on the port's burst counts that the layout
-  places for `axi_rready`, which keeps the block's budget, so a whole-block
-  layout (not run) may lengthen it. The `fw_default` input is not timed,
-  because it must be tied off or held stable around the end of reset. The
-  record's choice among refusals that reach it in one cycle cannot be seen at
-  the ports, because a refusal may reach the record at any edge up to its
-  response, so `test_top_firewall_record` checks only that the record holds
-  one of the refusals handshaken together, with `OVERFLOW` set. Count
-  saturation at 65,535 is tested by `test_top_firewall_saturate`.
+  corrected lines meet write read-outs at 152 turnarounds in 4,000 cycles, and
+  no urgent write waits more than 9 cycles beyond an idle write. The buffer
+  checker's cover point `c_turn_beside_write_back` shows writes admitted while
+  a corrected line waits (57 times in that test's coverage run,
+  `make coverage`).
+- Per-port firewalls: the proof of verdicts and lines is bounded (see Port
+  firewall in `dv/formal/README.rst`), and the port write path's own proof
+  models no refusal. The commit path is budgeted from the layouts of the
+  register block and the port and takes 1,107 ps of the 1,606 ps at the slow
+  corner (`make pnr-regs`, `make pnr-axi_port`). 453 ps of that is a hold chain
+  on the port's burst counts that the layout places for `axi_rready`, which
+  keeps the block's budget, so a whole-block layout (not run) may lengthen it.
+  The `fw_default` input is not timed (see Port budgets in the Synthesis
+  guide). The record's choice among refusals that reach it in one cycle cannot
+  be seen at the ports, because a refusal may reach the record at any edge up
+  to its response, so `test_top_firewall_record` checks only that the record
+  holds one of the refusals handshaken together, with `OVERFLOW` set.
 - The proofs of the reorder buffer (16 cycles), the port write path
   (12 cycles), the four-entry queue (15 cycles), the limiter rate (19 cycles)
   and starvation progress (28 cycles, and 34 cycles for the command gap with a
@@ -275,12 +260,11 @@ run, with its reason.
   queue proofs assume that the scheduler obeys the queue's hazard flags, which
   only the simulator checks, and they keep 16 bank groups, so the hazard-free
   admission into an empty bank group is checked only in the simulator.
-- The scheduler no longer compares equal with the scheduler before the
-  starvation head (`make formal-history`, task `prove_unstarved`): the row pick's
-  extra stage moves row commands by a cycle, so that task now expects a
-  difference, and the new scheduler has no proof against earlier RTL. Its
-  behaviour is covered by the top-level tests, the issue-point checker and the
-  progress proof only.
+- The scheduler has no proof against earlier RTL. Against the scheduler before
+  the starvation head (`make formal-history`, task `prove_unstarved`), the row
+  pick's extra stage moves row commands by a cycle, so that task expects a
+  difference. The scheduler's behaviour is covered by the top-level tests, the
+  issue-point checker and the progress proof only.
 - A line admitted into a bank group that already holds an entry waits one
   cycle more before the scheduler can pick it, because its hazard link clears
   in the second admission stage. Only a line alone in its bank group, as every
@@ -288,8 +272,8 @@ run, with its reason.
 - The strobe checker (`rtl/sva/mdc_trigger_sva.sv`) sees `PERF_CTRL` and
   `LOG_STATUS` only at the unit window, because neither shows its effect at a
   port. It stops checking run-time mode-register writes once a command list
-  runs until the next write that starts one, no longer requires a retirement
-  to follow a write once `ERR_CTRL.AUTO_RETIRE` has been set, and allows
+  runs until the next write that starts one, does not require a retirement to
+  follow a write once `ERR_CTRL.AUTO_RETIRE` has been set, and allows
   384 cycles for a region setting to take effect.
 - Untested: error counters wrapping at 2^32. The log-pop test cannot tell the
   order within one cycle of a pop and a new entry, because the specification
@@ -300,31 +284,30 @@ run, with its reason.
   held behind an older write to its line (`c_read_behind_write`).
 - Read bursts of different IDs on one port return in AR order; the
   specification allows them to pass each other, so this costs only latency.
-- The spare R beat of the AXI port does not give the same R cycles as before.
-  Compared with the reorder buffer of commit c6a5a97 (`make formal-history`),
-  the release sends the same beats in the same order, bounded at 11 cycles
-  from reset, but a beat can leave one cycle earlier after `RREADY` was low,
-  and bursts and slots are given up while R is held.
-  The whole port was not compared, so a burst or line taken earlier, and the
-  beats after it, are not covered.
+- The port's R cycles differ from those of the reorder buffer before the spare
+  R beat (commit c6a5a97, `make formal-history`). The beats are the same and in
+  the same order, bounded at 11 cycles from reset, but a beat can leave one
+  cycle earlier after `RREADY` was low, and bursts and slots are given up while
+  R is held. The whole port was not compared, so a burst or line taken
+  earlier, and the beats after it, are not covered.
 - With `SCHED.AGE_CAP` at 0, a line that misses one grant is first class, where
   urgency does not count, so a plain and an urgent write staged together whose
   first offer meets a closed write admission are admitted in port order, as
-  Urgency and weights now states (`test_top_admit_order`,
-  `test_top_age_cap_zero`). An earlier probe had seen two reads on an idle
-  block admitted plain first. No arrangement tried since reproduces that, and
-  the probe was not kept, so the observation is not explained.
-- Planted-fault row 70 repeats row 54 (the same line and fault), because an
-  earlier draw compared stale line numbers. It stays in the table, because
-  rows are only added.
-- The test of the starved-request checkers across a replay freeze is missing.
-  `a_starved_row_not_auto_closed` and `a_starved_bank_kept` now leave the
-  frozen cycles out and judge a command held through a freeze at `A + 2`, as
-  Starved requests and ALERT replay state, but two attempts at a top-level
-  stimulus (a random one with 23 replays over 6,000 cycles, and a directed
-  one that holds a WR with auto-precharge through the freeze while a line of
-  its bank is admitted) never made the old checkers fire, so no test shows the
-  difference. A directed run of the checker alone showed it and was not kept.
+  Urgency and weights states (`test_top_admit_order`,
+  `test_top_age_cap_zero`). One probe saw two reads on an idle block admitted
+  plain first. No arrangement tried reproduces that, and the probe was not
+  kept, so the observation is not explained.
+- Planted-fault row 70 repeats row 54 (the same line and fault). It stays in
+  the table, because rows are only added (see Planted faults in the
+  Verification guide).
+- No test shows the starved-request checkers across a replay freeze.
+  `a_starved_row_not_auto_closed` and `a_starved_bank_kept` leave the frozen
+  cycles out and judge a command held through a freeze at `A + 2`, as Starved
+  requests and ALERT replay state. Two top-level stimuli were tried (a random
+  one with 23 replays over 6,000 cycles, and a directed one that holds a WR
+  with auto-precharge through the freeze while a line of its bank is
+  admitted), and neither made checkers without the freeze rule fire. A
+  directed run of the checker alone showed the difference and was not kept.
 - `MRW_STATUS.BUSY` clears when the last MRW of a run-time write is handed to
   the scheduler. An MRW held through an ALERT freeze appears up to `S + 3`
   cycles later, so `BUSY` can read 0 before the MRW is on the DFI. A WAIT
@@ -346,21 +329,20 @@ run, with its reason.
   is, so it fires at `POSTPONE_MAX` 8 or more with a short `T_REFI`.
 - Refresh management for the oldest starved request: when the oldest starved
   request waits to activate a bank that `RAA.BLOCK` has blocked, its rank's
-  (or index's) refresh management no longer waits for the row hits of the
-  other blocked banks (`test_top_starved_bound`, which stalled for 8,858
-  cycles before). An oldest read-modify-write read with no free merge line
-  gives up its claim and does not force refresh management, and whether a
-  similar circular wait can form in that state was not examined. No unit
-  check, proof or planted-fault row covers the new term.
+  (or index's) refresh management does not wait for the row hits of the other
+  blocked banks (`test_top_starved_bound`). An oldest read-modify-write read
+  with no free merge line gives up its claim and does not force refresh
+  management, and whether a similar circular wait can form in that state was
+  not examined. No unit check, proof or planted-fault row covers this term.
 - A re-read is starved only until its RD issues. Only the starved-request
-  checkers in `test_top_close_beside_write` (case `rereads`) show the
-  difference, and no directed test of it was written.
-- The scheduler checker's column-spacing property still allows a column
-  command two cycles after another without knowing `T_CCD_S`. The timing
-  checker and `test_top_ccd_s` cover that rule.
+  checkers in `test_top_close_beside_write` (case `rereads`) check this, and no
+  directed test of it was written.
+- The scheduler checker's column-spacing property allows a column command two
+  cycles after another without knowing `T_CCD_S`. The timing checker and
+  `test_top_ccd_s` cover that rule.
 - The power unit's paused settle count and its withdrawn MRW have no cover
-  point, and the mended `a_hold_row` was not shown to fire on a planted fault
-  in a freeze (it is unchanged outside freezes).
-- CI took 4,097 s on this tree (`.ci/run`), against the aim of about
-  30 minutes, on a machine that ran up to three layouts beside it. It has not
-  been timed on a quiet machine since the eight new test modules joined.
+  point, and the freeze rule of `a_hold_row` was not shown to fire on a planted
+  fault.
+- CI on this tree took longer than its aim of about 30 minutes (`.ci/run`,
+  see Measured results), on a machine that ran up to three layouts beside it. The present test suite has not been
+  timed on a quiet machine.
