@@ -759,58 +759,38 @@ unreached fails the target.
 
    * - Job
      - What it proves
-     - Result
    * - ``mdc_port_fifo``
      - Port FIFO order, flags and depth
-     - Unbounded
    * - ``mdc_wdb``
      - Write data buffer contents at egress, line ownership, the one-cycle
        wait of a parked admission, the mask RAM's same-word rule and the
        16-cycle bound on closed write admission under the data-bus load limit
-     - Bounded, 14 cycles for the contents (also with an admission wait of 2
-       cycles), unbounded for the rest
    * - ``mdc_replay``
      - ALERT replay order and the replay buffer
-     - Bounded, 20 cycles
    * - ``mdc_txq``
      - Same-line order in the transaction queue, entry and merge-line
        ownership and the free list
-     - Unbounded with 2 entries, bounded at 15 cycles with 4
    * - ``mdc_port_rob``
      - Per-ID order of R bursts, whole bursts
-     - Bounded, 16 cycles
    * - ``mdc_port_write``
      - Per-ID order of B, B after the burst's lines are admitted, staging-line
        ownership
-     - Bounded, 12 cycles
    * - ``mdc_refresh``
      - At most ``RAA.BLOCK`` activates to a bank between refresh-management
        commands, and the limiter's activate rate
-     - Unbounded for the count, bounded at 19 cycles for the rate
    * - ``mdc_progress``
      - The oldest queue entry issues within the bound of Starved requests once
        it passes the age cap, with 4 entries
-     - Bounded, 30 cycles
    * - ``mdc_port_firewall``
      - Each burst gets the verdict of the setting in the cycle after its
        handshake, no line or staging line of a refused burst goes on, and the
        settled status is exact, with 2 windows
-     - Bounded, 16 cycles for the verdicts and lines, unbounded for settled
 
-Sizes, assumptions, run times and what the proofs leave out are in
+Sizes, depths, assumptions, run times and what the proofs leave out are in
 ``dv/formal/README.rst``. The properties are written twice in each property
 module, as immediate assertions for the proof and as concurrent assertions for
 the simulator, where the proof's assumptions become assertions on the
 neighbouring units.
-
-The progress proof checks the starvation bound without refresh and the
-activation limiter, at timing values of 1 cycle, because the depth that the
-bound needs at larger values does not fit in CI. The full bound, with its
-refresh and limiter terms computed from the programmed registers, is a
-concurrent assertion in ``rtl/sva/mdc_sched_progress_sva.sv`` and runs in
-every top-level test.
-Both that assertion and the proof's own check in the simulator compute ``W``
-and ``S`` with the functions of ``rtl/sva/mdc_sva_pkg.sv``.
 
 Planted faults
 --------------
@@ -824,44 +804,24 @@ file, line, operator, old and new text, the unit whose share it is (column
 specification, before the row was run. A row of a unit with a testbench of its
 own can leave ``cases`` empty, and its whole unit testbench then runs.
 
-The first draw took 30 rows across the units. Rows whose line was gone after a
-later change, or whose fault did not build, were removed and replaced by a
-later draw. Later draws with ``--files`` added rows 34 to 45 from the replay,
-error-manager, power and initialization units, rows 46 to 48 from the refresh
-manager and the timing engine, and rows 49 to 51 from the performance
-counters, which no earlier draw had reached. Row 35 left the table when its
-line was removed (see below). Rows 52 to 57 were drawn with ``--match`` on the
-register block's written-ones word, the region refusal, the queue's kept counts
-and the write buffer's full-mask flags. Rows 37 and 40 left the table when the
-error manager's register words moved to the generated layouts, and row 6 now
-names its line as Verible realigned it. Rows 58 to 63 were drawn with
-``--files`` and ``--match`` on the block-input registers, the ALERT arming, the
-write buffer's ready and the generated register layouts, and rows 64 to 67 on
-the scheduler's starvation logic.
+The first draw took 30 rows across the units. Later draws with ``--files``,
+``--match`` and ``--per-file`` added rows on the units that no earlier draw had
+reached (rows 34 to 51 on the replay, error-manager, power, initialization,
+refresh, timing and counter units, and rows 84 to 87 on the files that held no
+row) and on logic that was added or changed (the other rows from 52 on). Row 68
+was added by hand as the read twin of row 21. The draw finds the line of every
+row by its text. Where a row names a repeated line without an occurrence, it
+skips every copy of that line, and it never draws a line whose text and
+occurrence a row already holds. Row 70 repeats row 54 on the same line with
+the same fault, because the draw that added it compared line numbers and the
+line of row 54 had moved.
 
-Row 68 was added by hand as the read twin of row 21. Rows 69 to 79 were drawn
-with ``--files`` and ``--match`` on logic that changed later: the port's
-starved flag, computed a cycle ahead, and the spare R register of its reorder
-buffer, the queue's free lookups, group counts and hazard links, the ID
-register, the mapper's split region compare and the row-hit check of the
-scheduler's batch turn. Files that already held three rows were drawn with
-``--per-file 4``. Row 70 repeats row 54 on the same line with the same fault,
-because that draw still compared line numbers and the line of row 54 had moved.
-The draw finds the line of every row by its text. Where a row names a repeated
-line without an occurrence, it skips every copy of that line, and it never
-draws a line whose text and occurrence a row already holds.
-
-Rows 80 and 81 were drawn with ``--files`` on the scheduler's head and its
-location decode, and rows 82 and 83 with ``--files`` and ``--match`` on the
-port's mapper response ready and its admission offers, which reset no longer
-masks. Rows 84 to 87 were drawn with ``--per-file 1`` from the files that held
-no row, leaving out ``mdc_sched.sv``. Rows 48, 62, 64 to 67, 80 and 81 left
-the table later, when the pipeline changes for the clock removed their lines. Rows
-88 to 103 were drawn on the firewall, the queue's free indexes, the write data
-buffer, the limiter and the row pick. Rows 104 to 109 were drawn with
-``--files`` and ``--match`` on the pickers' cancelled picks, their keep mask
-and the head's claim, and rows 79 and 101 name their lines as the late merge
-state rewrote them. The table has 94 rows.
+A row leaves the table only when its line is gone or its fault does not build.
+Rows 2, 9, 12 and 22 of the first draw left the table for one of these
+reasons and were replaced by a later draw, and rows 35, 37, 40, 48, 62, 64 to
+67, 80 and 81 left because their lines were removed. Rows 6, 79 and 101 name
+their lines as reformatting and later RTL changes rewrote them. The table has
+94 rows.
 
 Running the rows
 ~~~~~~~~~~~~~~~~
@@ -889,449 +849,78 @@ names cases that exist.
 Results
 ~~~~~~~
 
-Every row was run with ``python3 scripts/mutants.py run``, two at a time on the
-shared 8-core machine. The time is the wall-clock time of the row's job, from
-the copy to the first failure, or to the end for a survivor. A case named with
-an assertion failed because a bound checker fired during that case. Rows 1 to
-51 took 1,416 s in all with a load of about 30 on the machine, so they add at
-most 3 minutes to CI on 8 cores. Rows 58 to 67 come from their first run,
-with ``make mutant-N``, on a machine shared with the layouts. Rows 68 to 79
-were run three at a time, after the mapper's and the scheduler's last changes.
-The whole table was then run again three at a time on an earlier tree, and
-took 1,535 s of simulation. ``check --no-run`` passed with 69 rows killed,
-rows 18 and 25 surviving under their waivers and row 57 proved equivalent.
-Rows 52 to 56 were killed in that run, and the table below does not list them
-or row 57. The CI run of the release tree (see CI time) ran all 80 rows again
-in 764 s of simulation and passed, with 77 rows killed, rows 18 and 25
-surviving under their waivers and row 57 proved equivalent.
-
-Rows 80 to 87 were run once each with ``make mutant-N``, two at a time, on the
-release tree, and every one was killed, in 91 s of simulation in all. With
-them, ``make mutants-check`` counts 80 rows, of which 77 are killed, two
-survive under their waivers and one is proved equivalent. Rows 82 and 83 are
-first caught by the port checker's quiet-reset property. On a copy without
-that property, the same cases still catch them, row 82 by the staging-room
-property and the completion watchdog and row 83 by wrong read data.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - File
-     - Caught by
-     - Time (s)
-   * - 1
-     - ``mdc_reset_sync.sv``
-     - ``test_top_reset.reset_in_mid_traffic``, assertion in ``mdc_regs_sva``
-     - 33
-   * - 3
-     - ``mdc_admit.sv``
-     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_txq_sva``
-     - 33
-   * - 4
-     - ``mdc_dfi_subch.sv``
-     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_err_mgr_sva``
-     - 33
-   * - 5
-     - ``mdc_timing.sv``
-     - ``test_timing.test_random_activate_storm``
-     - 10
-   * - 6
-     - ``mdc_dfi_subch.sv``
-     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_ecc_dec_sva``
-     - 34
-   * - 7
-     - ``mdc_regs.sv``
-     - ``test_top_regs.every_register_after_reset``
-     - 31
-   * - 8
-     - ``mdc_axi_port.sv``
-     - ``test_top_basic.bursts_across_subchannels``
-     - 86
-   * - 10
-     - ``mdc_sched_row.sv``
-     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_sched_sva``
-     - 30
-   * - 11
-     - ``mdc_timing_rank.sv``
-     - ``test_timing.test_directed_freeze``
-     - 3
-   * - 13
-     - ``mdc_regs_region_check.sv``
-     - ``test_top_basic.registers_after_reset``
-     - 32
-   * - 14
-     - ``mdc_addr_map.sv``
-     - ``test_map.linear_map_and_specification_example``
-     - 4
-   * - 15
-     - ``mdc_regs.sv``
-     - ``test_top_regs.every_register_after_reset``
-     - 25
-   * - 16
-     - ``mdc_regs_map_file.sv``
-     - ``test_top_regs.every_register_after_reset``
-     - 28
-   * - 17
-     - ``mdc_dfi_subch.sv``
-     - ``test_top_basic.partial_writes``
-     - 29
-   * - 18
-     - ``mdc_txq.sv``
-     - Survives, waived
-     - 30
-   * - 19
-     - ``mdc_txq.sv``
-     - ``test_top_power.idle_rank_sleeps_beside_steady_traffic``
-     - 53
-   * - 20
-     - ``mdc_ecc_dec.sv``
-     - ``test_ecc.decoder_whole_device_localized``
-     - 37
-   * - 21
-     - ``mdc_txq_bank.sv``
-     - ``test_top_starved.younger_starved_write_stops_its_bank``
-     - 25
-   * - 23
-     - ``mdc_timing_rank.sv``
-     - ``test_timing.test_directed_bank_rules``
-     - 3
-   * - 24
-     - ``mdc_axi_port.sv``
-     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_axi_port_sva``
-     - 22
-   * - 26
-     - ``mdc_regs_timing.sv``
-     - ``test_top_policy.row_cycle_longer_than_ras_plus_rp``
-     - 42
-   * - 27
-     - ``mdc_ecc_dec.sv``
-     - ``test_ecc.decoder_double_symbol_errors``
-     - 54
-   * - 28
-     - ``mdc_regs_timing.sv``
-     - ``test_top_policy.row_cycle_longer_than_ras_plus_rp``
-     - 44
-   * - 29
-     - ``mdc_timing_rank.sv``
-     - ``test_timing.test_random_activate_storm``
-     - 5
-   * - 30
-     - ``mdc_timing.sv``
-     - ``test_timing.test_directed_freeze``
-     - 3
-   * - 31
-     - ``mdc_ecc_dec.sv``
-     - ``test_ecc.encoder_matches_reference``, assertion in ``mdc_ecc_dec_sva``
-     - 20
-   * - 32
-     - ``mdc_regs_timing.sv``
-     - ``test_top_ordering.read_right_after_write_to_other_rank``
-     - 61
-   * - 33
-     - ``mdc_sched_batch.sv``
-     - ``test_top_policy.reads_progress_beside_write_streams``
-     - 83
-   * - 34
-     - ``mdc_init_seq.sv``
-     - ``test_top_regs.random_write_and_read_back``
-     - 42
-   * - 36
-     - ``mdc_power.sv``
-     - ``test_top_power.one_rank_starts_and_stops``, assertion in ``mdc_power_sva``
-     - 31
-   * - 38
-     - ``mdc_init_seq.sv``
-     - ``test_top_init.bring_up_list``
-     - 26
-   * - 39
-     - ``mdc_replay.sv``
-     - ``test_replay.test_failed_replay``
-     - 15
-   * - 41
-     - ``mdc_replay_ctrl.sv``
-     - ``test_replay.test_no_alert``
-     - 3
-   * - 42
-     - ``mdc_init_seq.sv``
-     - ``test_top_init.bring_up_list``
-     - 27
-   * - 43
-     - ``mdc_power.sv``
-     - ``test_top_power.one_rank_starts_and_stops``, assertion in ``mdc_power_sva``
-     - 25
-   * - 44
-     - ``mdc_err_mgr_dev.sv``
-     - ``test_top_errors.retirement_by_count``
-     - 39
-   * - 45
-     - ``mdc_err_mgr_dev.sv``
-     - ``test_top_regs.every_register_after_reset``
-     - 26
-   * - 46
-     - ``mdc_refresh_raa.sv``
-     - ``test_refresh.test_directed_hammer``
-     - 5
-   * - 47
-     - ``mdc_timing.sv``
-     - ``test_timing.test_random_activate_storm``
-     - 3
-   * - 48
-     - ``mdc_refresh_raa.sv``
-     - ``test_refresh.test_random_hammer``
-     - 4
-   * - 49
-     - ``mdc_perf_latency.sv``
-     - ``test_top_counters_reset.counts_from_reset_without_clear``
-     - 45
-   * - 50
-     - ``mdc_perf_probe.sv``
-     - ``test_top_counters_reset.counts_from_reset_without_clear``, assertion in ``mdc_perf_probe_sva``
-     - 29
-   * - 51
-     - ``mdc_perf_latency.sv``
-     - ``test_top_counters_reset.counts_from_reset_without_clear``
-     - 36
-   * - 58
-     - ``mdc_err_mgr.sv``
-     - ``test_top_regs.random_write_and_read_back``
-     - 35
-   * - 59
-     - ``mdc_replay_ctrl.sv``
-     - ``test_replay.test_alert_each_phase``
-     - 5
-   * - 60
-     - ``mdc_err_mgr.sv``
-     - ``test_top_strobes.log_status_acts_on_strobed_lanes``
-     - 23
-   * - 61
-     - ``mdc_perf.sv``
-     - ``test_top_trigger_strobes.perf_ctrl_acts_on_lane_zero_alone``
-     - 17
-   * - 62
-     - ``mdc_wdb.sv``
-     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_wdb_sva``
-     - 13
-   * - 63
-     - ``mdc_replay_ctrl.sv``
-     - ``test_top_reset_alert.alert_in_first_cycle_after_reset``
-     - 17
-   * - 64
-     - ``mdc_sched_row.sv``
-     - ``test_top_starved.starved_miss_keeps_its_bank``
-     - 102
-   * - 65
-     - ``mdc_sched_head.sv``
-     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_sched_head_sva``
-     - 8
-   * - 66
-     - ``mdc_sched_head.sv``
-     - ``test_perf.perf_latency``, assertion in ``mdc_sched_head_sva``
-     - 9
-   * - 67
-     - ``mdc_sched.sv``
-     - ``test_top_random.random_mixed_four_ports``, assertion in ``mdc_timing_sva``
-     - 58
-   * - 68
-     - ``mdc_txq_bank.sv``
-     - ``test_top_starved.younger_starved_read_stops_its_bank``
-     - 35
-   * - 69
-     - ``mdc_port_rob.sv``
-     - ``test_top_reset.access_in_first_cycle_after_reset``
-     - 20
-   * - 70
-     - ``mdc_txq.sv``
-     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_txq_sva``
-     - 19
-   * - 71
-     - ``mdc_txq_link.sv``
-     - ``test_top_ordering.read_after_write_across_ports``, assertion in ``mdc_txq_sva``
-     - 26
-   * - 72
-     - ``mdc_txq_link.sv``
-     - ``test_top_ordering.read_after_write_across_ports``
-     - 29
-   * - 73
-     - ``mdc_port_stage.sv``
-     - ``test_top_age_cap.cap_counts_whole_cycles``
-     - 30
-   * - 74
-     - ``mdc_txq_link.sv``
-     - ``test_top_ordering.read_after_write_across_ports``, assertion in ``mdc_txq_sva``
-     - 14
-   * - 75
-     - ``mdc_port_rob.sv``
-     - ``test_top_basic.write_read_each_port``
-     - 16
-   * - 76
-     - ``mdc_regs.sv``
-     - ``test_top_regs.every_register_after_reset``
-     - 16
-   * - 77
-     - ``mdc_addr_map.sv``
-     - ``test_map.every_tile_shape``
-     - 6
-   * - 78
-     - ``mdc_addr_map.sv``
-     - ``test_map.full_rate_latency``
-     - 5
-   * - 79
-     - ``mdc_sched_batch.sv``
-     - ``test_top_policy.reads_progress_beside_write_streams``
-     - 152
-   * - 80
-     - ``mdc_sched_head.sv``
-     - ``test_perf.perf_latency``, assertion in ``mdc_sched_head_sva``
-     - 6
-   * - 81
-     - ``mdc_sched_decode.sv``
-     - ``test_top_basic.bursts_across_subchannels``, assertion in ``mdc_txq_sva``
-     - 9
-   * - 82
-     - ``mdc_axi_port.sv``
-     - ``test_top_disable.disable_under_load``, assertion in ``mdc_axi_port_sva``
-     - 5
-   * - 83
-     - ``mdc_port_stage.sv``
-     - ``test_top_basic.write_read_each_port``, assertion in ``mdc_axi_port_sva``
-     - 5
-   * - 84
-     - ``mdc_top.sv``
-     - ``test_top_errors.interrupt_enable_clear_and_irq``
-     - 6
-   * - 85
-     - ``mdc_replay_ack.sv``
-     - ``test_replay.test_no_alert``, assertion in ``mdc_replay_sva``
-     - 3
-   * - 86
-     - ``mdc_err_mgr_log.sv``
-     - ``test_top_regs.every_register_after_reset``
-     - 7
-   * - 87
-     - ``mdc_scrub.sv``
-     - ``test_top_scrub_yield.ordinary_scrub_read_waits_out_the_write_batch``
-     - 16
-
-One row survives, with a waiver:
+The CI run of this tree (see CI time) ran all 94 rows with
+``make mutants-check`` and passed. Every row was killed except row 18, which
+survives under its waiver, and rows 25, 57, 92 and 103, which are proved
+equivalent (``make mutant-equiv-N``, see ``dv/formal/README.rst``). The rows
+took 1,506 s of simulation.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
      - Fault
-     - Reason
+     - Reason for the waiver
    * - 18
      - Reset value of the queue's count of issuable writes
      - The count is rebuilt every cycle and no entry is queued in the first
        cycle after reset
 
-Row 25 (reset value of the scheduler's new-line rank register) was waived
-before, because the register is read only while its valid flag is set, which
-resets to 0. ``make mutant-equiv-25`` now proves the row equivalent. Row 87
-(every scrub line marked first class) survived every scrub and admission test
-once first-class admission became a cause of starvation, because their traffic
-never kept admission busy. ``test_top_scrub_yield`` holds a write batch while
-the scrubber runs, and under the fault the first scrub read comes after 19
-cycles instead of after the 400-cycle cap.
+Row 25 (reset value of the scheduler's new-line rank register) is equivalent
+because the register is read only while its valid flag is set, which resets
+to 0.
 
-Rows 65 and 66 survived their first run, which named only
-``test_top_basic.write_read_each_port`` and the first-cycle reset test. Row 65
-sets every bank's starved-miss summary for the first cycle after reset, when no
-entry is queued, and row 66 blocks every activate that is not for a starved
-entry, so lines wait until they pass the age cap and then complete. The new
-assertion ``a_starved_miss_summary`` (the summaries are the starved entries of
-the cycle before) catches both, and row 66 also breaks the idle read latency of
-``test_perf.perf_latency``, which is its case in the table.
+A few rows need a test that was written for them:
 
-Row 73 survived its first run, which named only
-``test_top_admission.first_class_admitted_oldest_first``. It makes a port line
-first class once its age equals ``AGE_CAP`` instead of once it exceeds it. For
-every cap from 1 up this is the design at a cap one lower, and at a cap of 0 it
-changes nothing, so only a comparison with a cap of 0 shows it at the ports,
-and the writes of the admission test wait far past the cap. The new
-``test_top_age_cap.cap_counts_whole_cycles`` finds the shortest hold after
-which a plain write goes ahead of an urgent write to the same line with the cap
-at 1, and requires the switch exactly one cycle earlier with the cap at 0.
+* Row 87 marks every scrub line first class, which makes it starved from its
+  admission. The other scrub and admission tests never keep admission busy, so
+  they do not see it. ``test_top_scrub_yield`` holds a write batch while the
+  scrubber runs, and under the fault the first scrub read comes after 19
+  cycles instead of after the 400-cycle cap.
+* Row 73 makes a port line first class once its age equals ``AGE_CAP`` instead
+  of once it exceeds it. For every cap from 1 up this is the design at a cap
+  one lower, and at a cap of 0 it changes nothing, so only a comparison with a
+  cap of 0 shows it at the ports. ``test_top_age_cap.cap_counts_whole_cycles``
+  finds the shortest hold after which a plain write goes ahead of an urgent
+  write to the same line with the cap at 1, and requires the switch exactly
+  one cycle earlier with the cap at 0.
+* Row 79 turns a batch at once when it has row hits that can issue and the
+  oldest starved request is of the other direction, and keeps a batch without
+  such hits running. ``test_top_policy.reads_progress_beside_write_streams``
+  sees reads wait 2,024 tCK beside write streams where the batch cycle limit
+  allows 416.
+* Row 19 holds the rank membership of an entry at 1 for every rank in its
+  admission cycle, so each admission to one rank makes the other rank look
+  busy for a cycle. With steady admissions to rank 0, the idle count of rank 1
+  is cleared every few cycles and never reaches ``SR_IDLE``, so in
+  ``test_top_power.idle_rank_sleeps_beside_steady_traffic`` rank 1 enters no
+  self-refresh.
+* Rows 49 to 51 are caught by
+  ``test_top_counters_reset.counts_from_reset_without_clear``, which takes a
+  snapshot with no ``CLEAR`` after reset and compares every counter with the
+  monitors.
 
-Row 79 turns a batch at once when it has row hits that can issue and the
-oldest starved request is of the other direction, and keeps a batch without
-such hits running. ``test_top_policy.reads_progress_beside_write_streams``
-sees reads wait 2,024 tCK beside write streams where the batch cycle limit
-allows 416.
-
-Row 19 holds the rank membership of an entry at 1 for every rank in its
-admission cycle, so each admission to one rank makes the other rank look busy
-for a cycle. It is caught by
-``test_top_power.idle_rank_sleeps_beside_steady_traffic``. With steady
-admissions to rank 0, the idle count of rank 1 is cleared every few cycles and
-never reaches ``SR_IDLE``, so rank 1 enters no self-refresh. Rows 49 to 51 are
-caught by ``test_top_counters_reset.counts_from_reset_without_clear``, which
-takes a snapshot with no ``CLEAR`` after reset and compares every counter with
-the monitors.
-
-Row 35 set the error flag of a read completed by a failed replay. That flag
-could not be seen in any response. A read is aborted only once
-``REPLAY_STATUS.FAILED`` is set, and it reaches its port at least two cycles
-later, when the port already answers SLVERR with zero data on every beat after
-the one it was presenting. Before its removal the row was caught only by the
-error manager's checker (``a_return_good_is_decoded``). The port is the one
-place that decides these responses, so the assignment was removed from the
-error manager's action table and the row left the table because its line is
-gone.
+Rows 82 and 83 are caught first by the port checker's quiet-reset property.
+Without that property their cases still catch them, row 82 by the staging-room
+property and the completion watchdog and row 83 by wrong read data.
 
 CI time
 ~~~~~~~
 
-``.ci/run`` was run from a clean clone with an empty home folder on the
-8-core machine. The table gives its last three runs.
+``.ci/run`` ran from a clean clone with an empty home folder on the 8-core
+machine, on the RTL and tests of this tree, with 94 planted-fault rows. It took
+4,097 s (68 min 17 s) and ended with status 0, with every test, proof,
+coverage run and planted-fault row passed. The build of ``mdc_top`` for
+coverage took 656 s. The run did not meet the aim of about half an hour, on a
+machine that ran unit layouts and equivalence proofs beside it for most of the
+run (up to three layouts, load 13 to 20), and it has not been repeated on a
+quiet machine. The coverage runs repeat every simulation of ``make test``, and
+the scrub walk, the tiled and random targets and the top-level coverage build
+take the longest.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Tree
-     - Time
-     - Status
-     - Notes
-   * - Tree at commit 775b5b5, with 52 planted-fault rows, little other load
-     - 2,112 s (35 min 12 s)
-     - 0
-     - Every test, proof, coverage run and planted-fault row passed. The rows
-       took 742 s of simulation, and the build of ``mdc_top`` for coverage
-       368 s
-   * - An earlier tree, with 72 planted-fault rows, on a machine shared with
-       equivalence proofs for part of the run
-     - 3,582 s (59 min 42 s)
-     - 0
-     - Every test, proof, coverage run and planted-fault row passed, and rows
-       18 and 25 survived under their waivers
-   * - Release tree, with 80 planted-fault rows, on a machine shared with
-       three equivalence proofs
-     - 1,764 s (29 min 24 s)
-     - 0
-     - Every test, proof, coverage run and planted-fault row passed, rows 18
-       and 25 survived under their waivers and row 57 is proved equivalent.
-       The rows took 764 s of simulation, and the build of ``mdc_top`` for
-       coverage 322 s
-   * - Final tree of this change, with 94 planted-fault rows and eight new
-       top-level test modules, on a machine shared with unit layouts and
-       equivalence proofs for most of the run
-     - 4,097 s (68 min 17 s)
-     - 0
-     - Every test, proof, coverage run and planted-fault row passed, row 18
-       survived under its waiver and rows 25, 57, 92 and 103 are proved
-       equivalent. The rows took 1,506 s of simulation, and the build of
-       ``mdc_top`` for coverage 656 s
-
-The release tree's run met the aim of about half an hour. The last run did
-not, on a machine that ran up to three layouts beside it (load 13 to 20), and
-it has not been repeated on a quiet machine. The coverage runs repeat
-every simulation of ``make test``, and the scrub walk, the tiled and random
-targets and the top-level coverage build take the longest.
-
-The starved-request checker (``mdc_sched_starved_sva``) came after these runs.
-On ``make top-test_top_scrub_walk`` the run, compile included, took 303 s of
-processor time with it and 298 s without it, about 2 % more. Both runs shared
+The starved-request checker (``mdc_sched_starved_sva``) costs about 2 % of
+processor time. On ``make top-test_top_scrub_walk`` the run, compile included,
+took 303 s of processor time with it and 298 s without it. Both runs shared
 the 8-core machine with other work, so their wall times (1,050 s and 869 s for
 the case) say little about the checker.
 
@@ -1372,14 +961,14 @@ its own job. The longest jobs are these:
 
 ``make perf-tile`` and ``make perf-random`` each run two simulations, one
 20,000-cycle window with all-bank refresh, which the target is measured on,
-and one with same-bank refresh. The times above are of the earlier runs that
-measured both windows in one simulation. The proof of the
+and one with same-bank refresh. Their times in the table are from earlier
+runs, in which one simulation measured both windows. The proof of the
 write data buffer starts only after every test has started, and it ends last.
 
 The ECC reference in ``dv/mdc_tb/ecc.py`` decodes from the syndromes with its
-own field tables. Building the galois library's Reed-Solomon code took about
+own field tables. Building the galois library's Reed-Solomon code takes about
 13 s at the import of the testbench and up to 14 s more at the first encode
-and decode, in every simulation, so only the self-tests build it.
+and decode, so only the self-tests build it, and not every simulation.
 
 Coverage
 --------
@@ -1469,8 +1058,8 @@ that build stays public.
 Last run
 ~~~~~~~~
 
-The figures below are from ``.ci/run`` on the final RTL and tests of this
-tree, in which every coverage run passed.
+The figures below are from ``.ci/run`` on the RTL and tests of this tree, in
+which every coverage run passed.
 
 .. list-table::
    :header-rows: 1
@@ -1720,24 +1309,13 @@ Some points are narrower or wider than their name suggests:
 Hits seen
 ~~~~~~~~~
 
-The simulator's log holds no cover counts, so the table was first found with
-copies of the checkers, made outside the tree, in which each cover property
-prints its name at its first hit. The modules and cases of the table were run
-on the simulator with those copies, and every point was hit. The modules
+The simulator's log holds no cover counts, so the table was found with copies
+of the checkers, made outside the tree, in which each cover property prints
+its name at its first hit. The modules and cases of the table were run on the
+simulator with those copies, and every point was hit. The modules
 ``test_top_cover_replay``, ``test_top_cover_admit`` and
-``test_top_cover_init`` pass on the simulator.
-
-The hits were then counted on a Verilator build of the RTL, made with
-the options of ``scripts/coverage.py``. It ran 13 runs of one to five cases
-of the table (the three modules above, ``test_top_hammer``, and chosen cases of
-``test_top_errors``, ``test_top_replay``, ``test_top_replay_power``,
-``test_top_init``, ``test_top_review``, ``test_top_refresh_sb``,
-``test_top_scrub_rate``, ``test_top_scrub`` and ``test_top_ordering``). Every
-case passed and every one of the 59 properties had a count above zero. The
-fewest hits were one each for ``c_retire_during_scrub``,
-``c_admit_starved_wins``, ``c_poison_written`` and a few replayed kinds. The
-full ``make coverage`` run in the CI run on the tree at commit 775b5b5 then
-hit all 59 properties.
+``test_top_cover_init`` pass on the simulator. The counts of every point in
+the last run are under Last run.
 
 Outside CI
 ----------
@@ -1765,11 +1343,11 @@ the seed that CI uses. To repeat one run, name the seed and the case:
    MDC_SEED=5 make part-test_top_replay.random_alerts_mixed_traffic
    make top-random-init RANDOM_INIT_SEED=2
 
-The sweep below ran these cases two at a time on the release tree, on seeds
-counting up from 1 (1007 takes the place of 7 in the random-initial-state
-runs, because 7 is the seed of CI). The performance figures are the data-bus
-utilization over the 20,000-cycle window with all-bank refresh. The present
-tree has not been swept, and the README gives its figures on the CI seed.
+The sweep below was not run on this tree. It ran these cases two at a time on
+the release tree, on seeds counting up from 1 (1007 takes the place of 7 in
+the random-initial-state runs, because 7 is the seed of CI). The performance
+figures are the data-bus utilization over the 20,000-cycle window with
+all-bank refresh. The README gives this tree's figures on the CI seed.
 
 .. list-table::
    :header-rows: 1
@@ -1808,28 +1386,27 @@ tree has not been swept, and the README gives its figures on the CI seed.
      -
    * - ``test_top_errors`` (all cases)
      - 1 to 19
-     - 2 (test fault, fixed, see below)
+     - 2 (a fault of the test, see below)
      -
    * - ``test_top_basic`` from a random initial state
      - 1 to 6, 8 to 13, 1007
-     - 2, 4, 8, 10, 11, 12, 1007 (checkers, since fixed, see below)
+     - 2, 4, 8, 10, 11, 12, 1007 (bound checkers, see below)
      - every case passed in every run
 
 No seed found a data error of the block, a lost or reordered response, a hang
 or a timing rule broken at the device model, and every performance figure met
 its target.
 
-Seed 2 of ``test_top_errors.reread_succeeds_after_transient_fault`` returned
-0x7F in place of 0x81 at byte 16 of its third line with OKAY, and the line was
-not re-read. That line holds a stored fault on device 6 and gets a transient
-fault on devices 0 and 1 in codeword 2. The test drew each mask to be
-correctable or uncorrectable on its own, but together they put three bad
-symbols into codeword 2, which the reference decoder also corrects, wrongly,
-at device 9, to the same 0x7F. The code promises nothing for three devices, so
-the test was at fault. It now redraws the transient mask until both masks
-together are uncorrectable, which leaves the CI seed's draw as it was.
-Seeds 14 to 19 ran after that change, and with it seed 2 and the CI seed
-pass every case of the module.
+Seed 2 of ``test_top_errors.reread_succeeds_after_transient_fault`` failed
+on a fault of the test. It drew a stored fault on device 6 and a transient
+fault on devices 0 and 1 of one line, each correctable or uncorrectable on its
+own, but together they put three bad symbols into codeword 2. The code
+promises nothing for three devices, and the reference decoder corrects that
+codeword wrongly, at device 9, to the same data as the block (0x7F in place of
+0x81 at byte 16, with OKAY and no re-read). The test redraws the transient
+mask until both masks together are uncorrectable, which leaves the CI seed's
+draw as it is. With that draw, seed 2 and the CI seed pass every case of the
+module, and seeds 14 to 19 ran with it.
 
 The random-initial-state runs that failed did so on bound checkers, not on the
 block. In each of them the ten cases of ``test_top_basic`` passed, and the
@@ -1837,18 +1414,18 @@ reset checks of the testbench found every output low in reset, but the
 simulator exited with assertion errors from the first two rising edges of the
 clock, before the block had been through a reset:
 
-* ``mdc_txq_sva.sv`` line 110 reports, for every bank group of both
-  sub-channels, an occupancy count that disagrees with its entries,
+* ``mdc_txq_sva.sv`` line 110 reported, for every bank group of both
+  sub-channels, an occupancy count that disagreed with its entries,
 * on seeds 2, 8 and 10, whose clock has a rising edge at time 0,
-  ``reset_quiet_inside`` of ``mdc_axi_port_sva.sv`` also fires on all four
+  ``reset_quiet_inside`` of ``mdc_axi_port_sva.sv`` also fired on all four
   ports at the next edge.
 
 The specification promises nothing before the first edge that samples
-``rst_n`` low, and the state seen there is the random initial state, so the
-checkers were at fault. The synchronized reset starts at a random value as
-well, so it cannot tell a checker that the block has been in reset. A gate
-bound into ``mdc_top`` (``rtl/sva/mdc_sva_gate.sv``) now turns every assertion
-off at time 0 and on again at the first edge at which the synchronized reset
-is low after the ``rst_n`` input was sampled low. With it, ``make
-top-random-init`` passes on seeds 2, 4, 8, 10, 11, 12, 1007 and 7, and planted
-fault row 3 is still caught by its assertion.
+``rst_n`` low, and the state seen there is the random initial state. The
+synchronized reset starts at a random value as well, so it cannot tell a
+checker that the block has been in reset. A gate bound into ``mdc_top``
+(``rtl/sva/mdc_sva_gate.sv``) therefore turns every assertion off at time 0
+and on again at the first edge at which the synchronized reset is low after
+the ``rst_n`` input was sampled low. With the gate, ``make top-random-init``
+passes on seeds 2, 4, 8, 10, 11, 12, 1007 and 7, and planted-fault row 3 is
+caught by its assertion.
