@@ -338,7 +338,7 @@ named ``test_*`` are in ``dv/tests``.
      - No ordinary ACT goes to the oldest starved request's bank group while its ACT is close to legal, and drains are read in the class stage. The command-pipeline term of the bound is 10.
      - ``test_top_pipeline_review.rp3_head_beside_activates_of_its_group`` and ``rp3_head_beside_forced_same_bank_refresh``; the issue-bound assertion in every top-level simulation
    * - RP-4
-     - Two ACTs of one bank group are now at least 4 cycles apart, and one cycle later than ``T_RRD_L`` allows, while Timing rules still gave 3.
+     - With the row pick's extra stage, two ACTs of one bank group are at least 4 cycles apart, and one cycle later than ``T_RRD_L`` allows, while Timing rules gave 3.
      - Specification wrong
      - Timing rules gives ``max(4, cdiv(RRD_L))`` and states that an ACT or PRE for a queued request is shown at the earliest one cycle after the table allows it.
      - ``test_top_pipeline_review.rp4_activates_of_one_group_back_to_back``
@@ -390,7 +390,7 @@ named ``test_*`` are in ``dv/tests``.
    * - PK-4
      - The column conflict names the PREAB of the refresh manager only, so a column pick of a rank could meet the power unit's PREAB before a power entry or a run-time MRW unless the power hold had already stopped it.
      - Protocol violation, had the hold been late
-     - Column picks of a rank stop two cycles after the power unit takes it (stage one reads the hold), and the power unit's PREAB follows the hold by at least three cycles, as in the old stage.
+     - Column picks of a rank stop two cycles after the power unit takes it (stage one reads the hold), and the power unit's PREAB follows the hold by at least three cycles.
      - ``test_top_pick_review.pk10_mode_write_precharge_meets_column_picks``
    * - PK-5
      - If the row conflict used only the open banks that a PRESB closes, an ACT to a closed bank of the index could follow an owed PRESB in the next cycle, where the old pick stage withheld every bank of the index.
