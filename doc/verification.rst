@@ -679,6 +679,15 @@ Tests
        chosen just before the power unit takes the rank is held through the
        freeze and must show in ``A + 2 + S``, with nothing new in
        ``A + 3 + S``
+   * - ``dv/tests/test_top_starved_freeze_act.py``
+     - An ALERT at a latency of 64 tCK on the ACT of a read in another bank
+       is placed so that the ACT of an urgent read X to a closed bank is held
+       through the freeze (the lead of the fault is stepped over 5 values).
+       A read E of another row of that bank waits, and a write to the line of
+       E is admitted in the frozen cycles, at least 4 cycles before the held
+       ACT shows in ``A + 2 + S``. E is then starved, and the ACT is legal
+       only because the frozen cycles are not counted. One lead must hold the
+       ACT of X, with the admission bounded by the write's AW and B
    * - ``dv/tests/test_top_regs.py``
      - Every register after reset, random writes with random strobes and
        read-back of every writable field, static registers refused while
