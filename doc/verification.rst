@@ -728,6 +728,16 @@ Tests
        replayed command, random ALERTs, failed replays, write acknowledgement
        ages, read rollback depths, and the registers, whose static ones the
        unit flags but never refuses itself
+   * - ``dv/unit/starved_sva``
+     - The starved-request checker alone, driven cycle by cycle as the queue
+       and scheduler would. A write with auto-precharge and an ACT held
+       through freezes of 8 to 20 cycles must give no verdict when the
+       request they would harm was admitted in the freeze, first class or at
+       an age cap of 0. The same commands issued late without a freeze must
+       give ``a_starved_row_not_auto_closed`` and ``a_starved_bank_kept``
+       exactly once. These late cases run with the checker's assertions off,
+       so that the simulator does not end the run, and read the fault
+       register that the assertions test
    * - ``dv/tests/test_ref_*.py``, ``test_model_*.py``
      - Self-tests of the reference and device models, including erasure
        decoding against the syndromes, the error model's actions, counts,
