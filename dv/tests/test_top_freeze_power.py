@@ -9,8 +9,8 @@ from mdc_tb.ddr5 import PHASES, Cmd
 from mdc_tb.env import Env
 from mdc_tb.rcd import fit, on_command
 from mdc_tb.traffic import random_bytes
-from test_top_replay import bring_up, settle, wait_replays
-from test_top_replay_power import check_mode_writes, check_resume, mode_write, of_rank, wait_state
+from test_top_replay import bring_up, wait_replays
+from test_top_replay_power import check_mode_writes, mode_write, of_rank, wait_state, wake_and_settle
 
 LINE = 64
 LATENCY = 16
@@ -125,14 +125,23 @@ async def wake_rounds(env, rcd, lines, kind, state):
     return held
 
 
-async def start_with_sleep(dut, name, registers, state, seed):
+async def start_case(dut, name, seed):
     env = Env(dut, name)
     rcd = fit(env, LATENCY)
     await bring_up(env, rcd, latency=LATENCY)
-    rng = random.Random(seed)
-    lines = Lines(env, rng, len(DELAYS))
+    return env, rcd, random.Random(seed)
+
+
+async def start_with_lines(dut, name, seed, rounds):
+    env, rcd, rng = await start_case(dut, name, seed)
+    lines = Lines(env, rng, rounds)
     await lines.write_all()
     await env.drain()
+    return env, rcd, lines
+
+
+async def start_with_sleep(dut, name, registers, state, seed):
+    env, rcd, lines = await start_with_lines(dut, name, seed, len(DELAYS))
     for register, value in registers.items():
         await env.write_reg(register, value)
     env.log.info("every rank goes to %s", state)
@@ -145,11 +154,7 @@ async def finish(env, rcd, held, what, rules):
         env.scoreboard.error(f"no round held the {what} through a freeze, so the case was not reached")
     found = rank_errors(env, rules)
     env.log.info("device model: %d errors of %s", len(found), ", ".join(rules))
-    check_resume(env, rcd)
-    await env.write_reg("SR_IDLE", 0)
-    await env.write_reg("PD_IDLE", 0)
-    await env.cycles(100)
-    await settle(env, rcd)
+    await wake_and_settle(env, rcd)
 
 
 @cocotb.test()
@@ -184,10 +189,7 @@ def after_close(rcd, target, start, offset):
 @cocotb.test()
 async def run_time_mrw_in_freeze(dut):
     """A run-time MRW to a rank with queued traffic, with bad parity on sub-channel B just after its PREAB."""
-    env = Env(dut, "mrw_freeze")
-    rcd = fit(env, LATENCY)
-    await bring_up(env, rcd, latency=LATENCY)
-    rng = random.Random(4103)
+    env, rcd, rng = await start_case(dut, "mrw_freeze", 4103)
     target = (0, 0)
     stop = {"now": False}
 
@@ -228,13 +230,7 @@ async def run_time_mrw_in_freeze(dut):
 @cocotb.test()
 async def self_refresh_exit_at_resume(dut):
     """Bad parity on the SRX of one rank as scheduling resumes, with reads queued for every rank."""
-    env = Env(dut, "resume_freeze")
-    rcd = fit(env, LATENCY)
-    await bring_up(env, rcd, latency=LATENCY)
-    rng = random.Random(4104)
-    lines = Lines(env, rng, len(RANKS))
-    await lines.write_all()
-    await env.drain()
+    env, rcd, lines = await start_with_lines(dut, "resume_freeze", 4104, len(RANKS))
     held = 0
     for number, bad in enumerate(RANKS):
         await env.stop_scheduling()

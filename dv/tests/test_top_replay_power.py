@@ -54,6 +54,15 @@ def check_resume(env, rcd):
                                  f"{event.resume_cycles} cycles later, limit {RESUME_LIMIT}")
 
 
+async def wake_and_settle(env, rcd, timers=("SR_IDLE", "PD_IDLE")):
+    """Check the resume bound, clear the idle timers so every rank wakes, and settle."""
+    check_resume(env, rcd)
+    for timer in timers:
+        await env.write_reg(timer, 0)
+    await env.cycles(100)
+    await settle(env, rcd)
+
+
 async def hit(env, rcd, picker, trigger=None, limit=3000, what="the command"):
     """Give the picked command bad parity, run the trigger, and wait for the ALERT and its replay."""
     before = len(rcd.events)
@@ -129,10 +138,7 @@ async def alert_on_power_down_entry_and_exit(dut):
     rcd = fit(env, LATENCY)
     await bring_up(env, rcd, latency=LATENCY, registers={"PD_IDLE": 16})
     await single_rank_power_down_replays(env, rcd, random.Random(2101))
-    check_resume(env, rcd)
-    await env.write_reg("PD_IDLE", 0)
-    await env.cycles(100)
-    await settle(env, rcd)
+    await wake_and_settle(env, rcd, ("PD_IDLE",))
 
 
 async def every_rank_window(env, rcd, rng, kind, state):
@@ -168,11 +174,7 @@ async def alert_on_power_down_window_of_every_rank(dut):
     # The idle count has passed SR_IDLE already, so each rank leaves power-down for self-refresh at once
     await env.write_reg("SR_IDLE", 120)
     await every_rank_window(env, rcd, rng, Cmd.SRE, "selfrefresh")
-    check_resume(env, rcd)
-    await env.write_reg("SR_IDLE", 0)
-    await env.write_reg("PD_IDLE", 0)
-    await env.cycles(100)
-    await settle(env, rcd)
+    await wake_and_settle(env, rcd)
 
 
 @cocotb.test()
@@ -516,7 +518,4 @@ async def wake_request_during_replay_freeze(dut):
     env.log.info("%d of %d wake-up reads were sent before the replay ended", rounds, len(delays))
     if not rounds:
         env.scoreboard.error("no wake-up read met a replay freeze, so the case was not reached")
-    check_resume(env, rcd)
-    await env.write_reg("PD_IDLE", 0)
-    await env.cycles(100)
-    await settle(env, rcd)
+    await wake_and_settle(env, rcd, ("PD_IDLE",))
