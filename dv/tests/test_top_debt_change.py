@@ -3,12 +3,11 @@
 import random
 
 import cocotb
-from cocotb.triggers import Combine
 
 from mdc_tb.commands import REFRESH_KINDS, CommandLog, cycle_of
 from mdc_tb.ddr5 import NUM_BANK, PHASES, REFRESH_SLACK_CYCLES, SELFREFRESH_SLACK_CYCLES
 from mdc_tb.env import Env
-from mdc_tb.traffic import random_lines
+from test_top_one_rank_refresh import run_traffic
 
 T_REFI = 800
 T_RFC = 160
@@ -52,14 +51,6 @@ def report_refreshes(env, log, resumed, required):
                          "AB"[subch], rank, len(refreshes), first)
             if required and not refreshes:
                 env.scoreboard.error(f"sub-channel {'AB'[subch]} rank {rank}: no refresh after the resume")
-
-
-async def run_traffic(env, rng, cycles):
-    until = env.now() + cycles
-    tasks = [cocotb.start_soon(random_lines(env, port, random.Random(rng.random()), until, env.model.capacity,
-                                            outstanding=16))
-             for port in range(4)]
-    await Combine(*tasks)
 
 
 async def lower_limits(env, refresh):

@@ -41,6 +41,15 @@ def longest_gap(log, subch, rank, start, end):
     return max(longest, outside)
 
 
+async def check_self_refresh(env, fields):
+    """Fail each named POWER_STATUS field that does not show self-refresh."""
+    value = await env.read_reg("POWER_STATUS")
+    for name in fields.values():
+        state = env.regmap.get_field("POWER_STATUS", name, value)
+        if state != STATUS_CODE["selfrefresh"]:
+            env.scoreboard.error(f"POWER_STATUS.{name} is {state} after the stop, expected self-refresh")
+
+
 async def stop(env):
     """Clear ENABLE, check that static writes wait for the stop, and wait for it to finish."""
     regmap = env.regmap
@@ -56,11 +65,7 @@ async def stop(env):
     env.log.info("STATUS.STOPPING fell at about cycle %d", env.now())
 
     # Every rank must now be in self-refresh, on the DFI and in POWER_STATUS
-    value = await env.read_reg("POWER_STATUS")
-    for key, name in RANK_FIELDS.items():
-        state = regmap.get_field("POWER_STATUS", name, value)
-        if state != STATUS_CODE["selfrefresh"]:
-            env.scoreboard.error(f"POWER_STATUS.{name} is {state} after the stop, expected self-refresh")
+    await check_self_refresh(env, RANK_FIELDS)
     return stop_cycle
 
 

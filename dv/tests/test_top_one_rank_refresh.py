@@ -5,9 +5,10 @@ import random
 import cocotb
 from cocotb.triggers import Combine
 
-from mdc_tb.commands import STATUS_CODE, CommandLog, cycle_of
+from mdc_tb.commands import CommandLog, cycle_of
 from mdc_tb.env import Env
 from mdc_tb.traffic import random_lines
+from test_top_disable import check_self_refresh
 
 T_REFI = 4000
 TRAFFIC_CYCLES = 1500
@@ -49,11 +50,7 @@ async def stop_and_resume_with_one_rank(dut):
     # Stop and stay stopped for well over ten intervals
     await env.stop_scheduling()
     env.log.info("stopped at cycle %d", env.now())
-    power = await env.read_reg("POWER_STATUS")
-    for subch, name in RANK0_FIELDS.items():
-        state = regmap.get_field("POWER_STATUS", name, power)
-        if state != STATUS_CODE["selfrefresh"]:
-            env.scoreboard.error(f"POWER_STATUS.{name} is {state} after the stop, expected self-refresh")
+    await check_self_refresh(env, RANK0_FIELDS)
     parked_tck = 4 * env.now()
     stopped = rng.randrange(12000, 16001)
     env.log.info("staying stopped for %d cycles", stopped)
