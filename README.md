@@ -147,7 +147,7 @@ testbench.
 | Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found (not run on this tree; its last run was on the release tree, whose protocols this tree does not change) | `make model` |
 | Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (5,090 of 5,098) and 99.4 % of branches (1,318 of 1,326), 69 of 69 cover points, in the CI run below | `make coverage` |
 | Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 94 rows in the CI run below: 89 killed, rows 25, 57, 92 and 103 proved equivalent (`make mutant-equiv-N`, each proved on this tree's RTL in under 2 minutes), and row 18 surviving under its waiver | `make mutants-check` |
-| Formal proofs at small sizes, and the same properties in the simulator | every proof passes, each bounded proof with its depth | 29 tasks of 10 jobs pass (their depths are in `dv/formal/README.rst`), and `test_top_basic` passes with the properties bound in, in the CI run below | `make formal` |
+| Formal proofs at small sizes, and the same properties in the simulator | every proof passes, each bounded proof with its depth | 29 tasks of 9 proof jobs pass (their depths are in `dv/formal/README.rst`), and `test_top_basic` passes with the properties bound in, in the CI run below | `make formal` |
 | CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 4,097 s, status 0, on a machine shared with layouts and equivalence proofs for most of the run, on the RTL and tests of this tree (the commits after that run change only documents and layout constraints) | `.ci/run` |
 
 ## Known issues
@@ -253,7 +253,7 @@ run, with its reason.
   holds one of the refusals handshaken together, with `OVERFLOW` set.
 - The proofs of the reorder buffer (16 cycles), the port write path
   (12 cycles), the four-entry queue (15 cycles), the limiter rate (19 cycles)
-  and starvation progress (28 cycles, and 34 cycles for the command gap with a
+  and starvation progress (30 cycles, and 34 cycles for the command gap with a
   long batch limit) are bounded. The progress proof runs at every timing value
   1 and an age cap of 3, so its depth leaves only a few cycles past the bound.
   A read-modify-write read's wait for a merge line is outside the bound. The
