@@ -688,6 +688,16 @@ Tests
        ACT shows in ``A + 2 + S``. E is then starved, and the ACT is legal
        only because the frozen cycles are not counted. One lead must hold the
        ACT of X, with the admission bounded by the write's AW and B
+   * - ``dv/tests/test_top_starved_freeze_close.py``
+     - With ``SCHED.AGE_CAP`` 0, auto-precharge on, ``T_RAS`` 40 tCK and
+       ``T_CL`` 56 tCK, an ALERT at a latency of 64 tCK on the ACT of a read
+       of sub-channel B is placed so that the RD with auto-precharge of a read
+       W1 is held through a freeze of 24 cycles (the lead of the fault is
+       stepped over 7 values). A read, or a full write, E to another line of
+       W1's row is sent at the ALERT and admitted in the frozen cycles, at
+       least 5 cycles before the held RD shows in ``A + 2 + S``. E is then
+       starved, and closing its row is legal only because the frozen cycles
+       are not counted. One lead must hold the RD of W1 with auto-precharge
    * - ``dv/tests/test_top_regs.py``
      - Every register after reset, random writes with random strobes and
        read-back of every writable field, static registers refused while
