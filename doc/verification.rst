@@ -679,6 +679,23 @@ Tests
        chosen just before the power unit takes the rank is held through the
        freeze and must show in ``A + 2 + S``, with nothing new in
        ``A + 3 + S``
+   * - ``dv/tests/test_top_starved_freeze_random.py``
+     - Four ports send single-line reads, full writes and partial writes to
+       256 lines in row 0 of 32 banks, with 16 hot lines, while the scrubber
+       walks row 0 and is promoted. Stored single-device faults force
+       write-backs, and transient two-device faults force re-reads.
+       ``AUTO_PRECHARGE`` is on, ``ADMIT.OCC_CAP`` moves between 1 and 8, the
+       ``urgent`` inputs change. Random parity errors, with an ALERT latency
+       drawn from 40 to 64 tCK, give each of seeds 10, 13, 15 and 18 between
+       27 and 31 replays with ``S`` of 15 to 19 cycles. Every replay is logged with
+       ``A``, ``S`` and the command held through the freeze. Each seed must
+       hold a column command with auto-precharge or an ACT through some
+       freeze, and a bank closed by a held auto-precharge must be opened
+       again within 64 cycles. In each seed a held auto-precharge closes a row
+       with a hit of a starved request whose rules, with the frozen cycles
+       left out, apply only after cycle ``A + 2``. The starved-request checker
+       therefore passes only if it counts the held command as issued in
+       ``A + 2``
    * - ``dv/tests/test_top_regs.py``
      - Every register after reset, random writes with random strobes and
        read-back of every writable field, static registers refused while
