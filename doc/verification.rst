@@ -1,6 +1,5 @@
 Verification
-============
-
+=====
 The block is verified from the specification. The testbench and the reference
 models were written from the interface specification and the register description,
 without the RTL bodies, and a failure is settled by the specification.
@@ -698,6 +697,22 @@ Tests
        least 5 cycles before the held RD shows in ``A + 2 + S``. E is then
        starved, and closing its row is legal only because the frozen cycles
        are not counted. One lead must hold the RD of W1 with auto-precharge
+=======
+   * - ``dv/tests/test_top_starved_freeze_random.py``
+     - Four ports send single-line reads, full writes and partial writes to
+       256 lines in row 0 of 32 banks, with 16 hot lines, while the scrubber
+       walks row 0 and is promoted. Stored single-device faults force
+       write-backs, and transient two-device faults force re-reads.
+       ``AUTO_PRECHARGE`` is on, ``ADMIT.OCC_CAP`` moves between 1 and 8, the
+       ``urgent`` inputs change. Random parity errors, with an ALERT latency
+       drawn from 40 to 64 tCK, give each of seeds 10, 13, 15 and 18 between
+       27 and 31 replays with ``S`` of 15 to 19 cycles. Every replay is logged with
+       ``A``, ``S`` and the command held through the freeze. Each seed must
+       hold a column command with auto-precharge or an ACT through some
+       freeze, and a bank closed by a held auto-precharge must be opened
+       again within 64 cycles. On each seed, a starved-request checker that
+       counts the frozen cycles fires on a held auto-precharge, one edge
+       after ``A + 2 + S``
    * - ``dv/tests/test_top_regs.py``
      - Every register after reset, random writes with random strobes and
        read-back of every writable field, static registers refused while
