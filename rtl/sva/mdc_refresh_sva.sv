@@ -106,12 +106,7 @@ module mdc_refresh_sva
           (cfg.raa_block != '0) && bank_act[r][i] |-> raa_count[r][i] < cfg.raa_block)
       else
         $error(
-            "rank %0d bank %0d activated with its counter at %0d",
-            r,
-            i,
-            $sampled(
-                raa_count[r][i]
-            )
+            "rank %0d bank %0d activated with its counter at %0d", r, i, $sampled(raa_count[r][i])
         );
 
       // Check that the flops loaded a cycle ahead hold the levels of the stored count

@@ -153,13 +153,16 @@ module mdc_sched_progress_sva
   // Check the bounds
   a_starved_served :
   assert property (@(posedge clk) disable iff (!rst_n) stall_q <= stall_bound)
-  else $error("no command for %0d cycles while a starved request waits, bound %0d", stall_q,
-              stall_bound);
+  else
+    $error(
+        "no command for %0d cycles while a starved request waits, bound %0d", stall_q, stall_bound
+    );
 
   for (genvar entry = 0; entry < QDEPTH; entry++) begin : g_entry
     a_starved_issues :
     assert property (@(posedge clk) disable iff (!rst_n) wait_q[entry] <= bound)
-    else $error("oldest request waited %0d cycles past the age cap, bound %0d", wait_q[entry], bound);
+    else
+      $error("oldest request waited %0d cycles past the age cap, bound %0d", wait_q[entry], bound);
   end
 
 endmodule
