@@ -629,9 +629,12 @@ request that becomes the oldest starved request because the one before it
 issues its column command in cycle ``i`` has the oldest's own rules for every
 command issued from cycle ``i + 4``, because the queue shows that column
 command from cycle ``i + 1`` and the row pick takes three cycles from there.
-The cycles in which an ALERT replay freezes the scheduler (``A + 2`` to
-``A + 1 + S``, see Clear word and replay) are not counted, and the command held
-through a freeze counts as issued in cycle ``A + 2``.
+In these windows and in the merge-line exception, the cycles in which an ALERT
+replay freezes the scheduler (``A + 2`` to ``A + 1 + S``, see Clear word and
+replay) are not counted, and the command held through a freeze counts as issued
+in cycle ``A + 2``. The age of a request counts every cycle from its admission,
+the frozen cycles included, so a request can become starved in a frozen cycle.
+Its rules then hold from cycle ``A + 5 + S``, the fourth counted cycle after it.
 
 The oldest request in a sub-channel queue issues its column command within
 ``W`` cycles after it has passed the age cap. Cycles in which the block is

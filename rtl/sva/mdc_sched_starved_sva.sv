@@ -131,8 +131,10 @@ module mdc_sched_starved_sva
   end
 
   // Follow every entry from admission to free
-  // Ages, the grace and the merge history stand still while a replay freezes the scheduler, so
-  // the command held through the freeze is judged as in the first frozen cycle.
+  // Ages run through a replay freeze, as in the queue, but the grace, the handover count and the
+  // merge history stand still, so the command held through the freeze is judged as in the first
+  // frozen cycle. An entry that turns starved in a freeze takes its first step of grace there, as
+  // a first-class entry admitted then does, so its rules start in cycle A + 5 + S.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       waiting_q <= '0;
@@ -151,11 +153,13 @@ module mdc_sched_starved_sva
       end
 
       for (int entry = 0; entry < QDEPTH; entry++) begin
-        if (!freeze && age_q[entry] != AGE_MAX) begin
+        if (age_q[entry] != AGE_MAX) begin
           age_q[entry] <= age_q[entry] + 1'b1;
         end
         if (!starved[entry]) begin
           starved_for_q[entry] <= '0;
+        end else if (starved_for_q[entry] == '0) begin
+          starved_for_q[entry] <= GRACE_W'(1);
         end else if (!freeze && starved_for_q[entry] != GRACE_MAX) begin
           starved_for_q[entry] <= starved_for_q[entry] + 1'b1;
         end

@@ -105,6 +105,7 @@ class Bench:
         self.starved = {}
         self.held_starved = {}
         self.open = {}
+        self.vectors = {}
 
     async def start(self, age_cap, checks_on):
         dut = self.dut
@@ -131,6 +132,7 @@ class Bench:
             self.dut._log.info("cycle %d: checker flags %s on entry %d for the command of cycle %d", self.cycle,
                                FAULTS[fault], int(self.dut.fault_idx.value), self.cycle - 1)
         starved = int(self.dut.starved.value)
+        self.vectors[self.cycle] = starved
         self.starved[self.cycle] = bool(starved >> E & 1)
         self.held_starved[self.cycle] = bool(starved >> W1 & 1)
         self.open[self.cycle] = bool(int(self.dut.bank_open.value) >> BANK_ID & 1)
@@ -286,3 +288,109 @@ async def test_late_auto_precharge_age_cap_zero_fires(dut):
 async def test_late_activate_first_class_fires(dut):
     """The same ACT issued late without a freeze must be flagged."""
     await sweep(dut, "activate", AGE_CAP_HIGH, True, held=False)
+
+
+# Entries of a request that passes the age cap inside the freeze (G), of a first-class read to another row of
+# its bank (V) and of a young request that is not starved (U)
+G = 5
+V = 11
+U = 14
+G_COL = 40
+V_COL = 44
+U_COL = 48
+
+# A later ALERT, so that G can be admitted a full age cap before it
+AGE_CAP = 40
+AGED_ALERT_CYCLE = 60
+
+
+def starved_since(bench, entry, cycle):
+    """First cycle of the run of starved cycles of an entry that reaches the given cycle."""
+    if not bench.vectors[cycle] >> entry & 1:
+        return None
+    while cycle - 1 in bench.vectors and bench.vectors[cycle - 1] >> entry & 1:
+        cycle -= 1
+    return cycle
+
+
+def aged_plan(kind, shift, activate):
+    """G passes the cap two cycles before the freeze ends. In the kept case V waits for another row of G's bank
+    and G's row is opened. In the broken case U's row is opened while G waits for another row."""
+    plan = Plan()
+    crossed = AGED_ALERT_CYCLE + shift - 1
+    admitted = crossed - AGE_CAP - 1
+    if kind == "kept":
+        plan.admit(admitted, G, LINE_READ, ROW_HELD, G_COL, False, "G, to the row that is opened")
+        plan.admit(admitted + 2, V, LINE_READ, ROW_OTHER, V_COL, True, "V, to another row of G's bank")
+        plan.activate(activate, ROW_HELD, "for G, the oldest starved request")
+    else:
+        plan.admit(admitted, G, LINE_READ, ROW_OTHER, G_COL, False, "G, to another row than U")
+        plan.admit(AGED_ALERT_CYCLE + shift - 2, U, LINE_READ, ROW_HELD, U_COL, False, "U, a young request")
+        plan.activate(activate, ROW_HELD, "for U, which is not starved")
+    plan.freeze(AGED_ALERT_CYCLE + 2, AGED_ALERT_CYCLE + 1 + shift)
+    return plan, crossed
+
+
+async def aged_case(dut, kind, shift, delay, checks_on):
+    """Run one case with the ACT in cycle A + 2 + S + delay and return the checker's verdicts."""
+    thaw = AGED_ALERT_CYCLE + 2 + shift
+    activate = thaw + delay
+    dut._log.info("case %s, S %d, age cap %d: ALERT in cycle %d, freeze in cycles %d to %d, ACT in cycle %d",
+                  kind, shift, AGE_CAP, AGED_ALERT_CYCLE, AGED_ALERT_CYCLE + 2, thaw - 1, activate)
+    bench = Bench(dut)
+    await bench.start(AGE_CAP, checks_on=checks_on)
+    plan, crossed = aged_plan(kind, shift, activate)
+    await bench.play(plan)
+
+    # Check that G passed the cap inside the freeze, as the queue counts its age
+    starved_from = starved_since(bench, G, activate)
+    dut._log.info("G starved from cycle %s, the cap passed in cycle %d", starved_from, crossed)
+    problems = []
+    if starved_from != crossed:
+        problems.append(f"the checker took G as starved from cycle {starved_from}, not from cycle {crossed}")
+    assert not bench.open[activate], "G's bank was not closed in the checker at the ACT"
+    if kind == "kept":
+        assert bench.vectors[activate] >> V & 1, "V was not starved at the ACT"
+    else:
+        assert not bench.vectors[activate] >> U & 1, "U was starved at the ACT, which then needs no check"
+    return bench.verdicts, problems
+
+
+@cocotb.test()
+async def test_aged_in_freeze_row_opened(dut):
+    """G passes the age cap in the freeze and its row is opened at the first ACT after it, while V, starved by
+    its class, waits for another row of the bank. The oldest starved request keeps its bank, so nothing fires."""
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+    failures = []
+    for shift in SHIFTS:
+        verdicts, problems = await aged_case(dut, "kept", shift, 3, checks_on=True)
+        if verdicts:
+            failures.append(f"S {shift}: checker flagged {verdicts}")
+        else:
+            dut._log.info("S %d: no verdict, as required", shift)
+        failures += [f"S {shift}: {problem}" for problem in problems]
+    for failure in failures:
+        dut._log.error("%s", failure)
+    assert not failures, f"{len(failures)} failures in {len(SHIFTS)} cases"
+
+
+@cocotb.test()
+async def test_aged_in_freeze_bank_taken_fires(dut):
+    """G passes the age cap in the freeze. Its rules hold from the fourth counted cycle after, A + 5 + S, so an
+    ACT there of another row of its bank for U must be flagged, and the same ACT one cycle earlier must not."""
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+    failures = []
+    for shift in SHIFTS:
+        for delay in (2, 3):
+            activate = AGED_ALERT_CYCLE + 2 + shift + delay
+            expected = [(activate, "a_starved_bank_kept", G)] if delay == 3 else []
+            verdicts, problems = await aged_case(dut, "broken", shift, delay, checks_on=False)
+            case = f"S {shift}, ACT in cycle {activate}"
+            if verdicts != expected:
+                failures.append(f"{case}: expected {expected or 'nothing'}, checker gave {verdicts or 'nothing'}")
+            else:
+                dut._log.info("%s: %s, as required", case, expected or "no verdict")
+            failures += [f"{case}: {problem}" for problem in problems]
+    for failure in failures:
+        dut._log.error("%s", failure)
+    assert not failures, f"{len(failures)} failures in {2 * len(SHIFTS)} cases, first: {failures[0] if failures else ''}"
