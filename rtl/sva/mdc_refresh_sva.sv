@@ -184,9 +184,7 @@ module mdc_refresh_sva
   localparam int BOUND_W = DEBT_W + 1;
   localparam logic signed [BOUND_W-1:0] ONE = BOUND_W'(1);
 
-  logic postpone_changed;
   logic pullin_changed;
-  logic [3:0] postpone_max_q;
   logic [3:0] pullin_max_q;
   logic signed [BOUND_W-1:0] postpone_limit;
   logic signed [BOUND_W-1:0] pullin_limit;
@@ -195,31 +193,41 @@ module mdc_refresh_sva
   logic signed [BOUND_W-1:0] floor_q[NUM_RANKS][NUM_BANK];
   logic signed [BOUND_W-1:0] floor[NUM_RANKS][NUM_BANK];
 
-  // Notice a new postponement or pull-in limit
+  // Notice a new pull-in limit
   always_ff @(posedge clk) begin
-    postpone_max_q <= cfg.ref_postpone_max;
-    pullin_max_q   <= cfg.ref_pullin_max;
+    pullin_max_q <= cfg.ref_pullin_max;
   end
 
-  assign postpone_changed = rst_n !== 1'b1 || cfg.ref_postpone_max != postpone_max_q;
   assign pullin_changed = rst_n !== 1'b1 || cfg.ref_pullin_max != pullin_max_q;
   assign postpone_limit = BOUND_W'(cfg.ref_postpone_max);
-  assign pullin_limit = -BOUND_W'(cfg.ref_pullin_max);
+  assign pullin_limit   = -BOUND_W'(cfg.ref_pullin_max);
 
-  // Allow each debt its limit, or the debt that a new smaller limit found
-  // A stop keeps the debt through self-refresh, so a limit written then can leave a debt beyond
-  // it. That debt is paid off after the SRX and may never move further out, so the allowance
-  // follows it back towards the limit.
+  // Allow each debt its limit, or a larger limit that a stop lowered
+  // A stop keeps the debt through self-refresh, so a limit written then can leave the debt at or
+  // above it. The allowance keeps the larger limit for as long as the new one forces refreshes,
+  // which in all-bank mode goes by the largest debt of the rank.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
+      logic signed [BOUND_W-1:0] rank_largest;
+      rank_largest = BOUND_W'(debt[r][0]);
+      for (int i = 1; i < NUM_BANK; i++) begin
+        if (BOUND_W'(debt[r][i]) > rank_largest) begin
+          rank_largest = BOUND_W'(debt[r][i]);
+        end
+      end
+
       for (int i = 0; i < NUM_BANK; i++) begin
         logic signed [BOUND_W-1:0] debt_now;
-        logic signed [BOUND_W-1:0] kept_ceiling;
+        logic forcing;
         logic signed [BOUND_W-1:0] kept_floor;
         debt_now = BOUND_W'(debt[r][i]);
-        kept_ceiling = (postpone_changed || debt_now < ceiling_q[r][i]) ? debt_now : ceiling_q[r][i];
-        kept_floor = (pullin_changed || debt_now > floor_q[r][i]) ? debt_now : floor_q[r][i];
-        ceiling[r][i] = kept_ceiling > postpone_limit ? kept_ceiling : postpone_limit;
+        forcing  = (cfg.refresh_same_bank ? debt_now : rank_largest) >= postpone_limit;
+        if (rst_n === 1'b1 && forcing && ceiling_q[r][i] > postpone_limit) begin
+          ceiling[r][i] = ceiling_q[r][i];
+        end else begin
+          ceiling[r][i] = postpone_limit;
+        end
+        kept_floor  = (pullin_changed || debt_now > floor_q[r][i]) ? debt_now : floor_q[r][i];
         floor[r][i] = kept_floor < pullin_limit ? kept_floor : pullin_limit;
       end
     end

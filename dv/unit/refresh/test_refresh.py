@@ -453,3 +453,63 @@ async def test_random_both_modes(dut):
                     assert -pullin - 1 <= debt <= postpone + 1, (r, i, debt)
         dut._log.info("round %d (%s, postpone %d, pull-in %d): %s, debt %s", round_index,
                       "same-bank" if same_bank else "all-bank", postpone, pullin, issued, bench.model.debt)
+
+
+@cocotb.test()
+async def test_stop_lowers_postpone_limit(dut):
+    """A stop parks both ranks with debt 6 under POSTPONE_MAX 8 and lowers the limit to 2. After the SRX two
+    intervals end before the first forced REFAB, which waits for T_XS, so the debt reaches 8. The limit from
+    before the stop allows that while the new limit still forces refreshes."""
+    refi, refresh_cycles, exit_cycles = 177, 177, 183
+    old_limit, new_limit, parked_debt = 8, 2, 6
+    bench = Bench(dut, seed=7)
+    await bench.start()
+    bench.config.update(refi=refi, postpone_max=old_limit, pullin_max=0)
+    await bench.step()
+    bench.config["enable"] = 1
+
+    # Let the debt grow to 6 and park both ranks two cycles before the next interval ends
+    while not (bench.model.debt[0][0] == parked_debt and bench.model.remaining[0] == 3):
+        await bench.step()
+    dut._log.info("cycle %d: stop with debt %d and %d cycles of the interval left", bench.cycle, parked_debt,
+                  bench.model.remaining[0] - 1)
+    bench.config["enable"] = 0
+    await bench.step(SRE, 0)
+    await bench.step(SRE, 1)
+    for _ in range(10):
+        await bench.step()
+    dut._log.info("cycle %d: write POSTPONE_MAX %d while stopped", bench.cycle, new_limit)
+    bench.config["postpone_max"] = new_limit
+    for _ in range(10):
+        await bench.step()
+    assert bench.model.debt[0] == [parked_debt] * NUM_BANK, bench.model.debt
+
+    # Resume and serve the forced refreshes of each rank T_XS after its SRX and tRFC apart
+    bench.config["enable"] = 1
+    srx = bench.cycle
+    dut._log.info("cycle %d: resume with SRX", srx)
+    await bench.step(SRX, 0)
+    await bench.step(SRX, 1)
+    next_refresh = [srx + exit_cycles, srx + 1 + exit_cycles]
+    largest = [0] * NUM_RANKS
+    first_refresh_debt = None
+    refreshes = 0
+    while refreshes < 12:
+        _, _, force, _, _ = bench.model.outputs
+        kind, rank = None, 0
+        for r in range(NUM_RANKS):
+            if bench.cycle >= next_refresh[r] and force >> r & 1:
+                kind, rank = REFAB, r
+                next_refresh[r] = bench.cycle + refresh_cycles
+                refreshes += 1
+                break
+        if kind == REFAB and rank == 0 and first_refresh_debt is None:
+            first_refresh_debt = bench.model.debt[0][0]
+            dut._log.info("cycle %d: first forced REFAB to rank 0, debt %d", bench.cycle, first_refresh_debt)
+        await bench.step(kind, rank)
+        for r in range(NUM_RANKS):
+            largest[r] = max(largest[r], max(bench.model.debt[r]))
+    dut._log.info("cycle %d: %d forced REFABs after the SRX, largest debt per rank %s, debt now %s", bench.cycle,
+                  refreshes, largest, bench.model.debt)
+    assert first_refresh_debt == old_limit, f"debt {first_refresh_debt} at the first forced REFAB, not {old_limit}"
+    assert largest == [old_limit] * NUM_RANKS, f"largest debt {largest}, expected {old_limit} for each rank"
