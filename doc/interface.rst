@@ -640,7 +640,8 @@ The oldest request in a sub-channel queue issues its column command within
 ``W`` cycles after it has passed the age cap. Cycles in which the block is
 disabled, ``PD_IDLE`` or ``SR_IDLE`` is not 0, an ALERT replay freezes the
 scheduler, or a read-modify-write read finds every merge line held are not
-counted. The terms are the cycles that the block uses for the timing
+counted. They are left out of the wait, which does not start again after them.
+The terms are the cycles that the block uses for the timing
 rules (see Timing rules):
 
 .. list-table::

@@ -65,7 +65,7 @@ module mdc_sched_progress_sva
   assign bound = starved_issue_bound(cfg, tcyc);
   assign stall_bound = starved_stall_bound(cfg, tcyc);
 
-  // Stop counting while the block is off, in power management or in a replay
+  // Hold the count while the block is off, in power management or in a replay
   assign hold = !cfg.enable || pd_idle != '0 || sr_idle != '0 || freeze;
 
   mdc_sva_entry_track u_track (
@@ -109,9 +109,7 @@ module mdc_sched_progress_sva
         if (age_q[entry] != '1) begin
           age_q[entry] <= age_q[entry] + 1'b1;
         end
-        if (hold) begin
-          wait_q[entry] <= '0;
-        end else if (counted[entry] && wait_q[entry] != WAIT_MAX) begin
+        if (!hold && counted[entry] && wait_q[entry] != WAIT_MAX) begin
           wait_q[entry] <= wait_q[entry] + 1'b1;
         end
         if (col_valid && col_idx == QIDX_W'(entry)) begin
