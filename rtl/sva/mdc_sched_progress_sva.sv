@@ -65,7 +65,7 @@ module mdc_sched_progress_sva
   assign bound = starved_issue_bound(cfg, tcyc);
   assign stall_bound = starved_stall_bound(cfg, tcyc);
 
-  // Stop counting while the block is off, in power management or in a replay
+  // Hold the count while the block is off, in power management or in a replay
   assign hold = !cfg.enable || pd_idle != '0 || sr_idle != '0 || freeze;
 
   mdc_sva_entry_track u_track (
@@ -109,9 +109,7 @@ module mdc_sched_progress_sva
         if (age_q[entry] != '1) begin
           age_q[entry] <= age_q[entry] + 1'b1;
         end
-        if (hold) begin
-          wait_q[entry] <= '0;
-        end else if (counted[entry] && wait_q[entry] != WAIT_MAX) begin
+        if (!hold && counted[entry] && wait_q[entry] != WAIT_MAX) begin
           wait_q[entry] <= wait_q[entry] + 1'b1;
         end
         if (col_valid && col_idx == QIDX_W'(entry)) begin
@@ -153,13 +151,16 @@ module mdc_sched_progress_sva
   // Check the bounds
   a_starved_served :
   assert property (@(posedge clk) disable iff (!rst_n) stall_q <= stall_bound)
-  else $error("no command for %0d cycles while a starved request waits, bound %0d", stall_q,
-              stall_bound);
+  else
+    $error(
+        "no command for %0d cycles while a starved request waits, bound %0d", stall_q, stall_bound
+    );
 
   for (genvar entry = 0; entry < QDEPTH; entry++) begin : g_entry
     a_starved_issues :
     assert property (@(posedge clk) disable iff (!rst_n) wait_q[entry] <= bound)
-    else $error("oldest request waited %0d cycles past the age cap, bound %0d", wait_q[entry], bound);
+    else
+      $error("oldest request waited %0d cycles past the age cap, bound %0d", wait_q[entry], bound);
   end
 
 endmodule
