@@ -46,6 +46,7 @@ module mdc_power
   logic [NUM_RANKS-1:0][IDLE_COUNT_W-1:0] count_q;
   logic [NUM_RANKS-1:0] populated;
   logic [NUM_RANKS-1:0] mrw_wait;
+  logic mrw_absent;
   logic [NUM_RANKS-1:0] requested;
   logic [NUM_RANKS-1:0] owes;
   logic [NUM_RANKS-1:0] urgent;
@@ -152,7 +153,7 @@ module mdc_power
         logic quiet;
         logic want_pd;
         logic want_sr;
-        quiet   = scheduling && populated[r] && !requested[r] && !owes[r];
+        quiet = scheduling && populated[r] && !requested[r] && !owes[r];
         // A stopping block sends every rank to self-refresh once nothing is forced on it and its
         // run-time write has issued
         want_sr = (quiet && target_sr_q[r])
@@ -162,12 +163,13 @@ module mdc_power
         want_sr_q[r] <= want_sr;
         unique case (state_q[r])
           POWER_DOWN: begin
-            exit_q[r]   <= !want_pd && !want_sr;
+            exit_q[r]   <= populated[r] && !want_pd && !want_sr;
             deepen_q[r] <= want_sr;
             enter_q[r]  <= 1'b0;
           end
+          // A rank that a stop parked and a GEOMETRY write then removed stays in self-refresh
           POWER_SELF_REFRESH: begin
-            exit_q[r]   <= scheduling && (requested[r] || !target_sr_q[r]);
+            exit_q[r]   <= scheduling && populated[r] && (requested[r] || !target_sr_q[r]);
             deepen_q[r] <= 1'b0;
             enter_q[r]  <= 1'b0;
           end
@@ -180,6 +182,9 @@ module mdc_power
       end
     end
   end
+
+  // Answer a list write to an absent rank without a command
+  assign mrw_absent = mrw.valid && !mrw_done_q && !populated[mrw.rank];
 
   // Pick the next job: exits, then mode-register writes, then entries
   always_comb begin
@@ -200,7 +205,7 @@ module mdc_power
         start_rank = RANK_W'(r);
       end
     end
-    if (mrw.valid && !mrw_done_q) begin
+    if (mrw.valid && !mrw_done_q && populated[mrw.rank]) begin
       start = 1'b1;
       start_job = JOB_MRW;
       start_rank = mrw.rank;
@@ -316,6 +321,8 @@ module mdc_power
               engine_q <= ENGINE_DRAIN;
               wait_q   <= WAIT_W'(DRAIN_CYCLES - 1);
             end
+          end else if (mrw_absent) begin
+            mrw_done_q <= 1'b1;
           end
         end
         ENGINE_DRAIN, ENGINE_SETTLE: begin

@@ -72,9 +72,6 @@ module mdc_refresh_raa
         end else if (manage[r][i]) begin
           count_d[r][i] = count_less[r][i];
         end
-        if (!populated[r]) begin
-          count_d[r][i] = '0;
-        end
       end
     end
   end
@@ -114,6 +111,7 @@ module mdc_refresh_raa
   end
 
   // Let the command of the cycle choose
+  // An absent rank keeps its counts for when it returns, but asks for nothing meanwhile.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       for (int i = 0; i < BANKS_PER_RANK; i++) begin
