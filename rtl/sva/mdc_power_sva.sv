@@ -19,11 +19,12 @@ module mdc_power_sva
     input logic mrw_valid,
     input logic mrw_done,
     input logic stopped,
-    input logic [NUM_RANKS-1:0] populated,
+    input logic two_ranks,
     input power_state_e [NUM_RANKS-1:0] state
 );
 
   localparam int SPACING = 3;
+  localparam int SECOND_RANK = 1;
 
   // Ranks held in each of the last cycles outside a replay freeze
   // The frozen cycles are left out, so the command held through a freeze is judged as if it
@@ -47,6 +48,45 @@ module mdc_power_sva
     end
   end
 
+  // Injected command of the last cycle, which a replay freeze may still be holding
+  logic injected_q;
+  dfi_cmd_t injected_cmd_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      injected_q <= 1'b0;
+      injected_cmd_q <= '0;
+    end else begin
+      injected_q <= inject_valid || inject_held;
+      injected_cmd_q <= inject_cmd;
+    end
+  end
+
+  // Ranks present since the block stopped
+  // A rank that a GEOMETRY write adds while stopped was never parked, so it stays active.
+  logic [NUM_RANKS-1:0] present;
+  logic [NUM_RANKS-1:0] parked_q;
+  logic two_ranks_q;
+
+  always_comb begin
+    present = '1;
+    present[SECOND_RANK] = two_ranks;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      two_ranks_q <= 1'b0;
+      parked_q <= '0;
+    end else begin
+      two_ranks_q <= two_ranks;
+      if (!stopped) begin
+        parked_q <= present;
+      end else begin
+        parked_q <= parked_q & present;
+      end
+    end
+  end
+
   // Injected command reaches the command register in the next cycle
   // Around a replay freeze the scheduler keeps it instead and issues it after the thaw.
   a_inject_taken :
@@ -59,7 +99,9 @@ module mdc_power_sva
   // Inject a mode-register write only while the sequencer offers it
   a_inject_mrw_offered :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      inject_valid && inject_cmd.kind == CMD_MRW |-> $past(mrw_valid))
+      inject_valid && inject_cmd.kind == CMD_MRW |-> $past(
+      mrw_valid
+  ))
   else $error("MRW injected to rank %0d without a request", inject_cmd.rank);
 
   // Only held ranks receive injected commands
@@ -77,7 +119,8 @@ module mdc_power_sva
   // Only power, precharge-all and mode-register commands are injected
   a_inject_kind :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      inject_valid |-> inject_cmd.kind inside {CMD_PREAB, CMD_MRW, CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX})
+      inject_valid
+      |-> inject_cmd.kind inside {CMD_PREAB, CMD_MRW, CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX})
   else $error("injected command kind %s", inject_cmd.kind);
 
   // Entries, mode-register writes and refreshes find every bank closed
@@ -126,17 +169,27 @@ module mdc_power_sva
 
     a_hold_row :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        held_long[r] && issue_row_valid && int'(issue_row_cmd.rank) == r |-> $past(
-        inject_valid || inject_held
-    ))
+        held_long[r] && issue_row_valid && int'(issue_row_cmd.rank) == r
+        |-> injected_q && issue_row_cmd == injected_cmd_q)
     else $error("scheduler %s to held rank %0d", issue_row_cmd.kind, r);
 
-    // A stopped block keeps every populated rank in self-refresh
+    // A stopped block keeps every rank that it parked in self-refresh
     a_stopped_asleep :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        stopped && populated[r] |-> state[r] == POWER_SELF_REFRESH)
+        stopped && parked_q[r] |-> state[r] == POWER_SELF_REFRESH)
     else $error("stopped with rank %0d outside self-refresh", r);
   end
+
+  // Send nothing to rank 1 while the geometry has one rank
+  a_absent_rank_row :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      !two_ranks && !two_ranks_q && issue_row_valid |-> int'(issue_row_cmd.rank) != SECOND_RANK)
+  else $error("%s to rank 1, which is not populated", issue_row_cmd.kind);
+
+  a_absent_rank_column :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      !two_ranks && !two_ranks_q && issue_col_valid |-> int'(issue_col_rank) != SECOND_RANK)
+  else $error("column command to rank 1, which is not populated");
 
   // Only an SRE held by a replay freeze may still issue once the block has stopped
   a_stopped_quiet :
@@ -168,6 +221,6 @@ bind mdc_power mdc_power_sva u_power_sva (
     .mrw_valid(mrw.valid),
     .mrw_done(mrw.done),
     .stopped(stopped_q),
-    .populated(populated),
+    .two_ranks(two_ranks),
     .state(state_q)
 );

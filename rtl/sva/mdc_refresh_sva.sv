@@ -12,6 +12,9 @@ module mdc_refresh_sva
     // Only the refresh limits and the hammer thresholds are checked.
     /* verilator lint_off UNUSEDSIGNAL */
     input sched_cfg_t cfg,
+    input logic two_ranks,
+    input logic issue_row_valid,
+    input dfi_cmd_t issue_row_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic signed [DEBT_W-1:0] debt[NUM_RANKS][NUM_BANK],
     input logic [NUM_RANKS-1:0] ref_due,
@@ -19,8 +22,6 @@ module mdc_refresh_sva
     input logic [NUM_RANKS-1:0] ref_force,
     input logic [NUM_RANKS-1:0][NUM_BANK-1:0] sb_pullin,
     input logic [NUM_RANKS-1:0][NUM_BANK-1:0] sb_force,
-    input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_act,
-    input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_manage,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0][RAA_W-1:0] raa_count,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] rfm_req,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_act_block,
@@ -33,6 +34,7 @@ module mdc_refresh_sva
 );
 
   localparam int SHADOW_W = 16;
+  localparam int SECOND_RANK = 1;
 
   // Thresholds and limiter state of the previous cycle
   logic [RAA_W-1:0] raa_manage_q;
@@ -49,21 +51,34 @@ module mdc_refresh_sva
     hammer_limit_q <= cfg.hammer_limit;
   end
 
-  assign raa_held = cfg.raa_manage == raa_manage_q && cfg.raa_block == raa_block_q;
-  assign limiter_held = limiter_active == limiter_active_q && cfg.hammer_limit == hammer_limit_q;
-
-  // Find the populated ranks, and those absent since the last cycle too
-  logic [NUM_RANKS-1:0] populated;
+  // Note the ranks absent in the last cycle
+  // The requests of a cycle are registered from the geometry of the cycle before.
   logic [NUM_RANKS-1:0] absent_q;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      populated[r] = (r == 0) || cfg.two_ranks;
+      absent_q[r] <= r == SECOND_RANK && !two_ranks;
     end
   end
 
-  always_ff @(posedge clk) begin
-    absent_q <= ~populated;
+  assign raa_held = cfg.raa_manage == raa_manage_q && cfg.raa_block == raa_block_q;
+  assign limiter_held = limiter_active == limiter_active_q && cfg.hammer_limit == hammer_limit_q;
+
+  // Decode activates and refresh management from the issued row command
+  logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_act;
+  logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_manage;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int i = 0; i < BANKS_PER_RANK; i++) begin
+        logic to_rank;
+        to_rank = issue_row_valid && int'(issue_row_cmd.rank) == r;
+        bank_act[r][i] = to_rank && issue_row_cmd.kind == CMD_ACT
+            && int'(issue_row_cmd.bg) == i / NUM_BANK && int'(issue_row_cmd.bank) == i % NUM_BANK;
+        bank_manage[r][i] = to_rank && (issue_row_cmd.kind == CMD_RFMAB
+            || (issue_row_cmd.kind == CMD_RFMSB && int'(issue_row_cmd.bank) == i % NUM_BANK));
+      end
+    end
   end
 
   // Activates of each bank since its last refresh management
@@ -75,7 +90,7 @@ module mdc_refresh_sva
     end else begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         for (int i = 0; i < BANKS_PER_RANK; i++) begin
-          if (bank_manage[r][i] || !populated[r]) begin
+          if (bank_manage[r][i]) begin
             since_manage_q[r][i] <= '0;
           end else if (bank_act[r][i] && (since_manage_q[r][i] != '1)) begin
             since_manage_q[r][i] <= since_manage_q[r][i] + 1'b1;
@@ -106,18 +121,14 @@ module mdc_refresh_sva
           (cfg.raa_block != '0) && bank_act[r][i] |-> raa_count[r][i] < cfg.raa_block)
       else
         $error(
-            "rank %0d bank %0d activated with its counter at %0d",
-            r,
-            i,
-            $sampled(
-                raa_count[r][i]
-            )
+            "rank %0d bank %0d activated with its counter at %0d", r, i, $sampled(raa_count[r][i])
         );
 
       // Check that the flops loaded a cycle ahead hold the levels of the stored count
       a_block_level :
       assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-          raa_held |-> bank_act_block[r][i] == (cfg.raa_block != '0 && raa_count[r][i] >= cfg.raa_block))
+          raa_held |-> bank_act_block[r][i] == (!absent_q[r] && cfg.raa_block != '0
+          && raa_count[r][i] >= cfg.raa_block))
       else
         $error(
             "rank %0d bank %0d block %0d with its counter at %0d",
@@ -133,7 +144,8 @@ module mdc_refresh_sva
 
       a_request_level :
       assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-          raa_held |-> rfm_req[r][i] == (cfg.raa_manage != '0 && raa_count[r][i] >= cfg.raa_manage))
+          raa_held |-> rfm_req[r][i] == (!absent_q[r] && cfg.raa_manage != '0
+          && raa_count[r][i] >= cfg.raa_manage))
       else
         $error(
             "rank %0d bank %0d request %0d with its counter at %0d",
@@ -170,7 +182,8 @@ module mdc_refresh_sva
 
       a_group_level :
       assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-          limiter_held |-> bg_act_block[r][g] == (limiter_active && limiter_sum[r][g] >= SUM_W'(cfg.hammer_limit)))
+          limiter_held |-> bg_act_block[r][g]
+          == (limiter_active && limiter_sum[r][g] >= SUM_W'(cfg.hammer_limit)))
       else
         $error(
             "rank %0d bank group %0d block %0d after %0d activates in the window",
@@ -299,14 +312,15 @@ bind mdc_refresh mdc_refresh_sva #(
     .clk(clk),
     .rst_n(rst_n),
     .cfg(cfg),
+    .two_ranks(cfg.two_ranks),
+    .issue_row_valid(issue.row_valid),
+    .issue_row_cmd(issue.row_cmd),
     .debt(debt_q),
     .ref_due(req.ref_due),
     .ref_pullin(req.ref_pullin),
     .ref_force(req.ref_force),
     .sb_pullin(req.sb_pullin),
     .sb_force(req.sb_force),
-    .bank_act(bank_act),
-    .bank_manage(bank_manage),
     .raa_count(u_raa.count_q),
     .rfm_req(req.rfm_req),
     .bank_act_block(req.bank_act_block),
