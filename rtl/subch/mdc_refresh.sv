@@ -24,6 +24,7 @@ module mdc_refresh
   logic run;
   logic [NUM_RANKS-1:0] populated;
   logic [NUM_RANKS-1:0] added_q;
+  logic [NUM_RANKS-1:0] counting;
   logic all_bank_run;
   logic same_bank_run;
   logic [NUM_RANKS-1:0][REFI_W-1:0] interval_q;
@@ -62,9 +63,9 @@ module mdc_refresh
     end
   end
 
-  // Hold back a rank added while disabled until scheduling resumes
+  // Note a rank added while disabled
   // Nothing refreshes an active rank while the block is stopped, so its first interval starts
-  // at the resume instead of at the GEOMETRY write.
+  // when scheduling resumes instead of at the GEOMETRY write.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       added_q <= '0;
@@ -79,13 +80,19 @@ module mdc_refresh
     end
   end
 
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      counting[r] = run && populated[r] && !(added_q[r] && !cfg.enable);
+    end
+  end
+
   // Count one refresh interval per populated rank, paused while the rank is in self-refresh
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       interval_q <= '0;
     end else begin
       for (int r = 0; r < NUM_RANKS; r++) begin
-        if (!run || !populated[r] || added_q[r]) begin
+        if (!counting[r]) begin
           interval_q[r] <= tcyc.refi;
         end else if (!self_refresh_q[r]) begin
           interval_q[r] <= (interval_q[r] <= REFI_W'(1)) ? tcyc.refi : interval_q[r] - 1'b1;
@@ -96,8 +103,7 @@ module mdc_refresh
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      tick[r] = run && populated[r] && !added_q[r] && !self_refresh_q[r]
-          && (interval_q[r] == REFI_W'(1));
+      tick[r] = counting[r] && !self_refresh_q[r] && (interval_q[r] == REFI_W'(1));
     end
   end
 
