@@ -1356,6 +1356,12 @@ written. A new ``T_REFI`` applies from the next interval of each rank. A REFAB
 lowers the four debts of its rank by one, and a REFSB lowers the debt of its
 own rank and bank index by one. ``REFRESH.SAME_BANK`` selects the command.
 While ``GEOMETRY.TWO_RANKS`` is 0, rank 1 keeps no debt and receives no command.
+This holds also for a rank 1 that a stop parked in self-refresh before you
+cleared ``TWO_RANKS``, which stays in self-refresh (see Reset and disable). A
+rank that you add with a ``GEOMETRY`` write while the block is stopped starts
+with a debt of 0 in every bank index and, in same-bank mode, a new round. Its
+interval count waits at its start until scheduling resumes and then runs from
+the cycle of the resume, or from its SRX when a stop had parked it.
 While ``REFRESH.ENABLE`` is 0, no refresh is issued, the debts are kept and the
 interval count waits at its start.
 
@@ -1861,7 +1867,10 @@ rank keeps working, subject to ``T_REFSBRD`` after the RFMSB.
 In both modes no row receives more than ``RAA.BLOCK`` activates between two
 refresh-management commands to its bank. A threshold of 0 turns its function
 off, which is the reset value. Neither RFMAB nor RFMSB lowers a refresh debt,
-and a mode switch lowers no counter.
+and a mode switch lowers no counter. ``GEOMETRY.TWO_RANKS`` changes no counter
+either. While it is 0, no bank of rank 1 requests refresh management or is
+blocked, and when you set it again, the counters of rank 1 go on from the
+values they had.
 
 Each bank group also has an activation limiter. It counts the ACTs of the bank
 group in sub-windows of ``HAMMER_WINDOW.SUB_CYCLES`` cycles and admits an ACT
@@ -2058,11 +2067,17 @@ issues nothing, and ``STOPPING`` is then 1 for one cycle.
 
 While the block is stopped it issues no DRAM command. No rank leaves
 self-refresh, whatever you write, and queued and newly accepted requests wait.
-When you set ``ENABLE`` again, scheduling resumes and every rank leaves
-self-refresh with SRX, because its idle count starts again from 0. The SRX and
-everything after it use the registers as you left them, and the first command
-to the rank keeps ``T_XS`` after its SRX. A refresh that the new
+When you set ``ENABLE`` again, scheduling resumes and every populated rank in
+self-refresh leaves it with SRX, because its idle count starts again from 0. The
+SRX and everything after it use the registers as you left them, and the first
+command to the rank keeps ``T_XS`` after its SRX. A refresh that the new
 ``REFRESH.POSTPONE_MAX`` makes forced is issued after the SRX.
+
+When you clear ``GEOMETRY.TWO_RANKS`` while the block is stopped, rank 1 stays
+in self-refresh and receives no SRX at the resume. It leaves self-refresh with
+SRX at the first resume after you set ``TWO_RANKS`` again, like any parked
+rank. A rank that you add while the block is stopped was never parked, so it is
+active at the resume and receives no SRX.
 
 Run-time mode-register writes
 -----------------------------
