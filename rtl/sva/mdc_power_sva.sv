@@ -184,7 +184,7 @@ module mdc_power_sva
   a_absent_rank_row :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       !two_ranks && !two_ranks_q && issue_row_valid |-> int'(issue_row_cmd.rank) != SECOND_RANK)
-  else $error("%s to rank 1, which is not populated", issue_row_cmd.kind);
+  else $error("%s to rank 1, which is not populated", issue_row_cmd.kind.name());
 
   a_absent_rank_column :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
