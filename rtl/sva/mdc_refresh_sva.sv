@@ -9,13 +9,13 @@ module mdc_refresh_sva
 ) (
     input logic clk,
     input logic rst_n,
-    // Only the refresh limits and the hammer thresholds are checked.
+    // Only the limits, the thresholds and the kind and address of a row command are checked.
     /* verilator lint_off UNUSEDSIGNAL */
     input sched_cfg_t cfg,
-    input logic two_ranks,
-    input logic issue_row_valid,
     input dfi_cmd_t issue_row_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic two_ranks,
+    input logic issue_row_valid,
     input logic signed [DEBT_W-1:0] debt[NUM_RANKS][NUM_BANK],
     input logic [NUM_RANKS-1:0] ref_due,
     input logic [NUM_RANKS-1:0] ref_pullin,
@@ -312,9 +312,9 @@ bind mdc_refresh mdc_refresh_sva #(
     .clk(clk),
     .rst_n(rst_n),
     .cfg(cfg),
+    .issue_row_cmd(issue.row_cmd),
     .two_ranks(cfg.two_ranks),
     .issue_row_valid(issue.row_valid),
-    .issue_row_cmd(issue.row_cmd),
     .debt(debt_q),
     .ref_due(req.ref_due),
     .ref_pullin(req.ref_pullin),
