@@ -2076,8 +2076,10 @@ command to the rank keeps ``T_XS`` after its SRX. A refresh that the new
 When you clear ``GEOMETRY.TWO_RANKS`` while the block is stopped, rank 1 stays
 in self-refresh and receives no SRX at the resume. It leaves self-refresh with
 SRX at the first resume after you set ``TWO_RANKS`` again, like any parked
-rank. A rank that you add while the block is stopped was never parked, so it is
-active at the resume and receives no SRX.
+rank. Every access to rank 1 must have completed before you clear ``ENABLE``
+for that write, because a request still queued for rank 1 is not served while
+``TWO_RANKS`` is 0. A rank that you add while the block is stopped was never
+parked, so it is active at the resume and receives no SRX.
 
 Run-time mode-register writes
 -----------------------------
