@@ -160,10 +160,12 @@ auto-precharge and ACT is judged against it:
 The entry that gains must be starved in the cycle of the command. PRESB and
 PREAB are not judged, because refresh, refresh management and power entry keep
 their precedence, and column commands are judged only by ``test_top_starved``.
-While an ALERT replay freezes the scheduler, the checker holds the entry ages,
-the 4-cycle grace, the hand-over count of the oldest and the merge history.
-A command held through the freeze and shown in ``A + 2 + S`` is therefore
-judged with the state of cycle ``A + 2``.
+Entry ages run through an ALERT replay freeze, as the queue counts them, but
+the 4-cycle grace, the hand-over count of the oldest and the merge history
+stand still. A command held through the freeze and shown in ``A + 2 + S`` is
+therefore judged with the grace of cycle ``A + 2``. An entry that becomes
+starved in the freeze takes its first step of grace there, so its rules hold
+from cycle ``A + 5 + S``, the fourth counted cycle after.
 The checker and the issue-bound checker ``mdc_sched_progress_sva`` follow the
 entries with one tracker, ``rtl/sva/mdc_sva_entry_track.sv``, which the
 progress proof uses as well. It holds each entry from admission until a read's
@@ -176,32 +178,41 @@ asserts the first count against ``W`` of Starved requests and
 ``a_starved_served`` the second against ``S``. Both bounds are computed from
 the programmed registers by the functions of ``rtl/sva/mdc_sva_pkg.sv``, with
 the command-pipeline term of 10 cycles in ``W``, ``S`` and ``C_reopen`` and
-8 cycles per bank index in the same-bank ``C_refresh``. The counts restart
-while the block is disabled, while ``PD_IDLE`` or ``SR_IDLE`` is not 0 and
-during a replay freeze. Cycles in which a read-modify-write read finds every
-merge line held are not counted.
+8 cycles per bank index in the same-bank ``C_refresh``. The wait of the
+oldest entry holds, without restarting, while the block is disabled, while
+``PD_IDLE`` or ``SR_IDLE`` is not 0, during a replay freeze and while a
+read-modify-write read finds every merge line held. The count of cycles
+without a command restarts in those cycles and in the other cycles in which
+Starved requests stops it.
 
 ``mdc_refresh_sva`` checks every refresh debt against the postponement and
 pull-in limits. A static write during a stop can lower ``POSTPONE_MAX`` or
 ``PULLIN_MAX`` below a debt that self-refresh carries to the SRX, so the
-checker keeps a ceiling and a floor per rank and bank index. In a cycle in
-which the limit changes, the ceiling takes the larger of the limit and the
-debt. Otherwise it takes the larger of the limit and the smaller of the last
-ceiling and the debt, so it follows a carried debt down as the forced
-refreshes pay it off and never rises again. The floor mirrors this for
-pull-in. ``a_debt_postponed`` allows one refresh above the ceiling and
-``a_debt_pulled_in`` one below the floor. A carried debt that is not paid off
-after the SRX still fires. From the cycle after ``GEOMETRY.TWO_RANKS`` leaves
-rank 1 absent, ``a_absent_rank_quiet`` asserts that it raises no refresh or
-refresh-management request and no activate block, and ``a_absent_rank_debt``
-that every bank index of it owes nothing.
+checker keeps a ceiling and a floor per rank and bank index. The ceiling
+keeps the limit from before a lowering write for as long as the new limit
+forces refreshes (in all-bank mode, while the largest debt of the rank is at
+least the new limit), and otherwise it is the present limit. In a cycle in
+which the pull-in limit changes, the floor takes the smaller of the limit and
+the debt, and it then follows a carried debt back towards the limit.
+``a_debt_postponed`` allows one refresh above the ceiling and
+``a_debt_pulled_in`` one below the floor. From the cycle after
+``GEOMETRY.TWO_RANKS`` leaves rank 1 absent, ``a_absent_rank_quiet`` asserts
+that it raises no refresh or refresh-management request and no activate block,
+and ``a_absent_rank_debt`` that every bank index of it owes nothing. The
+checker takes ``TWO_RANKS`` from the register and decodes every ACT, RFMAB and
+RFMSB from the issued row command, so its activation count per bank falls only
+on a refresh-management command that it sees.
 
 ``mdc_power_sva`` refuses a scheduler command to a rank that the power unit
 has held for four counted cycles (``a_hold_row`` and ``a_hold_column``).
 Cycles of a replay freeze are not counted, so a command held through the
 freeze and shown in ``A + 2 + S`` is judged with the hold of cycles ``A - 1``
-to ``A + 1``. ``a_inject_mrw_offered`` asserts that an MRW is injected only
-in the cycle after the sequencer offered it.
+to ``A + 1``, and a row command to a held rank must be the power unit's own
+command of the cycle before. ``a_inject_mrw_offered`` asserts that an MRW is
+injected only in the cycle after the sequencer offered it. ``a_stopped_asleep``
+keeps every rank that the stop parked in self-refresh while the block is
+stopped, and ``a_absent_rank_row`` and ``a_absent_rank_column`` refuse every
+command to rank 1 while ``TWO_RANKS`` is 0.
 
 ``mdc_init_seq_sva`` asserts that a started list, while ``STATUS.RUNNING`` is
 0, stays busy and holds its entry, its WAIT count and its reset level
@@ -754,7 +765,9 @@ Tests
    * - ``dv/unit/refresh``
      - Refresh debt per rank and bank index in both modes, the same-bank
        round, activation counters and the limiter against a model, with
-       replay freezes of the limiter's sub-window timer
+       replay freezes of the limiter's sub-window timer, and a stop that
+       parks a debt of 6 under ``POSTPONE_MAX`` 8 and lowers the limit to 2,
+       after which the debt reaches 8 before the first forced REFAB
    * - ``dv/unit/replay``
      - The replay unit against a cycle model of the ALERT replay rules, with an
        RCD model that checks every command reaches the devices once and in
@@ -769,9 +782,18 @@ Tests
        request they would harm was admitted in the freeze, first class or at
        an age cap of 0. The same commands issued late without a freeze must
        give ``a_starved_row_not_auto_closed`` and ``a_starved_bank_kept``
-       exactly once. These late cases run with the checker's assertions off,
-       so that the simulator does not end the run, and read the fault
-       register that the assertions test
+       exactly once. A request whose age passes the cap inside a freeze
+       must keep its bank against a request starved by its class, and an
+       ACT of another row of its bank must be flagged in ``A + 5 + S`` and
+       not in ``A + 4 + S``. The cases that must fire run with the checker's
+       assertions off, so that the simulator does not end the run, and read
+       the fault register that the assertions test
+   * - ``dv/unit/progress_sva``
+     - The issue-bound checker alone. A wait of the oldest request of more
+       than ``W`` counted cycles, with a freeze, a disable and power-down and
+       self-refresh settings in the middle, must be flagged on counted cycle
+       ``W + 1``, and a wait of exactly ``W`` counted cycles with 120
+       uncounted cycles in it must not
    * - ``dv/tests/test_ref_*.py``, ``test_model_*.py``
      - Self-tests of the reference and device models, including erasure
        decoding against the syndromes, the error model's actions, counts,
