@@ -345,6 +345,27 @@ run, with its reason.
 - The power unit's paused settle count and its withdrawn MRW have no cover
   point, and the freeze rule of `a_hold_row` was not shown to fire on a planted
   fault.
+- A request still queued for rank 1 when a stop clears `GEOMETRY.TWO_RANKS`
+  is not served until `TWO_RANKS` is set again, so it can wait past every
+  bound. Refresh states that every access to rank 1 must complete before that
+  stop. The block neither refuses nor completes such a request.
+- An SRE that a replay freeze holds can issue after `STATUS.STOPPING` reads 0.
+  If `TWO_RANKS` is cleared in that window, `a_absent_rank_row` fires on the
+  SRE to rank 1, although it was chosen before the write. No test places a
+  write there.
+- `W` of Starved requests has no term for the SRX and its `T_XS` after a
+  resume, which are counted cycles, and the issue-bound check holds the wait
+  across a stop. A stop in the middle of a long wait could therefore pass `W`.
+  No run has shown it, and the term is found by reasoning only.
+- Starved requests says that the count of cycles without a command stops in
+  some cycles (a forced refresh, a block, a power hold, among others), and
+  `a_starved_served` restarts it there. Read as a pause, the rule is stricter
+  than the check.
+- After a stop that lowers `POSTPONE_MAX`, `a_debt_postponed` allows the limit
+  from before the stop for as long as the new one forces refreshes. At
+  `POSTPONE_MAX` 0 every refresh is forced, so the larger allowance stays
+  while any refresh is owed. No test shows the allowance falling back to the
+  new limit.
 - CI on this tree took longer than its aim of about 30 minutes (`.ci/run`,
   see Measured results), on a machine that ran up to three layouts beside it. The present test suite has not been
   timed on a quiet machine.
