@@ -584,16 +584,16 @@ the largest process of the flow.
      - 3:11
      - 651
    * - Refresh and row-hammer manager (``mdc_refresh``)
-     - 23,693
-     - 26,498
-     - 3,428
+     - 23,813
+     - 26,684
+     - 3,425
      - 38 %
-     - 216.5 / 31.8
-     - 311.4 / 9.4
+     - 245.2 / 34.1
+     - 321.0 / 9.5
      - 0
      - 0
-     - 3:41
-     - 536
+     - 1:39
+     - 531
    * - Admission arbiter (``mdc_admit``)
      - 3,930
      - 8,781
@@ -716,15 +716,15 @@ the largest process of the flow.
      - 1:45
      - 436
    * - Power unit (``mdc_power``)
-     - 727
-     - 1,155
-     - 121
+     - 732
+     - 1,159
+     - 122
      - 48 %
-     - 9.6 / 32.9
-     - 50.5 / 10.1
+     - 12.5 / 33.0
+     - 51.0 / 10.2
      - 0
      - 0
-     - 0:57
+     - 0:30
      - 383
    * - Sub-channel (``mdc_subch``)
      - 282,619
@@ -1173,9 +1173,9 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
      - 12
    * - refresh
      - ``mdc_refresh``
-     - 26,498
+     - 26,684
      - proved
-     - 26
+     - 9
    * - init_seq
      - ``mdc_init_seq``
      - 11,641
@@ -1188,9 +1188,9 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
      - 27
    * - power
      - ``mdc_power``
-     - 1,155
+     - 1,159
      - proved
-     - 3
+     - 1
    * - scrub
      - ``mdc_scrub``
      - 1,280
