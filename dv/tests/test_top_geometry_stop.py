@@ -179,13 +179,13 @@ def check_srx_first(env, log, since):
                      name, len(refreshes), refreshes[0] if refreshes else None)
 
 
-def check_rank0_refresh(env, log, since, until):
-    """Rank 0 keeps the refresh bound of Refresh before each of its refreshes and at the end."""
+def check_refresh_bound(env, log, rank, since, until, what):
+    """The refresh bound of Refresh for one rank, before each of its refreshes in a window and at its end."""
     enabled = env.phy.dimm.enable_cycle
     for subch in range(2):
         episodes = [(cycle_of(entry), cycle_of(leave) if leave is not None else None)
-                    for state, entry, leave in log.power_episodes(subch, 0) if state == "selfrefresh"]
-        refreshes = [cycle_of(t) for _, t, _ in log.select(REFRESH_KINDS, subch, 0)]
+                    for state, entry, leave in log.power_episodes(subch, rank) if state == "selfrefresh"]
+        refreshes = [cycle_of(t) for _, t, _ in log.select(REFRESH_KINDS, subch, rank)]
         checked = 0
         worst = None
         for cycle in [c for c in refreshes if since <= PHASES * c < until] + [cycle_of(until)]:
@@ -197,10 +197,10 @@ def check_rank0_refresh(env, log, since, until):
             checked += 1
             worst = done - due if worst is None else min(worst, done - due)
             if done < due:
-                env.scoreboard.error(f"rank 0 on sub-channel {'AB'[subch]} has {done} refreshes before cycle "
-                                     f"{cycle}, {due} are due")
-        env.log.info("sub-channel %s rank 0: refresh bound checked at %d points with one rank, smallest margin %s",
-                     "AB"[subch], checked, worst)
+                env.scoreboard.error(f"rank {rank} on sub-channel {'AB'[subch]} {what}: {done} refreshes before "
+                                     f"cycle {cycle}, {due} due")
+        env.log.info("sub-channel %s rank %d %s: refresh bound checked at %d points, smallest margin %s",
+                     "AB"[subch], rank, what, checked, worst)
 
 
 def start_rank_count(env, rank_index, cycle):
@@ -274,7 +274,7 @@ async def rank_removed_and_restored(dut):
     await stop(env, RANK0_FIELDS)
     restored = await write_geometry(env, 1)
     check_absent_rank(env, log, cleared, restored)
-    check_rank0_refresh(env, log, since, until)
+    check_refresh_bound(env, log, 0, since, until, "with one rank")
     await resume(env)
 
     # Read what rank 1 held before it was removed, then run traffic to both ranks
@@ -283,6 +283,7 @@ async def rank_removed_and_restored(dut):
     env.log.info("idle for %d cycles", 3 * INTERVAL)
     await env.cycles(3 * INTERVAL)
     check_srx_first(env, log, restored)
+    check_refresh_bound(env, log, 1, restored, tck(env), "after its return")
     env.check_device_contents(set(env.model.lines) - one_rank_lines)
     env.finish()
 
