@@ -1360,12 +1360,15 @@ written. A new ``T_REFI`` applies from the next interval of each rank. A REFAB
 lowers the four debts of its rank by one, and a REFSB lowers the debt of its
 own rank and bank index by one. ``REFRESH.SAME_BANK`` selects the command.
 While ``GEOMETRY.TWO_RANKS`` is 0, rank 1 keeps no debt and receives no command.
-This holds also for a rank 1 that a stop parked in self-refresh before you
-cleared ``TWO_RANKS``, which stays in self-refresh (see Reset and disable). A
-rank that you add with a ``GEOMETRY`` write while the block is stopped starts
-with a debt of 0 in every bank index and, in same-bank mode, a new round. Its
-interval count waits at its start until scheduling resumes and then runs from
-the cycle of the resume, or from its SRX when a stop had parked it.
+A rank 1 that a stop parked in self-refresh before you cleared ``TWO_RANKS``
+also receives no command and stays in self-refresh (see Reset and disable),
+but as for any self-refresh it keeps the debts, the same-bank round and the
+interval count that it had at its SRE. They go on from its SRX after you set
+``TWO_RANKS`` again, so the postponement and pull-in limits hold across its
+absence. A rank that you add with a ``GEOMETRY`` write while the block is
+stopped, and that no stop parked, starts with a debt of 0 in every bank index
+and, in same-bank mode, a new round. Its interval count waits at its start
+until scheduling resumes and then runs from the cycle of the resume.
 While ``REFRESH.ENABLE`` is 0, no refresh is issued, the debts are kept and the
 interval count waits at its start.
 

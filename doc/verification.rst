@@ -1,5 +1,6 @@
 Verification
-=====
+============
+
 The block is verified from the specification. The testbench and the reference
 models were written from the interface specification and the register description,
 without the RTL bodies, and a failure is settled by the specification.
@@ -708,7 +709,6 @@ Tests
        least 5 cycles before the held RD shows in ``A + 2 + S``. E is then
        starved, and closing its row is legal only because the frozen cycles
        are not counted. One lead must hold the RD of W1 with auto-precharge
-=======
    * - ``dv/tests/test_top_starved_freeze_random.py``
      - Four ports send single-line reads, full writes and partial writes to
        256 lines in row 0 of 32 banks, with 16 hot lines, while the scrubber

@@ -25,6 +25,8 @@ module mdc_refresh
   logic [NUM_RANKS-1:0] populated;
   logic [NUM_RANKS-1:0] added_q;
   logic [NUM_RANKS-1:0] counting;
+  logic [NUM_RANKS-1:0] parked_away;
+  logic [NUM_RANKS-1:0] cleared;
   logic all_bank_run;
   logic same_bank_run;
   logic [NUM_RANKS-1:0][REFI_W-1:0] interval_q;
@@ -80,9 +82,14 @@ module mdc_refresh
     end
   end
 
+  // Keep the state of a parked rank that the geometry removed, and clear an absent active one
+  // A rank in self-refresh carries its debt and interval count to its SRX, removed or not,
+  // because the postponement limit must hold across self-refresh.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       counting[r] = run && populated[r] && !(added_q[r] && !cfg.enable);
+      parked_away[r] = self_refresh_q[r] && (!populated[r] || added_q[r]);
+      cleared[r] = !populated[r] && !self_refresh_q[r];
     end
   end
 
@@ -92,7 +99,7 @@ module mdc_refresh
       interval_q <= '0;
     end else begin
       for (int r = 0; r < NUM_RANKS; r++) begin
-        if (!counting[r]) begin
+        if (!counting[r] && !parked_away[r]) begin
           interval_q[r] <= tcyc.refi;
         end else if (!self_refresh_q[r]) begin
           interval_q[r] <= (interval_q[r] <= REFI_W'(1)) ? tcyc.refi : interval_q[r] - 1'b1;
@@ -140,7 +147,6 @@ module mdc_refresh
   end
 
   // Add owed intervals and take off issued refreshes, per rank and bank index
-  // An absent rank owes nothing, so a debt left from a two-rank geometry is dropped.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       for (int i = 0; i < NUM_BANK; i++) begin
@@ -154,7 +160,7 @@ module mdc_refresh
         end else if (shrink && !grow && (debt_q[r][i] != DEBT_LOW)) begin
           debt_d[r][i] = debt_q[r][i] - 1'b1;
         end
-        if (!populated[r]) begin
+        if (cleared[r]) begin
           debt_d[r][i] = '0;
         end
       end
@@ -180,7 +186,7 @@ module mdc_refresh
       if (row_refsb && row_rank_hit[r]) begin
         visited_d[r] = visited_q[r] | row_index_hit;
       end
-      if (visited_d[r] == '1 || !populated[r]) begin
+      if (visited_d[r] == '1 || cleared[r]) begin
         visited_d[r] = '0;
       end
     end

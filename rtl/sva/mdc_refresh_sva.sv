@@ -61,6 +61,32 @@ module mdc_refresh_sva
     end
   end
 
+  // Follow self-refresh from the issued SRE and SRX, with the debt of the cycle before
+  logic [NUM_RANKS-1:0] asleep_q;
+  logic [NUM_RANKS-1:0] asleep_last_q;
+  logic signed [DEBT_W-1:0] debt_last_q[NUM_RANKS][NUM_BANK];
+
+  always_ff @(posedge clk) begin
+    asleep_last_q <= asleep_q;
+    debt_last_q   <= debt;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      asleep_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (issue_row_valid && int'(issue_row_cmd.rank) == r) begin
+          if (issue_row_cmd.kind == CMD_SRE) begin
+            asleep_q[r] <= 1'b1;
+          end else if (issue_row_cmd.kind == CMD_SRX) begin
+            asleep_q[r] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   assign raa_held = cfg.raa_manage == raa_manage_q && cfg.raa_block == raa_block_q;
   assign limiter_held = limiter_active == limiter_active_q && cfg.hammer_limit == hammer_limit_q;
 
@@ -300,10 +326,17 @@ module mdc_refresh_sva
         && sb_force[r] == '0 && rfm_req[r] == '0 && bank_act_block[r] == '0)
     else $error("absent rank %0d asks for refresh or refresh management", r);
 
+    // Check that an absent rank owes nothing, or keeps what it owed at its SRE
     for (genvar i = 0; i < NUM_BANK; i++) begin : g_absent_index
       a_absent_rank_debt :
-      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) absent_q[r] |-> debt[r][i] == '0)
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+          absent_q[r] && !asleep_q[r] |-> debt[r][i] == '0)
       else $error("absent rank %0d bank index %0d owes %0d refreshes", r, i, $sampled(debt[r][i]));
+
+      a_absent_rank_carried :
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+          absent_q[r] && asleep_q[r] && asleep_last_q[r] |-> debt[r][i] == debt_last_q[r][i])
+      else $error("absent rank %0d bank index %0d changed its debt in self-refresh", r, i);
     end
 
     a_force_is_due :
