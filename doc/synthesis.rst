@@ -584,16 +584,16 @@ the largest process of the flow.
      - 3:11
      - 651
    * - Refresh and row-hammer manager (``mdc_refresh``)
-     - 23,813
-     - 26,684
-     - 3,425
+     - 23,487
+     - 26,300
+     - 3,406
      - 38 %
-     - 245.2 / 34.1
-     - 321.0 / 9.5
+     - 249.5 / 33.9
+     - 323.4 / 9.6
      - 0
      - 0
-     - 1:39
-     - 531
+     - 0:58
+     - 532
    * - Admission arbiter (``mdc_admit``)
      - 3,930
      - 8,781
@@ -896,13 +896,12 @@ the row. Where a ``unique case`` of the RTL matches no item, the reference
 holds an unknown value, which the netlist may fill as it likes. The rows with
 "don't care" under unknowns were proved in this way.
 
-``make equiv`` was run on this tree a few rows at a time,
-each row once the RTL of its unit was final, with budgets of 1,800 s to
+``make equiv`` was run on this tree, two rows at a time, with a budget of
 5,400 s, on a machine shared with the layouts and with simulations, so the
-times are only a guide. The mapper's row took 3,197 s of its 3,600 s budget,
-the queue's 131 s and the scheduler's 81 s, and every other row ended within
-45 s. Every row whose result reads proved
-ended with a proof within its budget.
+times are only a guide. The power unit's and the refresh manager's rows were
+run again after the last change of their RTL. The mapper's row took 4,320 s,
+the queue's 68 s and the scheduler's 33 s, and every other row ended within
+20 s. Every row ended with a proof within its budget.
 
 .. list-table::
    :header-rows: 1
@@ -920,21 +919,21 @@ ended with a proof within its budget.
      - 9,078
      - none
      - proved
-     - 3,197
+     - 4,320
    * - txq
      - ``mdc_txq``
      -
      - 99,882
      - don't care
      - proved
-     - 131
+     - 68
    * - sched
      - ``mdc_sched``
      -
      - 64,963
      - none
      - proved
-     - 81
+     - 33
    * - reset_sync
      - ``mdc_reset_sync``
      -
@@ -948,35 +947,35 @@ ended with a proof within its budget.
      - 22,233
      - don't care
      - proved
-     - 7
+     - 8
    * - err_mgr
      - ``mdc_err_mgr``
      -
      - 26,254
      - none
      - proved
-     - 8
+     - 9
    * - init_seq
      - ``mdc_init_seq``
      -
      - 9,188
      - don't care
      - proved
-     - 10
+     - 3
    * - perf
      - ``mdc_perf``
      -
      - 34,785
      - none
      - proved
-     - 9
+     - 11
    * - replay
      - ``mdc_replay``
      -
      - 18,276
      - don't care
      - proved
-     - 6
+     - 5
    * - admit
      - ``mdc_admit``
      -
@@ -987,10 +986,10 @@ ended with a proof within its budget.
    * - power
      - ``mdc_power``
      -
-     - 719
+     - 728
      - don't care
      - proved
-     - 3
+     - 1
    * - perf_probe
      - ``mdc_perf_probe``
      -
@@ -1008,38 +1007,38 @@ ended with a proof within its budget.
    * - refresh
      - ``mdc_refresh``
      -
-     - 24,819
+     - 24,815
      - don't care
      - proved
-     - 32
+     - 10
    * - wdb
      - ``mdc_wdb``
      -
      - 23,279
      - none
      - proved
-     - 5
+     - 6
    * - dfi_subch
      - ``mdc_dfi_subch``
      -
      - 27,948
      - none
      - proved
-     - 18
+     - 17
    * - port0
      - ``mdc_axi_port``
      - ``PORT_INDEX=0``
      - 53,123
      - don't care
      - proved
-     - 9
+     - 11
    * - port1
      - ``mdc_axi_port``
      - ``PORT_INDEX=1``
      - 53,332
      - don't care
      - proved
-     - 10
+     - 9
    * - port2
      - ``mdc_axi_port``
      - ``PORT_INDEX=2``
@@ -1053,7 +1052,7 @@ ended with a proof within its budget.
      - 53,044
      - don't care
      - proved
-     - 9
+     - 11
    * - scrub_a
      - ``mdc_scrub``
      - ``SUBCH_INDEX=0``
@@ -1074,21 +1073,21 @@ ended with a proof within its budget.
      - 349
      - none
      - proved
-     - 7
+     - 2
    * - subch_b
      - ``mdc_subch``
      - ``SUBCH_INDEX=1``
      - 349
      - none
      - proved
-     - 6
+     - 2
    * - top
      - ``mdc_top``
      -
-     - 65
+     - 67
      - none
      - proved
-     - 1
+     - 2
 
 ``make equiv-routed`` takes ``6_final.v`` of every layout that ``make pnr``
 lists in ``pnr/units.txt``, from ``build/pnr/UNIT``, with the RTL file list
@@ -1173,9 +1172,9 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
      - 12
    * - refresh
      - ``mdc_refresh``
-     - 26,684
+     - 26,300
      - proved
-     - 9
+     - 7
    * - init_seq
      - ``mdc_init_seq``
      - 11,641
