@@ -1251,7 +1251,7 @@ outputs:
 It also reports unknown bits of the data outputs (IDs, responses, ``rlast``,
 ``rdata``, ``prdata`` and ``dfi_wrdata``) without failing on them.
 
-The results below are from ``build/synth/mdc_top.v`` of ``make synth`` on the
+The results below are from ``build/synth/mdc_top.v`` of ``make synth`` on
 this tree (937,406 cells).
 
 .. list-table::
