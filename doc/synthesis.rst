@@ -49,24 +49,21 @@ The clock figure is the tool's estimate of the slow corner after layout.
    * - Clock
      - met with 47 ps to spare (1,619 ps, 618 MHz)
    * - Cells
-     - 937,406, of them 155,811 registers
+     - 934,655, of them 155,812 registers
    * - Area
-     - 157,777 um\ :sup:`2`
+     - 157,577 um\ :sup:`2`
    * - Latest path
-     - Sub-channel A's admitted line (``u_admit.queue.line``) into the
-       queue's per-bank read counts (``u_txq.u_bank.read_count_q``),
-       47.1 ps to spare
+     - The register block's region base (``u_regs.u_map.region_base_low``)
+       through the adder into the region end (``u_regs.u_map.region_end``),
+       46.6 ps to spare
    * - Run time
-     - 367 seconds on 2 threads (``SYNTH_THREADS=2``), 2.6 GB of memory at
-       most
+     - 209 seconds on 8 threads, 3.3 GB of memory at most
 
-The next latest paths are the same line into the queue's per-bank write
-counts (47.5 ps to spare) and sub-channel B's scheduler row command register
-into the queue's shared-hit flags (55.9 ps to spare). Timed with ideal clocks
-and before any repair, the worst endpoints in ``synth_checks.txt`` are the
-queue's shared-hit flags from the scheduler's row command register (401 ps
-late) and the queue's per-bank read and write counts from the data path's
-result register (348 ps late). The estimate repairs them.
+The next latest paths are the same adder into other bits of the region end
+(50.1 ps and 50.4 ps to spare). Timed with ideal clocks and before any
+repair, the worst endpoints in ``synth_checks.txt`` are sub-channel A's
+per-bank write hits and shared-hit flags in the queue, from the replay unit's
+replay register (369 ps late). The estimate repairs them.
 
 The estimate moves by tens of picoseconds with changes elsewhere in the
 design, also on paths whose own RTL is unchanged, so a small margin is thin.
@@ -1252,7 +1249,9 @@ It also reports unknown bits of the data outputs (IDs, responses, ``rlast``,
 ``rdata``, ``prdata`` and ``dfi_wrdata``) without failing on them.
 
 The results below are from ``build/synth/mdc_top.v`` of ``make synth`` on
-this tree (937,406 cells).
+this tree (937,406 cells), before the last change of the power unit and the
+refresh manager, which was not run again on the present netlist (934,655
+cells).
 
 .. list-table::
    :header-rows: 1

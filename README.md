@@ -139,7 +139,7 @@ testbench.
 | Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 75.5 %, 17.6 turnarounds per 1,000 cycles (same-bank refresh: 78.2 %) | `make perf-random` |
 | Idle read latency added, AR to first R beat, beyond the device's own read latency (tRCD + CL for a closed bank, CL for an open-row hit), closed bank / open-row hit | at most 20 cycles | 18 / 18 cycles (linear and tiled alike, and with every page behind a firewall window, `MDC_FIREWALL_WINDOW=1`); waking a rank adds 9 cycles from power-down and 187 from self-refresh | `make perf-latency` |
 | Traffic resumes after ALERT, falling edge of ALERT to the first replayed command | within 64 cycles | 4 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 30 cycles with CL 123 and CWL 16 | `make perf-alert` |
-| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 47 ps to spare (1,619 ps), 937,406 cells; the latest path runs from sub-channel A's admission line into the queue's bank read counts | `make synth` |
+| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 47 ps to spare (1,619 ps), 934,655 cells; the latest path runs through the register block's region adder | `make synth` |
 | Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel), on unit port budgets split from one cycle per wire, route every net with no router violation and meet hold at both corners, and 13 meet setup at both corners; the scheduler misses setup by 115.8 ps (slow) and 67.5 ps (fast), the sub-channel by 263.7 ps and 141.6 ps, and the replay unit, the register block and the error manager by 19.1, 18.4 and 7.3 ps at the slow corner (see the known issues) | `make pnr-UNIT` |
 | Equivalence of the routed layouts to the RTL | proved | missed: 16 of the 18 layouts proved equal to this tree's RTL from one cycle of reset (the scheduler's in 170 s, the queue's in 147 s, guided by the stages of the layout's own synthesis); the mapper's and the sub-channel's new layouts were not proved (see the known issues) | `make equiv-routed` |
 | Equivalence of the synthesized units to the RTL | proved | all 25 rows proved equal to this tree's RTL, the mapper's in 4,320 s and every other row within 68 s | `make equiv` |
