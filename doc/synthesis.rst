@@ -1249,9 +1249,7 @@ It also reports unknown bits of the data outputs (IDs, responses, ``rlast``,
 ``rdata``, ``prdata`` and ``dfi_wrdata``) without failing on them.
 
 The results below are from ``build/synth/mdc_top.v`` of ``make synth`` on
-this tree (937,406 cells), before the last change of the power unit and the
-refresh manager, which was not run again on the present netlist (934,655
-cells).
+this tree (934,655 cells).
 
 .. list-table::
    :header-rows: 1

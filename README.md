@@ -143,7 +143,7 @@ testbench.
 | Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel), on unit port budgets split from one cycle per wire, route every net with no router violation and meet hold at both corners, and 13 meet setup at both corners; the scheduler misses setup by 115.8 ps (slow) and 67.5 ps (fast), the sub-channel by 263.7 ps and 141.6 ps, and the replay unit, the register block and the error manager by 19.1, 18.4 and 7.3 ps at the slow corner (see the known issues) | `make pnr-UNIT` |
 | Equivalence of the routed layouts to the RTL | proved | missed: 16 of the 18 layouts proved equal to this tree's RTL from one cycle of reset (the scheduler's in 170 s, the queue's in 147 s, guided by the stages of the layout's own synthesis); the mapper's and the sub-channel's new layouts were not proved (see the known issues) | `make equiv-routed` |
 | Equivalence of the synthesized units to the RTL | proved | all 25 rows proved equal to this tree's RTL, the mapper's in 4,320 s and every other row within 68 s | `make equiv` |
-| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on this tree's netlist (937,406 cells) with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
+| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on this tree's netlist (934,655 cells) with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
 | Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found (not run on this tree; its last run was on the release tree, whose protocols this tree does not change) | `make model` |
 | Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (5,090 of 5,098) and 99.4 % of branches (1,318 of 1,326), 69 of 69 cover points, in the CI run below | `make coverage` |
 | Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 94 rows in the CI run below: 89 killed, rows 25, 57, 92 and 103 proved equivalent (`make mutant-equiv-N`, each proved on this tree's RTL in under 2 minutes), and row 18 surviving under its waiver | `make mutants-check` |
