@@ -129,6 +129,15 @@ for kind in $kinds; do
   esac
 done
 
+# Give the stages the black boxes of the reference
+# The checker reads each stage alone and leaves out a stage that instantiates a box it cannot find,
+# so without this every unit with a RAM macro was proved with no stages at all.
+for stage in "$out"/in/stages/*.v "$out"/in/layout_stages/*.v; do
+  if [[ -f $stage ]]; then
+    cat "$out/in/ref.v.boxes" >> "$stage"
+  fi
+done
+
 # Write the job
 libs_yaml=$(printf "'%s', " "${cell_libs[@]}")
 reset_yaml=
@@ -163,6 +172,7 @@ status=0
 seconds=$(( $(date +%s) - start ))
 verdict=$(grep -m1 -o 'Verdict: .*' "$out/run.log" "$out/eqcheck.log" 2>/dev/null | head -n 1 | cut -d: -f2- || true)
 echo "equiv: exit $status after ${seconds} s:${verdict:- no verdict}"
+grep -m1 'ladder left out' "$out/run.log" | cut -c1-160 | sed 's/^/equiv: stages not read: /' || true
 if [[ $status -ne 0 ]]; then
   tail -n 20 "$out/run.log"
   fail "exit $status after ${seconds} s"
