@@ -6,6 +6,7 @@
 # unless given, with paths from the project root. EQUIV_WALL_S and EQUIV_THREADS set the budget.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
+here=$(cd "$(dirname "$0")" && pwd)
 platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
 lib_dir=$platform/lib/NLDM
 wall=${EQUIV_WALL_S:-3600}
@@ -132,11 +133,11 @@ done
 # Give the stages the black boxes of the reference
 # The checker reads each stage alone and leaves out a stage that instantiates a box it cannot find,
 # so without this every unit with a RAM macro was proved with no stages at all.
-for stage in "$out"/in/stages/*.v "$out"/in/layout_stages/*.v; do
-  if [[ -f $stage ]]; then
-    cat "$out/in/ref.v.boxes" >> "$stage"
-  fi
-done
+stages=("$out"/in/stages/*.v)
+if [[ -d $out/in/layout_stages ]]; then
+  stages+=("$out"/in/layout_stages/*.v)
+fi
+python3 "$here/stage_boxes.py" "$out/in/ref.v.boxes" "${stages[@]}" || fail "black boxes not added to the stages"
 
 # Write the job
 libs_yaml=$(printf "'%s', " "${cell_libs[@]}")
