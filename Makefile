@@ -181,6 +181,9 @@ pnr:
 	-$(MAKE) -k -j2 $(addprefix pnr-,$(PNR_UNITS))
 	set -o pipefail; python3 pnr/summary.py $(BUILD)/pnr $(PNR_UNITS) | tee $(BUILD)/pnr/summary.txt
 
+# Give the sub-channel's detailed routing more than the default memory cap
+pnr-subch: export PNR_MEMORY_GB ?= 10
+
 pnr-%:
 	pnr/prepare.sh $* $(BUILD)/pnr/$*
 	$(PNR_CMD) $* $$(cat $(BUILD)/pnr/$*/top) $(BUILD)/pnr/$*/files.f $(BUILD)/pnr/$*

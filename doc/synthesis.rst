@@ -469,7 +469,7 @@ not finish. You can run one layout with ``make pnr-UNIT`` (for example
 ``make pnr-admit``), and the whole block with ``make pnr-top``. ``PNR_CORES``
 sets the cores of one layout, and ``PNR_MEMORY_GB`` caps the memory of each of
 its processes (6 GB by default, so a layout that outgrows the machine fails
-alone). The sub-channel needs ``PNR_MEMORY_GB=10``. Each layout
+alone). The Makefile gives the sub-channel 10 GB unless you set it. Each layout
 leaves its results in ``build/pnr/UNIT``:
 
 .. list-table::
@@ -724,16 +724,16 @@ the largest process of the flow.
      - 0:30
      - 383
    * - Sub-channel (``mdc_subch``)
-     - 282,619
-     - 340,098
-     - 45,772
-     - 39 %
-     - -263.7 / 32.3
-     - -141.6 / 4.5
+     - 281,088
+     - 338,705
+     - 46,072
+     - 40 %
+     - -285.9 / 39.5
+     - -148.5 / 3.0
      - 0
      - 0
-     - 19:39
-     - 5,049
+     - 17:56
+     - 5,164
 
 
 Every layout routes every net without a router violation and meets hold at
@@ -767,26 +767,27 @@ Every miss but one is at its command outputs:
 At the fast corner only the row valid (-67.5 ps) and the column valid
 (-14.9 ps) miss. Between registers the scheduler meets with 41.1 ps to spare.
 
-The sub-channel misses setup by 263.7 ps at the slow corner (a total of
--5,409 ps over 230 endpoints) and by 141.6 ps at the fast corner, with hold
-met. The worst paths are these:
+The sub-channel misses setup by 285.9 ps at the slow corner (a total of
+-2,320 ps over 77 endpoints) and by 148.5 ps at the fast corner (2 endpoints),
+with hold met. The failing endpoints at the slow corner are these:
 
-* The replay unit's failed flag (``replay.failed``, 190 ps) passes the
-  sub-channel's ALERT gate and the scheduler's gate to ``sched_issue.row_valid``
-  and misses by 263.7 ps. The splits leave the two gates 30 ps.
-* The column valid misses by 138.2 ps and 39 row command bits by up to
-  103.9 ps at their ports.
-* Inside the sub-channel, the admission arbiter's age compare
-  (``u_admit.older_q``) misses by 74.7 ps, the decoder's syndrome register
-  (``u_dfi.u_dec.syndrome2_q``) by 67.2 ps, the column picker's class register
-  into the column command register by 58.8 ps and the scheduler's row bank
-  masks (``row_bank_mask_q``) by 52.3 ps. The queue's shared-hit flags miss
-  at 64 endpoints, by up to 18.9 ps.
-* The admitted queue index to the error manager (``err.adm_qidx``) misses by
-  51.6 ps.
+* The replay unit's failed flag (``replay.failed``) passes the sub-channel's
+  ALERT gate and the scheduler's gate to ``sched_issue.row_valid`` and misses
+  by 285.9 ps, and the freeze input into ``sched_issue.col_valid`` by
+  112.0 ps. The splits leave the gates 30 ps.
+* 45 bits of the row command register miss by up to 67.8 ps at their ports,
+  and one bit of the column command register by 24.9 ps.
+* The admitted line, queue index and valid to the error manager
+  (``err.adm_line_addr``, ``err.adm_qidx``, ``err.adm_valid``) miss at 19
+  endpoints by up to 35.9 ps.
+* Inside the sub-channel, the scheduler configuration into the row and column
+  pickers' class registers misses by up to 18.5 ps, the column picker's class
+  register into the column bank mask by 8.2 ps, the ports' ages into the
+  admission arbiter's age compare (``u_admit.older_q``) by up to 7.1 ps and
+  the failed flag into the decoder's syndrome register by 6.3 ps.
 
-At the fast corner only the row valid (-141.6 ps) and the column valid
-(-57.4 ps) miss.
+At the fast corner only the row valid and the column valid miss. The internal
+misses move by tens of picoseconds from run to run with the synthesis.
 
 Whole block
 ~~~~~~~~~~~
@@ -1205,8 +1206,8 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
    * - addr_map
      - ``mdc_addr_map``
      - 12,631
-     - not run
-     -
+     - no verdict
+     - 5,392
 
 Every layout on the present port budgets but the sub-channel's and the
 mapper's is proved equal to the present RTL.

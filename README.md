@@ -140,7 +140,7 @@ testbench.
 | Idle read latency added, AR to first R beat, beyond the device's own read latency (tRCD + CL for a closed bank, CL for an open-row hit), closed bank / open-row hit | at most 20 cycles | 18 / 18 cycles (linear and tiled alike, and with every page behind a firewall window, `MDC_FIREWALL_WINDOW=1`); waking a rank adds 9 cycles from power-down and 187 from self-refresh | `make perf-latency` |
 | Traffic resumes after ALERT, falling edge of ALERT to the first replayed command | within 64 cycles | 4 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 30 cycles with CL 123 and CWL 16 | `make perf-alert` |
 | Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 47 ps to spare (1,619 ps), 934,655 cells; the latest path runs through the register block's region adder | `make synth` |
-| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel), on unit port budgets split from one cycle per wire, route every net with no router violation and meet hold at both corners, and 13 meet setup at both corners; the scheduler misses setup by 115.8 ps (slow) and 67.5 ps (fast), the sub-channel by 263.7 ps and 141.6 ps, and the replay unit, the register block and the error manager by 19.1, 18.4 and 7.3 ps at the slow corner (see the known issues) | `make pnr-UNIT` |
+| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel), on unit port budgets split from one cycle per wire, route every net with no router violation and meet hold at both corners, and 13 meet setup at both corners; the scheduler misses setup by 115.8 ps (slow) and 67.5 ps (fast), the sub-channel by 285.9 ps and 148.5 ps, and the replay unit, the register block and the error manager by 19.1, 18.4 and 7.3 ps at the slow corner (see the known issues) | `make pnr-UNIT` |
 | Equivalence of the routed layouts to the RTL | proved | missed: 16 of the 18 layouts proved equal to this tree's RTL from one cycle of reset (the scheduler's in 170 s, the queue's in 147 s, guided by the stages of the layout's own synthesis); the mapper's and the sub-channel's new layouts were not proved (see the known issues) | `make equiv-routed` |
 | Equivalence of the synthesized units to the RTL | proved | all 25 rows proved equal to this tree's RTL, the mapper's in 4,320 s and every other row within 68 s | `make equiv` |
 | Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on this tree's netlist (934,655 cells) with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
@@ -167,19 +167,18 @@ run, with its reason.
   command and valid splits could move later, which would need the scheduler,
   replay, queue, timing, refresh, power and probe laid out again. That was not
   tried.
-- Layout of the sub-channel (`make pnr-subch`): it routes with no router
-  violation and meets hold at both corners, but misses setup by 263.7 ps at the
-  slow corner and 141.6 ps at the fast corner. The worst paths run from the
-  replay unit's failed, freeze and ALERT inputs through the scheduler's valid
-  gate to `sched_issue.row_valid` and `col_valid`. Inside, the admission's age
-  order, the decoder's syndrome register, the column picker and the row bank
-  masks miss by up to 74.7 ps, and these internal misses move from run to run
-  with the synthesis. Its best figure, 85.7 ps at the slow corner in the column
-  picker, was on the release tree under the port budgets before the split. One
-  age matrix per picker, chosen by class flags registered a stage earlier, or a
-  registered column pick would shorten the picker paths, and registering the
-  valid gate would take the freeze and ALERT chain out of one cycle. Neither
-  was tried.
+- Layout of the sub-channel (`make pnr-subch`): it routes with
+  no router violation and meets hold at both corners, but misses setup by
+  285.9 ps at the slow corner (77 endpoints) and 148.5 ps at the fast corner.
+  The worst paths run from the replay unit's failed and freeze inputs through
+  the scheduler's valid gate to `sched_issue.row_valid` and `col_valid`, and
+  from the row command register to its ports. Inside, the pickers' class
+  registers, the admission's age order and the decoder's syndrome register
+  miss by up to 18.5 ps, and these internal misses move from run to run with
+  the synthesis. Its best figure, 85.7 ps at the slow corner in the column
+  picker, was on the release tree under the port budgets before the split.
+  Registering the valid gate would take the freeze and ALERT chain out of one
+  cycle. That was not tried.
 - Layouts of the replay unit (-19.1 ps), the register block (-18.4 ps) and the
   error manager (-7.3 ps), at the slow corner only: each misses on a chain
   that crosses units and does not fit the cycle under any split (next item).
