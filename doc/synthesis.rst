@@ -1096,11 +1096,12 @@ the proof, and the stages of that synthesis only guide the search.
 The proofs below were run with ``make equiv-routed`` (which starts every proof
 from one cycle of the unit's synchronous reset, ``rst_n=0``) on the routed
 netlists of the layout table, against the present RTL, one at a time on a
-machine shared with the layouts and simulations. The sub-channel's layout on
-the present budgets has not been proved, because the proof of its previous
-layout had no verdict after 5,383 s and no such run fitted on the shared
-machine. The mapper's layout on the present budgets has not been proved either
-(the proof of its previous layout took 2,953 s).
+machine shared with the layouts and simulations. The mapper's proof ended
+without a verdict after 5,392 s of its 5,400 s budget, with 37 compare points
+of its frame arithmetic undecided. The synthesis stages of a unit with RAM
+macros are given the macros' black boxes before the proof reads them, because
+a stage without them is left out as a guide, and the sub-channel's proof needs
+its stages.
 
 Where the layout folder holds the netlist that its own synthesis made against
 the unit constraints, the proof synthesizes the unit again in the same way and
@@ -1120,9 +1121,9 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
      - Proof (s)
    * - subch
      - ``mdc_subch``
-     - 340,098
-     - not run
-     -
+     - 338,707
+     - proved
+     - 199
    * - sched
      - ``mdc_sched``
      - 88,220
@@ -1209,8 +1210,8 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
      - no verdict
      - 5,392
 
-Every layout on the present port budgets but the sub-channel's and the
-mapper's is proved equal to the present RTL.
+Every layout on the present port budgets but the mapper's is proved equal to
+the present RTL.
 
 Gate-level test
 ~~~~~~~~~~~~~~~

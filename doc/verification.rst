@@ -919,7 +919,7 @@ The CI run of this tree (see CI time) ran all 94 rows with
 ``make mutants-check`` and passed. Every row was killed except row 18, which
 survives under its waiver, and rows 25, 57, 92 and 103, which are proved
 equivalent (``make mutant-equiv-N``, see ``dv/formal/README.rst``). The rows
-took 1,506 s of simulation.
+took 819 s of simulation.
 
 .. list-table::
    :header-rows: 1
@@ -975,12 +975,10 @@ CI time
 
 ``.ci/run`` ran from a clean clone with an empty home folder on the 8-core
 machine, on the RTL and tests of this tree, with 94 planted-fault rows. It took
-4,097 s (68 min 17 s) and ended with status 0, with every test, proof,
-coverage run and planted-fault row passed. The build of ``mdc_top`` for
-coverage took 656 s. The run did not meet the aim of about half an hour, on a
-machine that ran unit layouts and equivalence proofs beside it for most of the
-run (up to three layouts, load 13 to 20), and it has not been repeated on a
-quiet machine. The coverage runs repeat every simulation of ``make test``, and
+1,705 s (28 min 25 s) and ended with status 0, with every test, proof,
+coverage run and planted-fault row passed, on a machine that ran layouts and
+equivalence proofs beside it. The build of ``mdc_top`` for coverage took
+330 s. The coverage runs repeat every simulation of ``make test``, and
 the scrub walk, the tiled and random targets and the top-level coverage build
 take the longest.
 
@@ -1134,11 +1132,11 @@ which every coverage run passed.
      - Covered
      - Share
    * - Lines
-     - 5,090 of 5,098
+     - 5,103 of 5,112
      - 99.8 %
    * - Branches
-     - 1,318 of 1,326
-     - 99.4 %
+     - 1,319 of 1,328
+     - 99.3 %
    * - Cover properties
      - 69 of 69
      - 100 %

@@ -141,14 +141,14 @@ testbench.
 | Traffic resumes after ALERT, falling edge of ALERT to the first replayed command | within 64 cycles | 4 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 30 cycles with CL 123 and CWL 16 | `make perf-alert` |
 | Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 47 ps to spare (1,619 ps), 934,655 cells; the latest path runs through the register block's region adder | `make synth` |
 | Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel), on unit port budgets split from one cycle per wire, route every net with no router violation and meet hold at both corners, and 13 meet setup at both corners; the scheduler misses setup by 115.8 ps (slow) and 67.5 ps (fast), the sub-channel by 285.9 ps and 148.5 ps, and the replay unit, the register block and the error manager by 19.1, 18.4 and 7.3 ps at the slow corner (see the known issues) | `make pnr-UNIT` |
-| Equivalence of the routed layouts to the RTL | proved | missed: 16 of the 18 layouts proved equal to this tree's RTL from one cycle of reset (the scheduler's in 170 s, the queue's in 147 s, guided by the stages of the layout's own synthesis); the mapper's and the sub-channel's new layouts were not proved (see the known issues) | `make equiv-routed` |
+| Equivalence of the routed layouts to the RTL | proved | missed: 17 of the 18 layouts proved equal to this tree's RTL from one cycle of reset (the sub-channel's in 199 s, the scheduler's in 170 s, guided by the stages of the layout's own synthesis); the mapper's proof had no verdict within its 5,400 s budget (see the known issues) | `make equiv-routed` |
 | Equivalence of the synthesized units to the RTL | proved | all 25 rows proved equal to this tree's RTL, the mapper's in 4,320 s and every other row within 68 s | `make equiv` |
 | Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on this tree's netlist (934,655 cells) with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
 | Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found (not run on this tree; its last run was on the release tree, whose protocols this tree does not change) | `make model` |
-| Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (5,090 of 5,098) and 99.4 % of branches (1,318 of 1,326), 69 of 69 cover points, in the CI run below | `make coverage` |
+| Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (5,103 of 5,112) and 99.3 % of branches (1,319 of 1,328), 69 of 69 cover points, in the CI run below | `make coverage` |
 | Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 94 rows in the CI run below: 89 killed, rows 25, 57, 92 and 103 proved equivalent (`make mutant-equiv-N`, each proved on this tree's RTL in under 2 minutes), and row 18 surviving under its waiver | `make mutants-check` |
 | Formal proofs at small sizes, and the same properties in the simulator | every proof passes, each bounded proof with its depth | 29 tasks of 9 proof jobs pass (their depths are in `dv/formal/README.rst`), and `test_top_basic` passes with the properties bound in, in the CI run below | `make formal` |
-| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 4,097 s, status 0, on a machine shared with layouts and equivalence proofs for most of the run, on the RTL and tests of this tree (the commits after that run change only documents and layout constraints) | `.ci/run` |
+| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 1,705 s, status 0, on a machine shared with layouts and equivalence proofs, on the RTL and tests of this tree (the commits after that run change only documents, the proof scripts and the layout's memory cap) | `.ci/run` |
 
 ## Known issues
 
@@ -202,12 +202,12 @@ run, with its reason.
   11.2 GB), with -333 ps of setup slack after clock tree synthesis and an
   overflow of 920 tracks. It has had two attempts, so the unit and sub-channel
   layouts are the sign-off.
-- Equivalence of the routed layouts: the sub-channel's (`make
-  equiv-routed-subch`) was not run on its present layout, because the proof of
-  its previous layout had no verdict after 5,383 s and the machine was shared,
-  and the mapper's present layout was not proved (the proof of its previous
-  layout took 2,953 s). Every other layout of this tree is proved equal to its
-  RTL.
+- Equivalence of the mapper's routed layout (`make equiv-routed-addr_map`):
+  the proof ended without a verdict after 5,392 s of its 5,400 s budget, with
+  37 compare points of the frame arithmetic (`s3_frame_y_low` and the bits fed
+  by the sum of the reciprocal products) undecided. The mapper's RTL is proved
+  equal to its own synthesis (`make equiv`, 4,320 s), and every other layout
+  of this tree is proved equal to its RTL. A longer budget was not tried.
 - Starvation bounds: the issue bound of a starved entry allows one limiter
   window of 9 sub-windows for the first activate and for each of four refresh
   events, an allowance that only the top-level runs show to hold. A stream of
@@ -232,7 +232,7 @@ run, with its reason.
   corrected lines meet write read-outs at 152 turnarounds in 4,000 cycles, and
   no urgent write waits more than 9 cycles beyond an idle write. The buffer
   checker's cover point `c_turn_beside_write_back` shows writes admitted while
-  a corrected line waits (57 times in that test's coverage run,
+  a corrected line waits (58 times over the coverage runs of the CI run,
   `make coverage`).
 - Per-port firewalls: the proof of verdicts and lines is bounded (see Port
   firewall in `dv/formal/README.rst`), and the port write path's own proof
@@ -361,6 +361,3 @@ run, with its reason.
   `POSTPONE_MAX` 0 every refresh is forced, so the larger allowance stays
   while any refresh is owed. No test shows the allowance falling back to the
   new limit.
-- CI on this tree took longer than its aim of about 30 minutes (`.ci/run`,
-  see Measured results), on a machine that ran up to three layouts beside it. The present test suite has not been
-  timed on a quiet machine.
