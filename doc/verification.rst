@@ -619,6 +619,16 @@ Tests
        random lines over the capacity, a stop of 12,000 to 16,000 cycles and a
        resume with more traffic. Rank 1 must receive no command, and no rank
        any command while stopped
+   * - ``dv/tests/test_top_geometry_stop.py``
+     - Two ranks with traffic, a stop that clears ``GEOMETRY.TWO_RANKS``, a
+       resume with one-rank traffic over several refresh intervals, and a
+       second stop that sets it again. Rank 1 must receive no command while it
+       is absent, leave self-refresh with SRX before any other command after
+       its return, and keep the refresh bound with the debt it carried.
+       A second case activates one row of rank 1 across the removal and the
+       return, which must never pass ``RAA.BLOCK`` activates between
+       refresh-management commands, and a third adds rank 1 while stopped.
+       Every line written is read back
    * - ``dv/tests/test_top_debt_change.py``
      - ``T_REFI`` 800 tCK with ``T_RFC`` 160 and ``T_RFCSB`` 40. Two cases
        postpone refreshes with ``POSTPONE_MAX`` 6 under 2,500 cycles of random
