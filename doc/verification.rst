@@ -929,7 +929,7 @@ The CI run of this tree (see CI time) ran all 94 rows with
 ``make mutants-check`` and passed. Every row was killed except row 18, which
 survives under its waiver, and rows 25, 57, 92 and 103, which are proved
 equivalent (``make mutant-equiv-N``, see ``dv/formal/README.rst``). The rows
-took 819 s of simulation.
+took 777 s of simulation.
 
 .. list-table::
    :header-rows: 1
@@ -985,10 +985,9 @@ CI time
 
 ``.ci/run`` ran from a clean clone with an empty home folder on the 8-core
 machine, on the RTL and tests of this tree, with 94 planted-fault rows. It took
-1,705 s (28 min 25 s) and ended with status 0, with every test, proof,
-coverage run and planted-fault row passed, on a machine that ran layouts and
-equivalence proofs beside it. The build of ``mdc_top`` for coverage took
-330 s. The coverage runs repeat every simulation of ``make test``, and
+1,270 s (21 min 10 s) and ended with status 0, with every test, proof,
+coverage run and planted-fault row passed, on a machine with nothing else
+running. The build of ``mdc_top`` for coverage took 168 s. The coverage runs repeat every simulation of ``make test``, and
 the scrub walk, the tiled and random targets and the top-level coverage build
 take the longest.
 

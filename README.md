@@ -148,7 +148,7 @@ testbench.
 | Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (5,103 of 5,112) and 99.3 % of branches (1,319 of 1,328), 69 of 69 cover points, in the CI run below | `make coverage` |
 | Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 94 rows in the CI run below: 89 killed, rows 25, 57, 92 and 103 proved equivalent (`make mutant-equiv-N`, each proved on this tree's RTL in under 2 minutes), and row 18 surviving under its waiver | `make mutants-check` |
 | Formal proofs at small sizes, and the same properties in the simulator | every proof passes, each bounded proof with its depth | 29 tasks of 9 proof jobs pass (their depths are in `dv/formal/README.rst`), and `test_top_basic` passes with the properties bound in, in the CI run below | `make formal` |
-| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 1,705 s, status 0, on a machine shared with layouts and equivalence proofs, on the RTL and tests of this tree (the commits after that run change only documents, the proof scripts and the layout's memory cap) | `.ci/run` |
+| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | 1,270 s, status 0, on a machine otherwise idle, on this tree (the commit after that run changes only documents) | `.ci/run` |
 
 ## Known issues
 
