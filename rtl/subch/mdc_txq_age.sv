@@ -18,7 +18,9 @@ module mdc_txq_age
     output logic [QDEPTH-1:0] starved_next
 );
 
-  logic [QDEPTH-1:0][AGE_W-1:0] age_left_q;
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
+
+  logic [QDEPTH-1:0][AGE_W-1:0] age_q;
 
   // Keep one flop per pair of entries
   for (genvar first = 0; first < QDEPTH; first++) begin : g_row
@@ -42,28 +44,31 @@ module mdc_txq_age
     end
   end
 
-  // Count down to the age cap
+  // Count each entry's age up from its admission
+  // An entry admitted starved starts at the largest age, so every cap passes it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      age_left_q <= '0;
+      age_q <= '0;
     end else begin
       for (int entry = 0; entry < QDEPTH; entry++) begin
         if (admit_valid && admit_idx == QIDX_W'(entry)) begin
-          age_left_q[entry] <= admit_starved ? '0 : age_cap;
-        end else if (age_left_q[entry] != '0) begin
-          age_left_q[entry] <= age_left_q[entry] - AGE_W'(1);
+          age_q[entry] <= admit_starved ? AGE_MAX : AGE_W'(1);
+        end else if (age_q[entry] != AGE_MAX) begin
+          age_q[entry] <= age_q[entry] + AGE_W'(1);
         end
       end
     end
   end
 
-  // Find the entries whose count is zero in the next cycle
+  // Compare the age of the next cycle with the present cap
+  // The age saturates at the largest cap, which only a larger age passes, so
+  // the compare is made one cycle ahead.
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
       if (admit_valid && admit_idx == QIDX_W'(entry)) begin
         starved_next[entry] = admit_starved || age_cap == '0;
       end else begin
-        starved_next[entry] = age_left_q[entry] <= AGE_W'(1);
+        starved_next[entry] = age_q[entry] >= age_cap;
       end
     end
   end
