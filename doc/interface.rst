@@ -585,7 +585,9 @@ re-read is starved for that reason only until its RD issues, so the write of a
 read-modify-write or the write-back that follows it is starved only by its own
 age, class or a younger request that waits on it. A
 younger request waits on the request from the cycle in which it is admitted.
-The block keeps the following rules for starved requests, in both batch
+The age is compared with the present cap, so a new ``AGE_CAP`` applies to
+queued requests from the second cycle after the register takes it, as it does
+to port lines. The block keeps the following rules for starved requests, in both batch
 directions:
 
 * A bank whose open row holds a row hit of a starved request is not
