@@ -1390,6 +1390,8 @@ its debt reaches ``POSTPONE_MAX`` the refresh is forced. Only the eight banks of
 that index are affected. No ACT, RD or WR goes to them, open ones are closed
 with PRESB, and the REFSB follows. The other bank indexes of the rank and the
 other rank keep serving requests, subject to ``T_REFSBRD`` after the REFSB.
+With ``POSTPONE_MAX`` 0 every refresh is forced at a debt of 0, so a debt can
+reach -1 whatever ``PULLIN_MAX`` is.
 
 REFSB visits the bank indexes of a rank in rounds. A REFSB goes only to an
 index that has received the fewest REFSB commands of its rank since reset, so
