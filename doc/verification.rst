@@ -785,6 +785,17 @@ Tests
        replayed command, random ALERTs, failed replays, write acknowledgement
        ages, read rollback depths, and the registers, whose static ones the
        unit flags but never refuses itself
+   * - ``dv/unit/subch``
+     - One sub-channel engine, with its four admission lanes driven directly
+       and the PHY and device models on its DFI: random mixes, row hits, bank
+       conflicts, refresh under load, reads after writes and merges, and
+       resets in mid-traffic. Every returned line must come at least two
+       cycles after the one before. A replay is failed with reads of one port
+       in flight, and every read held then or admitted later must complete. A
+       read admitted at ``AGE_CAP`` 65,535 is held with the engine disabled.
+       Its starved flag must follow a lowered, a raised and a just-larger cap
+       from the cycle after the queue first sees each, and with the cap left at
+       65,535 it must be clear at age 65,535 and set at 65,536
    * - ``dv/unit/starved_sva``
      - The starved-request checker alone, driven cycle by cycle as the queue
        and scheduler would. A write with auto-precharge and an ACT held

@@ -76,6 +76,11 @@ module tb_subch
     input logic dfi_init_complete,
     input logic [NUM_PHASES-1:0] dfi_alert_n,
 
+    // Replay controls of the data path, as the replay unit drives them after a failing ALERT
+    input logic replay_cmd_gate,
+    input logic replay_failed,
+    input logic replay_rollback_valid,
+
     output logic idle
 );
 
@@ -101,6 +106,8 @@ module tb_subch
   mdc_replay_if replay ();
 
   // Pass the scheduler's commands straight to the data path, acknowledging writes at issue
+  // A failed replay is driven with an empty window, so no command is discarded and none is
+  // taken again.
   assign dfi_issue.col_valid = sched_issue.col_valid;
   assign dfi_issue.col_cmd = sched_issue.col_cmd;
   assign dfi_issue.col_tag = sched_issue.col_tag;
@@ -109,9 +116,9 @@ module tb_subch
   assign replay.freeze = 1'b0;
   assign replay.wr_ack_valid = sched_issue.col_valid && sched_issue.col_cmd.kind == CMD_WR;
   assign replay.wr_ack_qidx = sched_issue.col_tag.qidx;
-  assign replay.cmd_gate = 1'b0;
-  assign replay.failed = 1'b0;
-  assign replay.rollback_valid = 1'b0;
+  assign replay.cmd_gate = replay_cmd_gate;
+  assign replay.failed = replay_failed;
+  assign replay.rollback_valid = replay_rollback_valid;
   assign replay.rollback_depth = '0;
   assign replay.started = 1'b0;
 

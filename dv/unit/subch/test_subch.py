@@ -9,6 +9,7 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
+from cocotb.utils import get_sim_time
 
 from mdc_tb import ecc
 from mdc_tb.ddr5 import PHASES, DimmModel
@@ -28,6 +29,7 @@ LINE_BITS = 512
 FULL_MASK = (1 << 64) - 1
 COMPLETION_LIMIT = 20000
 CYCLE_FIELD_MAX = 1023
+AGE_CAP_MAX = 65535
 
 LINE_READ = 0
 LINE_WRITE = 1
@@ -47,6 +49,11 @@ QUIET_OUTPUTS = (
     "dfi_wrdata_en",
     "dfi_rddata_en",
 )
+
+
+def sim_cycle():
+    """Cycle number of the rising edge just passed."""
+    return int(get_sim_time("ps")) // PERIOD_PS
 
 
 def cdiv(tck):
@@ -174,6 +181,13 @@ class Bench:
         self.returned = 0
         self.writes_since_reset = 0
         self.idle_errors = 0
+        self.completion_limit = COMPLETION_LIMIT
+
+        # Returned lines, and the lines completed after a failed replay
+        self.last_return = None
+        self.failed = False
+        self.aborted = 0
+        self.closest_after_failure = None
 
         # Device and PHY models on the harness's top-level-shaped DFI
         self.phy = PhyModel(dut, self.timing, self.log, PERIOD_PS)
@@ -220,15 +234,23 @@ class Bench:
         dut.hammer_sub_cycles.value = field("HAMMER_WINDOW", "SUB_CYCLES", reset["HAMMER_WINDOW"])
         dut.hammer_limit.value = field("HAMMER_LIMIT", "ACTS", reset["HAMMER_LIMIT"])
         dut.tcyc_bits.value = pack_timing(timing_cycles(self.timing))
+        self.clear_replay()
         self.drive()
 
+    def clear_replay(self):
+        self.dut.replay_cmd_gate.value = 0
+        self.dut.replay_failed.value = 0
+        self.dut.replay_rollback_valid.value = 0
+        self.failed = False
+
     # Start up
-    async def start(self):
+    async def start(self, enable=True):
         self.dut.rst_n.value = 0
         self.configure()
         cocotb.start_soon(Clock(self.dut.clk, PERIOD_PS, unit="ps").start())
         await self.reset(6)
-        await self.enable()
+        if enable:
+            await self.enable()
 
     async def reset(self, hold_cycles):
         """Hold rst_n low and check that the engine is quiet on every edge in reset."""
@@ -236,6 +258,7 @@ class Bench:
         await edge
         self.dut.rst_n.value = 0
         self.dut.enable.value = 0
+        self.clear_replay()
         self.enabled = False
         self.in_reset = True
         self.phy.enter_reset()
@@ -283,6 +306,7 @@ class Bench:
         self.memory.clear()
         self.outstanding.clear()
         self.writes_since_reset = 0
+        self.last_return = None
         self.offer = [None] * NUM_PORTS
         self.pending = [[] for _ in range(NUM_PORTS)]
         self.free_slots = [list(range(SLOTS)) for _ in range(NUM_PORTS)]
@@ -358,6 +382,17 @@ class Bench:
             return
         port = resolve(dut.rdret_port)
         slot = resolve(dut.rdret_slot)
+
+        # Space returned lines by two cycles, because a port's reorder buffer holds one line in its skid
+        cycle = sim_cycle()
+        if self.last_return is not None:
+            gap = cycle - self.last_return
+            if gap < 2:
+                self.error(f"port {port} slot {slot} returned {gap} cycle after the line before")
+            if self.failed and (self.closest_after_failure is None or gap < self.closest_after_failure):
+                self.closest_after_failure = gap
+        self.last_return = cycle
+
         entry = self.outstanding.pop((port, slot), None)
         if entry is None:
             self.error(f"read return for port {port} slot {slot}, which has no outstanding read")
@@ -365,6 +400,11 @@ class Bench:
         expected, request, admitted_at = entry
         self.free_slots[port].append(slot)
         self.returned += 1
+
+        # Take any line after a failed replay as completed, because its port answers SLVERR with zero data
+        if self.failed:
+            self.aborted += 1
+            return
         data = resolve(dut.rdret_data)
         error = resolve(dut.rdret_error)
         if error != 0:
@@ -384,8 +424,8 @@ class Bench:
         for port in range(NUM_PORTS):
             request = self.offer[port]
             if request is not None:
-                if self.now() - request.offered_at > COMPLETION_LIMIT:
-                    self.error(f"port {port} {request} offered for {COMPLETION_LIMIT} cycles without grant")
+                if self.now() - request.offered_at > self.completion_limit:
+                    self.error(f"port {port} {request} offered for {self.completion_limit} cycles without grant")
                     self.offer[port] = None
                 continue
             if not self.pending[port]:
@@ -423,8 +463,8 @@ class Bench:
             self.step_ports(grants)
             self.drive()
             for (port, slot), (_, request, admitted_at) in list(self.outstanding.items()):
-                if self.now() - admitted_at > COMPLETION_LIMIT:
-                    self.error(f"port {port} slot {slot} {request} not returned {COMPLETION_LIMIT} cycles "
+                if self.now() - admitted_at > self.completion_limit:
+                    self.error(f"port {port} slot {slot} {request} not returned {self.completion_limit} cycles "
                                f"after admission")
                     del self.outstanding[(port, slot)]
 
@@ -497,6 +537,21 @@ class Bench:
             checked += 1
         self.log.info("device contents: %d lines compared", checked)
 
+    async def fail_replay(self):
+        """Fail a replay whose window holds no command, as the replay unit does from its first failed cycle."""
+        edge = RisingEdge(self.dut.clk)
+        await edge
+        self.dut.replay_cmd_gate.value = 1
+        self.dut.replay_failed.value = 1
+        self.dut.replay_rollback_valid.value = 1
+        self.failed = True
+
+        # The DFI shows no command from here, so the device is refreshed no more
+        self.phy.dimm.refresh_enable = False
+        self.log.info("replay failed at cycle %d with %d reads outstanding", self.now(), len(self.outstanding))
+        await edge
+        self.dut.replay_rollback_valid.value = 0
+
     def finish(self):
         stats = self.phy.dimm.subch[0].stats
         shown = {k: stats[k] for k in ("ACT", "RD", "WR", "PRE", "PREAB", "REFAB", "auto_precharges") if k in stats}
@@ -509,9 +564,9 @@ class Bench:
         self.log.info("no errors")
 
 
-async def setup(dut, name, seed, **options):
+async def setup(dut, name, seed, enable=True, **options):
     bench = Bench(dut, name, seed, **options)
-    await bench.start()
+    await bench.start(enable)
     cocotb.start_soon(bench.monitor())
     return bench
 
@@ -662,3 +717,166 @@ async def test_reset_mid_traffic(dut):
     await bench.drain()
     bench.check_device()
     bench.finish()
+
+
+@cocotb.test()
+async def test_failed_replay_completes_reads(dut):
+    """A failed replay with reads of one port in flight completes every read, two cycles apart."""
+    bench = await setup(dut, "failed_replay", seed=17, gap_percent=0)
+    tags = dut.u_subch.u_dfi.read_tag_count_q
+
+    # Stream reads of one row in every bank group from port 0
+    for index in range(64):
+        bench.queue(0, Request(LINE_READ, (0, index % NUM_BG, 1, 0x40, index // NUM_BG)))
+    bench.log.info("queued 64 reads on port 0")
+
+    # Fail the replay once several reads wait for their data
+    in_flight = 0
+    for _ in range(2000):
+        await RisingEdge(dut.clk)
+        in_flight = resolve(tags) or 0
+        if in_flight >= 6:
+            break
+    else:
+        bench.error(f"never six reads in flight, last count {in_flight}")
+    await bench.fail_replay()
+
+    # Offer more reads after the failure on other ports
+    for index in range(16):
+        bench.queue(1 + index % 3, Request(LINE_READ, bench.random_key()))
+    bench.log.info("queued 16 reads on ports 1 to 3 after the failure")
+    await bench.drain()
+
+    # Complete every read held at the failure
+    bench.log.info("%d lines completed after the failure, %d reads in flight at it, closest two %s cycles apart",
+                   bench.aborted, in_flight, bench.closest_after_failure)
+    if bench.aborted < in_flight:
+        bench.error(f"only {bench.aborted} lines completed after the failure, {in_flight} were in flight")
+    bench.finish()
+
+
+class AgeWatch:
+    """Follows the starved flag of the first entry admitted, against its age and the cap of the cycle before."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.entry = None
+        self.admitted_at = None
+        self.cap_before = None
+        self.flag = None
+        self.changes = []
+        self.checked = 0
+        self.running = True
+
+    def age(self):
+        return sim_cycle() - self.admitted_at
+
+    async def run(self):
+        dut = self.bench.dut
+        txq = dut.u_subch.u_txq
+        while self.running:
+            await RisingEdge(dut.clk)
+            cycle = sim_cycle()
+            cap = resolve(dut.age_cap)
+            if self.entry is None:
+                if resolve(txq.admit_valid) == 1:
+                    self.entry = resolve(txq.admit_idx)
+                    self.admitted_at = cycle
+                    self.bench.log.info("entry %d admitted at cycle %d with the cap at %d", self.entry, cycle, cap)
+                self.cap_before = cap
+                continue
+
+            # Starve the entry once its time in the queue exceeds the cap that the register showed a cycle ago
+            word = resolve(txq.starved_q)
+            flag = None if word is None else (word >> self.entry) & 1
+            expected = int(cycle - self.admitted_at > self.cap_before)
+            if flag != self.flag:
+                self.changes.append((cycle - self.admitted_at, flag))
+                self.bench.log.info("starved flag %s at age %d, cap %d a cycle before", flag,
+                                    cycle - self.admitted_at, self.cap_before)
+            self.flag = flag
+            if flag != expected:
+                self.bench.error(f"entry {self.entry} at age {cycle - self.admitted_at}: starved flag {flag}, "
+                                 f"expected {expected} with the cap at {self.cap_before} a cycle before")
+            self.checked += 1
+            self.cap_before = cap
+
+
+async def hold_read(dut, name, seed):
+    """Admit one read with the engine disabled, so that it waits for its column command."""
+    bench = await setup(dut, name, seed, enable=False, gap_percent=0)
+    dut.age_cap.value = AGE_CAP_MAX
+    watch = AgeWatch(bench)
+    cocotb.start_soon(watch.run())
+    bench.queue(0, Request(LINE_READ, (1, 6, 3, 0x1234, 77)))
+    for _ in range(50):
+        await RisingEdge(dut.clk)
+        if watch.entry is not None:
+            break
+    else:
+        bench.error("the read was not admitted within 50 cycles")
+    return bench, watch
+
+
+async def set_cap(bench, cap):
+    """Write the cap input and return the first cycle that shows it."""
+    await RisingEdge(bench.dut.clk)
+    bench.dut.age_cap.value = cap
+    return sim_cycle() + 1
+
+
+async def finish_held_read(bench, watch, expected_changes):
+    watch.running = False
+    if watch.changes != expected_changes:
+        bench.error(f"starved flag changed at (age, flag) {watch.changes}, expected {expected_changes}")
+    bench.log.info("starved flag checked in %d cycles", watch.checked)
+
+    # Let the read issue and return its line
+    bench.dut.age_cap.value = bench.regmap.get_field("SCHED", "AGE_CAP", bench.regmap["SCHED"].reset)
+    await bench.enable()
+    await bench.drain()
+    bench.finish()
+
+
+async def wait_cycles(dut, count):
+    for _ in range(count):
+        await RisingEdge(dut.clk)
+
+
+@cocotb.test()
+async def test_age_cap_change_reaches_queued_read(dut):
+    """A read admitted at AGE_CAP 65,535 follows a lowered, a raised and a just-larger cap."""
+    bench, watch = await hold_read(dut, "age_cap_change", seed=18)
+    start = watch.admitted_at
+    await wait_cycles(dut, 300)
+
+    # Lower the cap far below the age
+    lowered = await set_cap(bench, 100)
+    bench.log.info("cap 100 shown at age %d", lowered - start)
+    await wait_cycles(dut, 20)
+
+    # Raise it back above the age
+    raised = await set_cap(bench, AGE_CAP_MAX)
+    bench.log.info("cap %d shown at age %d", AGE_CAP_MAX, raised - start)
+    await wait_cycles(dut, 20)
+
+    # Set it six cycles above the age of the cycle that shows it
+    shown = sim_cycle() + 2
+    crossing = await set_cap(bench, shown - start + 6)
+    bench.log.info("cap %d shown at age %d", shown - start + 6, crossing - start)
+    await wait_cycles(dut, 20)
+
+    # The flag follows each cap from the cycle after it shows, and the last cap once the age exceeds it
+    await finish_held_read(bench, watch, [(1, 0), (lowered + 1 - start, 1), (raised + 1 - start, 0),
+                                          (crossing - start + 7, 1)])
+
+
+@cocotb.test()
+async def test_age_cap_largest_counts_whole_age(dut):
+    """A read held at AGE_CAP 65,535 is not starved at age 65,535 and is from 65,536 on."""
+    bench, watch = await hold_read(dut, "age_cap_largest", seed=19)
+    bench.completion_limit = 4 * AGE_CAP_MAX
+    while watch.age() < AGE_CAP_MAX + 8:
+        await wait_cycles(dut, min(4096, AGE_CAP_MAX + 8 - watch.age()))
+        bench.log.info("held read at age %d", watch.age())
+    await finish_held_read(bench, watch, [(1, 0), (AGE_CAP_MAX + 1, 1)])
