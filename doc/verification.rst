@@ -896,7 +896,11 @@ The first draw took 30 rows across the units. Later draws with ``--files``,
 reached (rows 34 to 51 on the replay, error-manager, power, initialization,
 refresh, timing and counter units, and rows 84 to 87 on the files that held no
 row) and on logic that was added or changed (the other rows from 52 on). Row 68
-was added by hand as the read twin of row 21. The draw finds the line of every
+was added by hand as the read twin of row 21. Rows 110 and 111 were added by
+hand for two mends, with operators outside the draw's list. Row 110 lets a
+forced completion after a failed replay follow the line before in the next
+cycle, and row 111 compares queued ages with the largest cap instead of the
+present one. The draw finds the line of every
 row by its text. Where a row names a repeated line without an occurrence, it
 skips every copy of that line, and it never draws a line whose text and
 occurrence a row already holds. Row 70 repeats row 54 on the same line with
@@ -908,7 +912,7 @@ Rows 2, 9, 12 and 22 of the first draw left the table for one of these
 reasons and were replaced by a later draw, and rows 35, 37, 40, 48, 62, 64 to
 67, 80 and 81 left because their lines were removed. Rows 6, 79 and 101 name
 their lines as reformatting and later RTL changes rewrote them. The table has
-94 rows.
+96 rows.
 
 Running the rows
 ~~~~~~~~~~~~~~~~
@@ -936,11 +940,13 @@ names cases that exist.
 Results
 ~~~~~~~
 
-The CI run of this tree (see CI time) ran all 94 rows with
+The CI run (see CI time) ran the 94 rows before rows 110 and 111 with
 ``make mutants-check`` and passed. Every row was killed except row 18, which
 survives under its waiver, and rows 25, 57, 92 and 103, which are proved
 equivalent (``make mutant-equiv-N``, see ``dv/formal/README.rst``). The rows
-took 777 s of simulation.
+took 777 s of simulation. Rows 110 and 111 were run alone with
+``python3 scripts/mutants.py run --ids 110,111`` and were killed by their
+cases in 6 s and 4 s.
 
 .. list-table::
    :header-rows: 1
