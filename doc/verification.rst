@@ -75,7 +75,10 @@ the simulator. Its parts sit in ``dv/mdc_tb``:
        oldest request of its sub-channel is past the cap too, so a column
        command of that sub-channel must follow within ``W`` counted cycles.
        Cycles in which every merge line may be held are not counted.
-       ``starved_issue_bound`` computes ``W`` from the timing values in tCK
+       Both checks take the cap as a number or as an ``AgeCaps``, which
+       follows the test's own ``SCHED`` writes from the second cycle after
+       each. ``starved_issue_bound`` computes ``W`` from the timing values in
+       tCK
    * - RCD model
      - ``rcd.py``
      - Sits between the DFI commands and the device model, gives chosen or
@@ -160,7 +163,8 @@ auto-precharge and ACT is judged against it:
 
 The entry that gains must be starved in the cycle of the command. PRESB and
 PREAB are not judged, because refresh, refresh management and power entry keep
-their precedence, and column commands are judged only by ``test_top_starved``.
+their precedence, and column commands are judged only by ``test_top_starved``
+and ``test_top_age_cap_change``.
 Entry ages run through an ALERT replay freeze, as the queue counts them, but
 the 4-cycle grace, the hand-over count of the oldest and the merge history
 stand still. A command held through the freeze and shown in ``A + 2 + S`` is
@@ -414,6 +418,22 @@ Tests
        is enabled. With ``AGE_CAP`` at 1 the test finds the shortest hold after
        which the plain write goes first, and with ``AGE_CAP`` at 0 the plain
        write must go first after a hold one cycle shorter, and not two
+   * - ``dv/tests/test_top_age_cap_change.py``
+     - A read miss of sub-channel B is held for 1,200 cycles at ``AGE_CAP``
+       65,535 by 12 queued read hits of another row of its bank, with refresh
+       off. The cap is then lowered to 3, 0 and 64 in three rounds. The miss
+       must reach its RD within ``W`` (640 cycles here) of the second cycle
+       after the write and return within that plus ``CL`` and 21 cycles, and
+       its bank must take no other column command from the fourth cycle after
+       it passed the new cap until its RD
+   * - ``test_top_age_cap_change.random_cap_changes``
+     - Seeds 1 to 5 of four ports of random INCR bursts of up to 12 beats over
+       the first 2,048 lines, 40 % of them to 12 hot lines, 12 in flight per
+       port, with R ready low in 5 % of cycles, the scrubber at ``INTERVAL`` 4
+       and all-bank refresh, for 5,000 cycles. Every 150 to 400 cycles
+       ``SCHED``, ``PORT_WEIGHT``, ``ADMIT.OCC_CAP`` (1 to 64) and the
+       ``urgent`` inputs change, with ``AGE_CAP`` one of 0, 1, 2, 3, 16, 64,
+       512 and 65,535. ``a_starved_issues`` checks ``W`` (1,620 cycles here)
    * - ``dv/tests/test_top_admit_order.py``
      - A plain write of port 0 and an urgent write of port 1 to one line, sent
        together twice at each parity of the start cycle, must be admitted

@@ -17,6 +17,48 @@ COLUMN_STEP = 16
 # knows more can move an entry's earliest admission (accepted) or set its latest one (latest).
 ADMIT_SLACK = 16
 
+# Cycles from a request's starvation to the first command that its rules bind
+RULE_DELAY = 4
+
+
+class AgeCaps:
+    """Values of SCHED.AGE_CAP and the cycles from which each may be in force.
+
+    The register takes a write in some cycle of its APB access, and ages are compared with the new
+    value from the second cycle after that, so each value has an earliest and a latest first cycle.
+    """
+
+    def __init__(self, value):
+        self.values = [(None, None, value)]
+
+    def change(self, value, started, finished):
+        """Record a write that started in cycle started and ended in cycle finished."""
+        self.values.append((started + 2, finished + 2, value))
+
+    def in_force(self, cycle):
+        if len(self.values) == 1:
+            return [self.values[0][2]]
+        found = []
+        for index, (earliest, _, value) in enumerate(self.values):
+            if earliest is not None and cycle < earliest:
+                break
+            later = self.values[index + 1] if index + 1 < len(self.values) else None
+            if later is None or cycle < later[1]:
+                found.append(value)
+        return found
+
+    def lowest(self, first, last):
+        """The smallest cap that may be in force in some cycle from first to last."""
+        return min(min(self.in_force(cycle)) for cycle in range(first, last + 1))
+
+    def highest(self, first, last):
+        """The largest cap that may be in force in some cycle from first to last."""
+        return max(max(self.in_force(cycle)) for cycle in range(first, last + 1))
+
+
+def age_caps(age_cap):
+    return age_cap if isinstance(age_cap, AgeCaps) else AgeCaps(age_cap)
+
 
 @dataclass
 class Entry:
@@ -58,7 +100,8 @@ class StarvationCheck:
     def __init__(self, env, age_cap, slack=ADMIT_SLACK, frozen=None, maintenance=False, writes_from_b=False,
                  all_bank_closes=True, oldest_rule=False):
         self.env = env
-        self.age_cap = age_cap
+        self.caps = age_caps(age_cap)
+        self.age_cap = self.caps.values[0][2]
         self.slack = slack
         self.frozen = frozen
 
@@ -117,13 +160,14 @@ class StarvationCheck:
     def surely_starved(self, entry, cycle):
         # Leave out the cycles that a replay freeze holds, when the caller counts them
         held = 0 if self.frozen is None else self.frozen(entry.accepted, cycle)
+        cap = self.caps.highest(cycle - RULE_DELAY, cycle)
         if self.writes_from_b and entry.kind == Cmd.WR:
-            return entry.answered is not None and cycle - held >= entry.answered + self.age_cap + 5
+            return entry.answered is not None and cycle - held >= entry.answered + cap + 5
         admitted = entry.accepted if entry.latest is None else entry.latest
-        return cycle - held > admitted + self.age_cap + self.slack
+        return cycle - held > admitted + cap + self.slack
 
     def possibly_starved(self, entry, cycle):
-        return cycle > entry.accepted + self.age_cap
+        return cycle > entry.accepted + self.caps.lowest(cycle - RULE_DELAY, cycle)
 
     def oldest_starved(self, subch, cycle):
         """The surely starved entry of a sub-channel admitted before every other possibly starved one there,
@@ -287,13 +331,16 @@ class OldestBound:
     While a write surely past the age cap waits, the oldest request of its sub-channel is past the
     cap as well, so the sub-channel must issue a column command within W counted cycles, whether the
     oldest issues it or another request does. Cycles in which every merge line may be held are
-    not counted, because a read-modify-write read that finds them held stops the count.
+    not counted, because a read-modify-write read that finds them held stops the count. With an
+    AgeCaps for age_cap, a write counts as past the cap only against the largest cap that may have
+    been in force in the last margin cycles.
     """
 
     def __init__(self, env, bound, age_cap, merge_lines=8, margin=4):
         self.env = env
         self.bound = bound
-        self.age_cap = age_cap
+        self.caps = age_caps(age_cap)
+        self.age_cap = self.caps.values[0][2]
         self.merge_lines = merge_lines
         self.margin = margin
         self.lines = []
@@ -413,13 +460,21 @@ class OldestBound:
     def starved(self, subch, end):
         """Per cycle, whether a write of the sub-channel surely past the age cap waits."""
         waiting = [False] * (end + 2)
+        if len(self.caps.values) == 1:
+            caps = None
+        else:
+            caps = [self.caps.highest(max(cycle - self.margin, 0), cycle) for cycle in range(end + 2)]
         for entry in self.lines:
             if entry.subch != subch or entry.kind != Cmd.WR or entry.answered is None:
                 continue
             last = end if entry.served is None else min(end, entry.served)
-            first = entry.answered + self.age_cap + 1 + self.margin
-            for cycle in range(first, last):
-                waiting[cycle] = True
+            if caps is None:
+                for cycle in range(entry.answered + self.age_cap + 1 + self.margin, last):
+                    waiting[cycle] = True
+                continue
+            for cycle in range(entry.answered + 1 + self.margin, last):
+                if cycle - entry.answered > caps[cycle] + self.margin:
+                    waiting[cycle] = True
         return waiting
 
     def check(self):

@@ -219,7 +219,7 @@ run, with its reason.
   a read's admission is not seen at the ports. The simulator's issue-bound
   check computes `W` and `S` exactly as Starved requests gives them. The exact
   checker `mdc_sched_starved_sva` does not judge PRESB and PREAB, and only
-  `test_top_starved` judges column commands (see Testbench in the Verification
+  `test_top_starved` and `test_top_age_cap_change` judge column commands (see Testbench in the Verification
   guide).
 - The 16-cycle bound on closed write admission (Write data buffer) is proved on
   the buffer alone, under a limit on the data-bus load from read-outs and
