@@ -446,6 +446,20 @@ Tests
    * - ``dv/tests/test_top_replay_power_down.py``
      - A replayed window of PDEs to every rank after replays of single
        power-down entries and exits
+   * - ``dv/tests/test_top_replay_drain.py``
+     - A failing first ALERT (``ALERT_LIMIT`` 1) under random INCR bursts of
+       1 to 16 beats on four ports over 4,096 lines (seeds 1, 2, 3 and 13),
+       and on an RD among reads that port 1 streams from open rows of
+       sub-channel B. Every accepted burst must complete, in per-ID order,
+       and every R beat and B from cycle ``A + 4`` on must carry SLVERR with
+       zero data
+   * - ``dv/tests/test_top_replay_late_data.py``
+     - A failing ALERT in the cycle of a delivered RD of sub-channel B or up
+       to two cycles after it, at ``L`` 1, 4 and 16, beside partial writes,
+       corrected lines, re-reads, scrub lines, urgency and power-down. The
+       PHY returns the data of that read after cycle ``A``, which no checker
+       may flag, and every request must complete with SLVERR and no
+       uncorrectable error counted
    * - ``dv/tests/test_top_cover_replay.py``
      - ALERTs on PRESB, REFSB, RFMSB and PRE in same-bank refresh mode and on
        PREAB, REFAB and RFMAB in all-bank mode, under hammering and mixed
