@@ -589,7 +589,8 @@ module mdc_txq
     end
   end
 
-  // Reset to starved, as the age counters reset to zero
+  // Register the starved flags
+  // No entry is valid before its first admission, so the reset value is never read.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       starved_q <= '1;
