@@ -25,6 +25,7 @@ module mdc_dfi_subch_sva
     input logic [WINDOW_CYCLES*NUM_PHASES-1:0] write_en,
     input logic [READ_TAG_PTR_W:0] read_tag_count,
     input logic read_tag_pop,
+    input logic failed,
     input logic [NUM_PHASES-1:0][3:0] dfi_cmd_kind,
     input logic [NUM_PHASES-1:0] dfi_wrdata_en,
     input logic [NUM_PHASES-1:0] dfi_rddata_en,
@@ -100,10 +101,18 @@ module mdc_dfi_subch_sva
   a_read_tag_present :
   assert property (@(posedge clk) disable iff (!rst_n) read_tag_pop |-> read_tag_count != '0);
 
+  // Take read tags at most every other cycle
+  // The port's reorder buffer takes a returned line of one sub-channel at most every
+  // other cycle, so a tag popped right after another can lose its line.
+  a_read_tag_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) read_tag_pop |=> !read_tag_pop);
+
   // Expect no read data without an outstanding read
+  // Data is taken in the cycle after it arrives unless the replay has failed by then.
+  // The PHY can still return data of reads whose tags the failing rollback removed.
   a_read_data_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dfi_rddata_valid != '0 |-> read_tag_count != '0);
+      dfi_rddata_valid != '0 && read_tag_count == '0 |=> failed);
 
   a_rddata_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(dfi_rddata_valid));
@@ -133,6 +142,7 @@ bind mdc_dfi_subch mdc_dfi_subch_sva #(
     .write_en        (write_en_q),
     .read_tag_count  (read_tag_count_q),
     .read_tag_pop    (read_tag_pop),
+    .failed          (failed),
     .dfi_cmd_kind    (dfi_cmd_kind),
     .dfi_wrdata_en   (dfi_wrdata_en),
     .dfi_rddata_en   (dfi_rddata_en),
