@@ -116,8 +116,11 @@ strobes a lane of its field:
   registers the acting write and the retirement flag itself rather than taking
   ``$past`` of the APB inputs, so both simulators judge the same cycle.
 * A region's enable, mode or pitch changes, and a region setting is refused,
-  only within 384 cycles after a strobed ``REGIONn_CFG`` write. That covers
-  eight queued checks of 41 cycles.
+  only within 370 cycles after a strobed ``REGIONn_CFG`` write to that region
+  or after any later one while that window is open. An accepted write leaves
+  at most one running check and one queued check per region, which is nine
+  checks of at most 41 cycles, and a verdict shows in the cycle after its
+  check ends.
 * Every write that a unit's register window sees is the APB access phase
   itself, with its address, strobes and the write data masked by the strobes,
   and a committed write is never refused.

@@ -2,12 +2,16 @@
 
 module mdc_regs_sva
   import mdc_pkg::*;
+  import mdc_reg_pkg::*;
+  import mdc_sva_pkg::REGION_CHECK_BOUND;
 (
     input logic clk,
     input logic rst_n,
+    input logic [15:0] paddr,
     input logic psel,
     input logic penable,
     input logic pwrite,
+    input logic [3:0] pstrb,
     input logic pready,
     input logic pslverr,
     input logic [31:0] prdata,
@@ -24,23 +28,36 @@ module mdc_regs_sva
     input logic sched_enable
 );
 
-  // A check takes about 42 cycles, and every region can be queued at once.
-  localparam int BUSY_BOUND = NUM_REGIONS * 48;
-  localparam int BUSY_W = $clog2(BUSY_BOUND + 1);
   localparam int PRODUCT_W = RECIP_W + PITCH_W;
+  localparam logic [15:0] REGION_STRIDE = ADDR_REGION1_CFG - ADDR_REGION0_CFG;
+  localparam int SINCE_W = $clog2(REGION_CHECK_BOUND + 2);
 
-  logic [BUSY_W-1:0] busy_cycles_q;
+  logic [NUM_REGIONS-1:0] region_cfg_hit;
+  logic check_write;
+  logic [SINCE_W-1:0] since_write_q;
+  logic [SINCE_W-1:0] since_write;
 
-  // Count cycles of one busy stretch
+  // Decode an acting REGIONn_CFG write
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_cfg_hit
+    assign region_cfg_hit[r] = paddr == ADDR_REGION0_CFG + 16'(r) * REGION_STRIDE;
+  end
+
+  assign check_write = psel && penable && pready && pwrite && !pslverr && region_cfg_hit != '0
+      && (pstrb & LANES_REGION0_CFG) != '0;
+
+  // Count cycles since the last acting REGIONn_CFG write
+  // The count starts saturated, so a busy check with no write since reset fails.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy_cycles_q <= '0;
-    end else if (!div_busy) begin
-      busy_cycles_q <= '0;
-    end else if (busy_cycles_q != '1) begin
-      busy_cycles_q <= busy_cycles_q + 1'b1;
+      since_write_q <= '1;
+    end else if (check_write) begin
+      since_write_q <= SINCE_W'(1);
+    end else if (since_write_q != '1) begin
+      since_write_q <= since_write_q + 1'b1;
     end
   end
+
+  assign since_write = check_write ? '0 : since_write_q;
 
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |=> !pready)
@@ -77,8 +94,9 @@ module mdc_regs_sva
   else $error("region check running while enabled");
 
   a_check_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_cycles_q < BUSY_W'(BUSY_BOUND))
-  else $error("region checks busy for %0d cycles", busy_cycles_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      div_busy |-> since_write <= SINCE_W'(REGION_CHECK_BOUND))
+  else $error("region checks busy %0d cycles after the last REGIONn_CFG write", since_write);
 
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == ((int_status & int_enable) != '0))
@@ -141,9 +159,11 @@ endmodule
 bind mdc_regs mdc_regs_sva u_regs_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .paddr(paddr),
     .psel(psel),
     .penable(penable),
     .pwrite(pwrite),
+    .pstrb(pstrb),
     .pready(pready),
     .pslverr(pslverr),
     .prdata(prdata),

@@ -8,6 +8,14 @@ package mdc_sva_pkg;
   localparam int REFRESH_STEP = 8;
   localparam int LIMITER_SUBS = 9;
 
+  // Region checks after a REGIONn_CFG write
+  // When the write is accepted, at most one check runs and at most one waits per region,
+  // because a rewrite replaces the waiting check of its region. Checks run one after
+  // another and none takes more than 41 cycles, so DIV_BUSY falls within
+  // (NUM_REGIONS + 1) * 41 = 369 cycles after the last accepted write.
+  localparam int REGION_CHECK_CYCLES = 41;
+  localparam int REGION_CHECK_BOUND = (NUM_REGIONS + 1) * REGION_CHECK_CYCLES;
+
   // Each function reads only its own fields of the configuration and timing words.
   /* verilator lint_off UNUSEDSIGNAL */
 

@@ -3,6 +3,7 @@
 module mdc_trigger_sva
   import mdc_pkg::*;
   import mdc_reg_pkg::*;
+  import mdc_sva_pkg::REGION_CHECK_BOUND;
 (
     input logic clk,
     input logic rst_n,
@@ -50,8 +51,8 @@ module mdc_trigger_sva
   localparam int LANES = 4;
   localparam logic [15:0] REGION_STRIDE = ADDR_REGION1_CFG - ADDR_REGION0_CFG;
 
-  // A check takes 41 cycles, and every region can be queued behind the others.
-  localparam int CHECK_BOUND = NUM_REGIONS * 48;
+  // A verdict shows in the cycle after its check ends
+  localparam int CHECK_BOUND = REGION_CHECK_BOUND + 1;
   localparam int CHECK_W = $clog2(CHECK_BOUND + 1);
 
   // Follow the synchronized reset that the block's registers use
@@ -262,20 +263,24 @@ module mdc_trigger_sva
 
   // Region checks
   logic [NUM_REGIONS-1:0][CHECK_W-1:0] check_window_q;
+  logic [NUM_REGIONS-1:0] check_write;
   logic any_check;
+  logic any_check_write;
 
   assign any_check = check_window_q != '0;
+  assign any_check_write = check_write != '0;
 
   for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_region
-    logic check_write;
-
-    assign check_write = accepted && paddr == ADDR_REGION0_CFG + 16'(r) * REGION_STRIDE && pstrb != '0;
+    assign check_write[r] = accepted && paddr == ADDR_REGION0_CFG + 16'(r) * REGION_STRIDE
+        && pstrb != '0;
 
     // Open a window for the verdict of each acting REGIONn_CFG write
+    // Every later acting write of any region reopens a window that is still open,
+    // because the check it adds can run ahead of this region's own.
     always_ff @(posedge clk) begin
       if (in_reset) begin
         check_window_q[r] <= '0;
-      end else if (check_write) begin
+      end else if (check_write[r] || (any_check_write && check_window_q[r] != '0)) begin
         check_window_q[r] <= CHECK_W'(CHECK_BOUND);
       end else if (check_window_q[r] != '0) begin
         check_window_q[r] <= check_window_q[r] - 1'b1;

@@ -268,8 +268,10 @@ run, with its reason.
   `LOG_STATUS` only at the unit window, because neither shows its effect at a
   port. It stops checking run-time mode-register writes once a command list
   runs until the next write that starts one, does not require a retirement to
-  follow a write once `ERR_CTRL.AUTO_RETIRE` has been set, and allows
-  384 cycles for a region setting to take effect.
+  follow a write once `ERR_CTRL.AUTO_RETIRE` has been set, and allows a
+  region setting to take effect until 370 cycles after the last `REGIONn_CFG`
+  write that follows one to that region, so it misses a change of a region
+  that comes after the region's verdict within that time.
 - Untested: error counters wrapping at 2^32. The log-pop test cannot tell the
   order within one cycle of a pop and a new entry, because the specification
   gives no latency from a line's data to its log entry.
