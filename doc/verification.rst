@@ -397,6 +397,27 @@ Tests
        counter windows. A register read returns the value of the cycle before
        its access phase, as ``POWER_STATUS`` around PDEs shows, and the test
        places the verdict by that latency
+   * - ``dv/tests/test_top_region_queue.py``, random rewrites
+     - Legal tiled settings (tile 4 by 4, pitch 32, 4,096 lines) written to
+       the eight regions back to back, then one to four rewrites of random
+       regions with 0 or 4,096 lines, 0 to 60 cycles apart, on seeds 4, 33,
+       34, 35, 48 and 52 (``MDC_SEEDS``), each of which keeps ``DIV_BUSY`` at
+       1 for more than 400 cycles. ``READY`` must read 0 until a region's
+       last check ends and 1 after, with that setting's verdict in
+       ``CFG_ERR``. Every rise of ``irq`` must come one cycle after a refused
+       verdict first held, in a cycle that the status reads allow, and never
+       after a discarded one. The test clears ``CFG_ERR`` at each rise. ``DIV_BUSY`` must be 1 while
+       any check is pending and 0 once all have ended, and ``CTRL.ENABLE`` is
+       refused with ``PSLVERR`` behind the queued checks. The busy cycles
+       after the first write may not exceed 41 for each legal tiled write and
+       3 for each other write before them, because every write starts one
+       check and the checks run one after another
+   * - ``dv/tests/test_top_region_queue.py``, every region rewritten
+     - The same checks with each region rewritten as soon as its own check
+       ends, four times, while the checks of the others are queued, the last
+       rewrite of the odd regions refused, a queued check discarded in three
+       rounds and ``CTRL.ENABLE`` tried in each. Its 46 writes keep
+       ``DIV_BUSY`` at 1 for about 1,490 cycles
    * - ``dv/tests/test_top_same_cycle.py``
      - A ``CORR`` event in the cycle of the write that clears it, a log pop
        in the cycle of a new entry on an empty and on a full log, and a

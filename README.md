@@ -270,6 +270,15 @@ run, with its reason.
   runs until the next write that starts one, does not require a retirement to
   follow a write once `ERR_CTRL.AUTO_RETIRE` has been set, and allows
   384 cycles for a region setting to take effect.
+- `test_top_region_queue` (six seeds of random rewrites and the directed case)
+  fails on two checkers while its own checks pass. Rewrites of regions while
+  their checks are queued keep `STATUS.DIV_BUSY` at 1 for 409 to 416 cycles on
+  the six seeds and for about 1,490 cycles in the directed case, as Regions in
+  the specification allows, but `a_check_bounded` in `mdc_regs_sva` bounds a
+  busy stretch by eight checks of 48 cycles. In six of the seven cases the
+  strobe checker's 384-cycle allowance for a region setting also fires
+  (`a_region_from_trigger`), on a region whose check waited that long in the
+  queue.
 - Untested: error counters wrapping at 2^32. The log-pop test cannot tell the
   order within one cycle of a pop and a new entry, because the specification
   gives no latency from a line's data to its log entry.
