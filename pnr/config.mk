@@ -31,7 +31,12 @@ export MACRO_PLACE_HALO = 2 2
 
 # Hold buffers and figures for the unit table
 # Repair hold 10 ps past zero, because routed wires can take back a few picoseconds.
-export HOLD_SLACK_MARGIN = 10
+# The sub-channel's detailed routing took back 10.9 ps at a data pin of its mask RAM,
+# so its margin is 20 ps.
+ifeq ($(MDC_UNIT),subch)
+export HOLD_SLACK_MARGIN ?= 20
+endif
+export HOLD_SLACK_MARGIN ?= 10
 export POST_CTS_TCL = $(MDC_PNR_HOME)/hold.tcl
 export POST_FINAL_REPORT_TCL = $(MDC_PNR_HOME)/report.tcl
 
