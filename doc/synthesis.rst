@@ -47,23 +47,24 @@ The clock figure is the tool's estimate of the slow corner after layout.
    * - Measure
      - Result
    * - Clock
-     - met with 47 ps to spare (1,619 ps, 618 MHz)
+     - met with 60 ps to spare (1,606 ps, 623 MHz)
    * - Cells
-     - 934,655, of them 155,812 registers
+     - 935,817, of them 155,812 registers
    * - Area
-     - 157,577 um\ :sup:`2`
+     - 157,908 um\ :sup:`2`
    * - Latest path
-     - The register block's region base (``u_regs.u_map.region_base_low``)
-       through the adder into the region end (``u_regs.u_map.region_end``),
-       46.6 ps to spare
+     - The replay unit's replay register (``u_replay.u_ctrl.replay_q``) into
+       a shared-hit flag of sub-channel B's queue
+       (``u_subch_b.u_txq.u_bank.hit_shared_q``), 59.9 ps to spare
    * - Run time
-     - 209 seconds on 8 threads, 3.3 GB of memory at most
+     - 98 seconds on 8 threads, 3.4 GB of memory at most
 
-The next latest paths are the same adder into other bits of the region end
-(50.1 ps and 50.4 ps to spare). Timed with ideal clocks and before any
+The next latest paths are the same register into other shared-hit flags of
+that queue (60.1 ps and 61.9 ps to spare), and then the APB address into the
+register block's held word (77.9 ps). Timed with ideal clocks and before any
 repair, the worst endpoints in ``synth_checks.txt`` are sub-channel A's
-per-bank write hits and shared-hit flags in the queue, from the replay unit's
-replay register (369 ps late). The estimate repairs them.
+shared-hit flags in the queue, from the same replay register (270 ps late).
+The estimate repairs them.
 
 The estimate moves by tens of picoseconds with changes elsewhere in the
 design, also on paths whose own RTL is unchanged, so a small margin is thin.
@@ -504,8 +505,12 @@ Results
 
 Each layout below was run with ``make pnr-UNIT`` on two cores, two layouts at
 a time, on a machine shared with simulations and proofs, so the run times are
-only a guide. Every layout is of this tree's RTL on the port budgets above,
-except that a few ran on an earlier commit of the constraints. For each of
+only a guide. The queue, the DFI data path and the sub-channel were laid out
+on this tree. The other layouts are of the earlier tree, before the queue's age
+count and the data path's forced completion last changed, and neither module
+is part of them, so they were built from the same RTL as this tree. Every
+layout is on the port budgets above, except that a few ran on an earlier
+commit of the constraints. For each of
 these the difference is only an input split that is earlier in the present
 constraints, or the split of an input that its logic does not read, so their
 layouts stand for the present constraints. The scheduler and the refresh
@@ -548,16 +553,16 @@ the largest process of the flow.
      - 1:31
      - 434
    * - Transaction queue (``mdc_txq``)
-     - 104,432
-     - 143,578
-     - 16,580
-     - 43 %
-     - 15.4 / 32.5
-     - 63.8 / 3.0
+     - 104,959
+     - 137,369
+     - 16,051
+     - 42 %
+     - 15.1 / 31.8
+     - 63.1 / 6.2
      - 0
      - 0
-     - 14:13
-     - 2,260
+     - 6:45
+     - 2,308
    * - Scheduler (``mdc_sched``)
      - 59,590
      - 88,220
@@ -625,16 +630,16 @@ the largest process of the flow.
      - 8:06
      - 1,141
    * - DFI data path (``mdc_dfi_subch``)
-     - 28,254
-     - 36,496
-     - 4,741
+     - 28,053
+     - 36,339
+     - 4,720
      - 41 %
-     - 21.5 / 33.1
-     - 82.6 / 3.0
+     - 36.5 / 27.1
+     - 92.4 / 6.7
      - 0
      - 0
-     - 3:08
-     - 659
+     - 2:34
+     - 653
    * - Command replay (``mdc_replay``)
      - 18,498
      - 24,334
@@ -724,20 +729,21 @@ the largest process of the flow.
      - 0:30
      - 383
    * - Sub-channel (``mdc_subch``)
-     - 281,088
-     - 338,705
-     - 46,072
-     - 40 %
-     - -285.9 / 39.5
-     - -148.5 / 3.0
+     - 281,864
+     - 335,475
+     - 45,548
+     - 39 %
+     - -160.6 / 18.7
+     - -81.5 / -0.9
      - 0
      - 0
-     - 17:56
-     - 5,164
+     - 22:20
+     - 5,107
 
 
-Every layout routes every net without a router violation and meets hold at
-both corners, and thirteen of the eighteen meet setup at both corners. The
+Every layout routes every net without a router violation. Every layout but
+the sub-channel meets hold at both corners, and thirteen of the eighteen meet
+setup at both corners. The
 misses of the replay unit, the register block and the error manager are on the
 chains that the budgets share out (see Port budgets):
 
@@ -767,27 +773,43 @@ Every miss but one is at its command outputs:
 At the fast corner only the row valid (-67.5 ps) and the column valid
 (-14.9 ps) miss. Between registers the scheduler meets with 41.1 ps to spare.
 
-The sub-channel misses setup by 285.9 ps at the slow corner (a total of
--2,320 ps over 77 endpoints) and by 148.5 ps at the fast corner (2 endpoints),
-with hold met. The failing endpoints at the slow corner are these:
+The sub-channel misses setup by 160.6 ps at the slow corner (a total of
+-3,713 ps over 138 endpoints) and by 81.5 ps at the fast corner (2 endpoints).
+It also misses hold at the fast corner by 0.9 ps at one endpoint. The failing
+setup endpoints at the slow corner are these:
 
-* The replay unit's failed flag (``replay.failed``) passes the sub-channel's
-  ALERT gate and the scheduler's gate to ``sched_issue.row_valid`` and misses
-  by 285.9 ps, and the freeze input into ``sched_issue.col_valid`` by
-  112.0 ps. The splits leave the gates 30 ps.
-* 45 bits of the row command register miss by up to 67.8 ps at their ports,
-  and one bit of the column command register by 24.9 ps.
+* The replay unit's command gate (``replay.cmd_gate``) passes the
+  sub-channel's ALERT gate and the scheduler's gate to
+  ``sched_issue.row_valid`` and misses by 160.6 ps, and the freeze input
+  (``replay.freeze``) into ``sched_issue.col_valid`` by 75.7 ps. The splits
+  leave the gates 30 ps.
+* 28 bits of the row command register miss by up to 146.7 ps at their ports,
+  7 bits of the column command register by up to 45.4 ps, and one bit of the
+  column tag by 3.6 ps.
 * The admitted line, queue index and valid to the error manager
-  (``err.adm_line_addr``, ``err.adm_qidx``, ``err.adm_valid``) miss at 19
-  endpoints by up to 35.9 ps.
-* Inside the sub-channel, the scheduler configuration into the row and column
-  pickers' class registers misses by up to 18.5 ps, the column picker's class
-  register into the column bank mask by 8.2 ps, the ports' ages into the
-  admission arbiter's age compare (``u_admit.older_q``) by up to 7.1 ps and
-  the failed flag into the decoder's syndrome register by 6.3 ps.
+  (``err.adm_line_addr``, ``err.adm_qidx``, ``err.adm_valid``) miss at 36
+  endpoints by up to 62.2 ps.
+* The data path's result tag register into the read return
+  (``rdret.port``) misses by 1.4 ps at one endpoint, through its port buffer
+  and three hold buffers.
+* Inside the sub-channel, the column picker's class register into the column
+  bank mask, tag, rank and command registers misses at 37 endpoints by up to
+  46.4 ps, the ports' ages into the admission arbiter's age compare
+  (``u_admit.older_q``) at 9 endpoints by up to 41.7 ps, the queue's valid
+  flags into the starvation head's claim and bank registers
+  (``u_sched.u_head``) at 12 endpoints by up to 18.6 ps, and the row pick
+  stage into the row bank mask and row command registers at 5 endpoints by up
+  to 11.9 ps.
 
-At the fast corner only the row valid and the column valid miss. The internal
-misses move by tens of picoseconds from run to run with the synthesis.
+At the fast corner only the row valid (-81.5 ps) and the column valid
+(-6.9 ps) miss setup. The hold miss is the admission's write mask register
+(``u_admit.queue.wmask``) into the write data buffer's mask register file
+(``u_wdb.u_mask_ram``), a path of one inverter and no hold buffer. The internal
+misses move by tens of picoseconds from run to run with the synthesis. No
+failing path runs through the queue's age compare or the data path's forced
+completion. In this layout the worst path from the queue's age registers
+meets with 543.8 ps to spare at the slow corner, and the worst path from the
+data path's result valid register with 258.5 ps.
 
 Whole block
 ~~~~~~~~~~~
@@ -894,12 +916,17 @@ the row. Where a ``unique case`` of the RTL matches no item, the reference
 holds an unknown value, which the netlist may fill as it likes. The rows with
 "don't care" under unknowns were proved in this way.
 
-``make equiv`` was run on this tree, two rows at a time, with a budget of
-5,400 s, on a machine shared with the layouts and with simulations, so the
-times are only a guide. The power unit's and the refresh manager's rows were
-run again after the last change of their RTL. The mapper's row took 4,320 s,
-the queue's 68 s and the scheduler's 33 s, and every other row ended within
-20 s. Every row ended with a proof within its budget.
+The rows of the queue, the DFI data path, both sub-channel wrappers and the
+top level were run on this tree, two at a time, with the budget of 3,600 s.
+The queue's row took 46 s, the data path's 17 s, and the sub-channel and top
+rows 1 s or less. The other rows ran on the earlier tree, before the queue's
+age count and the data path's forced completion last changed. Their modules
+contain neither, so their RTL is the same as on this tree. They were run two at a time with a budget of
+5,400 s, and the power unit's and the refresh manager's rows again after the
+last change of their RTL. The mapper's row took 4,320 s and the scheduler's
+33 s, and every other row of the earlier tree ended within 20 s. The machine
+was shared with the layouts and with simulations, so the times are only a
+guide. Every row ended with a proof within its budget.
 
 .. list-table::
    :header-rows: 1
@@ -921,10 +948,10 @@ the queue's 68 s and the scheduler's 33 s, and every other row ended within
    * - txq
      - ``mdc_txq``
      -
-     - 99,882
+     - 102,635
      - don't care
      - proved
-     - 68
+     - 46
    * - sched
      - ``mdc_sched``
      -
@@ -1019,7 +1046,7 @@ the queue's 68 s and the scheduler's 33 s, and every other row ended within
    * - dfi_subch
      - ``mdc_dfi_subch``
      -
-     - 27,948
+     - 27,714
      - none
      - proved
      - 17
@@ -1071,21 +1098,21 @@ the queue's 68 s and the scheduler's 33 s, and every other row ended within
      - 349
      - none
      - proved
-     - 2
+     - 1
    * - subch_b
      - ``mdc_subch``
      - ``SUBCH_INDEX=1``
      - 349
      - none
      - proved
-     - 2
+     - 1
    * - top
      - ``mdc_top``
      -
      - 67
      - none
      - proved
-     - 2
+     - 0
 
 ``make equiv-routed`` takes ``6_final.v`` of every layout that ``make pnr``
 lists in ``pnr/units.txt``, from ``build/pnr/UNIT``, with the RTL file list
@@ -1095,8 +1122,11 @@ the proof, and the stages of that synthesis only guide the search.
 
 The proofs below were run with ``make equiv-routed`` (which starts every proof
 from one cycle of the unit's synchronous reset, ``rst_n=0``) on the routed
-netlists of the layout table, against the present RTL, one at a time on a
-machine shared with the layouts and simulations. The mapper's proof ended
+netlists of the layout table, on a machine shared with the layouts and
+simulations. The proofs of the queue, the DFI data path and the sub-channel
+were run on this tree, two at a time, with the budget of 3,600 s. The others
+were run one at a time on the earlier tree, whose RTL of those units is the
+same as this tree's. The mapper's proof ended
 without a verdict after 5,392 s of its 5,400 s budget, with 37 compare points
 of its frame arithmetic undecided. The synthesis stages of a unit with RAM
 macros are given the macros' black boxes before the proof reads them, because
@@ -1121,9 +1151,9 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
      - Proof (s)
    * - subch
      - ``mdc_subch``
-     - 338,707
+     - 335,477
      - proved
-     - 199
+     - 198
    * - sched
      - ``mdc_sched``
      - 88,220
@@ -1131,9 +1161,9 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
      - 170
    * - txq
      - ``mdc_txq``
-     - 143,578
+     - 137,369
      - proved
-     - 147
+     - 87
    * - axi_port
      - ``mdc_axi_port``
      - 67,785
@@ -1146,9 +1176,9 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
      - 22
    * - dfi_subch
      - ``mdc_dfi_subch``
-     - 36,496
+     - 36,339
      - proved
-     - 31
+     - 15
    * - timing
      - ``mdc_timing``
      - 35,679
@@ -1251,7 +1281,7 @@ It also reports unknown bits of the data outputs (IDs, responses, ``rlast``,
 ``rdata``, ``prdata`` and ``dfi_wrdata``) without failing on them.
 
 The results below are from ``build/synth/mdc_top.v`` of ``make synth`` on
-this tree (934,655 cells).
+this tree (935,817 cells).
 
 .. list-table::
    :header-rows: 1
