@@ -276,6 +276,16 @@ run, with its reason.
   region setting to take effect until 370 cycles after the last `REGIONn_CFG`
   write that follows one to that region, so it misses a change of a region
   that comes after the region's verdict within that time.
+- Queued region checks are taken lowest region first, so a region's verdict
+  can be put off for as long as lower regions keep being rewritten
+  (`test_top_region_queue`, where region 7's first check ended about 1,180
+  cycles after its write). Regions states neither an order of the checks nor a
+  bound per region, and the register checker bounds only the busy stretch
+  after the last `REGIONn_CFG` write.
+- After a failed replay, `REPLAY_COMMANDS` counts the discarded commands that
+  are taken again although none is shown (it read 6, 7 or 10 in
+  `test_top_replay_drain`), and `REPLAY_STATUS.ACTIVE` stays 1 until reset.
+  Failed replay does not state what either reads, so no test checks them.
 - Untested: error counters wrapping at 2^32. The log-pop test cannot tell the
   order within one cycle of a pop and a new entry, because the specification
   gives no latency from a line's data to its log entry.
