@@ -446,7 +446,8 @@ Response order
   data.
 
 Every accepted request completes within 20,000 controller cycles while the block
-is scheduling (see Bring-up and initialization) and no ALERT replay has failed.
+is scheduling (see Bring-up and initialization), no ALERT replay has failed and
+the refresh interval is as long as Refresh asks for this bound.
 
 Urgency and weights
 ~~~~~~~~~~~~~~~~~~~
@@ -639,7 +640,8 @@ the frozen cycles included, so a request can become starved in a frozen cycle.
 Its rules then hold from cycle ``A + 5 + S``, the fourth counted cycle after it.
 
 The oldest request in a sub-channel queue issues its column command within
-``W`` cycles after it has passed the age cap. Cycles in which the block is
+``W`` cycles after it has passed the age cap, provided that the refresh
+interval is as long as Refresh asks for ``W``. Cycles in which the block is
 disabled, ``PD_IDLE`` or ``SR_IDLE`` is not 0, an ALERT replay freezes the
 scheduler, or a read-modify-write read finds every merge line held are not
 counted. They are left out of the wait, which does not start again after them.
@@ -1413,6 +1415,20 @@ reset timings this asks for a ``T_REFI`` of at least 1,352 tCK in same-bank
 mode and 708 tCK in all-bank mode. After a stop that lowers ``POSTPONE_MAX``,
 the bound uses the value from before the stop until the refreshes that the new
 value forces have issued after the SRX (see Reset and disable).
+
+``W`` of Starved requests allows one forced refresh of each rank in a wait.
+Outside a stop, a refresh becomes forced only when an interval of its rank
+ends, so a rank forces at most one refresh per interval (in same-bank mode, one
+REFSB per bank index) at any ``POSTPONE_MAX``. ``W`` and the completion bound of
+Response order are therefore given only while ``floor(T_REFI / 4)`` is at least
+``W``, and a shorter interval voids them. The interval must also cover the
+cycles of the wait in which a replay freezes the scheduler or a
+read-modify-write read finds every merge line held, because intervals end in
+them too. At the reset values of the other registers this asks for a ``T_REFI`` of at least
+6,480 tCK in all-bank mode and 9,056 tCK in same-bank mode. A stop that lowers
+``POSTPONE_MAX`` by ``k`` can leave a rank ``k + 1`` forced refreshes to issue
+back to back after its SRX, and a request that waits across them is held to
+neither bound.
 
 A rank or bank index that has no queued request when a refresh becomes owed is
 refreshed as soon as the timing rules and, in same-bank mode, the round allow,

@@ -10,9 +10,9 @@ Release 1.1. The `ID` and `VERSION` registers at the top of the
 register space read the block identifier (0x4D444D43, "MDMC") and the version
 1.1. The release holds every feature below, the per-port firewalls included,
 but it has not passed its sign-off. Five of its eighteen layouts miss setup,
-and one known issue is a stall, in which requests wait past their bounds at
-refresh intervals close to the refresh time. The measured results and the
-known issues follow further down.
+and one known issue is a stall at refresh intervals close to the refresh
+time, below the interval that the specification asks for its completion and
+issue bounds. The measured results and the known issues follow further down.
 
 ```
   s0..s3 AXI4 ──► mdc_axi_port ──► mdc_addr_map ──► staging ─┐
@@ -313,17 +313,40 @@ run, with its reason.
 - While scheduling, a rank whose run-time MRW has not been offered yet can
   still enter power-down or self-refresh on its idle timer and leave it again
   for the MRW. No assertion covers this.
-- Short refresh intervals: Refresh states that the device-model bound holds
-  only while `floor(T_REFI / 4)` is at least `C_refresh`, but neither the
-  completion bound nor `W` of Starved requests states a condition on the
-  interval. Runs with traffic at `T_REFI` 400 tCK (same-bank) and 708 tCK
-  (all-bank) kept the refresh bound but starved requests past the completion
-  bound and past `W`, and with `T_REFI` 800 tCK, two ranks of traffic and
-  `POSTPONE_MAX` lowered from 6 to 1 during a stop, a request stayed
-  incomplete for 20,000 cycles after the resume, where refresh takes about
-  88 % of every interval. These scratch runs are not kept as tests. The
-  device model's refresh-age check uses 9 intervals whatever `POSTPONE_MAX`
-  is, so it fires at `POSTPONE_MAX` 8 or more with a short `T_REFI`.
+- Short refresh intervals: Refresh gives `W` of Starved requests and the
+  completion bound only while `floor(T_REFI / 4)` is at least `W`, which at
+  the reset values of the other registers is a `T_REFI` of 6,480 tCK in
+  all-bank and 9,056 tCK in same-bank mode. The refresh bound asks only for
+  708 and 1,352 tCK. The condition is sufficient by reasoning, and no run
+  shows that it is needed. At a shorter interval the bounds were not shown to
+  hold, and in all-bank mode the block stalls at 708 to 760 tCK, where no
+  refresh check fired. Scratch runs of random lines over the capacity from
+  four ports with 32 outstanding each, on two ranks with the bound checkers
+  and the completion watchdog, gave the results below. They are not kept as
+  tests.
+
+  | Mode | `T_REFI` (tCK) | Seeds | Result |
+  | --- | --- | --- | --- |
+  | All-bank | 6,480 and 6,476 | 3 at the reset age cap, 2 at an age cap of 64 | Both bounds met, longest wait past the cap 255 of 1,620 cycles, longest read 630 cycles |
+  | All-bank | 3,240, 1,600 and 1,000 | 2 each | Both bounds met, longest read 2,721 cycles |
+  | All-bank | 900 and 800 | 2 and 3, and seed 1 again at 800 over 30,000 cycles | Both bounds met, longest wait 1,195 cycles, longest read 17,193 cycles |
+  | All-bank | 760, 720 and 708 | 1, 2 and 1 | `a_starved_issues` fired and the watchdog found reads outstanding after 20,000 cycles, with nothing answered after the first 2,000 cycles |
+  | Same-bank | 9,056 and 9,052 | 3 at the reset age cap, 2 at an age cap of 64 | Both bounds met, longest wait past the cap 109 of 2,264 cycles, longest read 411 cycles |
+  | Same-bank | 4,528, 2,704, 1,800 and 1,352 | 2 each | Both bounds met, longest read 671 cycles |
+  | Same-bank | 1,000 and 800 | 1 each | Both bounds met, longest read 1,140 cycles |
+  | Same-bank | 600 and 400, below the refresh bound's 1,352 | 1 each | `a_starved_issues` fired and the watchdog found requests outstanding after 20,000 cycles |
+
+  The exception for a stop that lowers `POSTPONE_MAX` is by reasoning only.
+  One run at 6,480 tCK in all-bank mode and one at 9,056 tCK in same-bank mode
+  lowered it from 6 to 1 during a stop with requests queued, and both met both
+  bounds (longest wait 1,091 and 374 cycles). A run at 800 tCK that lowered it
+  in the same way left a request incomplete for 20,000 cycles after the
+  resume. With the activation limiter on, `W` and so the interval that it asks
+  for grow by 45 times `SUB_CYCLES`, to 14,760 cycles in all-bank mode at
+  `SUB_CYCLES` 292, above the reset interval of 2,340 cycles. The checkers and
+  the watchdog hold every run to both bounds at any interval. The device
+  model's refresh-age check uses 9 intervals whatever `POSTPONE_MAX` is, so it
+  fires at `POSTPONE_MAX` 8 or more with a short `T_REFI`.
 - Refresh management for the oldest starved request: when the oldest starved
   request waits to activate a bank that `RAA.BLOCK` has blocked, its rank's
   (or index's) refresh management does not wait for the row hits of the other
