@@ -1416,19 +1416,14 @@ mode and 708 tCK in all-bank mode. After a stop that lowers ``POSTPONE_MAX``,
 the bound uses the value from before the stop until the refreshes that the new
 value forces have issued after the SRX (see Reset and disable).
 
-``W`` of Starved requests allows one forced refresh of each rank in a wait.
-Outside a stop, a refresh becomes forced only when an interval of its rank
-ends, so a rank forces at most one refresh per interval (in same-bank mode, one
-REFSB per bank index) at any ``POSTPONE_MAX``. ``W`` and the completion bound of
-Response order are therefore given only while ``floor(T_REFI / 4)`` is at least
-``W``, and a shorter interval voids them. The interval must also cover the
-cycles of the wait in which a replay freezes the scheduler or a
-read-modify-write read finds every merge line held, because intervals end in
-them too. At the reset values of the other registers this asks for a ``T_REFI`` of at least
-6,480 tCK in all-bank mode and 9,056 tCK in same-bank mode. A stop that lowers
-``POSTPONE_MAX`` by ``k`` can leave a rank ``k + 1`` forced refreshes to issue
-back to back after its SRX, and a request that waits across them is held to
-neither bound.
+The completion bound of Response order and ``W`` of Starved requests hold
+while the refresh interval ``floor(T_REFI / 4)`` is at least ``C_refresh``
+plus ``C_reopen`` of Starved requests, taken for the refresh mode in use, and a
+shorter interval voids them. At the reset timings this asks for a ``T_REFI`` of
+at least 1,624 tCK in same-bank mode and 980 tCK in all-bank mode. A stop that
+lowers ``POSTPONE_MAX`` by ``k`` can leave a rank ``k + 1`` forced refreshes to
+issue back to back after its SRX, and a request that waits across them is held
+to neither bound.
 
 A rank or bank index that has no queued request when a refresh becomes owed is
 refreshed as soon as the timing rules and, in same-bank mode, the round allow,

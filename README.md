@@ -329,40 +329,41 @@ run, with its reason.
 - While scheduling, a rank whose run-time MRW has not been offered yet can
   still enter power-down or self-refresh on its idle timer and leave it again
   for the MRW. No assertion covers this.
-- Short refresh intervals: Refresh gives `W` of Starved requests and the
-  completion bound only while `floor(T_REFI / 4)` is at least `W`, which at
-  the reset values of the other registers is a `T_REFI` of 6,480 tCK in
-  all-bank and 9,056 tCK in same-bank mode. The refresh bound asks only for
-  708 and 1,352 tCK. The condition is sufficient by reasoning, and no run
-  shows that it is needed. At a shorter interval the bounds were not shown to
-  hold, and in all-bank mode the block stalls at 708 to 760 tCK, where no
-  refresh check fired. Scratch runs of random lines over the capacity from
-  four ports with 32 outstanding each, on two ranks with the bound checkers
-  and the completion watchdog, gave the results below. They are not kept as
-  tests.
+- Short refresh intervals: Refresh gives the completion bound and `W` of
+  Starved requests only while `floor(T_REFI / 4)` is at least `C_refresh`
+  plus `C_reopen`, which at the reset timings is a `T_REFI` of 980 tCK in
+  all-bank and 1,624 tCK in same-bank mode. That interval lies above every
+  run that broke a bound, and every run at or above it met both, but it is not
+  derived. `W` allows one forced refresh of each rank in a wait, and a rank
+  forces up to one refresh per interval, so a wait longer than the interval
+  can meet more forced refreshes than `W` counts. The accounting of `W` is
+  exact only while the interval is at least `W` itself (6,480 tCK in all-bank
+  and 9,056 tCK in same-bank mode at the reset values, and above the reset
+  interval whenever the activation limiter is on), and between the two the
+  bounds rest on the runs below. In all-bank mode the block stalls at 708 to
+  760 tCK, where no refresh check fires, and at 800 tCK a read took 17,193
+  cycles. The exception for a stop that lowers `POSTPONE_MAX` is by reasoning
+  only: runs at 6,480 tCK (all-bank) and 9,056 tCK (same-bank) that lowered
+  it from 6 to 1 in a stop met both bounds (longest wait 1,091 and 374
+  cycles), and one at 800 tCK left a request incomplete for 20,000 cycles
+  after the resume. The scratch runs, random lines over the capacity from four
+  ports with 32 outstanding each on two ranks with the bound checkers and the
+  completion watchdog, are not kept as tests:
 
   | Mode | `T_REFI` (tCK) | Seeds | Result |
   | --- | --- | --- | --- |
-  | All-bank | 6,480 and 6,476 | 3 at the reset age cap, 2 at an age cap of 64 | Both bounds met, longest wait past the cap 255 of 1,620 cycles, longest read 630 cycles |
-  | All-bank | 3,240, 1,600 and 1,000 | 2 each | Both bounds met, longest read 2,721 cycles |
+  | All-bank | 6,480, 6,476, 3,240 and 1,600 | 1 to 3 (age caps 512 and 64) | Both bounds met, longest wait past the cap 255 of 1,620 cycles, longest read 796 cycles |
+  | All-bank | 1,000 and 980 | 2 at 1,000, 3 at 980 (one at an age cap of 64) | Both bounds met, longest wait 480 cycles, longest read 2,916 cycles |
   | All-bank | 900 and 800 | 2 and 3, and seed 1 again at 800 over 30,000 cycles | Both bounds met, longest wait 1,195 cycles, longest read 17,193 cycles |
   | All-bank | 760, 720 and 708 | 1, 2 and 1 | `a_starved_issues` fired and the watchdog found reads outstanding after 20,000 cycles, with nothing answered after the first 2,000 cycles |
-  | Same-bank | 9,056 and 9,052 | 3 at the reset age cap, 2 at an age cap of 64 | Both bounds met, longest wait past the cap 109 of 2,264 cycles, longest read 411 cycles |
-  | Same-bank | 4,528, 2,704, 1,800 and 1,352 | 2 each | Both bounds met, longest read 671 cycles |
-  | Same-bank | 1,000 and 800 | 1 each | Both bounds met, longest read 1,140 cycles |
-  | Same-bank | 600 and 400, below the refresh bound's 1,352 | 1 each | `a_starved_issues` fired and the watchdog found requests outstanding after 20,000 cycles |
+  | Same-bank | 9,056, 9,052, 4,528, 2,704, 1,800 and 1,624 | 1 to 3 (age caps 512 and 64) | Both bounds met, longest wait past the cap 133 of 2,264 cycles, longest read 511 cycles |
+  | Same-bank | 1,352, 1,000 and 800 | 2, 1 and 1 | Both bounds met, longest read 1,140 cycles |
+  | Same-bank | 600 and 400 | 1 each | `a_starved_issues` fired and the watchdog found requests outstanding after 20,000 cycles |
 
-  The exception for a stop that lowers `POSTPONE_MAX` is by reasoning only.
-  One run at 6,480 tCK in all-bank mode and one at 9,056 tCK in same-bank mode
-  lowered it from 6 to 1 during a stop with requests queued, and both met both
-  bounds (longest wait 1,091 and 374 cycles). A run at 800 tCK that lowered it
-  in the same way left a request incomplete for 20,000 cycles after the
-  resume. With the activation limiter on, `W` and so the interval that it asks
-  for grow by 45 times `SUB_CYCLES`, to 14,760 cycles in all-bank mode at
-  `SUB_CYCLES` 292, above the reset interval of 2,340 cycles. The checkers and
-  the watchdog hold every run to both bounds at any interval. The device
-  model's refresh-age check uses 9 intervals whatever `POSTPONE_MAX` is, so it
-  fires at `POSTPONE_MAX` 8 or more with a short `T_REFI`.
+  The checkers and the watchdog hold every run to both bounds at any
+  interval. The device model's refresh-age check uses 9 intervals whatever
+  `POSTPONE_MAX` is, so it fires at `POSTPONE_MAX` 8 or more with a short
+  `T_REFI`.
 - Refresh management for the oldest starved request: when the oldest starved
   request waits to activate a bank that `RAA.BLOCK` has blocked, its rank's
   (or index's) refresh management does not wait for the row hits of the other
