@@ -142,8 +142,10 @@ cov-build-top:
 	$(COVERAGE_PY) build --top mdc_top --files rtl/mdc_sim.f --public="--public-depth 1" --jobs $(COVERAGE_BUILD_JOBS) \
 	  --out $(COVERAGE_DIR)/top
 
-# Only the timing testbench reaches into its unit, to silence the checker
+# The timing testbench reaches into its unit to silence the checker, and the
+# sub-channel testbench to read its read tag count and queue flags
 COVERAGE_PUBLIC_timing := --public-flat-rw
+COVERAGE_PUBLIC_subch := --public-flat-rw
 
 cov-build-unit-%:
 	$(COVERAGE_PY) build --top tb_$* --files dv/unit/$*/files.f --public="$(or $(COVERAGE_PUBLIC_$*),--public-depth 1)" \
