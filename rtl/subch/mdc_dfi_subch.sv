@@ -486,10 +486,10 @@ module mdc_dfi_subch
     end
   end
 
-  // The failing ALERT rolls the queue back in the first failed cycle, so no read is
-  // taken in that cycle, or a discarded read could be both taken and dropped.
+  // The failing ALERT rolls the queue back in the first failed cycle, so no read tag
+  // is popped in that cycle, or a discarded read could be both taken and dropped.
   // A port takes a returned line at most every other cycle, as decoded bursts
-  // come, so no read is taken in the cycle after another.
+  // come, so no read tag is popped in the cycle after another.
   assign force_pop = failed && !rollback_valid && !dec_valid && !capture_done
       && decode_busy_q == '0 && read_tag_count_q != '0 && !result_valid_q;
   assign line_status = force_pop ? DEC_ABORTED : dec_status;

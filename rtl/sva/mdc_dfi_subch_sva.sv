@@ -109,7 +109,8 @@ module mdc_dfi_subch_sva
 
   // Expect no read data without an outstanding read
   // Data is taken in the cycle after it arrives unless the replay has failed by then.
-  // The PHY can still return data of reads whose tags the failing rollback removed.
+  // After a failed replay the PHY still returns data of shown reads whose tags were popped
+  // without it.
   a_read_data_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       dfi_rddata_valid != '0 && read_tag_count == '0 |=> failed);
