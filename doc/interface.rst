@@ -447,7 +447,7 @@ Response order
 
 Every accepted request completes within 20,000 controller cycles while the block
 is scheduling (see Bring-up and initialization), no ALERT replay has failed and
-the refresh interval is as long as Refresh asks for this bound.
+the refresh interval is at least the one that Refresh gives for this bound.
 
 Urgency and weights
 ~~~~~~~~~~~~~~~~~~~
@@ -586,10 +586,9 @@ re-read is starved for that reason only until its RD issues, so the write of a
 read-modify-write or the write-back that follows it is starved only by its own
 age, class or a younger request that waits on it. A
 younger request waits on the request from the cycle in which it is admitted.
-The age is compared with the present cap, so a new ``AGE_CAP`` applies to
-queued requests from the second cycle after the register takes it, as it does
-to port lines. The block keeps the following rules for starved requests, in both batch
-directions:
+A new ``AGE_CAP`` applies to queued requests from the second cycle after the
+register takes it, as it does to port lines. The block keeps the following
+rules for starved requests, in both batch directions:
 
 * A bank whose open row holds a row hit of a starved request is not
   precharged for a request that is not starved.
@@ -641,7 +640,7 @@ Its rules then hold from cycle ``A + 5 + S``, the fourth counted cycle after it.
 
 The oldest request in a sub-channel queue issues its column command within
 ``W`` cycles after it has passed the age cap, provided that the refresh
-interval is as long as Refresh asks for ``W``. Cycles in which the block is
+interval is at least the one that Refresh gives for ``W``. Cycles in which the block is
 disabled, ``PD_IDLE`` or ``SR_IDLE`` is not 0, an ALERT replay freezes the
 scheduler, or a read-modify-write read finds every merge line held are not
 counted. They are left out of the wait, which does not start again after them.
@@ -1392,6 +1391,7 @@ its debt reaches ``POSTPONE_MAX`` the refresh is forced. Only the eight banks of
 that index are affected. No ACT, RD or WR goes to them, open ones are closed
 with PRESB, and the REFSB follows. The other bank indexes of the rank and the
 other rank keep serving requests, subject to ``T_REFSBRD`` after the REFSB.
+
 With ``POSTPONE_MAX`` 0 every refresh is forced at a debt of 0, so a debt can
 reach -1 whatever ``PULLIN_MAX`` is.
 
