@@ -494,9 +494,11 @@ Tests
      - A failing first ALERT (``ALERT_LIMIT`` 1) under random INCR bursts of
        1 to 16 beats on four ports over 4,096 lines (seeds 1, 2, 3 and 13),
        and on an RD among reads that port 1 streams from open rows of
-       sub-channel B. Every accepted burst must complete, in per-ID order,
-       and every R beat and B from cycle ``A + 4`` on must carry SLVERR with
-       zero data
+       sub-channel B. Every accepted burst must complete, in per-ID order.
+       Every R beat and B that a port first presents in cycle ``A + 2`` or
+       later, with ``A`` taken from ``dfi_alert_n``, must carry SLVERR with
+       zero data, and one presented earlier must complete unchanged.
+       ``irq``, enabled for ``REPLAY_FAIL`` only, must rise in cycle ``A + 2``
    * - ``dv/tests/test_top_replay_late_data.py``
      - A failing ALERT in the cycle of a delivered RD of sub-channel B or up
        to two cycles after it, at ``L`` 1, 4 and 16, beside partial writes,
