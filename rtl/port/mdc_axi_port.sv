@@ -80,6 +80,10 @@ module mdc_axi_port
   logic [1:0] rresp_held;
   logic fail_b_q;
   logic fail_r_q;
+  logic fail_b;
+  logic fail_r;
+  logic b_stalled_q;
+  logic r_stalled_q;
 
   localparam int AR_DEPTH = 4;
   localparam int WR_BURSTS = 8;
@@ -550,24 +554,39 @@ module mdc_axi_port
   assign axi_bvalid = bvalid_held && rst_n;
   assign axi_rvalid = rvalid_held && rst_n;
 
-  // Override responses from the next beat on after a failed replay
-  // A beat that is already presented keeps its response, because AXI holds it stable.
+  // Note beats held from an earlier cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_stalled_q <= 1'b0;
+      r_stalled_q <= 1'b0;
+    end else begin
+      b_stalled_q <= bvalid_held && !axi_bready;
+      r_stalled_q <= rvalid_held && !axi_rready;
+    end
+  end
+
+  // Override responses from the first failed cycle on
+  // A beat that was presented before the failure keeps its response, because AXI holds
+  // it stable, and the override starts with the next beat.
+  assign fail_b = fail_b_q || (replay_failed && !(bvalid_held && b_stalled_q));
+  assign fail_r = fail_r_q || (replay_failed && !(rvalid_held && r_stalled_q));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fail_b_q <= 1'b0;
       fail_r_q <= 1'b0;
     end else begin
-      if (replay_failed && (!bvalid_held || axi_bready)) begin
+      if (fail_b || (replay_failed && axi_bready)) begin
         fail_b_q <= 1'b1;
       end
-      if (replay_failed && (!rvalid_held || axi_rready)) begin
+      if (fail_r || (replay_failed && axi_rready)) begin
         fail_r_q <= 1'b1;
       end
     end
   end
 
-  assign axi_bresp = fail_b_q ? RESP_SLVERR : bresp_held;
-  assign axi_rresp = fail_r_q ? RESP_SLVERR : rresp_held;
-  assign axi_rdata = fail_r_q ? '0 : rdata_held;
+  assign axi_bresp = fail_b ? RESP_SLVERR : bresp_held;
+  assign axi_rresp = fail_r ? RESP_SLVERR : rresp_held;
+  assign axi_rdata = fail_r ? '0 : rdata_held;
 
 endmodule

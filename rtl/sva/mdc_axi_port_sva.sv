@@ -163,15 +163,15 @@ module mdc_axi_port_sva
   started_has_current :
   assert property (@(posedge clk) disable iff (!rst_n) started && !head_error |-> cur_valid);
 
-  // Answer SLVERR with zero data on every beat presented after a failed replay
+  // Answer SLVERR with zero data on every beat presented once the replay has failed
   a_failed_read_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(replay_failed) && axi_rvalid && !($past(axi_rvalid) && !$past(axi_rready))
+      replay_failed && axi_rvalid && !($past(axi_rvalid) && !$past(axi_rready))
       |-> axi_rresp == RESP_SLVERR && axi_rdata == '0);
 
   a_failed_write_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(replay_failed) && axi_bvalid && !($past(axi_bvalid) && !$past(axi_bready))
+      replay_failed && axi_bvalid && !($past(axi_bvalid) && !$past(axi_bready))
       |-> axi_bresp == RESP_SLVERR);
 
   // Keep waiting lines out of the skid register
