@@ -5,18 +5,20 @@ import random
 import re
 
 import cocotb
-from cocotb.triggers import Combine
+from cocotb.triggers import Combine, RisingEdge
 
 from mdc_tb.ddr5 import PHASES, Cmd
 from mdc_tb.env import Env
+from mdc_tb.phy import resolve
 from mdc_tb.rcd import at_random, fit, on_command, persistent
-from mdc_tb.refmodel import RESP_SLVERR
+from mdc_tb.refmodel import RESP_NAMES, RESP_SLVERR
 from mdc_tb.traffic import Outstanding, RandomMix, random_bytes, random_traffic
 
 LINE = 64
 LATENCY = 16
 COLUMN = (Cmd.RD, Cmd.WR)
 SEED = os.environ.get("MDC_SEED")
+FAILED_AFTER = 2
 ROW = (Cmd.ACT, Cmd.PRE, Cmd.PRESB, Cmd.PREAB, Cmd.REFAB, Cmd.REFSB, Cmd.RFMAB, Cmd.RFMSB)
 
 
@@ -462,11 +464,70 @@ async def random_alerts_mixed_traffic(dut):
     await settle(env, rcd)
 
 
-class FailedResponses:
-    """Response rules after a failed replay, on top of the scoreboard's own checks.
+class Presented:
+    """First cycle and payload of the beat on one VALID and READY channel."""
 
-    A beat or B handshaken from cycle A + 4 on must carry SLVERR, with R data 0. One in cycle A + 3 may
-    still be a beat presented before FAILED was set in cycle A + 2, so both answers are accepted there.
+    def __init__(self, name, valid, ready, fields, error):
+        self.name = name
+        self.valid = valid
+        self.ready = ready
+        self.fields = fields
+        self.error = error
+        self.last = None
+        self.waiting = None
+        self.taken = None
+        self.held = 0
+
+    def clear(self):
+        self.last = None
+        self.waiting = None
+        self.taken = None
+
+    def sample(self, now):
+        valid = resolve(self.valid)
+        ready = resolve(self.ready)
+        payload = tuple(resolve(handle) for handle in self.fields)
+        self.last = now
+        if not valid:
+            if self.waiting is not None:
+                self.error(f"{self.name}: VALID fell in cycle {now} before READY took the beat presented in cycle "
+                           f"{self.waiting[0]}")
+            self.waiting = None
+            return
+
+        # Keep the first cycle of a beat that waits for READY
+        if self.waiting is None:
+            first = now
+        else:
+            first, before = self.waiting
+            if payload != before:
+                self.error(f"{self.name}: beat presented in cycle {first} changed in cycle {now} before READY, "
+                           f"{before} then {payload}")
+        if ready:
+            self.taken = (now, first)
+            self.waiting = None
+            if first < now:
+                self.held += 1
+        else:
+            self.waiting = (first, payload)
+
+    def first_cycle(self, now):
+        """First cycle of the beat taken in cycle now, or None if the watch missed it."""
+        if self.last == now:
+            if self.taken is not None and self.taken[0] == now:
+                return self.taken[1]
+            return None
+        if self.last == now - 1:
+            return now if self.waiting is None else self.waiting[0]
+        return None
+
+
+class FailedResponses:
+    """Response rules after a failed replay, judged in the cycle in which each beat or B is first presented.
+
+    A is the cycle after the failing ALERT's falling edge on dfi_alert_n. A beat or B first presented in
+    cycle A + 2 or later, when REPLAY_STATUS.FAILED reads 1, must carry SLVERR with R data 0. One presented
+    earlier and still waiting for READY then must complete unchanged, so the scoreboard checks it as usual.
     """
 
     def __init__(self, env, rcd):
@@ -474,45 +535,144 @@ class FailedResponses:
         self.rcd = rcd
         self.beats = 0
         self.responses = 0
+        self.crossed = 0
+        self.edges = []
+        self.irq_rise = None
+        self.alert_before = 1
+        self.unseen = False
+        dut = env.dut
+        self.r_watch = []
+        self.b_watch = []
         for port in env.scoreboard.ports:
+            prefix = f"s{port.index}_axi_"
+            self.r_watch.append(Presented(
+                f"port {port.index} R", getattr(dut, prefix + "rvalid"), getattr(dut, prefix + "rready"),
+                [getattr(dut, prefix + name) for name in ("rid", "rresp", "rdata", "rlast")], port.error))
+            self.b_watch.append(Presented(
+                f"port {port.index} B", getattr(dut, prefix + "bvalid"), getattr(dut, prefix + "bready"),
+                [getattr(dut, prefix + name) for name in ("bid", "bresp")], port.error))
             port.check_beat = self.wrap_beat(port, port.check_beat)
             for monitor in env.scoreboard.monitors:
                 if monitor.queue.callback == port.on_b:
                     monitor.queue.callback = self.wrap_b(port, port.on_b)
+        cocotb.start_soon(self.watch())
 
-    def state(self, now):
+    @property
+    def alert_cycle(self):
+        """Cycle A of the failing ALERT, when dfi_alert_n showed its falling edge in the cycle before."""
+        if not self.rcd.failed or self.rcd.failed_at - 1 not in (cycle for cycle, _ in self.edges):
+            return None
+        return self.rcd.failed_at
+
+    @property
+    def first_checked(self):
         if not self.rcd.failed:
             return None
-        if now >= self.rcd.failed_at + 4:
-            return "strict"
-        if now >= self.rcd.failed_at + 3:
-            return "either"
-        return None
+
+        # Judge from the RCD model's cycle when the pin shows no edge, and say so once
+        if self.alert_cycle is None:
+            if not self.unseen:
+                self.unseen = True
+                self.env.scoreboard.error(f"the RCD model failed the replay at cycle {self.rcd.failed_at}, but "
+                                          f"dfi_alert_n showed no falling edge in the cycle before")
+            return self.rcd.failed_at + FAILED_AFTER
+        return self.alert_cycle + FAILED_AFTER
+
+    async def watch(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            now = self.env.now()
+            if resolve(dut.rst_n) != 1:
+                for channel in self.r_watch + self.b_watch:
+                    channel.clear()
+                self.edges = []
+                self.irq_rise = None
+                self.alert_before = 1
+                continue
+
+            # Record the ALERT falling edges and the first cycle of irq
+            alert = resolve(dut.dfi_alert_n)
+            for phase in range(PHASES):
+                level = 1 if alert is None else (alert >> phase) & 1
+                if not level and self.alert_before:
+                    self.edges.append((now, phase))
+                self.alert_before = level
+            if self.irq_rise is None and resolve(dut.irq) == 1:
+                self.irq_rise = now
+
+            for channel in self.r_watch + self.b_watch:
+                channel.sample(now)
+
+    def judged(self, first):
+        checked = self.first_checked
+        return checked is not None and first >= checked
 
     def wrap_beat(self, port, original):
+        watch = self.r_watch[port.index]
+
         def check_beat(burst, index, data, resp, now):
-            state = self.state(now)
-            if state == "strict" or (state == "either" and resp == RESP_SLVERR):
+            first = watch.first_cycle(now)
+            if first is None:
+                port.error(f"R beat {index} of AR {burst.address:#x} id {burst.arid:#x} taken in cycle {now} "
+                           f"with no cycle of presentation seen")
+                return
+            if self.judged(first):
                 self.beats += 1
                 if resp != RESP_SLVERR or data:
-                    port.error(f"R beat {index} of AR {burst.address:#x} id {burst.arid:#x} after the failed "
-                               f"replay: {resp} with data {'0' if not data else 'not 0'}, expected SLVERR and 0")
+                    port.error(f"R beat {index} of AR {burst.address:#x} id {burst.arid:#x} presented in cycle "
+                               f"{first} (A + {first - self.alert_cycle}) and taken in cycle {now}: "
+                               f"{RESP_NAMES.get(resp, resp)} with data {data:#x}, expected SLVERR and 0")
                 return
+            if self.first_checked is not None and now >= self.first_checked:
+                self.crossed += 1
             original(burst, index, data, resp, now)
 
         return check_beat
 
     def wrap_b(self, port, original):
+        watch = self.b_watch[port.index]
+
         def on_b(transfer):
-            state = self.state(self.env.now())
-            if state is not None and port.writes:
+            now = self.env.now()
+            first = watch.first_cycle(now)
+            if first is None:
+                port.error(f"B taken in cycle {now} with no cycle of presentation seen")
+            elif self.judged(first) and port.writes:
+                burst = port.writes[0]
+                burst.expected_resp = RESP_SLVERR
+                self.responses += 1
+
+                # Report a wrong BRESP here with its cycles, and let the scoreboard take the burst as it came
                 resp = int(transfer.bresp) if transfer.bresp.is_resolvable else None
-                if state == "strict" or resp == RESP_SLVERR:
-                    port.writes[0].expected_resp = RESP_SLVERR
-                    self.responses += 1
+                if resp != RESP_SLVERR:
+                    port.error(f"B id {burst.awid:#x} for AW {burst.address:#x} presented in cycle {first} "
+                               f"(A + {first - self.alert_cycle}) and taken in cycle {now}: "
+                               f"{RESP_NAMES.get(resp, resp)}, expected SLVERR")
+                    if resp is not None:
+                        burst.expected_resp = resp
+            elif self.first_checked is not None and now >= self.first_checked:
+                self.crossed += 1
             original(transfer)
 
         return on_b
+
+    def check_flag(self):
+        """Check A against the RCD model and that irq, enabled for REPLAY_FAIL only, rises in cycle A + 2."""
+        env = self.env
+        held = sum(channel.held for channel in self.r_watch + self.b_watch)
+        env.log.info("ALERT edges %s, A %s, irq from cycle %s, first judged cycle %s, %d beats and B held for "
+                     "READY, %d presented before and taken after", self.edges, self.alert_cycle, self.irq_rise,
+                     self.first_checked, held, self.crossed)
+        if self.alert_cycle is None:
+            env.scoreboard.error(f"the RCD model failed the replay at cycle {self.rcd.failed_at}, but dfi_alert_n "
+                                 f"showed no falling edge in the cycle before, so nothing after the failure was "
+                                 f"judged")
+            return
+        expected = self.alert_cycle + FAILED_AFTER
+        if self.irq_rise != expected:
+            env.scoreboard.error(f"irq with INT_ENABLE.REPLAY_FAIL rose in cycle {self.irq_rise}, expected "
+                                 f"A + {FAILED_AFTER} = {expected}")
 
 
 @cocotb.test()

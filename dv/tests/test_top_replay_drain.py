@@ -3,18 +3,16 @@
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge
 
 from mdc_tb import ecc
 from mdc_tb.ddr5 import PHASES, Cmd
 from mdc_tb.env import Env
-from mdc_tb.phy import resolve
 from mdc_tb.rcd import fit, on_command
-from mdc_tb.refmodel import LINE_MASK_ALL, RESP_NAMES, RESP_SLVERR
+from mdc_tb.refmodel import LINE_MASK_ALL
 from mdc_tb.scoreboard import COMPLETION_LIMIT
 from mdc_tb.traffic import Outstanding, random_bytes
-from test_top_replay import bring_up, check_registers, complete_all, line_address, log_events, nth_column, seed, \
-    tck, wait_all, wait_for
+from test_top_replay import FailedResponses, bring_up, check_registers, complete_all, line_address, log_events, \
+    nth_column, seed, tck, wait_all, wait_for
 
 LINE = 64
 PAGE = 4096
@@ -26,209 +24,6 @@ IDS = (0, 1, 2, 3)
 FAULT_AFTER_CYCLES = 300
 TRAFFIC_CYCLES = 1500
 STREAM_FAULTS = (4, 6, 8, 10, 12, 14)
-FAILED_AFTER = 2
-
-
-class Presented:
-    """First cycle and payload of the beat on one VALID and READY channel."""
-
-    def __init__(self, name, valid, ready, fields, error):
-        self.name = name
-        self.valid = valid
-        self.ready = ready
-        self.fields = fields
-        self.error = error
-        self.last = None
-        self.waiting = None
-        self.taken = None
-        self.held = 0
-
-    def clear(self):
-        self.last = None
-        self.waiting = None
-        self.taken = None
-
-    def sample(self, now):
-        valid = resolve(self.valid)
-        ready = resolve(self.ready)
-        payload = tuple(resolve(handle) for handle in self.fields)
-        self.last = now
-        if not valid:
-            if self.waiting is not None:
-                self.error(f"{self.name}: VALID fell in cycle {now} before READY took the beat presented in cycle "
-                           f"{self.waiting[0]}")
-            self.waiting = None
-            return
-
-        # Keep the first cycle of a beat that waits for READY
-        if self.waiting is None:
-            first = now
-        else:
-            first, before = self.waiting
-            if payload != before:
-                self.error(f"{self.name}: beat presented in cycle {first} changed in cycle {now} before READY, "
-                           f"{before} then {payload}")
-        if ready:
-            self.taken = (now, first)
-            self.waiting = None
-            if first < now:
-                self.held += 1
-        else:
-            self.waiting = (first, payload)
-
-    def first_cycle(self, now):
-        """First cycle of the beat taken in cycle now, or None if the watch missed it."""
-        if self.last == now:
-            if self.taken is not None and self.taken[0] == now:
-                return self.taken[1]
-            return None
-        if self.last == now - 1:
-            return now if self.waiting is None else self.waiting[0]
-        return None
-
-
-class ResponsesAfterFailure:
-    """Response rules after a failed replay, judged in the cycle in which each beat or B is first presented.
-
-    The ALERT edge is taken from dfi_alert_n, so A is the cycle after it. A beat or B first presented in
-    cycle A + 2 or later, when REPLAY_STATUS.FAILED reads 1, must carry SLVERR with R data 0. One presented
-    earlier and still waiting for READY then must complete unchanged, so the scoreboard checks it as usual.
-    """
-
-    def __init__(self, env, rcd):
-        self.env = env
-        self.rcd = rcd
-        self.beats = 0
-        self.responses = 0
-        self.crossed = 0
-        self.edges = []
-        self.irq_rise = None
-        self.alert_before = 1
-        dut = env.dut
-        self.r_watch = []
-        self.b_watch = []
-        for port in env.scoreboard.ports:
-            prefix = f"s{port.index}_axi_"
-            self.r_watch.append(Presented(
-                f"port {port.index} R", getattr(dut, prefix + "rvalid"), getattr(dut, prefix + "rready"),
-                [getattr(dut, prefix + name) for name in ("rid", "rresp", "rdata", "rlast")], port.error))
-            self.b_watch.append(Presented(
-                f"port {port.index} B", getattr(dut, prefix + "bvalid"), getattr(dut, prefix + "bready"),
-                [getattr(dut, prefix + name) for name in ("bid", "bresp")], port.error))
-            port.check_beat = self.wrap_beat(port, port.check_beat)
-            for monitor in env.scoreboard.monitors:
-                if monitor.queue.callback == port.on_b:
-                    monitor.queue.callback = self.wrap_b(port, port.on_b)
-        cocotb.start_soon(self.watch())
-
-    @property
-    def alert_cycle(self):
-        """Cycle A of the first ALERT edge since reset, as dfi_alert_n shows it."""
-        return self.edges[0][0] + 1 if self.edges else None
-
-    @property
-    def first_checked(self):
-        if not self.rcd.failed or self.alert_cycle is None:
-            return None
-        return self.alert_cycle + FAILED_AFTER
-
-    async def watch(self):
-        dut = self.env.dut
-        while True:
-            await RisingEdge(dut.clk)
-            now = self.env.now()
-            if resolve(dut.rst_n) != 1:
-                for channel in self.r_watch + self.b_watch:
-                    channel.clear()
-                self.edges = []
-                self.irq_rise = None
-                self.alert_before = 1
-                continue
-
-            # Record the ALERT falling edges and the first cycle of irq
-            alert = resolve(dut.dfi_alert_n)
-            for phase in range(PHASES):
-                level = 1 if alert is None else (alert >> phase) & 1
-                if not level and self.alert_before:
-                    self.edges.append((now, phase))
-                self.alert_before = level
-            if self.irq_rise is None and resolve(dut.irq) == 1:
-                self.irq_rise = now
-
-            for channel in self.r_watch + self.b_watch:
-                channel.sample(now)
-
-    def judged(self, first):
-        checked = self.first_checked
-        return checked is not None and first >= checked
-
-    def wrap_beat(self, port, original):
-        watch = self.r_watch[port.index]
-
-        def check_beat(burst, index, data, resp, now):
-            first = watch.first_cycle(now)
-            if first is None:
-                port.error(f"R beat {index} of AR {burst.address:#x} id {burst.arid:#x} taken in cycle {now} "
-                           f"with no cycle of presentation seen")
-                return
-            if self.judged(first):
-                self.beats += 1
-                if resp != RESP_SLVERR or data:
-                    port.error(f"R beat {index} of AR {burst.address:#x} id {burst.arid:#x} presented in cycle "
-                               f"{first} (A + {first - self.alert_cycle}) and taken in cycle {now}: "
-                               f"{RESP_NAMES.get(resp, resp)} with data {data:#x}, expected SLVERR and 0")
-                return
-            if self.first_checked is not None and now >= self.first_checked:
-                self.crossed += 1
-            original(burst, index, data, resp, now)
-
-        return check_beat
-
-    def wrap_b(self, port, original):
-        watch = self.b_watch[port.index]
-
-        def on_b(transfer):
-            now = self.env.now()
-            first = watch.first_cycle(now)
-            if first is None:
-                port.error(f"B taken in cycle {now} with no cycle of presentation seen")
-            elif self.judged(first) and port.writes:
-                burst = port.writes[0]
-                burst.expected_resp = RESP_SLVERR
-                self.responses += 1
-
-                # Report a wrong BRESP here with its cycles, and let the scoreboard take the burst as it came
-                resp = int(transfer.bresp) if transfer.bresp.is_resolvable else None
-                if resp != RESP_SLVERR:
-                    port.error(f"B id {burst.awid:#x} for AW {burst.address:#x} presented in cycle {first} "
-                               f"(A + {first - self.alert_cycle}) and taken in cycle {now}: "
-                               f"{RESP_NAMES.get(resp, resp)}, expected SLVERR")
-                    if resp is not None:
-                        burst.expected_resp = resp
-            elif self.first_checked is not None and now >= self.first_checked:
-                self.crossed += 1
-            original(transfer)
-
-        return on_b
-
-    def check_flag(self):
-        """Check A against the RCD model and that irq, enabled for REPLAY_FAIL only, rises in cycle A + 2."""
-        env = self.env
-        held = sum(channel.held for channel in self.r_watch + self.b_watch)
-        env.log.info("ALERT edges %s, A %s, irq from cycle %s, first judged cycle %s, %d beats and B held for "
-                     "READY, %d presented before and taken after", self.edges, self.alert_cycle, self.irq_rise,
-                     self.first_checked, held, self.crossed)
-        if self.alert_cycle is None:
-            env.scoreboard.error("no ALERT falling edge was seen on dfi_alert_n, so A is unknown and nothing "
-                                 "after the failure was judged")
-            return
-        if not self.rcd.failed or self.rcd.failed_at != self.alert_cycle:
-            env.scoreboard.error(f"A is cycle {self.alert_cycle} on dfi_alert_n, the RCD model failed the replay "
-                                 f"at cycle {self.rcd.failed_at}")
-        expected = self.alert_cycle + FAILED_AFTER
-        if self.irq_rise != expected:
-            env.scoreboard.error(f"irq with INT_ENABLE.REPLAY_FAIL rose in cycle {self.irq_rise}, expected "
-                                 f"A + {FAILED_AFTER} = {expected}")
 
 
 def random_incr(rng, base=BASE, lines=LINES):
@@ -296,7 +91,7 @@ async def random_case(dut, name, default_seed):
     env = Env(dut, name)
     rcd = fit(env, LATENCY, limit=1)
     await bring_up(env, rcd, latency=LATENCY, limit=1)
-    failed = ResponsesAfterFailure(env, rcd)
+    failed = FailedResponses(env, rcd)
     await env.write_reg("INT_ENABLE", env.regmap.pack("INT_ENABLE", REPLAY_FAIL=1))
     run_seed = seed(default_seed)
     env.log.info("seed %d", run_seed)
@@ -349,7 +144,7 @@ async def streamed_reads_of_one_port(dut):
     rcd = fit(env, LATENCY, limit=1)
     rng = random.Random(3201)
     master = env.masters[1]
-    failed = ResponsesAfterFailure(env, rcd)
+    failed = FailedResponses(env, rcd)
     for number, position in enumerate(STREAM_FAULTS):
         await bring_up(env, rcd, latency=LATENCY, limit=1)
         await env.write_reg("INT_ENABLE", env.regmap.pack("INT_ENABLE", REPLAY_FAIL=1))
