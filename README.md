@@ -163,8 +163,8 @@ run, with its reason.
   under Layout in the Synthesis guide). The row pick has been restructured
   twice, so the miss is listed with its figures. Its best, 78.3 ps (slow) and
   2.8 ps (fast), was on the release tree under the port budgets before the
-  split. The queue's layout reads the issue fields with 106.9 ps or more to
-  spare at the slow corner, so the row command and valid splits could move
+  split. The queue's layout (`make pnr-txq`) reads the issue fields with
+  106.9 ps or more to spare at the slow corner, so the row command and valid splits could move
   later, which would need the scheduler, replay, queue, timing, refresh, power
   and probe laid out again. That was not tried.
 - Layout of the sub-channel (`make pnr-subch`): it routes with
@@ -211,7 +211,7 @@ run, with its reason.
   37 compare points of the frame arithmetic (`s3_frame_y_low` and the bits fed
   by the sum of the reciprocal products) undecided. The mapper's RTL is proved
   equal to its own synthesis (`make equiv`, 4,320 s), and every other layout
-  of this tree is proved equal to its RTL. A longer budget was not tried.
+  is proved equal to its RTL. A longer budget was not tried.
 - Starvation bounds: the issue bound of a starved entry allows one limiter
   window of 9 sub-windows for the first activate and for each of four refresh
   events, an allowance that only the top-level runs show to hold. A stream of
@@ -223,8 +223,7 @@ run, with its reason.
   a read's admission is not seen at the ports. The simulator's issue-bound
   check computes `W` and `S` exactly as Starved requests gives them. The exact
   checker `mdc_sched_starved_sva` does not judge PRESB and PREAB, and only
-  `test_top_starved` and `test_top_age_cap_change` judge column commands (see Testbench in the Verification
-  guide).
+  two tests judge column commands (see Testbench in the Verification guide).
 - The 16-cycle bound on closed write admission (Write data buffer) is proved on
   the buffer alone, under a limit on the data-bus load from read-outs and
   decoded lines that the simulator checks in every top-level test (see Write
@@ -273,18 +272,18 @@ run, with its reason.
   port. It stops checking run-time mode-register writes once a command list
   runs until the next write that starts one, does not require a retirement to
   follow a write once `ERR_CTRL.AUTO_RETIRE` has been set, and allows a
-  region setting to take effect until 370 cycles after the last `REGIONn_CFG`
-  write that follows one to that region, so it misses a change of a region
-  that comes after the region's verdict within that time.
+  region's setting to change anywhere in its window after a `REGIONn_CFG`
+  write (see Testbench in the Verification guide), so it misses a change that
+  comes after the region's verdict inside that window.
 - Queued region checks are taken lowest region first, so a region's verdict
-  can be put off for as long as lower regions keep being rewritten
-  (`test_top_region_queue`, where region 7's first check ended about 1,180
+  can be put off for as long as lower regions keep being rewritten (in
+  `make top-test_top_region_queue`, region 7's first check ended about 1,180
   cycles after its write). Regions states neither an order of the checks nor a
   bound per region, and the register checker bounds only the busy stretch
   after the last `REGIONn_CFG` write.
 - After a failed replay, `REPLAY_COMMANDS` counts the discarded commands that
   are taken again although none is shown (it read 6, 7 or 10 in
-  `test_top_replay_drain`), and `REPLAY_STATUS.ACTIVE` stays 1 until reset.
+  `make top-test_top_replay_drain`), and `REPLAY_STATUS.ACTIVE` stays 1 until reset.
   Failed replay does not state what either reads, so no test checks them.
 - Untested: error counters wrapping at 2^32. The log-pop test cannot tell the
   order within one cycle of a pop and a new entry, because the specification
@@ -342,8 +341,8 @@ run, with its reason.
   interval whenever the activation limiter is on), and between the two the
   bounds rest on the runs below. In all-bank mode the block stalls at 708 to
   760 tCK, where no refresh check fires, and at 800 tCK a read took 17,193
-  cycles. The exception for a stop that lowers `POSTPONE_MAX` is by reasoning
-  only: runs at 6,480 tCK (all-bank) and 9,056 tCK (same-bank) that lowered
+  cycles. The exception for a stop that lowers `POSTPONE_MAX` rests on
+  reasoning. Runs at 6,480 tCK (all-bank) and 9,056 tCK (same-bank) that lowered
   it from 6 to 1 in a stop met both bounds (longest wait 1,091 and 374
   cycles), and one at 800 tCK left a request incomplete for 20,000 cycles
   after the resume. The scratch runs, random lines over the capacity from four
