@@ -570,8 +570,9 @@ class FailedResponses:
             return None
 
         # Judge from the RCD model's cycle when the pin shows no edge, and say so once
+        # The model decides the failure when it sees the bad command, a few cycles before its ALERT.
         if self.alert_cycle is None:
-            if not self.unseen:
+            if not self.unseen and self.env.now() > self.rcd.failed_at:
                 self.unseen = True
                 self.env.scoreboard.error(f"the RCD model failed the replay at cycle {self.rcd.failed_at}, but "
                                           f"dfi_alert_n showed no falling edge in the cycle before")
