@@ -47,24 +47,28 @@ The clock figure is the tool's estimate of the slow corner after layout.
    * - Measure
      - Result
    * - Clock
-     - met with 60 ps to spare (1,606 ps, 623 MHz)
+     - met with 62 ps to spare (1,604 ps, 623 MHz)
    * - Cells
-     - 935,817, of them 155,812 registers
+     - 936,810, of them 155,820 registers
    * - Area
-     - 157,908 um\ :sup:`2`
+     - 158,042 um\ :sup:`2`
    * - Latest path
-     - The replay unit's replay register (``u_replay.u_ctrl.replay_q``) into
-       a shared-hit flag of sub-channel B's queue
-       (``u_subch_b.u_txq.u_bank.hit_shared_q``), 59.9 ps to spare
+     - A region size of the register block's map
+       (``u_regs.u_map.region_size``) into a region end
+       (``u_regs.u_map.region_end``), 61.7 ps to spare
    * - Run time
-     - 98 seconds on 8 threads, 3.4 GB of memory at most
+     - 143 seconds on 8 threads, 3.2 GB of memory at most
 
-The next latest paths are the same register into other shared-hit flags of
-that queue (60.1 ps and 61.9 ps to spare), and then the APB address into the
-register block's held word (77.9 ps). Timed with ideal clocks and before any
-repair, the worst endpoints in ``synth_checks.txt`` are sub-channel A's
-shared-hit flags in the queue, from the same replay register (270 ps late).
-The estimate repairs them.
+The next latest paths are the data path's result error register into a write
+count of sub-channel B's queue (62.1 ps to spare), the replay unit's failed
+register into the decoder's syndrome register (64.1 ps), and sub-channel A's
+admitted line into a write count of its queue (70.9 ps). The APB address into
+the register block's held word has 104.2 ps. The failed register reaches the
+ports' R and B outputs through their response override with 564.4 ps to spare
+when timed with ideal clocks. Timed with ideal clocks and before any repair,
+the worst endpoints in ``synth_checks.txt`` are sub-channel A's read and write
+counts in the queue, most of them from its admitted line (263.8 ps late). The
+estimate repairs them.
 
 The estimate moves by tens of picoseconds with changes elsewhere in the
 design, also on paths whose own RTL is unchanged, so a small margin is thin.
@@ -1281,7 +1285,7 @@ It also reports unknown bits of the data outputs (IDs, responses, ``rlast``,
 ``rdata``, ``prdata`` and ``dfi_wrdata``) without failing on them.
 
 The results below are from ``build/synth/mdc_top.v`` of ``make synth`` on
-this tree (935,817 cells).
+this tree (936,810 cells).
 
 .. list-table::
    :header-rows: 1

@@ -139,11 +139,11 @@ testbench.
 | Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 75.5 %, 17.6 turnarounds per 1,000 cycles (same-bank refresh: 78.2 %) | `make perf-random` |
 | Idle read latency added, AR to first R beat, beyond the device's own read latency (tRCD + CL for a closed bank, CL for an open-row hit), closed bank / open-row hit | at most 20 cycles | 18 / 18 cycles (linear and tiled alike, and with every page behind a firewall window, `MDC_FIREWALL_WINDOW=1`); waking a rank adds 9 cycles from power-down and 187 from self-refresh | `make perf-latency` |
 | Traffic resumes after ALERT, falling edge of ALERT to the first replayed command | within 64 cycles | 4 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 30 cycles with CL 123 and CWL 16 | `make perf-alert` |
-| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 60 ps to spare (1,606 ps), 935,817 cells; the latest path runs from the replay unit's replay register into sub-channel B's queue | `make synth` |
+| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 62 ps to spare (1,604 ps), 936,810 cells, the latest path inside the register block's region map | `make synth` |
 | Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel), on unit port budgets split from one cycle per wire, route every net with no router violation, 17 meet hold at both corners and 13 meet setup at both corners; the scheduler misses setup by 115.8 ps (slow) and 67.5 ps (fast), the sub-channel setup by 160.6 ps and 81.5 ps and hold by 0.9 ps (fast), and the replay unit, the register block and the error manager setup by 19.1, 18.4 and 7.3 ps at the slow corner (see the known issues); the queue (15.1 ps of setup to spare), the DFI data path (36.5 ps) and the sub-channel were laid out on this tree, and the other 15 layouts on the earlier tree before those two units last changed, whose RTL of the other units is the same | `make pnr-UNIT` |
 | Equivalence of the routed layouts to the RTL | proved | missed: 17 of the 18 layouts proved equal to their RTL from one cycle of reset, guided by the stages of the layout's own synthesis; the sub-channel's (198 s), the queue's (87 s) and the DFI data path's (15 s) on this tree, and the other 14 on the earlier tree, whose RTL of those units is the same (the scheduler's in 170 s); the mapper's proof had no verdict within its 5,400 s budget on the earlier tree (see the known issues) | `make equiv-routed` |
 | Equivalence of the synthesized units to the RTL | proved | all 25 rows proved equal to their RTL; the queue (46 s), the DFI data path (17 s), both sub-channel wrappers and the top level (1 s or less each) on this tree, and the other 20 rows on the earlier tree, whose RTL of those modules is the same (the mapper's in 4,320 s, every other row within 33 s) | `make equiv` |
-| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on this tree's netlist (935,817 cells) with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
+| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on this tree's netlist (936,810 cells) with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
 | Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found (not run on this tree; its last run was on the release tree, whose protocols this tree does not change) | `make model` |
 | Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (5,103 of 5,112) and 99.3 % of branches (1,319 of 1,328), 69 of 69 cover points, in the CI run below | `make coverage` |
 | Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 94 rows in the CI run below: 89 killed, rows 25, 57, 92 and 103 proved equivalent (`make mutant-equiv-N`, each proved on this tree's RTL in under 2 minutes), and row 18 surviving under its waiver; rows 110 and 111, added after that run, killed when run alone | `make mutants-check` |
