@@ -569,9 +569,10 @@ class FailedResponses:
         if not self.rcd.failed:
             return None
 
-        # Judge from the RCD model's cycle when the pin shows no edge, and say so once
+        # Judge from the RCD model's cycle when the pin shows no edge. The model fails the replay at the
+        # bad command, some cycles before the edge, so report a missing edge only from cycle A on.
         if self.alert_cycle is None:
-            if not self.unseen:
+            if not self.unseen and self.env.now() >= self.rcd.failed_at:
                 self.unseen = True
                 self.env.scoreboard.error(f"the RCD model failed the replay at cycle {self.rcd.failed_at}, but "
                                           f"dfi_alert_n showed no falling edge in the cycle before")
