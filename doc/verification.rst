@@ -498,7 +498,12 @@ Tests
        Every R beat and B that a port first presents in cycle ``A + 2`` or
        later, with ``A`` taken from ``dfi_alert_n``, must carry SLVERR with
        zero data, and one presented earlier must complete unchanged.
-       ``irq``, enabled for ``REPLAY_FAIL`` only, must rise in cycle ``A + 2``
+       ``irq``, enabled for ``REPLAY_FAIL`` only, must rise in cycle ``A + 2``.
+       The same random bursts run again on seeds 5, 6 and 7 with ``RREADY``
+       and ``BREADY`` of every port low in stretches of 1 to 8 cycles, about
+       40 % of the time and nearly always from the bad command to ``A + 5``.
+       The case fails unless at least one R beat and one B presented before
+       ``A + 2`` are taken at or after it
    * - ``dv/tests/test_top_replay_late_data.py``
      - A failing ALERT in the cycle of a delivered RD of sub-channel B or up
        to two cycles after it, at ``L`` 1, 4 and 16, beside partial writes,

@@ -536,6 +536,8 @@ class FailedResponses:
         self.beats = 0
         self.responses = 0
         self.crossed = 0
+        self.crossed_beats = 0
+        self.crossed_responses = 0
         self.edges = []
         self.irq_rise = None
         self.alert_before = 1
@@ -627,6 +629,7 @@ class FailedResponses:
                 return
             if self.first_checked is not None and now >= self.first_checked:
                 self.crossed += 1
+                self.crossed_beats += 1
             original(burst, index, data, resp, now)
 
         return check_beat
@@ -654,6 +657,7 @@ class FailedResponses:
                         burst.expected_resp = resp
             elif self.first_checked is not None and now >= self.first_checked:
                 self.crossed += 1
+                self.crossed_responses += 1
             original(transfer)
 
         return on_b

@@ -24,6 +24,11 @@ IDS = (0, 1, 2, 3)
 FAULT_AFTER_CYCLES = 300
 TRAFFIC_CYCLES = 1500
 STREAM_FAULTS = (4, 6, 8, 10, 12, 14)
+STALL_SEEDS = (5, 6, 7)
+STALL_LONGEST = 8
+RUN_LONGEST = 12
+NEAR_STALL = 0.8
+NEAR_AFTER = 5
 
 
 def random_incr(rng, base=BASE, lines=LINES):
@@ -49,6 +54,18 @@ async def random_port(env, port, rng, until):
         else:
             window.add(master.init_write(address, random_bytes(rng, length), awid=identifier, size=size))
     await window.finish()
+
+
+def ready_stalls(rng, near):
+    """Pause pattern for RREADY or BREADY: low in stretches of 1 to 8 cycles for about 40 % of the cycles,
+    and low nearly throughout while near() holds."""
+    while True:
+        for _ in range(rng.randint(1, STALL_LONGEST)):
+            yield True
+        run = rng.randint(1, RUN_LONGEST)
+        while run and not (near() and rng.random() < NEAR_STALL):
+            run -= 1
+            yield False
 
 
 def preload(env, rng, addresses):
@@ -167,3 +184,61 @@ async def streamed_reads_of_one_port(dut):
         await check_drained(env, rcd, failed, [cocotb.start_soon(wait_all(reads))], writes=False)
         failed.check_flag()
         env.finish()
+
+
+@cocotb.test()
+async def ready_stalls_across_the_failure(dut):
+    """Random bursts with RREADY and BREADY of every port low in random stretches, most of all around the
+    failing ALERT, so that beats and B presented before cycle A + 2 are taken after it (seeds 5, 6 and 7)."""
+    env = Env(dut, "drain_stalls")
+    rcd = fit(env, LATENCY, limit=1)
+    failed = FailedResponses(env, rcd)
+    channels = failed.r_watch + failed.b_watch
+    crossed_beats = crossed_responses = 0
+
+    # Stall hardest from the bad command, when the RCD model learns cycle A, to five cycles after A
+    def near():
+        return rcd.failed_at is not None and env.now() <= rcd.failed_at + NEAR_AFTER
+
+    for run_seed in sorted({seed(default) for default in STALL_SEEDS}):
+        await bring_up(env, rcd, latency=LATENCY, limit=1)
+        await env.write_reg("INT_ENABLE", env.regmap.pack("INT_ENABLE", REPLAY_FAIL=1))
+        failed.beats = failed.responses = failed.crossed = 0
+        failed.crossed_beats = failed.crossed_responses = 0
+        held_before = [channel.held for channel in channels]
+        env.log.info("seed %d", run_seed)
+        rng = random.Random(run_seed)
+
+        # Stall RREADY and BREADY of every port
+        for master in env.masters:
+            master.read_if.r_channel.set_pause_generator(ready_stalls(random.Random(rng.random()), near))
+            master.write_if.b_channel.set_pause_generator(ready_stalls(random.Random(rng.random()), near))
+
+        # Start the traffic and fail the replay at the first ALERT
+        start = env.now()
+        until = start + TRAFFIC_CYCLES
+        tasks = [cocotb.start_soon(random_port(env, port, random.Random(rng.random()), until)) for port in range(4)]
+        rcd.add_fault(on_command(after=tck(env) + PHASES * FAULT_AFTER_CYCLES))
+        await wait_for(env, lambda: rcd.failed, 2 * FAULT_AFTER_CYCLES, "the failed replay")
+        env.log.info("seed %d: replay fails at cycle %s with %d bursts outstanding", run_seed, rcd.failed_at,
+                     env.scoreboard.outstanding())
+        await wait_for(env, lambda: env.now() >= until, TRAFFIC_CYCLES, "the end of the traffic")
+        await check_drained(env, rcd, failed, tasks)
+        failed.check_flag()
+
+        # Count what crossed cycle A + 2 while held
+        held = [channel.held - before for channel, before in zip(channels, held_before)]
+        env.log.info("seed %d: %d R beats and %d B presented before cycle A + 2 and taken at or after it", run_seed,
+                     failed.crossed_beats, failed.crossed_responses)
+        env.log.info("seed %d: taken after waiting for READY, R of ports 0 to 3: %s, B: %s", run_seed,
+                     held[:4], held[4:])
+        crossed_beats += failed.crossed_beats
+        crossed_responses += failed.crossed_responses
+
+    # Fail a run that never held a beat or B across the failure
+    env.log.info("over all seeds: %d R beats and %d B crossed cycle A + 2 while held", crossed_beats,
+                 crossed_responses)
+    if not crossed_beats or not crossed_responses:
+        env.scoreboard.error(f"only {crossed_beats} R beats and {crossed_responses} B were presented before cycle "
+                             f"A + 2 and taken at or after it, so the held case was not reached")
+    env.finish()
