@@ -965,7 +965,10 @@ was added by hand as the read twin of row 21. Rows 110 and 111 were added by
 hand for two mends, with operators outside the draw's list. Row 110 lets a
 forced completion after a failed replay follow the line before in the next
 cycle, and row 111 compares queued ages with the largest cap instead of the
-present one. The draw finds the line of every
+present one. Rows 112 to 114 were added by hand on the SLVERR answer of the
+AXI port after a failed replay. Row 112 gives R its SLVERR one cycle late, and
+rows 113 and 114 let the failure change an R beat or a B that is already
+waiting for ``READY``. The draw finds the line of every
 row by its text. Where a row names a repeated line without an occurrence, it
 skips every copy of that line, and it never draws a line whose text and
 occurrence a row already holds. Row 70 repeats row 54 on the same line with
@@ -977,7 +980,7 @@ Rows 2, 9, 12 and 22 of the first draw left the table for one of these
 reasons and were replaced by a later draw, and rows 35, 37, 40, 48, 62, 64 to
 67, 80 and 81 left because their lines were removed. Rows 6, 79 and 101 name
 their lines as reformatting and later RTL changes rewrote them. The table has
-96 rows.
+99 rows.
 
 Running the rows
 ~~~~~~~~~~~~~~~~
