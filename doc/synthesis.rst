@@ -507,12 +507,13 @@ glue of ``mdc_top`` and the reset synchronizer are not laid out on their own.
 Results
 ~~~~~~~
 
-Each layout below was run with ``make pnr-UNIT`` on two cores, two layouts at
-a time, on a machine shared with simulations and proofs, so the run times are
-only a guide. The queue, the DFI data path and the sub-channel were laid out
-on this tree. The other layouts are of the earlier tree, before the queue's age
-count and the data path's forced completion last changed, and neither module
-is part of them, so they were built from the same RTL as this tree. Every
+Each layout below was run with ``make pnr-UNIT`` on two cores, mostly two
+layouts at a time, on a machine shared with simulations and proofs, so the run
+times are only a guide. The queue, the DFI data path, the AXI4 port and the
+sub-channel were laid out on this tree. The other layouts are of an earlier
+tree, before the queue's age count, the data path's forced completion and the
+port's response override last changed. None of those modules is part of them,
+so they were built from the same RTL as this tree. Every
 layout is on the port budgets above, except that a few ran on an earlier
 commit of the constraints. For each of
 these the difference is only an input split that is earlier in the present
@@ -623,16 +624,16 @@ the largest process of the flow.
      - 2:45
      - 648
    * - AXI4 port front end (``mdc_axi_port``)
-     - 54,592
-     - 67,785
-     - 14,964
+     - 54,084
+     - 68,079
+     - 15,026
      - 38 %
-     - 38.1 / 16.3
-     - 98.5 / 8.5
+     - 23.4 / 18.8
+     - 76.8 / 8.9
      - 0
      - 0
-     - 8:06
-     - 1,141
+     - 3:25
+     - 1,195
    * - DFI data path (``mdc_dfi_subch``)
      - 28,053
      - 36,339
@@ -920,13 +921,14 @@ the row. Where a ``unique case`` of the RTL matches no item, the reference
 holds an unknown value, which the netlist may fill as it likes. The rows with
 "don't care" under unknowns were proved in this way.
 
-The rows of the queue, the DFI data path, both sub-channel wrappers and the
-top level were run on this tree, two at a time, with the budget of 3,600 s.
-The queue's row took 46 s, the data path's 17 s, and the sub-channel and top
-rows 1 s or less. The other rows ran on the earlier tree, before the queue's
-age count and the data path's forced completion last changed. Their modules
-contain neither, so their RTL is the same as on this tree. They were run two at a time with a budget of
-5,400 s, and the power unit's and the refresh manager's rows again after the
+The rows of the queue, the DFI data path, the four ports, both sub-channel
+wrappers and the top level were run on this tree, two at a time, with the
+budget of 3,600 s. The queue's row took 46 s, the data path's 17 s, each
+port's 20 s or less, and the sub-channel and top rows 1 s or less. The other
+rows ran on an earlier tree, before the queue's age count, the data path's
+forced completion and the port's response override last changed. Their
+modules contain none of them, so their RTL is the same as on this tree. They
+were run two at a time with a budget of 5,400 s, and the power unit's and the refresh manager's rows again after the
 last change of their RTL. The mapper's row took 4,320 s and the scheduler's
 33 s, and every other row of the earlier tree ended within 20 s. The machine
 was shared with the layouts and with simulations, so the times are only a
@@ -1057,31 +1059,31 @@ guide. Every row ended with a proof within its budget.
    * - port0
      - ``mdc_axi_port``
      - ``PORT_INDEX=0``
-     - 53,123
+     - 54,029
      - don't care
      - proved
-     - 11
+     - 18
    * - port1
      - ``mdc_axi_port``
      - ``PORT_INDEX=1``
-     - 53,332
+     - 52,945
      - don't care
      - proved
-     - 9
+     - 17
    * - port2
      - ``mdc_axi_port``
      - ``PORT_INDEX=2``
-     - 52,960
+     - 52,809
      - don't care
      - proved
-     - 10
+     - 19
    * - port3
      - ``mdc_axi_port``
      - ``PORT_INDEX=3``
-     - 53,044
+     - 52,985
      - don't care
      - proved
-     - 11
+     - 20
    * - scrub_a
      - ``mdc_scrub``
      - ``SUBCH_INDEX=0``
@@ -1127,9 +1129,9 @@ the proof, and the stages of that synthesis only guide the search.
 The proofs below were run with ``make equiv-routed`` (which starts every proof
 from one cycle of the unit's synchronous reset, ``rst_n=0``) on the routed
 netlists of the layout table, on a machine shared with the layouts and
-simulations. The proofs of the queue, the DFI data path and the sub-channel
-were run on this tree, two at a time, with the budget of 3,600 s. The others
-were run one at a time on the earlier tree, whose RTL of those units is the
+simulations. The proofs of the queue, the DFI data path, the AXI4 port and
+the sub-channel were run on this tree, with the budget of 3,600 s. The others
+were run one at a time on an earlier tree, whose RTL of those units is the
 same as this tree's. The mapper's proof ended
 without a verdict after 5,392 s of its 5,400 s budget, with 37 compare points
 of its frame arithmetic undecided. The synthesis stages of a unit with RAM
@@ -1170,9 +1172,9 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
      - 87
    * - axi_port
      - ``mdc_axi_port``
-     - 67,785
+     - 68,079
      - proved
-     - 35
+     - 20
    * - perf
      - ``mdc_perf``
      - 40,516
