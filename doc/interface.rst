@@ -627,10 +627,14 @@ Refresh, refresh management and the row-hammer blocks keep their precedence
 (see Row command slot), so a PREAB or PRESB still closes such a row. The
 order among starved requests is otherwise free. The rules hold for every
 command issued from the fourth cycle after the request became starved. A
-request that becomes the oldest starved request because the one before it
-issues its column command in cycle ``i`` has the oldest's own rules for every
-command issued from cycle ``i + 4``, because the queue shows that column
-command from cycle ``i + 1`` and the row pick takes three cycles from there.
+request that stops being starved in cycle ``i`` while it still waits, as when a
+raised ``AGE_CAP`` applies, keeps the rights of a starved request for every
+command issued up to cycle ``i + 3``. A request that becomes the oldest starved
+request because the one before it issues its column command in cycle ``i`` has
+the oldest's own rules for every command issued from cycle ``i + 4``, because
+the queue shows that column command from cycle ``i + 1`` and the row pick takes
+three cycles from there. The same holds when the one before it stops being
+starved in cycle ``i``.
 In these windows and in the merge-line exception, the cycles in which an ALERT
 replay freezes the scheduler (``A + 2`` to ``A + 1 + S``, see Clear word and
 replay) are not counted, and the command held through a freeze counts as issued

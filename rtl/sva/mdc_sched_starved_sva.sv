@@ -44,6 +44,9 @@ module mdc_sched_starved_sva
   // The oldest's own rules hold from the fourth cycle after the oldest before it issued
   localparam logic [GRACE_W-1:0] HANDOVER_MAX = GRACE_W'(GRACE - 1);
 
+  // A waiting entry keeps its rights for commands up to the third cycle after it stops being starved
+  localparam int KEPT = GRACE;
+
   typedef enum logic [1:0] {
     FAULT_NONE,
     FAULT_PRE,
@@ -74,6 +77,13 @@ module mdc_sched_starved_sva
   logic [QDEPTH-1:0] starved;
   logic adm_first_class;
   logic [QDEPTH-1:0] surely;
+  logic [QDEPTH-1:0][KEPT-1:0] starved_history_q;
+  logic [QDEPTH-1:0] kept;
+  logic [15:0] age_cap_q;
+  logic oldest_valid_q;
+  logic oldest_left;
+  logic [QIDX_W-1:0] oldest_idx_q;
+  logic [SEQ_W-1:0] oldest_seq_q;
   logic [NUM_BANKS_TOTAL-1:0] open_q;
   logic [NUM_BANKS_TOTAL-1:0][ROW_W-1:0] open_row_q;
   place_t adm_place;
@@ -121,12 +131,15 @@ module mdc_sched_starved_sva
   // the cycle of its own queue write, and a first-class line is starved from that cycle, which the
   // count of starved cycles takes in at the queue write. A re-read or a returned write waits again
   // from the cycle after its verdict.
+  // A new cap applies from the second cycle after the register takes it, so ages are judged
+  // against the cap of the cycle before.
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
       waited_now[entry] = adm_valid && held[entry] && !free_now[entry] && places_q[entry] == adm_place;
-      starved[entry] = waiting_q[entry] && (age_q[entry] > AGE_W'(age_cap) || reread_q[entry]
+      starved[entry] = waiting_q[entry] && (age_q[entry] > AGE_W'(age_cap_q) || reread_q[entry]
           || waited_on_q[entry] || waited_now[entry] || first_class_q[entry]);
       surely[entry] = starved[entry] && starved_for_q[entry] == GRACE_MAX;
+      kept[entry] = starved[entry] || (waiting_q[entry] && starved_history_q[entry] != '0);
     end
   end
 
@@ -143,11 +156,14 @@ module mdc_sched_starved_sva
       first_class_q <= '0;
       age_q <= '0;
       starved_for_q <= '0;
+      starved_history_q <= '0;
+      age_cap_q <= '0;
       seq_q <= '0;
       places_q <= '0;
       next_seq_q <= '0;
       rmw_read_q <= '0;
     end else begin
+      age_cap_q <= age_cap;
       if (adm_valid) begin
         next_seq_q <= next_seq_q + 1'b1;
       end
@@ -155,6 +171,9 @@ module mdc_sched_starved_sva
       for (int entry = 0; entry < QDEPTH; entry++) begin
         if (age_q[entry] != AGE_MAX) begin
           age_q[entry] <= age_q[entry] + 1'b1;
+        end
+        if (!freeze) begin
+          starved_history_q[entry] <= {starved_history_q[entry][KEPT-2:0], starved[entry]};
         end
         if (!starved[entry]) begin
           starved_for_q[entry] <= '0;
@@ -170,7 +189,8 @@ module mdc_sched_starved_sva
 
         if (col_valid && col_idx == QIDX_W'(entry)) begin
           waiting_q[entry] <= 1'b0;
-          reread_q[entry]  <= 1'b0;
+          reread_q[entry] <= 1'b0;
+          starved_history_q[entry] <= '0;
         end
 
         // Wait again for a re-read, a merged write or a write-back
@@ -198,6 +218,7 @@ module mdc_sched_starved_sva
           first_class_q[entry] <= adm_first_class;
           age_q[entry] <= AGE_W'(1);
           starved_for_q[entry] <= GRACE_W'(adm_first_class);
+          starved_history_q[entry] <= '0;
           seq_q[entry] <= next_seq_q;
           places_q[entry] <= adm_place;
           rmw_read_q[entry] <= adm_line.kind == LINE_RMW;
@@ -207,11 +228,22 @@ module mdc_sched_starved_sva
   end
 
   // Count the cycles since the oldest starved entry issued its column command
+  // Hand over also when the oldest of the last cycle waits on but is no longer starved
+  // The entry that becomes the oldest then has no rights of the oldest in this cycle either.
+  assign oldest_left = oldest_valid_q && waiting_q[oldest_idx_q]
+      && seq_q[oldest_idx_q] == oldest_seq_q && !starved[oldest_idx_q];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       handover_q <= HANDOVER_MAX;
+      oldest_valid_q <= 1'b0;
+      oldest_idx_q <= '0;
+      oldest_seq_q <= '0;
     end else begin
       logic issuer_oldest;
+      logic oldest_now;
+      logic [QIDX_W-1:0] oldest_idx;
+      logic [SEQ_W-1:0] oldest_seq;
       issuer_oldest = col_valid && starved[col_idx];
       if (issuer_oldest) begin
         for (int entry = 0; entry < QDEPTH; entry++) begin
@@ -220,7 +252,23 @@ module mdc_sched_starved_sva
           end
         end
       end
-      if (issuer_oldest) begin
+
+
+      // Note the oldest starved entry of this cycle
+      oldest_now = 1'b0;
+      oldest_idx = '0;
+      oldest_seq = '0;
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        if (starved[entry] && (!oldest_now || seq_q[entry] < oldest_seq)) begin
+          oldest_now = 1'b1;
+          oldest_idx = QIDX_W'(entry);
+          oldest_seq = seq_q[entry];
+        end
+      end
+      oldest_valid_q <= oldest_now;
+      oldest_idx_q   <= oldest_idx;
+      oldest_seq_q   <= oldest_seq;
+      if (issuer_oldest || oldest_left) begin
         handover_q <= '0;
       end else if (!freeze && handover_q != HANDOVER_MAX) begin
         handover_q <= handover_q + 1'b1;
@@ -273,9 +321,10 @@ module mdc_sched_starved_sva
   assign merge_held = !merge_free_history_q[1] || !merge_free_history_q[2];
 
   // Judge every PRE, auto-precharge and ACT against the starved entries of its bank
-  // A close or an activate is allowed when a starved entry of the row that gains asks for it,
-  // except against the oldest starved entry, which keeps its row and its bank. PRESB and PREAB
-  // are not judged, because refresh and refresh management keep their precedence.
+  // A close or an activate is allowed when a starved entry of the row that gains asks for it, or
+  // one that still waits and was starved in one of the last four cycles, except against the
+  // oldest starved entry, which keeps its row and its bank. PRESB and PREAB are not judged,
+  // because refresh and refresh management keep their precedence.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fault_q <= FAULT_NONE;
@@ -338,13 +387,13 @@ module mdc_sched_starved_sva
               found  = 1'b1;
               victim = QIDX_W'(entry);
             end
-            if (starved[entry] && (places_q[entry].row == row) == opening) begin
+            if (kept[entry] && (places_q[entry].row == row) == opening) begin
               gains = 1'b1;
             end
           end
         end
         oldest_exempt = rmw_read_q[oldest] && merge_held;
-        if (oldest_found && surely[oldest] && handover_q == HANDOVER_MAX && !oldest_exempt
+        if (oldest_found && surely[oldest] && handover_q == HANDOVER_MAX && !oldest_left && !oldest_exempt
             && places_q[oldest].bank == bank && (places_q[oldest].row == row) == closing) begin
           fault_q <= closing ? FAULT_PRE : FAULT_ACT;
           fault_idx_q <= oldest;
@@ -355,7 +404,7 @@ module mdc_sched_starved_sva
             first_class_q[oldest],
             reread_q[oldest],
             waited_on_q[oldest],
-            age_q[oldest] > AGE_W'(age_cap)
+            age_q[oldest] > AGE_W'(age_cap_q)
           };
           fault_oldest_q <= 1'b1;
         end else if (found && !gains) begin
@@ -368,7 +417,7 @@ module mdc_sched_starved_sva
             first_class_q[victim],
             reread_q[victim],
             waited_on_q[victim],
-            age_q[victim] > AGE_W'(age_cap)
+            age_q[victim] > AGE_W'(age_cap_q)
           };
           fault_oldest_q <= 1'b0;
         end
@@ -387,12 +436,12 @@ module mdc_sched_starved_sva
               found  = 1'b1;
               victim = QIDX_W'(entry);
             end
-            if (starved[entry] && places_q[entry].row != row) begin
+            if (kept[entry] && places_q[entry].row != row) begin
               gains = 1'b1;
             end
           end
         end
-        if (oldest_found && surely[oldest] && handover_q == HANDOVER_MAX && oldest != col_idx
+        if (oldest_found && surely[oldest] && handover_q == HANDOVER_MAX && !oldest_left && oldest != col_idx
             && !(rmw_read_q[oldest] && merge_held) && places_q[oldest].bank == bank
             && places_q[oldest].row == row) begin
           found  = 1'b1;
@@ -409,7 +458,7 @@ module mdc_sched_starved_sva
             first_class_q[victim],
             reread_q[victim],
             waited_on_q[victim],
-            age_q[victim] > AGE_W'(age_cap)
+            age_q[victim] > AGE_W'(age_cap_q)
           };
           fault_oldest_q <= oldest_found && victim == oldest;
         end
