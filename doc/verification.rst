@@ -143,7 +143,8 @@ PRESB, REFSB or RFMSB of its rank and bank index.
 ``mdc_sched_starved_sva`` checks the row and bank rules of Starved requests
 from each queue entry's admission, the queue write of the line. An entry is
 starved from the cycle in which it has been in the queue for more than
-``SCHED.AGE_CAP`` cycles, counting its admission as cycle 0, from the
+``SCHED.AGE_CAP`` cycles, counting its admission as cycle 0 and taking the cap
+of the cycle before, from the
 admission of a younger line to its DRAM location, from the cycle after a
 re-read verdict, and from its own admission when it was admitted in the first
 class. A read-modify-write or a write-back that waits again after its verdict
@@ -158,13 +159,14 @@ auto-precharge and ACT is judged against it:
   starved entry waits for the activated row.
 * Against the oldest starved entry of the sub-channel both fail whatever the
   other entries wait for, because it keeps its row and its bank. When it
-  became the oldest because the oldest before it issued its column command,
-  this holds from the fourth cycle after that command. It does not hold while
+  became the oldest because the oldest before it issued its column command or
+  stopped being starved, this holds from the fourth cycle after that. It does not hold while
   the oldest is a read-modify-write read and every merge line was held in one
   of the two cycles before the command, which the checker reads from the
   queue's next-cycle merge state.
 
-The entry that gains must be starved in the cycle of the command. PRESB and
+The entry that gains must still wait and be starved in the cycle of the
+command or in one of the four cycles before it. PRESB and
 PREAB are not judged, because refresh, refresh management and power entry keep
 their precedence, and column commands are judged only by ``test_top_starved``
 and ``test_top_age_cap_change``.
@@ -450,6 +452,19 @@ Tests
        after the write and return within that plus ``CL`` and 21 cycles, and
        its bank must take no other column command from the fourth cycle after
        it passed the new cap until its RD
+   * - ``dv/tests/test_top_age_cap_raise.py``
+     - Bank 9 of sub-channel B holds a queued stream of row 40 hits, starved
+       because a younger read of the same line waits on each, or admitted in
+       the first class while ``ADMIT.OCC_CAP`` holds them at their ports. A
+       miss to another row waits 60 cycles, ``AGE_CAP`` is lowered to 8, and
+       65,535 is written at offsets 0 to 40 cycles later, one round each, so
+       the raise lands on the miss's PRE and ACT. The starvation checker judges
+       every command, and every request must complete
+   * - ``test_top_age_cap_raise.random_cap_raises``
+     - Seeds 1 to 6 of pool traffic on four ports, with ``AGE_CAP`` switched
+       between 0 to 16 and 65,535 every 20 to 120 cycles and ``OCC_CAP`` and
+       ``urgent`` changed now and then, checked against ``W`` and the device
+       contents. These seeds did not place a PRE within 4 cycles of a raise
    * - ``test_top_age_cap_change.random_cap_changes``
      - Seeds 1 to 5 of four ports of random INCR bursts of up to 12 beats over
        the first 2,048 lines, 40 % of them to 12 hot lines, 12 in flight per
