@@ -347,9 +347,11 @@ and times it after extraction at the slow corner (WC, 0.63 V, 100 C) and the
 fast corner (BC, 0.77 V, 25 C). The tools are listed in ``tools/README.rst``.
 
 Every layout uses the same settings, ``pnr/config.mk``, and the same
-constraints, ``pnr/mdc_unit.sdc``. The only setting that differs by unit is
-the scheduler's utilization, 30 % instead of 35 %, which gives the router room
-around its 8,857 pins. A layout passes when every net is routed,
+constraints, ``pnr/mdc_unit.sdc``. Two settings differ by unit. The
+scheduler's utilization is 30 % instead of 35 %, which gives the router room
+around its 8,857 pins. The sub-channel repairs hold to 20 ps past zero instead
+of 10 ps, because its detailed routing took back 10.9 ps at a data pin of its
+mask register file. A layout passes when every net is routed,
 the router reports no violation, and no setup or hold slack is negative at
 either corner.
 
@@ -735,20 +737,19 @@ the largest process of the flow.
      - 383
    * - Sub-channel (``mdc_subch``)
      - 281,864
-     - 335,475
-     - 45,548
-     - 39 %
-     - -160.6 / 18.7
-     - -81.5 / -0.9
+     - 346,128
+     - 46,428
+     - 40 %
+     - -158.2 / 26.3
+     - -84.4 / 2.7
      - 0
      - 0
-     - 22:20
-     - 5,107
+     - 19:12
+     - 5,134
 
 
-Every layout routes every net without a router violation. Every layout but
-the sub-channel meets hold at both corners, and thirteen of the eighteen meet
-setup at both corners. The
+Every layout routes every net without a router violation and meets hold at
+both corners, and thirteen of the eighteen meet setup at both corners. The
 misses of the replay unit, the register block and the error manager are on the
 chains that the budgets share out (see Port budgets):
 
@@ -778,43 +779,42 @@ Every miss but one is at its command outputs:
 At the fast corner only the row valid (-67.5 ps) and the column valid
 (-14.9 ps) miss. Between registers the scheduler meets with 41.1 ps to spare.
 
-The sub-channel misses setup by 160.6 ps at the slow corner (a total of
--3,713 ps over 138 endpoints) and by 81.5 ps at the fast corner (2 endpoints).
-It also misses hold at the fast corner by 0.9 ps at one endpoint. The failing
-setup endpoints at the slow corner are these:
+The sub-channel misses setup by 158.2 ps at the slow corner (a total of
+-3,806 ps over 132 endpoints) and by 84.4 ps at the fast corner (2 endpoints),
+and meets hold at both corners (26.3 ps and 2.7 ps). The failing setup
+endpoints at the slow corner are these:
 
-* The replay unit's command gate (``replay.cmd_gate``) passes the
-  sub-channel's ALERT gate and the scheduler's gate to
-  ``sched_issue.row_valid`` and misses by 160.6 ps, and the freeze input
-  (``replay.freeze``) into ``sched_issue.col_valid`` by 75.7 ps. The splits
-  leave the gates 30 ps.
-* 28 bits of the row command register miss by up to 146.7 ps at their ports,
-  7 bits of the column command register by up to 45.4 ps, and one bit of the
-  column tag by 3.6 ps.
+* The replay unit's command gate (``replay.cmd_gate``, split at 190 ps) passes
+  the sub-channel's ALERT gate and the scheduler's gate to
+  ``sched_issue.row_valid`` and misses by 158.2 ps, and the freeze input
+  (``replay.freeze``, 220 ps) into ``sched_issue.col_valid`` by 79.7 ps.
+* 28 bits of the row command register miss by up to 145.6 ps at their ports,
+  behind eight buffers of fanout repair, 7 bits of the column command register
+  by up to 41.3 ps, and 2 bits of the column tag by up to 14.6 ps.
 * The admitted line, queue index and valid to the error manager
   (``err.adm_line_addr``, ``err.adm_qidx``, ``err.adm_valid``) miss at 36
-  endpoints by up to 62.2 ps.
-* The data path's result tag register into the read return
-  (``rdret.port``) misses by 1.4 ps at one endpoint, through its port buffer
-  and three hold buffers.
-* Inside the sub-channel, the column picker's class register into the column
-  bank mask, tag, rank and command registers misses at 37 endpoints by up to
-  46.4 ps, the ports' ages into the admission arbiter's age compare
-  (``u_admit.older_q``) at 9 endpoints by up to 41.7 ps, the queue's valid
-  flags into the starvation head's claim and bank registers
-  (``u_sched.u_head``) at 12 endpoints by up to 18.6 ps, and the row pick
-  stage into the row bank mask and row command registers at 5 endpoints by up
-  to 11.9 ps.
+  endpoints by up to 63.2 ps, through the hold buffers of their ports.
+* The data path's result tag register into the read return (``rdret.port``,
+  ``rdret.slot``) misses at 6 endpoints by up to 20.9 ps, also through hold
+  buffers.
+* Inside the sub-channel, the ports' ages into the admission arbiter's age
+  compare (``u_admit.older_q``) miss at 9 endpoints by up to 42.9 ps, the
+  column picker's class register through the queue's age order into the
+  column command, bank mask, tag and group registers at 11 endpoints by up to
+  39.5 ps, the queue's valid flags and age order into the starvation head's
+  claim and bank registers (``u_sched.u_head``) at 25 endpoints by up to
+  31.1 ps, and the row pick stage into the row bank mask and row command
+  registers at 5 endpoints by up to 8.8 ps.
+* The failed input (``replay.failed``) into the decoder's syndrome register
+  (``u_dfi.u_dec.syndrome2_q``) misses by 1.6 ps at one endpoint.
 
-At the fast corner only the row valid (-81.5 ps) and the column valid
-(-6.9 ps) miss setup. The hold miss is the admission's write mask register
-(``u_admit.queue.wmask``) into the write data buffer's mask register file
-(``u_wdb.u_mask_ram``), a path of one inverter and no hold buffer. The internal
-misses move by tens of picoseconds from run to run with the synthesis. No
-failing path runs through the queue's age compare or the data path's forced
-completion. In this layout the worst path from the queue's age registers
-meets with 543.8 ps to spare at the slow corner, and the worst path from the
-data path's result valid register with 258.5 ps.
+At the fast corner only the row valid (-84.4 ps) and the column valid
+(-8.4 ps) miss, both from the freeze input. The internal misses move by tens of
+picoseconds from run to run with the synthesis. No failing path runs through
+the queue's age compare or the data path's forced completion. In this layout
+the worst path from the queue's age registers meets with 520.2 ps to spare at
+the slow corner, and the worst path from the data path's result valid register
+with 241.5 ps.
 
 Whole block
 ~~~~~~~~~~~
@@ -1157,9 +1157,9 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
      - Proof (s)
    * - subch
      - ``mdc_subch``
-     - 335,477
+     - 346,130
      - proved
-     - 198
+     - 223
    * - sched
      - ``mdc_sched``
      - 88,220

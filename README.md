@@ -140,9 +140,9 @@ testbench.
 | Idle read latency added, AR to first R beat, beyond the device's own read latency (tRCD + CL for a closed bank, CL for an open-row hit), closed bank / open-row hit | at most 20 cycles | 18 / 18 cycles (linear and tiled alike, and with every page behind a firewall window, `MDC_FIREWALL_WINDOW=1`); waking a rank adds 9 cycles from power-down and 187 from self-refresh | `make perf-latency` |
 | Traffic resumes after ALERT, falling edge of ALERT to the first replayed command | within 64 cycles | 4 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 30 cycles with CL 123 and CWL 16 | `make perf-alert` |
 | Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 62 ps to spare (1,604 ps), 936,810 cells, the latest path inside the register block's region map | `make synth` |
-| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel), on unit port budgets split from one cycle per wire, route every net with no router violation, 17 meet hold at both corners and 13 meet setup at both corners; the scheduler misses setup by 115.8 ps (slow) and 67.5 ps (fast), the sub-channel setup by 160.6 ps and 81.5 ps and hold by 0.9 ps (fast), and the replay unit, the register block and the error manager setup by 19.1, 18.4 and 7.3 ps at the slow corner (see the known issues); the queue (15.1 ps of setup to spare), the DFI data path (36.5 ps) and the sub-channel were laid out on this tree, and the other 15 layouts on the earlier tree before those two units last changed, whose RTL of the other units is the same | `make pnr-UNIT` |
-| Equivalence of the routed layouts to the RTL | proved | missed: 17 of the 18 layouts proved equal to their RTL from one cycle of reset, guided by the stages of the layout's own synthesis; the sub-channel's (198 s), the queue's (87 s) and the DFI data path's (15 s) on this tree, and the other 14 on the earlier tree, whose RTL of those units is the same (the scheduler's in 170 s); the mapper's proof had no verdict within its 5,400 s budget on the earlier tree (see the known issues) | `make equiv-routed` |
-| Equivalence of the synthesized units to the RTL | proved | all 25 rows proved equal to their RTL; the queue (46 s), the DFI data path (17 s), both sub-channel wrappers and the top level (1 s or less each) on this tree, and the other 20 rows on the earlier tree, whose RTL of those modules is the same (the mapper's in 4,320 s, every other row within 33 s) | `make equiv` |
+| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel), on unit port budgets split from one cycle per wire, route every net with no router violation and meet hold at both corners, and 13 meet setup at both corners. The scheduler misses setup by 115.8 ps (slow) and 67.5 ps (fast), the sub-channel by 158.2 ps and 84.4 ps, and the replay unit, the register block and the error manager by 19.1, 18.4 and 7.3 ps at the slow corner (see the known issues). The queue (15.1 ps of setup to spare), the DFI data path (36.5 ps), the AXI4 port (23.4 ps) and the sub-channel were laid out on this tree, and the other 14 layouts on an earlier tree whose RTL of those units is the same | `make pnr-UNIT` |
+| Equivalence of the routed layouts to the RTL | proved | missed: 17 of the 18 layouts proved equal to their RTL from one cycle of reset, guided by the stages of the layout's own synthesis. The sub-channel's (223 s), the queue's (87 s), the DFI data path's (15 s) and the AXI4 port's (20 s) ran on this tree, and the other 13 on an earlier tree whose RTL of those units is the same (the scheduler's in 170 s). The mapper's proof had no verdict within its 5,400 s budget (see the known issues) | `make equiv-routed` |
+| Equivalence of the synthesized units to the RTL | proved | all 25 rows proved equal to their RTL. The queue (46 s), the DFI data path (17 s), the four ports (20 s or less each), both sub-channel wrappers and the top level (1 s or less each) ran on this tree, and the other 16 rows on an earlier tree whose RTL of those modules is the same (the mapper's in 4,320 s, every other row within 33 s) | `make equiv` |
 | Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on this tree's netlist (936,810 cells) with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
 | Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found (not run on this tree; its last run was on the release tree, whose protocols this tree does not change) | `make model` |
 | Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (5,103 of 5,112) and 99.3 % of branches (1,319 of 1,328), 69 of 69 cover points, in the CI run below | `make coverage` |
@@ -167,22 +167,21 @@ run, with its reason.
   106.9 ps or more to spare at the slow corner, so the row command and valid splits could move
   later, which would need the scheduler, replay, queue, timing, refresh, power
   and probe laid out again. That was not tried.
-- Layout of the sub-channel (`make pnr-subch`): it routes with
-  no router violation and meets hold at the slow corner, but misses setup by
-  160.6 ps at the slow corner (138 endpoints) and 81.5 ps at the fast corner,
-  and hold by 0.9 ps at the fast corner at one endpoint, the admission's
-  write mask register into the write data buffer's mask register file.
+- Layout of the sub-channel (`make pnr-subch`): it routes with no router
+  violation and meets hold at both corners, with the hold margin of 20 ps that
+  `pnr/config.mk` gives it, but misses setup by 158.2 ps at the slow corner
+  (132 endpoints) and 84.4 ps at the fast corner. Its earlier layout, with the
+  10 ps margin of the other units, missed hold by 0.9 ps at the fast corner.
   The worst setup paths run from the replay unit's command gate and freeze
   inputs through the scheduler's valid gate to `sched_issue.row_valid` and
   `col_valid`, and from the row command register to its ports. Inside, the
-  column picker's class register, the admission's age order, the starvation
-  head and the row pick stage miss by up to 46.4 ps, and these internal misses
-  move from run to run with the synthesis. No failing path runs through the
-  queue's age compare or the data path's forced completion. The best figure
-  of this layout, 85.7 ps at the slow corner in the column picker, was on the
-  release tree under the port budgets before the split.
-  Registering the valid gate would take the freeze and ALERT chain out of one
-  cycle. That was not tried.
+  admission's age compare, the column picker, the starvation head and the row
+  pick stage miss by up to 42.9 ps, and these internal misses move from run to
+  run with the synthesis. No failing path runs through the queue's age compare
+  or the data path's forced completion. The best figure of this layout,
+  85.7 ps at the slow corner in the column picker, was on the release tree
+  under the port budgets before the split. Registering the valid gate would
+  take the freeze and ALERT chain out of one cycle. That was not tried.
 - Layouts of the replay unit (-19.1 ps), the register block (-18.4 ps) and the
   error manager (-7.3 ps), at the slow corner only: each misses on a chain
   that crosses units and does not fit the cycle under any split (next item).
