@@ -170,9 +170,7 @@ run, with its reason.
 - Layout of the sub-channel (`make pnr-subch`): it routes with no router
   violation and meets hold at both corners, with the hold margin of 20 ps that
   `pnr/config.mk` gives it, but misses setup by 158.2 ps at the slow corner
-  (132 endpoints) and 84.4 ps at the fast corner. Its earlier layout, with the
-  10 ps margin of the other units, missed hold by 0.9 ps at the fast corner.
-  The worst setup paths run from the replay unit's command gate and freeze
+  (132 endpoints) and 84.4 ps at the fast corner. The worst setup paths run from the replay unit's command gate and freeze
   inputs through the scheduler's valid gate to `sched_issue.row_valid` and
   `col_valid`, and from the row command register to its ports. Inside, the
   admission's age compare, the column picker, the starvation head and the row
