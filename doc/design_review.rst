@@ -9,6 +9,8 @@ refresh, power states and the initialization sequencer were specified, a
 reviewer who had only the requirements and that specification worked cases
 through it and added NR-1 to NR-18. A review of the RTL added CR-1 to CR-6, and
 the exact starved-request checker and the pipeline tests added CR-7 and CR-8.
+A review of the RTL after the queue's age compare and the failed-replay mends
+added CR-9 and CR-10.
 The plan for the per-port firewalls was reviewed in the same way, with the
 released specification to read, and added FW-1 to FW-5. When the row pick, the
 queue's free index and the activate blocks were pipelined for the clock, a
@@ -297,6 +299,16 @@ named ``test_*`` are in ``dv/tests``.
      - Specification incomplete, starvation
      - Starved requests gives the cycle: the oldest's own rules hold from the fourth cycle after the column command of the request before it. The row pick loads the head in one stage.
      - ``test_top_starved_cases.oldest_starved_write_keeps_its_row``; ``mdc_sched_starved_sva`` in every top-level simulation
+   * - CR-9
+     - A raised ``AGE_CAP`` takes a waiting request out of the starved class. A PRE or ACT picked for it while it was the oldest starved request appears up to three cycles later, when it is no longer starved, and closes the row or takes the bank of a younger request that is starved by class or by a waiting younger line.
+     - Specification incomplete, starvation
+     - Starved requests gives a request that stops being starved the rights of a starved request for every command up to the third cycle after, and hands the oldest's rules over from the fourth cycle, as for a column command.
+     - ``test_top_age_cap_raise``; ``mdc_sched_starved_sva`` in every top-level simulation
+   * - CR-10
+     - After a failed replay the ports answered SLVERR from cycle ``A + 3``, one cycle after ``FAILED`` reads 1, so a beat first presented in cycle ``A + 2`` carried OKAY and could carry read data. The drain test judged responses only from ``A + 4``.
+     - Specification violation
+     - The ports take the failed flag into the response multiplexer in the cycle it rises. A beat presented before it keeps its response until READY.
+     - ``test_top_replay_drain`` (judged at presentation from ``A + 2``, with READY stalls across the failure); ``a_failed_read_error`` and ``a_failed_write_error`` in ``mdc_axi_port_sva``; planted-fault rows 112 to 114
    * - FW-1
      - A non-secure port's allowed read waits in staging behind a capped bank group and its allowed write waits for held W beats. Software makes the page secure-only and gives it to the secure decoder, and the old read returns the new frame while the old write later overwrites it. Window registers also change one at a time, so a burst can meet a half-moved window.
      - Data leak, corruption
