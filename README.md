@@ -190,6 +190,12 @@ run, with its reason.
   register block into a unit's refusal and back out on `pslverr`. Port budgets
   in the Synthesis guide gives their shortfall and how the layouts share it.
   They need an RTL change, which was not made.
+- The kit's fast-corner library has no timing from input A to output Y of
+  four XOR and XNOR cells, and the router's timer leaves those arcs out at the
+  fast corner. Its logs of the sub-channel's and the port's layouts say so,
+  and the other layouts use the same libraries. Paths through those arcs are
+  therefore not timed for setup or hold at the fast corner. Which paths use
+  them was not checked.
 - Some wires are timed by no layout: the reset from the synchronizer (only its
   receivers are timed), the top's glue gates, which each unit counts inside its
   40 ps wire allowance, and the real wire delays and clock skew between units,
