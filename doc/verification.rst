@@ -1023,13 +1023,11 @@ names cases that exist.
 Results
 ~~~~~~~
 
-The CI run (see CI time) ran the 94 rows before rows 110 and 111 with
-``make mutants-check`` and passed. Every row was killed except row 18, which
-survives under its waiver, and rows 25, 57, 92 and 103, which are proved
-equivalent (``make mutant-equiv-N``, see ``dv/formal/README.rst``). The rows
-took 777 s of simulation. Rows 110 and 111 were run alone with
-``python3 scripts/mutants.py run --ids 110,111`` and were killed by their
-cases in 6 s and 4 s.
+The CI run (see CI time) ran all 99 rows with ``make mutants-check`` and
+passed. Every row was killed except row 18, which survives under its waiver,
+and rows 25, 57, 92 and 103, which are proved equivalent
+(``make mutant-equiv-N``, see ``dv/formal/README.rst``). The rows took 1,067 s
+of simulation.
 
 .. list-table::
    :header-rows: 1
@@ -1084,10 +1082,12 @@ CI time
 ~~~~~~~
 
 ``.ci/run`` ran from a clean clone with an empty home folder on the 8-core
-machine, on the RTL and tests of this tree, with 94 planted-fault rows. It took
-1,270 s (21 min 10 s) and ended with status 0, with every test, proof,
+machine, on the RTL and tests of this tree, with 99 planted-fault rows. It took
+2,429 s (40 min 29 s) and ended with status 0, with every test, proof,
 coverage run and planted-fault row passed, on a machine with nothing else
-running. The build of ``mdc_top`` for coverage took 168 s. The coverage runs repeat every simulation of ``make test``, and
+running. That is above the requirement of about 30 minutes. The simulations of
+``make test`` add up to 8,758 s, the coverage runs to 4,758 s and the
+planted-fault rows to 1,067 s. The coverage runs repeat every simulation of ``make test``, and
 the scrub walk, the tiled and random targets and the top-level coverage build
 take the longest.
 
@@ -1241,10 +1241,10 @@ which every coverage run passed.
      - Covered
      - Share
    * - Lines
-     - 5,103 of 5,112
+     - 5,110 of 5,119
      - 99.8 %
    * - Branches
-     - 1,319 of 1,328
+     - 1,321 of 1,330
      - 99.3 %
    * - Cover properties
      - 69 of 69
@@ -1253,7 +1253,7 @@ which every coverage run passed.
 No line is excluded. The report, ``build/coverage/summary.txt``, lists the hit
 count of every cover property. The fewest hits were one each for
 ``c_init_illegal``, ``c_replay_presb`` and ``c_replay_rfmsb`` and two each for
-``c_init_wait_zero`` and ``c_replay_refsb``.
+``c_init_wait_zero``, ``c_replay_refsb`` and ``c_retire_during_scrub``.
 
 These files hold the lines and branch arms that the run did not reach. The
 annotated sources under ``build/coverage/annotated`` mark each of them.
@@ -1268,8 +1268,8 @@ annotated sources under ``build/coverage/annotated`` mark each of them.
      - 196/197 (99.5 %)
      - 32/32 (100.0 %)
    * - ``rtl/subch/mdc_power.sv``
-     - 206/206 (100.0 %)
-     - 47/48 (97.9 %)
+     - 207/208 (99.5 %)
+     - 46/48 (95.8 %)
    * - ``rtl/subch/mdc_wdb.sv``
      - 120/124 (96.8 %)
      - 42/44 (95.5 %)
