@@ -284,6 +284,12 @@ run, with its reason.
   cycles after its write). Regions states neither an order of the checks nor a
   bound per region, and the register checker bounds only the busy stretch
   after the last `REGIONn_CFG` write.
+- Once the replay has failed, the data path's checker
+  (`a_read_data_expected` in `mdc_dfi_subch_sva`) no longer checks that read
+  data on the DFI belongs to a read that reached the DRAM, because the forced
+  completions have popped those reads' tags. A count in the checker of the
+  reads shown and still owed data would keep the check exact. It was not
+  added.
 - After a failed replay, `REPLAY_COMMANDS` counts the discarded commands that
   are taken again although none is shown (it read 6, 7 or 10 in
   `make top-test_top_replay_drain`), and `REPLAY_STATUS.ACTIVE` stays 1 until reset.
