@@ -80,6 +80,9 @@ module mdc_sched_starved_sva
   logic [QDEPTH-1:0][KEPT-1:0] starved_history_q;
   logic [QDEPTH-1:0] kept;
   logic [15:0] age_cap_q;
+  logic oldest_found;
+  logic [QIDX_W-1:0] oldest;
+  logic [SEQ_W-1:0] oldest_seq;
   logic oldest_valid_q;
   logic oldest_left;
   logic [QIDX_W-1:0] oldest_idx_q;
@@ -227,6 +230,20 @@ module mdc_sched_starved_sva
     end
   end
 
+  // Find the oldest starved entry
+  always_comb begin
+    oldest_found = 1'b0;
+    oldest = '0;
+    oldest_seq = '0;
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      if (starved[entry] && (!oldest_found || seq_q[entry] < oldest_seq)) begin
+        oldest_found = 1'b1;
+        oldest = QIDX_W'(entry);
+        oldest_seq = seq_q[entry];
+      end
+    end
+  end
+
   // Count the cycles since the oldest starved entry issued its column command
   // Hand over also when the oldest of the last cycle waits on but is no longer starved
   // The entry that becomes the oldest then has no rights of the oldest in this cycle either.
@@ -240,35 +257,10 @@ module mdc_sched_starved_sva
       oldest_idx_q <= '0;
       oldest_seq_q <= '0;
     end else begin
-      logic issuer_oldest;
-      logic oldest_now;
-      logic [QIDX_W-1:0] oldest_idx;
-      logic [SEQ_W-1:0] oldest_seq;
-      issuer_oldest = col_valid && starved[col_idx];
-      if (issuer_oldest) begin
-        for (int entry = 0; entry < QDEPTH; entry++) begin
-          if (starved[entry] && seq_q[entry] < seq_q[col_idx]) begin
-            issuer_oldest = 1'b0;
-          end
-        end
-      end
-
-
-      // Note the oldest starved entry of this cycle
-      oldest_now = 1'b0;
-      oldest_idx = '0;
-      oldest_seq = '0;
-      for (int entry = 0; entry < QDEPTH; entry++) begin
-        if (starved[entry] && (!oldest_now || seq_q[entry] < oldest_seq)) begin
-          oldest_now = 1'b1;
-          oldest_idx = QIDX_W'(entry);
-          oldest_seq = seq_q[entry];
-        end
-      end
-      oldest_valid_q <= oldest_now;
-      oldest_idx_q   <= oldest_idx;
+      oldest_valid_q <= oldest_found;
+      oldest_idx_q   <= oldest;
       oldest_seq_q   <= oldest_seq;
-      if (issuer_oldest || oldest_left) begin
+      if ((col_valid && oldest_found && oldest == col_idx) || oldest_left) begin
         handover_q <= '0;
       end else if (!freeze && handover_q != HANDOVER_MAX) begin
         handover_q <= handover_q + 1'b1;
@@ -341,10 +333,7 @@ module mdc_sched_starved_sva
       logic [ROW_W-1:0] row;
       logic found;
       logic gains;
-      logic oldest_found;
       logic oldest_exempt;
-      logic [SEQ_W-1:0] oldest_seq;
-      logic [QIDX_W-1:0] oldest;
       logic [QIDX_W-1:0] victim;
 
       closing = 1'b0;
@@ -361,20 +350,6 @@ module mdc_sched_starved_sva
         row = row_cmd.row;
       end
       fault_q <= FAULT_NONE;
-
-      // Find the oldest starved entry
-      oldest_found = 1'b0;
-      oldest_seq = '0;
-      oldest = '0;
-      if (closing || opening || (col_valid && col_cmd.ap)) begin
-        for (int entry = 0; entry < QDEPTH; entry++) begin
-          if (starved[entry] && (!oldest_found || seq_q[entry] < oldest_seq)) begin
-            oldest_found = 1'b1;
-            oldest_seq = seq_q[entry];
-            oldest = QIDX_W'(entry);
-          end
-        end
-      end
 
       // Find a starved entry that loses its row or its bank
       if (closing || opening) begin
