@@ -535,7 +535,6 @@ class FailedResponses:
         self.rcd = rcd
         self.beats = 0
         self.responses = 0
-        self.crossed = 0
         self.crossed_beats = 0
         self.crossed_responses = 0
         self.edges = []
@@ -558,6 +557,11 @@ class FailedResponses:
                 if monitor.queue.callback == port.on_b:
                     monitor.queue.callback = self.wrap_b(port, port.on_b)
         cocotb.start_soon(self.watch())
+
+    @property
+    def crossed(self):
+        """Beats and B presented before the first judged cycle and taken from it on."""
+        return self.crossed_beats + self.crossed_responses
 
     @property
     def alert_cycle(self):
@@ -628,7 +632,6 @@ class FailedResponses:
                                f"{RESP_NAMES.get(resp, resp)} with data {data:#x}, expected SLVERR and 0")
                 return
             if self.first_checked is not None and now >= self.first_checked:
-                self.crossed += 1
                 self.crossed_beats += 1
             original(burst, index, data, resp, now)
 
@@ -656,7 +659,6 @@ class FailedResponses:
                     if resp is not None:
                         burst.expected_resp = resp
             elif self.first_checked is not None and now >= self.first_checked:
-                self.crossed += 1
                 self.crossed_responses += 1
             original(transfer)
 

@@ -165,7 +165,7 @@ async def streamed_reads_of_one_port(dut):
     for number, position in enumerate(STREAM_FAULTS):
         await bring_up(env, rcd, latency=LATENCY, limit=1)
         await env.write_reg("INT_ENABLE", env.regmap.pack("INT_ENABLE", REPLAY_FAIL=1))
-        failed.beats = failed.responses = failed.crossed = 0
+        failed.beats = failed.responses = failed.crossed_beats = failed.crossed_responses = 0
 
         # Fill one row of every bank group of sub-channel B
         row = 100 + number
@@ -203,8 +203,7 @@ async def ready_stalls_across_the_failure(dut):
     for run_seed in sorted({seed(default) for default in STALL_SEEDS}):
         await bring_up(env, rcd, latency=LATENCY, limit=1)
         await env.write_reg("INT_ENABLE", env.regmap.pack("INT_ENABLE", REPLAY_FAIL=1))
-        failed.beats = failed.responses = failed.crossed = 0
-        failed.crossed_beats = failed.crossed_responses = 0
+        failed.beats = failed.responses = failed.crossed_beats = failed.crossed_responses = 0
         held_before = [channel.held for channel in channels]
         env.log.info("seed %d", run_seed)
         rng = random.Random(run_seed)
