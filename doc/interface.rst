@@ -575,6 +575,29 @@ of the other direction, so that the next batch can start with its rows open.
 It does not precharge an open bank for them, except for the oldest starved
 request (see Starved requests).
 
+Closing idle rows
+~~~~~~~~~~~~~~~~~
+
+With ``SCHED.AUTO_PRECHARGE`` set, the block closes a row once no queued
+request needs its bank. The last queued row hit of a bank carries ``ap`` when a
+PRE in phase 2 of its cycle would be legal (see Timing rules). When it cannot,
+as for a lone write, for a read that follows its ACT by less than ``T_RAS``, or
+for two hits whose column commands issue close together, the bank stays open
+until no request to it is queued. A request is queued from its admission until
+its entry is freed, which for a read is after its data has returned. The bank
+then takes a PRE in a row command slot that nothing else takes (see Row command
+slot), at the earliest one cycle after the timing rules allow it. A request to
+the bank that enters the queue before the cycle in which that PRE is shown
+keeps the row open, and the PRE is not issued. The block closes such banks one
+per slot, in any order. An idle read therefore finds its bank closed, and pays
+``T_RCD`` and not ``T_RP`` on top of ``CL``.
+
+No such PRE is issued to a rank that the power unit has taken, or while a
+refresh or refresh-management command of its rank or bank index is chosen or
+forced, because those close the bank themselves. With ``AUTO_PRECHARGE`` 0 no
+RD or WR carries ``ap``, and a row stays open until a request to another row of
+its bank, a refresh or a power-down entry closes it.
+
 Starved requests
 ~~~~~~~~~~~~~~~~
 
@@ -1923,15 +1946,17 @@ takes the first of these that has a command ready, across both ranks:
    PRESB,
 #. ACT and PRE for queued requests,
 #. owed and pulled-in refreshes and refresh management of idle banks, in
+   otherwise empty slots,
+#. PRE of an open bank with no queued request (see Closing idle rows), in
    otherwise empty slots.
 
 The ACT or PRE of a queued request is picked one cycle before it is shown. The
 pick is dropped when, in the cycle of the pick, the request's bank takes a PRE,
 a PRESB of its bank index, a RD or a WR. The slot then stays empty for that
-cycle, and neither the early ACT of a newly admitted line nor an owed or
-pulled-in refresh or refresh management takes it. A column command is withheld
-for one cycle in the same way when the row command shown in the cycle of its
-pick closes its bank. Neither case holds back the oldest starved request longer
+cycle, and neither the early ACT of a newly admitted line, an owed or
+pulled-in refresh or refresh management, nor the PRE of an idle bank takes it.
+A column command is withheld for one cycle in the same way when the row command
+shown in the cycle of its pick closes its bank. Neither case holds back the oldest starved request longer
 than the rules of Starved requests allow, because its own pick is dropped only
 in cycles in which its command could not issue in any case.
 

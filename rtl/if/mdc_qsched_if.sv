@@ -4,6 +4,7 @@ interface mdc_qsched_if;
   import mdc_pkg::*;
 
   // Entry state, one bit per entry
+  logic [QDEPTH-1:0] queued;
   logic [QDEPTH-1:0] col_read;
   logic [QDEPTH-1:0] col_write;
   logic [QDEPTH-1:0] rmw_read;
@@ -64,6 +65,7 @@ interface mdc_qsched_if;
   logic [NUM_RANKS-1:0] rank_idle;
 
   modport queue(
+      output queued,
       output col_read,
       output col_write,
       output rmw_read,
@@ -109,6 +111,7 @@ interface mdc_qsched_if;
   );
 
   modport sched(
+      input queued,
       input col_read,
       input col_write,
       input rmw_read,

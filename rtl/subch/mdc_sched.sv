@@ -88,6 +88,7 @@ module mdc_sched
   logic [NUM_BANKS_TOTAL-1:0] rule_head_q;
   logic [NUM_BANKS_TOTAL-1:0] rule_starved_q;
   logic [NUM_BANKS_TOTAL-1:0] rule_free_q;
+  logic [NUM_BANKS_TOTAL-1:0] rule_idle_q;
   logic [NUM_BANKS_TOTAL-1:0] bank_new_ok;
   logic [NUM_BANKS_TOTAL-1:0] bank_new_released;
 
@@ -131,6 +132,19 @@ module mdc_sched
   logic [BG_W-1:0] new_bg_q;
   logic [BANK_W-1:0] new_bank_q;
   logic [ROW_W-1:0] new_row_q;
+
+  // Idle bank to close
+  logic [NUM_BANKS_TOTAL-1:0] new_admit_hot;
+  logic [NUM_BANKS_TOTAL-1:0] idle_blocked;
+  logic [NUM_BANKS_TOTAL-1:0] idle_candidates;
+  logic [NUM_BANKS_TOTAL-1:0] idle_lowest;
+  logic [BANK_ID_W-1:0] idle_id;
+  logic idle_valid_q;
+  logic [NUM_BANKS_TOTAL-1:0] idle_bank_hot_q;
+  logic [RANK_W-1:0] idle_rank_q;
+  logic [BG_W-1:0] idle_bg_q;
+  logic [BANK_W-1:0] idle_bank_q;
+  logic idle_ok;
 
   // Command now issuing
   logic [NUM_BANKS_TOTAL-1:0] issued_closing_banks;
@@ -267,7 +281,8 @@ module mdc_sched
       .bank_open_q(bank_open_q),
       .rule_head_q(rule_head_q),
       .rule_starved_q(rule_starved_q),
-      .rule_free_q(rule_free_q)
+      .rule_free_q(rule_free_q),
+      .rule_idle_q(rule_idle_q)
   );
 
   // Choose refresh and refresh-management commands a cycle ahead
@@ -330,6 +345,48 @@ module mdc_sched
       new_row_q <= queue.new_row;
     end
   end
+
+  // Pick one idle bank to close
+  // The bank rules were sampled a cycle ago, so the banks that the command now
+  // issuing closes and the line entering the queue now are taken out here.
+  assign new_admit_hot = queue.new_valid ? new_bank_hot : '0;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
+      idle_blocked[bank] = issued_all_bank_ranks[bank>>(BG_W+BANK_W)];
+    end
+    idle_candidates = rule_idle_q & queue.bank_is_open & ~new_admit_hot & ~idle_blocked
+        & ~col_banks & ~row_closing_banks;
+    idle_lowest = idle_candidates & ~(idle_candidates - NUM_BANKS_TOTAL'(1));
+    idle_id = '0;
+    for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
+      if (idle_lowest[bank]) begin
+        idle_id = idle_id | BANK_ID_W'(bank);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_valid_q <= 1'b0;
+      idle_bank_hot_q <= '0;
+      idle_rank_q <= '0;
+      idle_bg_q <= '0;
+      idle_bank_q <= '0;
+    end else begin
+      idle_valid_q <= idle_candidates != '0;
+      idle_bank_hot_q <= idle_lowest;
+      {idle_rank_q, idle_bg_q, idle_bank_q} <= idle_id;
+    end
+  end
+
+  // Check the idle bank again in the cycle of its load
+  // A line entering the queue in this cycle, a command now issuing to the bank or
+  // its rank, and a maintenance or power command of its rank each drop the close.
+  assign idle_ok = idle_valid_q && !thaw_row_q && (idle_bank_hot_q & queue.bank_is_open) != '0
+      && (idle_bank_hot_q & (new_admit_hot | col_banks | row_closing_banks)) == '0
+      && !issued_all_bank_ranks[idle_rank_q] && !power.rank_hold[idle_rank_q]
+      && !(maint_valid_q && maint_rank_hot_q[idle_rank_q]);
 
   // Column and row pickers
   assign maint_all_bank = maint_cmd_q.kind inside {CMD_PREAB, CMD_REFAB, CMD_RFMAB};
@@ -492,6 +549,14 @@ module mdc_sched
       row_cmd_d = maint_cmd_q;
       row_bank_hot_d = maint_banks_q;
       row_rank_hot_d = maint_rank_hot_q;
+    end else if (idle_ok) begin
+      row_valid_d = 1'b1;
+      row_cmd_d.kind = CMD_PRE;
+      row_cmd_d.rank = idle_rank_q;
+      row_cmd_d.bg = idle_bg_q;
+      row_cmd_d.bank = idle_bank_q;
+      row_bank_hot_d = idle_bank_hot_q;
+      row_rank_hot_d = NUM_RANKS'(1) << idle_rank_q;
     end
     row_valid_d = row_valid_d && (run || (power.parking && maint_ok && maint_urgent_q));
 

@@ -14,7 +14,7 @@ module mdc_sched_bank
     // Only the activate blocks are read.
     /* verilator lint_off UNUSEDSIGNAL */
     mdc_refresh_if.sched refresh,
-    // Only the bank summaries are read.
+    // Only the bank summaries, entry banks and the admitted bank are read.
     mdc_qsched_if.sched queue,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_RANKS-1:0] rank_hold,
@@ -49,7 +49,8 @@ module mdc_sched_bank
     output logic [NUM_BANKS_TOTAL-1:0] bank_open_q,
     output logic [NUM_BANKS_TOTAL-1:0] rule_head_q,
     output logic [NUM_BANKS_TOTAL-1:0] rule_starved_q,
-    output logic [NUM_BANKS_TOTAL-1:0] rule_free_q
+    output logic [NUM_BANKS_TOTAL-1:0] rule_free_q,
+    output logic [NUM_BANKS_TOTAL-1:0] rule_idle_q
 );
 
   localparam int BANK_IN_RANK_W = BG_W + BANK_W;
@@ -57,6 +58,20 @@ module mdc_sched_bank
   logic [NUM_BANKS_TOTAL-1:0] rule_head;
   logic [NUM_BANKS_TOTAL-1:0] rule_starved;
   logic [NUM_BANKS_TOTAL-1:0] rule_free;
+  logic [NUM_BANKS_TOTAL-1:0] rule_idle;
+  logic [NUM_BANKS_TOTAL-1:0] bank_queued;
+  logic [NUM_BANKS_TOTAL-1:0] new_bank_hot;
+
+  // Find the banks that a queued entry or the line in admission targets
+  assign new_bank_hot = queue.new_valid ?
+      NUM_BANKS_TOTAL'(1) << {queue.new_rank, queue.new_bg, queue.new_bank} : '0;
+
+  always_comb begin
+    bank_queued = new_bank_hot;
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      bank_queued = bank_queued | (queue.queued[entry] ? queue.bank_hot[entry] : '0);
+    end
+  end
 
   // Combine timing, blind-cycle, refresh and starved limits per bank
   always_comb begin
@@ -121,6 +136,10 @@ module mdc_sched_bank
       rule_starved[bank] = queue.bank_is_open[bank] ? pre_free : act_ok;
       rule_free[bank] = rule_starved[bank] && !starved_block;
 
+      // Close a row that no queued entry needs, unless a refresh drain closes it anyway
+      rule_idle[bank] = auto_precharge && queue.bank_is_open[bank] && !bank_queued[bank]
+          && pre_base && !drain[rank] && !index_drain[rank][index];
+
       // The implicit precharge must also meet tRAS and the write recovery of the bank
       bank_auto_pre[bank] = auto_precharge && !queue.bank_hit_shared[bank]
           && timing.bank_pre_ok[rank][in_rank];
@@ -134,11 +153,13 @@ module mdc_sched_bank
       rule_head_q <= '0;
       rule_starved_q <= '0;
       rule_free_q <= '0;
+      rule_idle_q <= '0;
     end else begin
       bank_open_q <= queue.bank_is_open;
       rule_head_q <= rule_head;
       rule_starved_q <= rule_starved;
       rule_free_q <= rule_free;
+      rule_idle_q <= rule_idle;
     end
   end
 

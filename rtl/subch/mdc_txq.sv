@@ -734,6 +734,7 @@ module mdc_txq
   assign sched.merge = merge_q;
   assign sched.merge_idx = merge_idx_q;
   assign sched.retry = retry_q;
+  assign sched.queued = valid_q;
   assign sched.bank_hot = bank_hot_q;
   assign sched.group_hot = group_hot_q;
   assign sched.rank_hot = rank_hot_q;

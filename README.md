@@ -323,16 +323,6 @@ run, with its reason.
 - Planted-fault row 70 repeats row 54 (the same line and fault). It stays in
   the table, because rows are only added (see Planted faults in the
   Verification guide).
-- Auto-precharge (`SCHED.AUTO_PRECHARGE` 1) can leave a row open with no
-  queued hit. A column command carries auto-precharge only when a PRE would be
-  legal in the same cycle, so a lone write 11 cycles after its ACT at the
-  reset timings goes without it, and two reads to one row handshaken on one
-  edge both go without it. No PRE follows, and the row stays open until a
-  miss to its bank, more than 200 idle cycles in the runs that showed it,
-  where the register reference says the block closes a row after its last
-  queued hit. No rule of the specification is broken, and no data is lost, but
-  the next miss to that bank pays for the PRE. These runs are not kept as
-  tests.
 - `MRW_STATUS.BUSY` clears when the last MRW of a run-time write is handed to
   the scheduler. An MRW held through an ALERT freeze appears up to `S + 3`
   cycles later, so `BUSY` can read 0 before the MRW is on the DFI. A WAIT
