@@ -581,10 +581,11 @@ Closing idle rows
 With ``SCHED.AUTO_PRECHARGE`` set, the block closes a row once no queued
 request needs its bank. The last queued row hit of a bank carries ``ap`` when a
 PRE in phase 2 of its cycle would be legal (see Timing rules). When it cannot,
-as for a lone write, for a read that follows its ACT by less than ``T_RAS``, or
-for two hits whose column commands issue close together, the bank stays open
-until no request to it is queued. A request is queued from its admission until
-its entry is freed, which for a read is after its data has returned. The bank
+because the RD or WR follows its ACT by less than ``T_RAS``, or an earlier
+column command of the bank by less than ``T_RTP`` or the write recovery, the
+bank stays open until no request to it is queued. A request is queued from its
+admission until its entry is freed, which for a read is after its data has
+returned. The bank
 then takes a PRE in a row command slot that nothing else takes (see Row command
 slot), at the earliest one cycle after the timing rules allow it. A request to
 the bank that enters the queue before the cycle in which that PRE is shown

@@ -519,6 +519,17 @@ Tests
        40 % of the time and nearly always from the bad command to ``A + 5``.
        The case fails unless at least one R beat and one B presented before
        ``A + 2`` are taken at or after it
+   * - ``dv/tests/test_top_idle_close.py``
+     - Lone reads and writes, and two reads of one row handshaken on one edge,
+       over 12 banks of both ranks and sub-channels, with refresh off. Every
+       bank must take its PRE no earlier than one cycle after the timing rules
+       allow it and no later than 8 cycles after that or after the read's first
+       R beat, one more for each other bank waiting, and a later idle read of
+       another row must pay ``T_RCD`` and ``CL`` and at most 20 cycles. With
+       ``AUTO_PRECHARGE`` 0 no RD or WR carries ``ap`` and the next read is a
+       row hit. Seeds 1 to 3 of random reads and writes with idle gaps must
+       leave no bank open after each gap. Every RD or WR with ``ap`` is judged
+       against the PRE that phase 2 of its cycle would allow
    * - ``dv/tests/test_top_replay_late_data.py``
      - A failing ALERT in the cycle of a delivered RD of sub-channel B or up
        to two cycles after it, at ``L`` 1, 4 and 16, beside partial writes,
