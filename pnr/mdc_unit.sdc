@@ -179,9 +179,9 @@ crossing 580 25 {sched.hazard_clear* sched.bank_hit_shared* sched.rank_idle*} \
   {queue.hazard_clear* queue.bank_hit_shared* queue.rank_idle*}
 crossing 650 30 {rank_idle*} {rank_idle*}
 crossing 680 40 {sched.rank sched.rank\[* sched.rank_hot* sched.bg sched.bg\[* sched.bank sched.bank\[* sched.row sched.row\[* sched.col sched.col\[*
-  sched.bank_open* sched.bank_hot* sched.group_hot*} \
+  sched.bank_open* sched.bank_hot* sched.group_hot* sched.queued*} \
   {queue.rank queue.rank\[* queue.rank_hot* queue.bg queue.bg\[* queue.bank queue.bank\[* queue.row queue.row\[*
-  queue.col queue.col\[* queue.bank_open* queue.bank_hot* queue.group_hot*}
+  queue.col queue.col\[* queue.bank_open* queue.bank_hot* queue.group_hot* queue.queued*}
 crossing 720 40 {sched.port* sched.slot* sched.tag_kind* sched.merge sched.merge\[* sched.merge_idx* sched.retry*
   sched.urgent*} \
   {queue.port* queue.slot* queue.tag_kind* queue.merge queue.merge\[* queue.merge_idx* queue.retry* queue.urgent*}
