@@ -791,6 +791,17 @@ Tests
        chosen just before the power unit takes the rank is held through the
        freeze and must show in ``A + 2 + S``, with nothing new in
        ``A + 3 + S``
+   * - ``dv/tests/test_top_disable_in_freeze.py``
+     - Two ranks with same-bank refresh, ``RAA`` thresholds 8 and 16, a
+       command list at bring-up, random lines on four ports and one stop and
+       resume. An ACT then gets bad parity, and the write that clears
+       ``CTRL.ENABLE`` has its access phase in each cycle from ``A`` to
+       ``A + 2 + S`` in turn. Two more cases draw the faulted command kind
+       and the write's cycle at random. The commands chosen before the write
+       issue, no ACT, RD or WR follows them after ``A + 2 + S`` or the fourth
+       cycle after the write, and every rank enters self-refresh once and
+       leaves it at the resume. The sweep must hold commands of both
+       sub-channels through at least one freeze that the write precedes
    * - ``dv/tests/test_top_starved_freeze_act.py``
      - An ALERT at a latency of 64 tCK on the ACT of a read in another bank
        is placed so that the ACT of an urgent read X to a closed bank is held

@@ -7,6 +7,7 @@ module mdc_sched_sva
     input logic rst_n,
     input logic enable,
     input logic parking,
+    input logic freeze,
     input logic col_valid,
     // Only kinds, ranks and banks are checked here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -93,11 +94,27 @@ module mdc_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issued_pick))
   else $error("more than one entry marked as issuing");
 
+  // Keep the run bit and parking state of the cycle that loaded the command register
+  // The register holds its command through a replay freeze, so that command is judged by the
+  // cycle that chose it, however the run bit changed while it waited.
+  logic chosen_enable_q;
+  logic chosen_parking_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chosen_enable_q  <= 1'b0;
+      chosen_parking_q <= 1'b0;
+    end else if (!freeze) begin
+      chosen_enable_q  <= enable;
+      chosen_parking_q <= parking;
+    end
+  end
+
   // Check the run bit, which the command list does not need
   // A stopping block still issues the refresh and refresh-management commands that are forced.
   assert property (@(posedge clk) disable iff (!rst_n)
-      (col_valid || (row_valid && !$past(injected))) |-> $past(enable)
-      || ($past(parking) && row_maint && !col_valid))
+      (col_valid || (row_valid && !$past(injected))) |-> chosen_enable_q
+      || (chosen_parking_q && row_maint && !col_valid))
   else $error("command issued while disabled");
 
   // Check column spacing
@@ -256,6 +273,7 @@ bind mdc_sched mdc_sched_sva u_sched_sva (
     .rst_n(rst_n),
     .enable(cfg.enable),
     .parking(power.parking),
+    .freeze(freeze),
     .col_valid(issue.col_valid),
     .col_cmd(col_cmd_q),
     .col_tag(col_tag_q),
