@@ -239,6 +239,9 @@ async def alert_on_run_time_mode_register_write(dut):
         if len(rcd.events) == before:
             env.scoreboard.error(f"MRW_CMD {value:#010x}: no ALERT on its MRW")
             rcd.clear_faults()
+
+        # BUSY can clear while an MRW is still held in the freeze, so give it time to reach the device
+        await env.cycles(40)
         check_mode_writes(env, value, seen)
     await Combine(*tasks)
     await env.drain()
