@@ -2347,9 +2347,9 @@ specification's limit of 64 cycles, and only NOP is shown between the clear
 word and it. The schedulers resume after
 the replay. The command that they would have issued in cycle ``A + 2`` appears
 in cycle ``A + 2 + S``, and no new command follows it in the next cycle, because
-the choices made while frozen are dropped. ACT and PRE for queued requests
-resume one cycle after the other commands, in cycle ``A + 5 + S`` at the
-earliest. The timing counters of both
+the choices made while frozen are dropped. ACT and PRE for queued requests,
+and the PRE of an idle bank, resume one cycle after the other commands, in
+cycle ``A + 5 + S`` at the earliest. The timing counters of both
 sub-channels are frozen for exactly ``S`` cycles, so a rule that held for an
 original command also holds for its copy. Refresh interval counters keep running
 during the replay. The bounds on power entry and exit in Entry and exit, and

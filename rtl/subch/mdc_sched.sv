@@ -348,7 +348,8 @@ module mdc_sched
 
   // Pick one idle bank to close
   // The bank rules were sampled a cycle ago, so the banks that the command now
-  // issuing closes and the line entering the queue now are taken out here.
+  // issuing closes, the line entering the queue now and the bank whose close can
+  // load now are taken out here.
   assign new_admit_hot = queue.new_valid ? new_bank_hot : '0;
 
   always_comb begin
@@ -356,7 +357,7 @@ module mdc_sched
       idle_blocked[bank] = issued_all_bank_ranks[bank>>(BG_W+BANK_W)];
     end
     idle_candidates = rule_idle_q & queue.bank_is_open & ~new_admit_hot & ~idle_blocked
-        & ~col_banks & ~row_closing_banks;
+        & ~col_banks & ~row_closing_banks & ~(idle_ok ? idle_bank_hot_q : '0);
     idle_lowest = idle_candidates & ~(idle_candidates - NUM_BANKS_TOTAL'(1));
     idle_id = '0;
     for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
