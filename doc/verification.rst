@@ -897,7 +897,20 @@ Tests
        read admitted at ``AGE_CAP`` 65,535 is held with the engine disabled.
        Its starved flag must follow a lowered, a raised and a just-larger cap
        from the cycle after the queue first sees each, and with the cap left at
-       65,535 it must be clear at age 65,535 and set at 65,536
+       65,535 it must be clear at age 65,535 and set at 65,536. With ``T_RAS``
+       at 400 tCK, a bank left open with no queued request must take its PRE
+       exactly one cycle after ``T_RAS``, ``T_RTP`` or the write recovery
+       allows it, and never while a hit admitted to it in an earlier cycle
+       waits. A read admitted in each of the four cycles before that PRE keeps
+       the row open, five banks left open together, the lowest bank of rank 0
+       among them, all close, and with ``AUTO_PRECHARGE`` 0 the rows stay open
+       until a miss. An owed or forced all-bank refresh and a forced same-bank
+       refresh close the bank instead of the PRE. A power-down timer swept
+       across the PRE gives either the PRE or the entry's PREAB, never a PRE
+       to a rank that the power unit holds. A freeze that starts in the cycle
+       of the PRE holds it to the cycle after the freeze, and one that starts
+       up to 5 cycles earlier delays it by the frozen cycles or to the third or
+       fourth cycle after the freeze, whichever is later
    * - ``dv/unit/starved_sva``
      - The starved-request checker alone, driven cycle by cycle as the queue
        and scheduler would. A write with auto-precharge and an ACT held
@@ -1005,7 +1018,10 @@ cycle, and row 111 compares queued ages with the largest cap instead of the
 present one. Rows 112 to 114 were added by hand on the SLVERR answer of the
 AXI port after a failed replay. Row 112 gives R its SLVERR one cycle late, and
 rows 113 and 114 let the failure change an R beat or a B that is already
-waiting for ``READY``. The draw finds the line of every
+waiting for ``READY``. Rows 115 to 120 were drawn on the closing of idle rows in
+``mdc_sched.sv`` and ``mdc_sched_bank.sv`` with ``--per-file 6``, because each
+file already held three rows, and row 116 is proved equivalent by
+``make mutant-equiv-116``. The draw finds the line of every
 row by its text. Where a row names a repeated line without an occurrence, it
 skips every copy of that line, and it never draws a line whose text and
 occurrence a row already holds. Row 70 repeats row 54 on the same line with
@@ -1017,7 +1033,7 @@ Rows 2, 9, 12 and 22 of the first draw left the table for one of these
 reasons and were replaced by a later draw, and rows 35, 37, 40, 48, 62, 64 to
 67, 80 and 81 left because their lines were removed. Rows 6, 79 and 101 name
 their lines as reformatting and later RTL changes rewrote them. The table has
-99 rows.
+105 rows.
 
 Running the rows
 ~~~~~~~~~~~~~~~~

@@ -15,6 +15,7 @@ module mdc_sched_history_formal
     input logic alert,
 
     // Queue state
+    input logic [QDEPTH-1:0] queued,
     input logic [QDEPTH-1:0] col_read,
     input logic [QDEPTH-1:0] col_write,
     input logic [QDEPTH-1:0] rmw_read,
@@ -105,6 +106,7 @@ module mdc_sched_history_formal
   end
 
   // Drive the release interface
+  assign queue.queued = queued;
   assign queue.col_read = col_read;
   assign queue.col_write = col_write;
   assign queue.rmw_read = rmw_read;
@@ -287,6 +289,16 @@ module mdc_sched_history_formal
         end
       end
     end
+  end
+
+  // The earlier scheduler closes no idle row, so keep every open bank queued
+  always_comb begin
+    logic [NUM_BANKS_TOTAL-1:0] needed;
+    needed = new_valid ? queue_old.new_bank_hot : '0;
+    for (int entry = 0; entry < QDEPTH; entry++) begin
+      needed = needed | (queued[entry] ? queue.bank_hot[entry] : '0);
+    end
+    assume ((bank_is_open & ~needed) == '0);
   end
 
   // Keep the entry flags to the queue's own rules when entries may be starved

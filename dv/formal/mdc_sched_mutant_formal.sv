@@ -139,6 +139,11 @@ module mdc_sched_mutant_formal
       assert (u_mutant.new_bg_q == u_reference.new_bg_q);
       assert (u_mutant.new_bank_q == u_reference.new_bank_q);
       assert (u_mutant.new_row_q == u_reference.new_row_q);
+      assert (u_mutant.idle_valid_q == u_reference.idle_valid_q);
+      assert (u_mutant.idle_bank_hot_q == u_reference.idle_bank_hot_q);
+      assert (u_mutant.idle_rank_q == u_reference.idle_rank_q);
+      assert (u_mutant.idle_bg_q == u_reference.idle_bg_q);
+      assert (u_mutant.idle_bank_q == u_reference.idle_bank_q);
     end
   end
 
@@ -162,6 +167,7 @@ module mdc_sched_mutant_formal
       assert (u_mutant.u_bank.rule_free_q == u_reference.u_bank.rule_free_q);
       assert (u_mutant.u_bank.rule_head_q == u_reference.u_bank.rule_head_q);
       assert (u_mutant.u_bank.rule_starved_q == u_reference.u_bank.rule_starved_q);
+      assert (u_mutant.u_bank.rule_idle_q == u_reference.u_bank.rule_idle_q);
     end
   end
 

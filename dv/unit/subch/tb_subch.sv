@@ -81,6 +81,12 @@ module tb_subch
     input logic replay_failed,
     input logic replay_rollback_valid,
 
+    // Scheduler and timing hold of a replay whose window holds no command
+    input logic replay_freeze,
+
+    // Power-down timer, shared by both ranks
+    input logic [PD_IDLE_W-1:0] pd_idle,
+
     output logic idle
 );
 
@@ -94,7 +100,7 @@ module tb_subch
   logic stopped;
   subch_events_t events;
 
-  // Run without power-down, self-refresh or run-time mode-register writes
+  // Run without self-refresh or run-time mode-register writes
   assign mrw.valid = 1'b0;
   assign mrw.rank = '0;
   assign mrw.rcd = 1'b0;
@@ -106,14 +112,14 @@ module tb_subch
   mdc_replay_if replay ();
 
   // Pass the scheduler's commands straight to the data path, acknowledging writes at issue
-  // A failed replay is driven with an empty window, so no command is discarded and none is
-  // taken again.
+  // A freeze or a failed replay is driven with an empty window, so no command is discarded
+  // and none is taken again.
   assign dfi_issue.col_valid = sched_issue.col_valid;
   assign dfi_issue.col_cmd = sched_issue.col_cmd;
   assign dfi_issue.col_tag = sched_issue.col_tag;
   assign dfi_issue.row_valid = sched_issue.row_valid;
   assign dfi_issue.row_cmd = sched_issue.row_cmd;
-  assign replay.freeze = 1'b0;
+  assign replay.freeze = replay_freeze;
   assign replay.wr_ack_valid = sched_issue.col_valid && sched_issue.col_cmd.kind == CMD_WR;
   assign replay.wr_ack_qidx = sched_issue.col_tag.qidx;
   assign replay.cmd_gate = replay_cmd_gate;
@@ -214,7 +220,7 @@ module tb_subch
       .dfi_rddata_valid(dfi_rddata_valid[0]),
       .dfi_rddata      (dfi_rddata[0]),
       .idle            (idle),
-      .pd_idle         ('0),
+      .pd_idle         (pd_idle),
       .sr_idle         ('0),
       .mrw             (mrw.dst),
       .rank_state      (rank_state),

@@ -12,7 +12,7 @@ from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
 from mdc_tb import ecc
-from mdc_tb.ddr5 import PHASES, DimmModel
+from mdc_tb.ddr5 import PHASES, Cmd, DimmModel
 from mdc_tb.phy import PhyModel, resolve
 from mdc_tb.regs import RegisterMap
 
@@ -148,6 +148,7 @@ class Request:
         self.wmask = wmask
         self.slot = 0
         self.offered_at = None
+        self.admitted_at = None
 
     def __repr__(self):
         rank, bg, bank, row, col = self.key
@@ -155,7 +156,7 @@ class Request:
 
 
 class Bench:
-    def __init__(self, dut, name, seed, refi_tck=None, gap_percent=30):
+    def __init__(self, dut, name, seed, refi_tck=None, gap_percent=30, timing=None, settings=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.log = logging.getLogger(f"cocotb.tb.{name}")
@@ -164,6 +165,8 @@ class Bench:
         self.timing = self.regmap.timing_tck()
         if refi_tck is not None:
             self.timing["REFI"] = refi_tck
+        self.timing.update(timing or {})
+        self.settings = dict(settings or {})
         self.gap_percent = gap_percent
         self.errors = []
         self.cycle = 0
@@ -196,8 +199,11 @@ class Bench:
         self.trace_shown = False
         self.phy.command_listeners.append(lambda subch, t, command: self.recent.append((t, command)))
         refresh = self.regmap["REFRESH"].reset
-        self.phy.dimm.refresh_enable = bool(self.regmap.get_field("REFRESH", "ENABLE", refresh))
-        self.phy.dimm.postpone_max = self.regmap.get_field("REFRESH", "POSTPONE_MAX", refresh)
+        self.phy.dimm.refresh_enable = bool(self.settings.get(
+            "refresh_enable", self.regmap.get_field("REFRESH", "ENABLE", refresh)))
+        self.phy.dimm.postpone_max = self.settings.get(
+            "ref_postpone_max", self.regmap.get_field("REFRESH", "POSTPONE_MAX", refresh))
+        self.admissions = []
 
     # Errors
     def error(self, text):
@@ -233,11 +239,15 @@ class Bench:
         dut.raa_decrement.value = field("RAA_DECREMENT", "VALUE", reset["RAA_DECREMENT"])
         dut.hammer_sub_cycles.value = field("HAMMER_WINDOW", "SUB_CYCLES", reset["HAMMER_WINDOW"])
         dut.hammer_limit.value = field("HAMMER_LIMIT", "ACTS", reset["HAMMER_LIMIT"])
+        dut.pd_idle.value = self.regmap.get_field("PD_IDLE", "CYCLES", self.regmap["PD_IDLE"].reset)
         dut.tcyc_bits.value = pack_timing(timing_cycles(self.timing))
+        for name, value in self.settings.items():
+            getattr(dut, name).value = value
         self.clear_replay()
         self.drive()
 
     def clear_replay(self):
+        self.dut.replay_freeze.value = 0
         self.dut.replay_cmd_gate.value = 0
         self.dut.replay_failed.value = 0
         self.dut.replay_rollback_valid.value = 0
@@ -419,6 +429,8 @@ class Bench:
         if len(taken) > 1:
             self.error(f"{len(taken)} lines admitted in one cycle (ports {taken})")
         for port in taken:
+            self.offer[port].admitted_at = sim_cycle() + 1
+            self.admissions.append(self.offer[port])
             self.admit(port, self.offer[port])
             self.offer[port] = None
         for port in range(NUM_PORTS):
@@ -880,3 +892,474 @@ async def test_age_cap_largest_counts_whole_age(dut):
         await wait_cycles(dut, min(4096, AGE_CAP_MAX + 8 - watch.age()))
         bench.log.info("held read at age %d", watch.age())
     await finish_held_read(bench, watch, [(1, 0), (AGE_CAP_MAX + 1, 1)])
+
+
+# Idle row closing
+# tRAS of 100 cycles outlasts a lone read's stay in the queue, so the timing rules set the close.
+CLOSE_TIMING = {"RAS": 400, "RTP": 240}
+CLOSE_QUIET = {"refresh_enable": 0}
+CLOSE_WAIT = 300
+
+
+async def wait_until(dut, cycle):
+    while sim_cycle() < cycle:
+        await RisingEdge(dut.clk)
+
+
+class CloseWatch:
+    """Commands of sub-channel A and the power unit's rank holds, for the idle-close cases."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.cycles = timing_cycles(bench.timing)
+        self.commands = []
+        self.holds = {}
+        bench.phy.command_listeners.append(self.record)
+        cocotb.start_soon(self.sample())
+
+    def record(self, subch, t, command):
+        if subch == 0:
+            self.commands.append((t // PHASES, command))
+
+    async def sample(self):
+        power = self.bench.dut.u_subch.u_power
+        while True:
+            await RisingEdge(self.bench.dut.clk)
+            self.holds[sim_cycle()] = resolve(power.hold_q) or 0
+
+    def on_bank(self, bank, kinds, since=0):
+        return [(cycle, command) for cycle, command in self.commands
+                if cycle >= since and command.kind in kinds and (command.rank, command.bg, command.bank) == bank]
+
+    def on_rank(self, rank, kinds, since=0):
+        return [(cycle, command) for cycle, command in self.commands
+                if cycle >= since and command.kind in kinds and command.rank == rank]
+
+    def earliest_close(self, bank, act):
+        """First cycle in which an idle PRE may show after the ACT of cycle act, and the rule that sets it."""
+        limits = [(act + self.cycles["act_to_pre"], "tRAS")]
+        for cycle, command in self.on_bank(bank, (Cmd.RD, Cmd.WR), act):
+            if command.kind == Cmd.RD:
+                limits.append((cycle + self.cycles["rd_to_pre"], "tRTP"))
+            else:
+                limits.append((cycle + self.cycles["wr_to_pre"], "write recovery"))
+        allowed, rule = max(limits)
+        return allowed + 1, rule
+
+    async def closed(self, bank, act, limit=CLOSE_WAIT):
+        """Wait until the bank opened in cycle act is closed, then a few cycles more."""
+        dut = self.bench.dut
+        model = self.bench.phy.dimm.subch[0].banks[bank]
+        while model.open_row is not None and sim_cycle() < act + limit:
+            await RisingEdge(dut.clk)
+        if model.open_row is not None:
+            self.bench.error(f"bank {bank} opened in cycle {act} still open {limit} cycles later")
+        await wait_cycles(dut, 8)
+
+    async def expect_close(self, bank, act, rule=None):
+        """Require the idle PRE of a bank exactly one cycle after the rules allow it."""
+        await self.closed(bank, act)
+        columns = self.on_bank(bank, (Cmd.RD, Cmd.WR), act)
+        closes = [cycle for cycle, _ in self.on_bank(bank, (Cmd.PRE,), act)]
+        if columns and columns[-1][1].ap:
+            if closes:
+                self.bench.error(f"bank {bank}: PRE in cycles {closes} after a column command with ap")
+            self.bench.log.info("bank %s closed by ap on the column command of cycle %d", bank, columns[-1][0])
+            return None
+        expected, binding = self.earliest_close(bank, act)
+        if rule is not None and binding != rule:
+            self.bench.error(f"bank {bank}: close set by {binding}, the case needs {rule}")
+        if closes != [expected]:
+            self.bench.error(f"bank {bank} opened in cycle {act}: PRE in cycles {closes}, expected only in "
+                             f"cycle {expected}, one cycle after {binding} allows it")
+        else:
+            self.bench.log.info("bank %s closed in cycle %d, one cycle after %s allows it", bank, expected, binding)
+        return expected
+
+    def check_waiting_lines(self):
+        """No PRE to a bank while a hit to its open row, admitted in an earlier cycle, waits for its column command."""
+        for cycle, command in self.commands:
+            if command.kind != Cmd.PRE:
+                continue
+            bank = (command.rank, command.bg, command.bank)
+            acts = [(when, act.row) for when, act in self.on_bank(bank, (Cmd.ACT,)) if when < cycle]
+            if not acts:
+                continue
+            for request in self.bench.admissions:
+                rank, bg, index, row, col = request.key
+                if (rank, bg, index) != bank or row != acts[-1][1] or request.admitted_at >= cycle:
+                    continue
+                served = [when for when, column in self.on_bank(bank, (Cmd.RD, Cmd.WR), request.admitted_at)
+                          if column.col >> 4 == col]
+                if not served or served[0] > cycle:
+                    self.bench.error(f"PRE to bank {bank} in cycle {cycle} while {request}, admitted in cycle "
+                                     f"{request.admitted_at}, waits for its column command")
+
+    def check_holds(self):
+        """No PRE to a rank that the power unit held in the cycle the PRE was loaded."""
+        for cycle, command in self.commands:
+            if command.kind == Cmd.PRE and (self.holds.get(cycle - 1, 0) >> command.rank) & 1:
+                self.bench.error(f"PRE to rank {command.rank} bg {command.bg} bank {command.bank} in cycle {cycle}, "
+                                 f"loaded while the power unit held the rank")
+
+    def check_all_closed(self):
+        banks = self.bench.phy.dimm.subch[0].banks
+        left = sorted(key for key, bank in banks.items() if bank.open_row is not None)
+        if left:
+            self.bench.error(f"{len(left)} banks left open with nothing queued, first {left[0]}")
+
+    async def finish(self, all_closed=True):
+        """Give the last bank time to close, then check the whole run."""
+        await wait_cycles(self.bench.dut, self.cycles["act_to_pre"] + 8)
+        self.check_waiting_lines()
+        self.check_holds()
+        if all_closed:
+            self.check_all_closed()
+
+
+async def close_setup(dut, name, seed, timing=CLOSE_TIMING, settings=CLOSE_QUIET):
+    bench = await setup(dut, name, seed, gap_percent=0, timing=timing, settings=settings)
+    return bench, CloseWatch(bench)
+
+
+async def admit_at(bench, port, request, cycle):
+    """Offer a line so that the queue takes it in the given cycle, the one after its grant."""
+    await wait_until(bench.dut, cycle - 2)
+    if sim_cycle() != cycle - 2 or bench.offer[port] is not None:
+        bench.error(f"{request} cannot be offered for admission in cycle {cycle}")
+    if request.kind == LINE_READ:
+        request.slot = bench.free_slots[port].pop(0)
+    else:
+        request.slot = bench.rng.randrange(SLOTS)
+    request.offered_at = bench.now()
+    bench.offer[port] = request
+    bench.drive()
+
+
+async def open_row(bench, watch, port, key):
+    """Admit a lone read and return the cycle of its ACT."""
+    request = Request(LINE_READ, key)
+    start = sim_cycle() + 2
+    await admit_at(bench, port, request, start)
+    for _ in range(100):
+        await RisingEdge(bench.dut.clk)
+        acts = watch.on_bank(key[:3], (Cmd.ACT,), start)
+        if acts:
+            return acts[0][0]
+    bench.error(f"no ACT for {request} admitted in cycle {start}")
+    return start
+
+
+async def lone_write(bench, port, key, cycle):
+    request = Request(LINE_WRITE, key, bench.rng.getrandbits(LINE_BITS))
+    await admit_at(bench, port, request, cycle)
+    return request
+
+
+@cocotb.test()
+async def test_idle_close_after_timing(dut):
+    """An open bank with nothing queued is closed one cycle after tRAS, tRTP or write recovery allows."""
+    bench, watch = await close_setup(dut, "idle_close_timing", seed=20)
+
+    # Close a lone read's bank once its tRAS has passed
+    bank = (0, 1, 2)
+    act = await open_row(bench, watch, 0, bank + (0x321, 5))
+    await watch.expect_close(bank, act, "tRAS")
+
+    # Close after a second read's tRTP
+    bank = (1, 3, 0)
+    act = await open_row(bench, watch, 1, bank + (0x77, 9))
+    await admit_at(bench, 1, Request(LINE_READ, bank + (0x77, 10)), act + 50)
+    await watch.expect_close(bank, act, "tRTP")
+
+    # Close after a write's recovery
+    bank = (0, 6, 3)
+    act = await open_row(bench, watch, 2, bank + (0x1FF, 17))
+    await lone_write(bench, 2, bank + (0x1FF, 18), act + 80)
+    await watch.expect_close(bank, act, "write recovery")
+
+    await bench.drain()
+    await watch.finish()
+    bench.check_device()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_idle_close_one_bank_per_slot(dut):
+    """Banks left open together, the lowest bank of rank 0 among them, close one per slot."""
+    bench, watch = await close_setup(dut, "idle_close_per_slot", seed=28)
+
+    # Open five banks from four ports in consecutive cycles, with a second read on the lowest
+    banks = [(0, 0, 0), (1, 0, 0), (0, 3, 1), (1, 5, 3), (0, 7, 2)]
+    start = sim_cycle() + 2
+    for port, bank in enumerate(banks[:NUM_PORTS]):
+        await admit_at(bench, port, Request(LINE_READ, bank + (0x90 + port, port)), start + port)
+    await admit_at(bench, 0, Request(LINE_READ, banks[4] + (0x94, 4)), start + NUM_PORTS + 1)
+    await admit_at(bench, 1, Request(LINE_READ, banks[0] + (0x90, 9)), start + 40)
+    await wait_until(dut, start + CLOSE_WAIT)
+
+    # Every bank closes once, no earlier than the rules allow
+    windows = {}
+    for bank in banks:
+        acts = watch.on_bank(bank, (Cmd.ACT,), start)
+        closes = [cycle for cycle, _ in watch.on_bank(bank, (Cmd.PRE,), start)]
+        if len(acts) != 1 or len(closes) != 1:
+            bench.error(f"bank {bank}: ACT in cycles {[cycle for cycle, _ in acts]}, PRE in {closes}, "
+                        f"expected one of each")
+            continue
+        earliest, rule = watch.earliest_close(bank, acts[0][0])
+        windows[bank] = (earliest, closes[0])
+        if closes[0] < earliest:
+            bench.error(f"bank {bank}: PRE in cycle {closes[0]}, before cycle {earliest} that {rule} allows")
+        else:
+            bench.log.info("bank %s closed in cycle %d, earliest %d by %s", bank, closes[0], earliest, rule)
+
+    # Leave no row slot empty while a bank waits past its earliest close
+    if windows:
+        shown = {close for _, close in windows.values()}
+        for cycle in range(min(earliest for earliest, _ in windows.values()), max(shown)):
+            waiting = [bank for bank, (earliest, close) in windows.items() if earliest <= cycle < close]
+            if waiting and cycle not in shown:
+                bench.error(f"cycle {cycle}: no PRE while banks {waiting} wait past their earliest close")
+
+    await bench.drain()
+    await watch.finish()
+    bench.check_device()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_idle_close_yields_to_admission(dut):
+    """A read admitted to the bank in any of the four cycles before its idle PRE would show keeps the row open."""
+    bench, watch = await close_setup(dut, "idle_close_admission", seed=21)
+
+    # Close once with nothing admitted, then admit a row hit 4, 3, 2 and 1 cycles ahead of the PRE
+    for step, lead in enumerate((None, 4, 3, 2, 1)):
+        bank = (step % 2, step + 1, step % NUM_BANK)
+        row = 0x40 + step
+        act = await open_row(bench, watch, 0, bank + (row, 1))
+        close = act + watch.cycles["act_to_pre"] + 1
+        if lead is None:
+            await watch.expect_close(bank, act, "tRAS")
+            continue
+        request = Request(LINE_READ, bank + (row, 2))
+        await admit_at(bench, 1, request, close - lead)
+        await wait_until(dut, close + 30)
+        if request.admitted_at != close - lead:
+            bench.error(f"{request} admitted in cycle {request.admitted_at}, wanted {close - lead}")
+
+        # The row stays open for the new read, which issues with no ACT before it
+        reads = [cycle for cycle, _ in watch.on_bank(bank, (Cmd.RD,), act)]
+        early = [cycle for cycle, _ in watch.on_bank(bank, (Cmd.PRE, Cmd.ACT), act + 1)
+                 if len(reads) < 2 or cycle < reads[1]]
+        if len(reads) != 2 or early:
+            bench.error(f"bank {bank}: read admitted in cycle {request.admitted_at}, {lead} before the PRE of cycle "
+                        f"{close}, met PRE or ACT in cycles {early} and reads in {reads}")
+        else:
+            bench.log.info("bank %s: read admitted %d cycles before the PRE of cycle %d issued in cycle %d on the "
+                           "open row", bank, lead, close, reads[1])
+        await watch.expect_close(bank, act)
+
+    await bench.drain()
+    await watch.finish()
+    bench.check_device()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_idle_rows_stay_open_without_auto_precharge(dut):
+    """With AUTO_PRECHARGE 0 an idle row stays open until a miss to its bank."""
+    settings = dict(CLOSE_QUIET, auto_precharge=0)
+    bench, watch = await close_setup(dut, "idle_rows_open", seed=22, timing={}, settings=settings)
+
+    # Leave rows open after a lone read, two reads and a read then a write
+    banks = [(0, 2, 1), (1, 4, 2), (0, 7, 0)]
+    start = sim_cycle()
+    act = await open_row(bench, watch, 0, banks[0] + (0x10, 3))
+    act = await open_row(bench, watch, 1, banks[1] + (0x11, 4))
+    await admit_at(bench, 1, Request(LINE_READ, banks[1] + (0x11, 5)), act + 30)
+    act = await open_row(bench, watch, 2, banks[2] + (0x12, 6))
+    await lone_write(bench, 2, banks[2] + (0x12, 7), act + 30)
+    await bench.drain()
+    await wait_cycles(dut, CLOSE_WAIT)
+    model = bench.phy.dimm.subch[0].banks
+    closes = [(cycle, command.kind.name) for cycle, command in watch.commands
+              if cycle >= start and (command.kind in (Cmd.PRE, Cmd.PRESB, Cmd.PREAB) or command.ap)]
+    if closes:
+        bench.error(f"rows closed with AUTO_PRECHARGE 0: {closes[:4]}")
+    for bank in banks:
+        if model[bank].open_row is None:
+            bench.error(f"bank {bank} closed with AUTO_PRECHARGE 0")
+    bench.log.info("%d rows open %d cycles after the last command", len(banks), CLOSE_WAIT)
+
+    # A miss to the first bank closes its row
+    since = sim_cycle()
+    bench.queue(3, Request(LINE_READ, banks[0] + (0x20, 3)))
+    await bench.drain()
+    kinds = [command.kind.name for _, command in watch.on_bank(banks[0], (Cmd.PRE, Cmd.ACT, Cmd.RD), since)]
+    if kinds != ["PRE", "ACT", "RD"]:
+        bench.error(f"miss to bank {banks[0]} gave {kinds}, expected PRE, ACT and RD")
+    await watch.finish(all_closed=False)
+    bench.check_device()
+    bench.finish()
+
+
+async def refresh_close(dut, name, seed, same_bank, forced):
+    """Close one bank before the first refresh interval ends, then leave another open across a refresh."""
+    interval = 500
+    settings = {"refresh_enable": 1, "refresh_same_bank": int(same_bank), "ref_pullin_max": 0,
+                "ref_postpone_max": 1 if forced else 4}
+    bench, watch = await close_setup(dut, name, seed, timing=dict(CLOSE_TIMING, REFI=4 * interval),
+                                     settings=settings)
+    start = sim_cycle()
+
+    # Close with no refresh owed
+    bank = (0, 2, 1)
+    act = await open_row(bench, watch, 0, bank + (0x500, 3))
+    await watch.expect_close(bank, act, "tRAS")
+
+    # Keep rank 0 busy on another bank across the refresh when it is forced
+    busy = (0, 5, 1)
+    if forced:
+        await wait_until(dut, start + interval - 80)
+        for col in range(48):
+            bench.queue(2, Request(LINE_READ, busy + (0x77, col)))
+
+    # Leave a bank of index 2 open, with nothing queued, when the refresh becomes due
+    await wait_until(dut, start + interval - 45)
+    bank = (0, 3, 2)
+    act = await open_row(bench, watch, 1, bank + (0x600, 8))
+    await wait_until(dut, act + watch.cycles["act_to_pre"] + 250)
+    closes = [cycle for cycle, _ in watch.on_bank(bank, (Cmd.PRE,), act)]
+    kind = Cmd.PRESB if same_bank else Cmd.PREAB
+    refresh = Cmd.REFSB if same_bank else Cmd.REFAB
+    shut = [cycle for cycle, command in watch.on_rank(0, (kind,), act) if not same_bank or command.bank == bank[2]]
+    refreshed = [cycle for cycle, command in watch.on_rank(0, (refresh,), act)
+                 if not same_bank or command.bank == bank[2]]
+    if closes or not shut or not refreshed or refreshed[0] < shut[0]:
+        bench.error(f"bank {bank} opened in cycle {act}: PRE in cycles {closes}, {kind.name} in {shut}, "
+                    f"{refresh.name} in {refreshed}, expected only {kind.name} and then {refresh.name}")
+    else:
+        bench.log.info("bank %s opened in cycle %d closed by %s in cycle %d and refreshed in cycle %d, tRAS "
+                       "allows a PRE from cycle %d", bank, act, kind.name, shut[0], refreshed[0],
+                       act + watch.cycles["act_to_pre"])
+
+    # The busy bank's reads must reach across the refresh, or the refresh was not forced
+    if forced:
+        later = [cycle for cycle, _ in watch.on_bank(busy, (Cmd.RD,), refreshed[0] if refreshed else act)]
+        if not later:
+            bench.error(f"no read of bank {busy} waited across the refresh")
+    await bench.drain()
+    await watch.finish()
+    bench.check_device()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_idle_close_yields_to_owed_refresh(dut):
+    """An idle rank's owed refresh closes its open bank with PREAB, and no idle PRE goes to the bank."""
+    await refresh_close(dut, "idle_close_owed_refresh", 23, same_bank=False, forced=False)
+
+
+@cocotb.test()
+async def test_idle_close_yields_to_forced_refresh(dut):
+    """A forced refresh of a busy rank closes its idle bank with PREAB, and no idle PRE goes to the bank."""
+    await refresh_close(dut, "idle_close_forced_refresh", 24, same_bank=False, forced=True)
+
+
+@cocotb.test()
+async def test_idle_close_yields_to_forced_same_bank_refresh(dut):
+    """A forced same-bank refresh closes the idle bank of its index with PRESB, and no idle PRE goes to it."""
+    await refresh_close(dut, "idle_close_forced_refsb", 25, same_bank=True, forced=True)
+
+
+@cocotb.test()
+async def test_idle_close_yields_to_power_down(dut):
+    """The power unit's entry closes an idle bank that it takes before the idle PRE, and never meets that PRE."""
+    bench, watch = await close_setup(dut, "idle_close_power_down", seed=26)
+
+    # Close with power-down off
+    bank = (0, 4, 0)
+    act = await open_row(bench, watch, 0, bank + (0x700, 1))
+    await watch.expect_close(bank, act, "tRAS")
+
+    # Sweep the power-down timer so that the rank is taken well before, around and after the close
+    seen = set()
+    for step, timer in enumerate([8] + list(range(62, 84, 2))):
+        dut.pd_idle.value = timer
+        bank = (0, step % NUM_BG, (step + 1) % NUM_BANK)
+        act = await open_row(bench, watch, 0, bank + (0x710 + step, 2))
+        close = act + watch.cycles["act_to_pre"] + 1
+        await wait_until(dut, close + 60)
+        closes = [cycle for cycle, _ in watch.on_bank(bank, (Cmd.PRE,), act)]
+        shut = [cycle for cycle, _ in watch.on_rank(0, (Cmd.PREAB,), act)]
+        entered = [cycle for cycle, _ in watch.on_rank(0, (Cmd.PDE,), act)]
+        taken = min([cycle for cycle, hold in watch.holds.items() if cycle > act + 12 and hold & 1], default=None)
+        if not entered:
+            bench.error(f"timer {timer}: rank 0 did not enter power-down after its read")
+        elif closes == [close] and not shut:
+            seen.add("PRE")
+        elif not closes and shut:
+            seen.add("PREAB")
+        else:
+            bench.error(f"timer {timer}, bank {bank}: PRE in cycles {closes}, PREAB in {shut}, expected either the "
+                        f"PRE in cycle {close} or PREAB alone")
+        bench.log.info("timer %d: rank taken in cycle %s, PRE in %s, PREAB in %s, PDE in %s, idle PRE due in %d",
+                       timer, taken, closes, shut, entered[:1], close)
+    if seen != {"PRE", "PREAB"}:
+        bench.error(f"the sweep closed the banks only by {sorted(seen)}")
+
+    dut.pd_idle.value = 0
+    await bench.drain()
+    await watch.finish()
+    bench.check_device()
+    bench.finish()
+
+
+async def freeze(bench, first, length):
+    """Hold the scheduler and timing engine frozen from cycle first for length cycles."""
+    await wait_until(bench.dut, first - 1)
+    bench.dut.replay_freeze.value = 1
+    await wait_until(bench.dut, first + length - 1)
+    bench.dut.replay_freeze.value = 0
+
+
+@cocotb.test()
+async def test_idle_close_across_freeze(dut):
+    """A replay freeze that starts around the idle PRE holds or delays it, and the PRE still shows once."""
+    bench, watch = await close_setup(dut, "idle_close_freeze", seed=27)
+    length = 6
+
+    # Close without a freeze, then start a freeze 2 cycles after down to 5 cycles before the PRE
+    bank = (1, 0, 3)
+    act = await open_row(bench, watch, 0, bank + (0x800, 4))
+    await watch.expect_close(bank, act, "tRAS")
+    for step, lead in enumerate(range(-2, 6)):
+        bank = (step % 2, (step + 1) % NUM_BG, step % NUM_BANK)
+        act = await open_row(bench, watch, 1, bank + (0x810 + step, 5))
+        close = act + watch.cycles["act_to_pre"] + 1
+        first = close - lead
+        last = first + length - 1
+        await freeze(bench, first, length)
+        await watch.closed(bank, act)
+        closes = [cycle for cycle, _ in watch.on_bank(bank, (Cmd.PRE,), act)]
+
+        # A PRE already loaded shows after the freeze. One not yet loaded waits for tRAS, whose count
+        # stops in the freeze, and for the row picks, which resume in the third or fourth cycle after it.
+        if first > close:
+            low = high = close
+        elif first == close:
+            low = high = last + 1
+        else:
+            low = max(close + length, last + 3)
+            high = max(close + length, last + 4)
+        if len(closes) != 1 or not low <= closes[0] <= high:
+            bench.error(f"freeze in cycles {first} to {last}, idle PRE due in cycle {close}: PRE in cycles {closes}, "
+                        f"expected once in cycles {low} to {high}")
+        else:
+            bench.log.info("freeze in cycles %d to %d, idle PRE due in cycle %d shown in cycle %d", first, last,
+                           close, closes[0])
+    await bench.drain()
+    await watch.finish()
+    bench.check_device()
+    bench.finish()

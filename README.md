@@ -116,8 +116,9 @@ sub-channel whole, from one config and one SDC (see the layout section of
 synthesized and routed netlists equal to the RTL, `make gates` replays the
 port trace of the basic test on the full synthesized netlist, and
 `make gates-xreset` starts that netlist from unknown values (see the
-gate-level section). `make mutant-equiv-25`, `make mutant-equiv-57`, `make mutant-equiv-92`
-and `make mutant-equiv-103` prove the planted faults that no test can see
+gate-level section). `make mutant-equiv-25`, `make mutant-equiv-57`,
+`make mutant-equiv-92`, `make mutant-equiv-103` and `make mutant-equiv-116`
+prove the planted faults that no test can see
 equivalent under the usage rules of the write data buffer and the scheduler,
 and
 `make formal-history` compares the scheduler and the port's reorder buffer
