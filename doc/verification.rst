@@ -530,6 +530,26 @@ Tests
        row hit. Seeds 1 to 3 of random reads and writes with idle gaps must
        leave no bank open after each gap. Every RD or WR with ``ap`` is judged
        against the PRE that phase 2 of its cycle would allow
+   * - ``dv/tests/test_top_idle_close_refresh.py``
+     - The close of idle rows beside refresh, refresh management, power-down,
+       self-refresh, same-bank refresh, ``AGE_CAP`` 0, ALERT replays through the
+       RCD model and a stop and resume, at ``T_REFI`` 2000 tCK. Seed 2 runs at
+       6000 tCK without power timers, pull-in or refresh management, so that
+       mostly the close itself empties its banks. Seeds 1 to 4 of random reads
+       and full and partial writes must leave no bank of an active
+       rank open once an idle gap passes the later of the timing rules and the
+       frees, plus one cycle per open bank, ``C_refresh``, 16 cycles for power
+       commands and each freeze. Directed cases end a gap as a refresh of the
+       rank becomes owed (``PULLIN_MAX`` 0) or forced (``POSTPONE_MAX`` 0), sweep
+       ``PD_IDLE`` from 4 to 17 and ``SR_IDLE`` 9 and 12 across the close of a
+       lone read or write with ``T_RAS`` 160 tCK, and at ``L`` 64 put the ALERT
+       on the ACT, RD, WR or PRE of a lone access, or on the ACT of a second read
+       so that the freeze begins from 20 cycles before to 3 cycles after the
+       close. No PRE may reach a bank with no request waiting while the refresh
+       of its rank or bank index is forced (from 6 cycles after the interval
+       end, 2 more per self-refresh stay and each freeze) or between the PREAB
+       before a power entry and the exit. That PREAB must find a bank open, and
+       no PRE may come before the data of the bank's last RD
    * - ``dv/tests/test_top_replay_late_data.py``
      - A failing ALERT in the cycle of a delivered RD of sub-channel B or up
        to two cycles after it, at ``L`` 1, 4 and 16, beside partial writes,
