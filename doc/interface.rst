@@ -580,24 +580,42 @@ Closing idle rows
 
 With ``SCHED.AUTO_PRECHARGE`` set, the block closes a row once no queued
 request needs its bank. The last queued row hit of a bank carries ``ap`` when a
-PRE in phase 2 of its cycle would be legal (see Timing rules). When it cannot,
-because the RD or WR follows its ACT by less than ``T_RAS``, or an earlier
-column command of the bank by less than ``T_RTP`` or the write recovery, the
-bank stays open until no request to it is queued. A request is queued from its
-admission until its entry is freed, which for a read is after its data has
-returned. The bank
-then takes a PRE in a row command slot that nothing else takes (see Row command
-slot), at the earliest one cycle after the timing rules allow it. A request to
-the bank that enters the queue before the cycle in which that PRE is shown
-keeps the row open, and the PRE is not issued. The block closes such banks one
-per slot, in any order. An idle read therefore finds its bank closed, and pays
-``T_RCD`` and not ``T_RP`` on top of ``CL``.
+PRE in phase 2 of its cycle would be legal (see Timing rules). The read of a
+read-modify-write never carries ``ap``, because its write follows to the same
+row. When the last hit cannot carry ``ap``, because the RD or WR follows its
+ACT by less than ``T_RAS``, or an earlier column command of the bank by less
+than ``T_RTP`` or the write recovery, the bank stays open until no request to
+it is queued, and then takes a PRE of its own. An idle read therefore finds its
+bank closed, and pays ``T_RCD`` but not ``T_RP`` on top of ``CL``.
 
-No such PRE is issued to a rank that the power unit has taken, or while a
-refresh or refresh-management command of its rank or bank index is chosen or
-forced, because those close the bank themselves. With ``AUTO_PRECHARGE`` 0 no
-RD or WR carries ``ap``, and a row stays open until a request to another row of
-its bank, a refresh or a power-down entry closes it.
+A request is queued from its admission until it leaves the queue. A read
+leaves when its line has been decoded, which is no later than its first R beat
+at the port, and a write leaves at its acknowledgement (see Acknowledgement).
+A request to the bank that is admitted before the cycle in which the PRE would
+be shown keeps the row open, and the PRE is not issued.
+
+The PRE is shown at the earliest in the fourth cycle after the last request to
+the bank leaves the queue, and one cycle after the timing rules allow it. From
+that cycle on, each row command of the sub-channel that takes the slot first
+(see Row command slot) can delay it by up to two cycles, and each other idle
+bank that is closed first by one cycle. A refresh or refresh-management command
+chosen for its rank or bank index holds it and closes the bank itself.
+
+No such PRE is chosen for a rank that the power unit has taken, or while a
+refresh or refresh-management command of its rank or bank index is forced or
+blocked. A PRE chosen just before is still shown up to 2 cycles after the
+refresh becomes forced, and no later than the cycle in which the power unit
+takes the rank. Between the PREAB before a power entry or a run-time MRW and the
+exit or the MRW, no such PRE goes to the rank. A PRE held through an ALERT
+freeze, or issued in cycle ``A + 1`` and replayed, counts as shown in the cycle
+in which it would have appeared without the ALERT, so a request admitted during
+the freeze can find its row closed. The bounds above do not count the cycles
+from ``A + 1`` to ``A + 4 + S`` (see Clear word and replay).
+
+With ``AUTO_PRECHARGE`` 0 no RD or WR carries ``ap`` and no such PRE is issued,
+so a row stays open until a request to another row of its bank, a refresh, a
+refresh-management command, a power-down or self-refresh entry, a run-time MRW
+or a stop closes it.
 
 Starved requests
 ~~~~~~~~~~~~~~~~

@@ -98,7 +98,8 @@ module mdc_sched_col
       class_held[CLASS_URGENT][entry] = eligible_held && queue.urgent[entry];
       class_held[CLASS_OTHER_GROUP][entry] = eligible_held && (group_hot[entry] & last_group) == '0;
       class_held[CLASS_ANY][entry] = eligible_held;
-      auto_pre_d[entry] = (bank_hot[entry] & bank_auto_pre) != '0;
+      // Keep the row of a read-modify-write read for its write
+      auto_pre_d[entry] = (bank_hot[entry] & bank_auto_pre) != '0 && !queue.rmw_read[entry];
     end
   end
 
