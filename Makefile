@@ -49,7 +49,7 @@ unit-%:
 
 # Start the longest runs first, so that the pool ends together
 LONG_FIRST := top-test_top_scrub_walk perf-tile perf-random top-test_top_scrub_rows top-test_top_refresh_sb perf-alert top-test_top_scrub \
-	top-test_top_age_cap_change top-test_top_age_cap_raise \
+	top-test_top_age_cap_change top-test_top_age_cap_raise top-test_top_postpone_lowered \
 	top-test_top_replay top-test_top_review unit-subch top-test_top_random top-test_top_power top-test_top_counters \
 	top-test_top_scrub_rate top-test_top_policy
 

@@ -1468,8 +1468,11 @@ plus ``C_reopen`` of Starved requests, taken for the refresh mode in use, and a
 shorter interval voids them. At the reset timings this asks for a ``T_REFI`` of
 at least 1,624 tCK in same-bank mode and 980 tCK in all-bank mode. A stop that
 lowers ``POSTPONE_MAX`` by ``k`` can leave a rank ``k + 1`` forced refreshes to
-issue back to back after its SRX, and a request that waits across them is held
-to neither bound.
+issue back to back after its SRX, and one more for each interval that ends
+while it issues them. A request that waits across them is not held to ``W``. Such a request has passed the age cap and still waits for its
+column command in a cycle in which a rank of its sub-channel owes them. A rank
+owes them from the write until every one of its debts is below the new
+``POSTPONE_MAX``.
 
 A rank or bank index that has no queued request when a refresh becomes owed is
 refreshed as soon as the timing rules and, in same-bank mode, the round allow,

@@ -750,6 +750,18 @@ Tests
        until the forced refreshes or the intervals can have caught up, and the
        new one from then on. Every refresh after the resume must leave the
        debt within the new ``PULLIN_MAX``
+   * - ``dv/tests/test_top_postpone_lowered.py``
+     - ``T_REFI`` 2,036 tCK with ``POSTPONE_MAX`` 15 and ``PULLIN_MAX`` 0, in
+       all-bank and in same-bank mode. Four ports send random bursts of 1 to
+       8 beats over the capacity, ten in flight per port, reads of any size
+       and alignment and writes of whole lines. After 8,653 cycles, with a
+       debt of 14 in every rank in all-bank mode, a stop writes
+       ``POSTPONE_MAX`` 0 and the traffic goes on after the resume. No checker
+       may fire and every burst must complete within the completion bound.
+       ``LoweredLimit`` marks the cycles in which a rank owes the forced
+       refreshes, and ``OldestBound`` and ``a_starved_issues`` leave a wait
+       across them out of ``W``. In same-bank mode the test holds such waits
+       to ``W`` as well
    * - ``dv/tests/test_top_power.py``
      - Power-down and self-refresh under traffic that starts and stops, on one
        rank and both, with the counters compared afterwards; an idle rank

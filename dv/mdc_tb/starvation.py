@@ -2,6 +2,8 @@
 
 from dataclasses import dataclass
 
+import cocotb
+from cocotb.triggers import RisingEdge
 from cocotbext.axi.axi_channels import AxiARBus, AxiARMonitor, AxiAWBus, AxiAWMonitor, AxiBBus, AxiBMonitor
 
 from . import mapping
@@ -19,6 +21,9 @@ ADMIT_SLACK = 16
 
 # Cycles from a request's starvation to the first command that its rules bind
 RULE_DELAY = 4
+
+SUBCHANNELS = ("u_subch_a", "u_subch_b")
+NUM_RANKS = 2
 
 
 class AgeCaps:
@@ -309,6 +314,70 @@ def starved_issue_bound(timing, cycles_max, refresh=False, same_bank=False, sub_
     return bound + 45 * sub_cycles
 
 
+class LoweredLimit:
+    """Cycles in which a rank still owes the forced refreshes that a stop's lower POSTPONE_MAX left.
+
+    A rank is marked when POSTPONE_MAX falls while the rank is in self-refresh and one of its debts
+    is at or above the new value, and stays marked until every debt of the rank is below it. A mark
+    counts only while refresh is enabled and the rank is populated. The marks are read from the
+    refresh unit of each sub-channel, with the rule of the scheduler's progress checker.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.units = [getattr(env.dut, name).u_refresh for name in SUBCHANNELS]
+        self.limits = [None, None]
+        self.marked = [[False] * NUM_RANKS for _ in SUBCHANNELS]
+        self.spans = ([], [])
+        self.open = [None, None]
+        self.task = cocotb.start_soon(self.run())
+
+    def owing(self, unit, rank, limit):
+        return any(unit.debt_q[rank][index].value.to_signed() >= limit for index in range(NUM_BANK))
+
+    def sample(self, subch):
+        unit = self.units[subch]
+        limit = int(unit.postpone_limit.value)
+        fell = self.limits[subch] is not None and limit < self.limits[subch]
+        self.limits[subch] = limit
+        marks = self.marked[subch]
+        if fell:
+            asleep = int(unit.self_refresh_q.value)
+            for rank in range(NUM_RANKS):
+                marks[rank] = marks[rank] or bool(asleep >> rank & 1)
+        if not any(marks):
+            return False
+        for rank in range(NUM_RANKS):
+            marks[rank] = marks[rank] and self.owing(unit, rank, limit)
+        populated = int(unit.populated.value)
+        return bool(int(unit.run.value)) and any(marks[rank] and populated >> rank & 1 for rank in range(NUM_RANKS))
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.env.dut.clk)
+            cycle = self.env.now()
+            for subch in range(len(SUBCHANNELS)):
+                if self.sample(subch):
+                    if self.open[subch] is None:
+                        self.open[subch] = cycle
+                elif self.open[subch] is not None:
+                    self.spans[subch].append((self.open[subch], cycle - 1))
+                    self.open[subch] = None
+
+    def covers(self, subch, first, last):
+        """Whether some cycle from first to last lies in a marked span of the sub-channel."""
+        spans = list(self.spans[subch])
+        if self.open[subch] is not None:
+            spans.append((self.open[subch], self.env.now()))
+        return any(start <= last and first <= end for start, end in spans)
+
+    def report(self):
+        for subch, spans in enumerate(self.spans):
+            shown = ", ".join(f"{start} to {end}" for start, end in spans) or "none"
+            self.env.log.info("sub-channel %s: refreshes forced by a lowered POSTPONE_MAX owed in cycles %s",
+                              "AB"[subch], shown)
+
+
 @dataclass
 class Line:
     """One line of a burst, from its address handshake to its last column command."""
@@ -333,12 +402,15 @@ class OldestBound:
     oldest issues it or another request does. Cycles in which every merge line may be held are
     not counted, because a read-modify-write read that finds them held stops the count. With an
     AgeCaps for age_cap, a write counts as past the cap only against the largest cap that may have
-    been in force in the last margin cycles.
+    been in force in the last margin cycles. With a LoweredLimit for excused, a wait that overlaps
+    its marked cycles is measured but not judged, because Refresh does not hold it to W.
     """
 
-    def __init__(self, env, bound, age_cap, merge_lines=8, margin=4):
+    def __init__(self, env, bound, age_cap, merge_lines=8, margin=4, excused=None):
         self.env = env
         self.bound = bound
+        self.excused = excused
+        self.longest_excused = [(0, None), (0, None)]
         self.caps = age_caps(age_cap)
         self.age_cap = self.caps.values[0][2]
         self.merge_lines = merge_lines
@@ -488,6 +560,12 @@ class OldestBound:
             since = None
             for cycle in range(end + 1):
                 if cycle in columns or not waiting[cycle]:
+                    if counted and self.excused is not None and self.excused.covers(subch, since, cycle):
+                        if counted > self.longest_excused[subch][0]:
+                            self.longest_excused[subch] = (counted, (since, cycle))
+                        counted = 0
+                        since = None
+                        continue
                     if counted > self.longest[subch][0]:
                         self.longest[subch] = (counted, (since, cycle))
                     if counted > self.bound:
@@ -507,5 +585,10 @@ class OldestBound:
         for subch, (counted, span) in enumerate(self.longest):
             self.env.log.info("oldest bound, sub-channel %s: longest wait %d of W %d counted cycles%s", "AB"[subch],
                               counted, self.bound, "" if span is None else f", cycles {span[0]} to {span[1]}")
+            if self.excused is not None:
+                counted, span = self.longest_excused[subch]
+                self.env.log.info("oldest bound, sub-channel %s: longest wait across forced refreshes of a lowered "
+                                  "POSTPONE_MAX %d counted cycles%s, not judged", "AB"[subch], counted,
+                                  "" if span is None else f", cycles {span[0]} to {span[1]}")
         for text in self.violations:
             scoreboard.error(text)

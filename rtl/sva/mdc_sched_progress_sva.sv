@@ -3,10 +3,12 @@
 module mdc_sched_progress_sva
   import mdc_pkg::*;
   import mdc_sva_pkg::*;
-(
+#(
+    parameter int DEBT_W = 6
+) (
     input logic clk,
     input logic rst_n,
-    // Only the age cap, batching, refresh and row-hammer fields are read.
+    // Only the age cap, rank, batching, refresh and row-hammer fields are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input sched_cfg_t cfg,
     input timing_cyc_t tcyc,
@@ -39,7 +41,11 @@ module mdc_sched_progress_sva
     input logic [NUM_RANKS-1:0][NUM_BANK-1:0] sb_force,
     input logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] bank_act_block,
     input logic [NUM_RANKS-1:0][NUM_BG-1:0] bg_act_block,
-    input logic [NUM_RANKS-1:0] rank_hold
+    input logic [NUM_RANKS-1:0] rank_hold,
+
+    // Refresh debts and self-refresh of the ranks
+    input logic [NUM_RANKS-1:0] self_refresh,
+    input logic signed [DEBT_W-1:0] debt[NUM_RANKS][NUM_BANK]
 );
 
   localparam int WAIT_W = BOUND_W;
@@ -52,6 +58,7 @@ module mdc_sched_progress_sva
   logic [QDEPTH-1:0][AGE_W-1:0] age_q;
   logic [QDEPTH-1:0][WAIT_W-1:0] wait_q;
   logic [QDEPTH-1:0] free_now;
+  logic [QDEPTH-1:0] past_cap;
   logic [QDEPTH-1:0] pressed;
   logic [QDEPTH-1:0] counted;
   logic [QDEPTH-1:0] starved_waiting;
@@ -60,6 +67,14 @@ module mdc_sched_progress_sva
   logic busy;
   logic [WAIT_W-1:0] bound;
   logic hold;
+  logic [3:0] postpone_max_q;
+  logic signed [DEBT_W-1:0] postpone_limit;
+  logic [NUM_RANKS-1:0] populated;
+  logic [NUM_RANKS-1:0] owing;
+  logic [NUM_RANKS-1:0] lowered_q;
+  logic catching_up;
+  logic [QDEPTH-1:0] excused_q;
+  logic [QDEPTH-1:0] excused;
 
   // Compute the bounds from the programmed registers
   assign bound = starved_issue_bound(cfg, tcyc);
@@ -87,8 +102,8 @@ module mdc_sched_progress_sva
   // Find the oldest held entry once it is past the age cap and waits for its column command
   always_comb begin
     for (int entry = 0; entry < QDEPTH; entry++) begin
-      pressed[entry] = held[entry] && (ahead_q[entry] & held) == '0 && !issued_q[entry]
-          && age_q[entry] >= cfg.age_cap;
+      past_cap[entry] = held[entry] && !issued_q[entry] && age_q[entry] >= cfg.age_cap;
+      pressed[entry]  = past_cap[entry] && (ahead_q[entry] & held) == '0;
     end
   end
 
@@ -148,6 +163,56 @@ module mdc_sched_progress_sva
     end
   end
 
+  // Find the ranks that owe a refresh at or above POSTPONE_MAX
+  assign postpone_limit = DEBT_W'(cfg.ref_postpone_max);
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      populated[r] = r == 0 || cfg.two_ranks;
+      owing[r] = 1'b0;
+      for (int i = 0; i < NUM_BANK; i++) begin
+        owing[r] = owing[r] || debt[r][i] >= postpone_limit;
+      end
+    end
+  end
+
+  // Mark the ranks left owing forced refreshes by a stop that lowered POSTPONE_MAX
+  // A rank is marked when POSTPONE_MAX falls while it is in self-refresh and one of its debts is
+  // at or above the new value, and the mark stays until every debt of the rank is below it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      postpone_max_q <= '0;
+      lowered_q <= '0;
+    end else begin
+      postpone_max_q <= cfg.ref_postpone_max;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        lowered_q[r] <= owing[r] && (lowered_q[r]
+            || (self_refresh[r] && cfg.ref_postpone_max < postpone_max_q));
+      end
+    end
+  end
+
+  assign catching_up = cfg.refresh_enable && (lowered_q & populated) != '0;
+
+  // Excuse from W every request past the age cap that waits while a marked rank catches up
+  // Refresh does not hold such a wait to W, because the marked ranks can force many refreshes
+  // back to back after their SRX.
+  assign excused = excused_q | (catching_up ? past_cap : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      excused_q <= '0;
+    end else begin
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        if (adm_valid && adm_idx == QIDX_W'(entry)) begin
+          excused_q[entry] <= 1'b0;
+        end else if (excused[entry]) begin
+          excused_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Check the bounds
   a_starved_served :
   assert property (@(posedge clk) disable iff (!rst_n) stall_q <= stall_bound)
@@ -158,7 +223,7 @@ module mdc_sched_progress_sva
 
   for (genvar entry = 0; entry < QDEPTH; entry++) begin : g_entry
     a_starved_issues :
-    assert property (@(posedge clk) disable iff (!rst_n) wait_q[entry] <= bound)
+    assert property (@(posedge clk) disable iff (!rst_n) excused[entry] || wait_q[entry] <= bound)
     else
       $error("oldest request waited %0d cycles past the age cap, bound %0d", wait_q[entry], bound);
   end
@@ -194,5 +259,7 @@ bind mdc_subch mdc_sched_progress_sva u_sched_progress_sva (
     .sb_force(refresh_if.sb_force),
     .bank_act_block(refresh_if.bank_act_block),
     .bg_act_block(refresh_if.bg_act_block),
-    .rank_hold(power_if.rank_hold)
+    .rank_hold(power_if.rank_hold),
+    .self_refresh(u_refresh.self_refresh_q),
+    .debt(u_refresh.debt_q)
 );

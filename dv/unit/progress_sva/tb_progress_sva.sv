@@ -68,7 +68,9 @@ module tb_progress_sva
       .sb_force('0),
       .bank_act_block('0),
       .bg_act_block('0),
-      .rank_hold('0)
+      .rank_hold('0),
+      .self_refresh('0),
+      .debt('{default: '0})
   );
 
   // Show the count and the bound that a_starved_issues compares

@@ -345,13 +345,10 @@ run, with its reason.
   interval whenever the activation limiter is on), and between the two the
   bounds rest on the runs below. In all-bank mode the block stalls at 708 to
   760 tCK, where no refresh check fires, and at 800 tCK a read took 17,193
-  cycles. The exception for a stop that lowers `POSTPONE_MAX` rests on
-  reasoning. Runs at 6,480 tCK (all-bank) and 9,056 tCK (same-bank) that lowered
-  it from 6 to 1 in a stop met both bounds (longest wait 1,091 and 374
-  cycles), and one at 800 tCK left a request incomplete for 20,000 cycles
-  after the resume. The scratch runs, random lines over the capacity from four
-  ports with 32 outstanding each on two ranks with the bound checkers and the
-  completion watchdog, are not kept as tests:
+  cycles, and a request stayed incomplete for 20,000 cycles after a stop that
+  lowered `POSTPONE_MAX` from 6 to 1. The scratch runs, random lines over the
+  capacity from four ports with 32 outstanding each on two ranks with the
+  bound checkers and the completion watchdog, are not kept as tests:
 
   | Mode | `T_REFI` (tCK) | Seeds | Result |
   | --- | --- | --- | --- |
@@ -363,10 +360,21 @@ run, with its reason.
   | Same-bank | 1,352, 1,000 and 800 | 2, 1 and 1 | Both bounds met, longest read 1,140 cycles |
   | Same-bank | 600 and 400 | 1 each | `a_starved_issues` fired and the watchdog found requests outstanding after 20,000 cycles |
 
-  The checkers and the watchdog hold every run to both bounds at any
-  interval. The device model's refresh-age check uses 9 intervals whatever
-  `POSTPONE_MAX` is, so it fires at `POSTPONE_MAX` 8 or more with a short
-  `T_REFI`.
+  The checkers and the watchdog hold every run to both bounds at any interval,
+  except a wait across the forced refreshes that a stop which lowers
+  `POSTPONE_MAX` leaves after the SRX. Refresh does not hold such a wait to
+  `W`, and `a_starved_issues` and `OldestBound` (given a `LoweredLimit`) leave
+  it out. The completion bound still holds there, but it rests on runs. A rank
+  owes at most 16 forced refreshes at its SRX, 2,832 cycles of REFAB in
+  all-bank mode at the reset timings, and one more for each interval that ends
+  while it issues them. Runs at 6,480 tCK (all-bank) and 9,056 tCK (same-bank)
+  that lowered the limit from 6 to 1 in a stop met both bounds (longest wait
+  1,091 and 374 cycles). `make top-test_top_postpone_lowered` lowers it from
+  15 to 0 after postponing under load at a `T_REFI` of 2,036 tCK, and every
+  burst completed within the bound, the longest in 4,911 cycles (all-bank) and
+  1,908 cycles (same-bank). The device model's refresh-age
+  check uses 9 intervals whatever `POSTPONE_MAX` is, so it fires at
+  `POSTPONE_MAX` 8 or more with a short `T_REFI`.
 - Refresh management for the oldest starved request: when the oldest starved
   request waits to activate a bank that `RAA.BLOCK` has blocked, its rank's
   (or index's) refresh management does not wait for the row hits of the other
