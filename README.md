@@ -329,6 +329,13 @@ run, with its reason.
   cycles later, so `BUSY` can read 0 before the MRW is on the DFI. A WAIT
   entry after a held list MRW still keeps its spacing, by reasoning, but no
   test checks it.
+- An owed all-bank refresh whose PREAB has issued gives way to a request for
+  its rank that arrives before the REFAB, as Refresh allows, so the request
+  pays for the PREAB's close and the REFAB waits until the rank has no queued
+  request. In `make top-test_top_idle_close_refresh` an idle read that met
+  such a PREAB took 46 to 48 cycles from AR to its first R beat, against 38
+  without it. Refresh does not state whether a refresh may be given up after
+  its PREAB.
 - While scheduling, a rank whose run-time MRW has not been offered yet can
   still enter power-down or self-refresh on its idle timer and leave it again
   for the MRW. No assertion covers this.
