@@ -17,7 +17,8 @@ queue's free index and the activate blocks were pipelined for the clock, a
 reviewer who had only the specification and a page on each pipeline worked
 cases through them and added RP-1 to RP-8, and the write data buffer's store
 for corrected lines was reviewed the same way (WB-1 and WB-2). The pickers'
-cancelled picks were reviewed the same way and added PK-1 to PK-6. The table keeps
+cancelled picks were reviewed the same way and added PK-1 to PK-6. The closing of
+idle rows was reviewed the same way and added AP-1 to AP-5. The table keeps
 every case, its severity, the fix and the test or run that covers it. Tests
 named ``test_*`` are in ``dv/tests``.
 
@@ -414,3 +415,28 @@ named ``test_*`` are in ``dv/tests``.
      - Design undocumented
      - The claim and reservation keep their function. They are formed from the head register's bank group and open flag, with the oldest's rules from the fourth cycle after the column command of the request before it.
      - ``test_top_oldest_claim.oldest_write_keeps_bank_from_starved_reads``, ``test_top_starved_cases.oldest_starved_write_keeps_its_row`` and ``test_top_pick_review.pk4_oldest_pick_meets_issuing_command``; ``mdc_sched_starved_sva`` in every top-level simulation
+   * - AP-1
+     - A lone read's idle PRE is held through an ALERT freeze (``L`` 64 tCK, ``S`` 24, ALERT on an ACT of the other sub-channel 15 cycles after the read) or issued unshown in cycle ``A + 1`` (16 cycles). A full write to the open row, sent in cycle ``A``, gets its B in cycle ``A + 18`` or ``A + 17``, so it is queued, yet the PRE first appears in cycle ``A + 26`` or ``A + 25`` and the write needs an ACT. Closing idle rows says that a request entering the queue before the cycle in which the PRE is shown stops it, so a checker written from it flags a PRE that the replay rules require.
+     - Specification wrong
+     - Closing idle rows states that a PRE held through an ALERT freeze, or issued in cycle ``A + 1`` and replayed, counts as shown in the cycle in which it would have appeared without the ALERT, so a request admitted during the freeze can find its row closed.
+     - Scratch runs of the review on the first tree of the close; ``test_top_idle_close_refresh`` places freezes over the close
+   * - AP-2
+     - A refresh of the bank's rank becomes forced in the cycle after the close is ruled. The load stage drops the PRE only for a maintenance command already chosen, so it can appear up to two cycles after the refresh became forced, while Closing idle rows forbids it for the whole time a refresh is forced. The exclusions are also given only as internal states (taken by the power unit, chosen, forced without a first cycle), and ``test_top_idle_close_refresh`` judges them by a margin of 6 cycles after the interval end and by the PREAB before a power entry, which the specification does not give.
+     - Specification wrong, verification blocked
+     - Closing idle rows states that a PRE chosen before a refresh becomes forced is shown up to 2 cycles after, and no later than the cycle in which the power unit takes the rank, and gives the window a test at the ports can judge: no such PRE between the PREAB before a power entry or a run-time MRW and the exit or the MRW.
+     - ``test_top_idle_close_refresh``, and the sub-channel bench cases ``test_idle_close_yields_to_forced_refresh`` and ``test_idle_close_yields_to_power_down``
+   * - AP-3
+     - A lone read (AR in cycle 0, ACT in cycle 13, RD in cycle 24) is closed by an idle PRE in cycle 43. The specification gives only the earliest cycle, so a PRE in cycle 243 meets it as well. The bound that ``test_top_idle_close`` applies (8 cycles after the later of the timing rules and the read's first R beat, one more per other bank waiting) is in the Verification guide only, and nothing tells a test at the ports when a request counts as queued.
+     - Specification incomplete
+     - Closing idle rows gives when a read and a write leave the queue (a read no later than its first R beat, a write at its acknowledgement), the earliest cycle of the PRE and the delay that other row commands and other idle banks can add.
+     - ``test_top_idle_close``, which applies these bounds, and the sub-channel bench case ``test_idle_close_after_timing``
+   * - AP-4
+     - A partial write sent 20 cycles after a lone read of its row (AR in cycle 0, ACT in cycle 13) is the last queued hit, so its merge read, in cycle 38 and past ``T_RAS``, carries ``ap`` and closes the row that its own write needs. The write then takes an ACT in cycle 56 and its WR in cycle 67, about 9 cycles later than as a hit, and the bank counts one more activate. Closing idle rows says a row is closed only once no queued request needs its bank, and the entry stays queued through its write.
+     - Lost bandwidth, extra activates
+     - The column picker gives ``ap`` only to entries that are not read-modify-write reads, and Closing idle rows says so.
+     - ``test_top_idle_close``, partial-write cases
+   * - AP-5
+     - With ``AUTO_PRECHARGE`` 0, a read opens a row and a run-time MRW to its rank follows. Run-time mode-register writes issue a PREAB first, while Closing idle rows says the row stays open until a request to another row, a refresh or a power-down entry closes it. Self-refresh entry, a stop and refresh management close rows as well.
+     - Specification wrong
+     - Closing idle rows lists every command that closes a row with ``AUTO_PRECHARGE`` 0.
+     - Document change, no test

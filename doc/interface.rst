@@ -590,7 +590,8 @@ bank closed, and pays ``T_RCD`` but not ``T_RP`` on top of ``CL``.
 
 A request is queued from its admission until it leaves the queue. A read
 leaves when its line has been decoded, which is no later than its first R beat
-at the port, and a write leaves at its acknowledgement (see Acknowledgement).
+at the port, and a write leaves at its acknowledgement, ``K + 1`` cycles after
+its WR appeared when no ALERT intervenes (see Acknowledgement).
 A request to the bank that is admitted before the cycle in which the PRE would
 be shown keeps the row open, and the PRE is not issued.
 

@@ -522,14 +522,26 @@ Tests
    * - ``dv/tests/test_top_idle_close.py``
      - Lone reads and writes, and two reads of one row handshaken on one edge,
        over 12 banks of both ranks and sub-channels, with refresh off. Every
-       bank must take its PRE no earlier than one cycle after the timing rules
-       allow it and no later than 8 cycles after that or after the read's first
-       R beat, one more for each other bank waiting, and a later idle read of
-       another row must pay ``T_RCD`` and ``CL`` and at most 20 cycles. With
-       ``AUTO_PRECHARGE`` 0 no RD or WR carries ``ap`` and the next read is a
-       row hit. Seeds 1 to 3 of random reads and writes with idle gaps must
-       leave no bank open after each gap. Every RD or WR with ``ap`` is judged
-       against the PRE that phase 2 of its cycle would allow
+       idle PRE must come no earlier than one cycle after the timing rules
+       allow it and four cycles after each write's acknowledgement (its WR plus
+       ``K``). It must come no later than the later of these and four cycles
+       after the last read's first R beat, plus two cycles for each other row
+       command of the sub-channel and one for each other idle PRE from that
+       cycle on. Because a read can leave before its first R beat, the bound is
+       taken at every earlier start down to the return of its data. A later
+       idle read of another row must pay ``T_RCD`` and ``CL`` and at most 20
+       cycles. At ``T_WR`` 24 tCK and ``ALERT_LATENCY`` 64 the acknowledgement
+       and not the write recovery sets the earliest PRE of a lone full write,
+       so its bank must close in the fourth cycle after it. A partial
+       write 20 cycles after a lone read of its row, and one alone to a closed
+       bank, must take a merge RD without ``ap`` and its WR with no ACT or PRE
+       of the bank between them. Seeds 1 to 3 of random reads and partial
+       writes on two or three banks judge the last RD of a line before each WR
+       of it, which must not carry ``ap``. With ``AUTO_PRECHARGE`` 0 no RD or
+       WR carries ``ap`` and the next read is a row hit. Seeds 1 to 3 of random
+       reads and writes with idle gaps must leave no bank open after each gap.
+       Every RD or WR with ``ap`` is judged against the PRE that phase 2 of its
+       cycle would allow
    * - ``dv/tests/test_top_idle_close_refresh.py``
      - The close of idle rows beside refresh, refresh management, power-down,
        self-refresh, same-bank refresh, ``AGE_CAP`` 0, ALERT replays through the

@@ -19,13 +19,17 @@ ADDED_LATENCY = 20
 IDLE_CYCLES = 100
 QUIET_CYCLES = 200
 FIRST_MISS_AFTER = 400
+MERGE_DELAY = 20
+LEAVE_TO_CLOSE = 4
+SLOT_DELAY = 2
 
-# A read's entry is freed some cycles after its data comes back (decode and release), and the
-# close is picked from readiness taken a few cycles before it is shown, so allow this many cycles
-# beyond the later of the timing rules and the data reaching the port
-FREE_SLACK = 8
+# Short write recovery and the longest ALERT latency, so that the acknowledgement of a write
+# and not its recovery sets the earliest close
+ACK_TIMING = {"T_WR": 24}
+ACK_LATENCY = 64
 
 CLOSE_KINDS = (Cmd.PRE, Cmd.PRESB, Cmd.PREAB)
+COLUMN_KINDS = (Cmd.RD, Cmd.WR)
 
 
 def cdiv(tck):
@@ -61,13 +65,16 @@ class Read:
 class Rules:
     """Cycles of the close rules at the programmed timing."""
 
-    def __init__(self, timing):
+    def __init__(self, env):
+        timing = env.phy.dimm.timing
+        replay = env.reg_values.get("REPLAY_CFG", env.regmap["REPLAY_CFG"].reset)
+        latency = min(max(env.regmap.get_field("REPLAY_CFG", "ALERT_LATENCY", replay), 1), 64)
         self.timing = timing
         self.ras = cdiv(timing.RAS)
         self.rtp = cdiv(timing.RTP - 2)
         self.wr_to_pre = cdiv(timing.CWL + BURST_PHASES + timing.WR - 2)
-        self.read_data = cdiv(timing.CL + BURST_PHASES)
-        self.write_data = cdiv(timing.CWL + BURST_PHASES)
+        self.acknowledge = max((latency + 3) // 4 + 3, timing.CWL // 4)
+        self.read_return = (timing.CL + BURST_PHASES - 1) // PHASES
         self.closed_read = (timing.RCD + timing.CL) / PHASES
         self.hit_read = timing.CL / PHASES
 
@@ -81,12 +88,18 @@ class BankWatch:
         self.history = defaultdict(list)
         self.ap_commands = 0
         self.closes = defaultdict(int)
+        self.row_commands = defaultdict(list)
+        self.last_column = 0
         self.listeners = []
         env.phy.command_listeners.append(self.on_command)
 
     def on_command(self, subch, t, command):
         cycle = t // PHASES
         kind = command.kind
+        if kind in COLUMN_KINDS:
+            self.last_column = cycle
+        else:
+            self.row_commands[subch].append((cycle, command))
         if kind in (Cmd.ACT, Cmd.RD, Cmd.WR, Cmd.PRE):
             banks = [Bank(subch, command.rank, command.bg, command.bank)]
         elif kind == Cmd.PRESB:
@@ -142,7 +155,7 @@ class BankWatch:
         return row
 
     def close_allowed(self, bank, cycle, rules):
-        """Last cycle at which the timing rules hold a PRE back, from the commands before a cycle."""
+        """First cycle in which the timing rules allow a PRE, from the commands before a cycle."""
         allowed = 0
         for when, _, command in reversed(self.history[bank]):
             if when >= cycle:
@@ -159,9 +172,13 @@ class BankWatch:
         """First command from a cycle and before until that closes a bank, as (cycle, command)."""
         end = None if until is None else until - 1
         for when, command in self.commands(bank, since=cycle, until=end):
-            if command.kind in CLOSE_KINDS or (command.kind in (Cmd.RD, Cmd.WR) and command.ap):
+            if command.kind in CLOSE_KINDS or (command.kind in COLUMN_KINDS and command.ap):
                 return when, command
         return None, None
+
+    def row_commands_between(self, subch, since, until):
+        """Row commands of a sub-channel from cycle since and before cycle until."""
+        return [(cycle, command) for cycle, command in self.row_commands[subch] if since <= cycle < until]
 
 
 class ReadWatch:
@@ -220,13 +237,17 @@ def located(env, bank, row, col):
     return address
 
 
-async def started(dut, name, auto_precharge=1):
+async def started(dut, name, auto_precharge=1, extra=None, alert_latency=None):
     env = Env(dut, name)
-    registers = {"REFRESH": env.regmap.pack("REFRESH", ENABLE=0)}
+    registers = {"REFRESH": env.regmap.pack("REFRESH", ENABLE=0), **(extra or {})}
     if not auto_precharge:
         registers["SCHED"] = env.regmap.pack("SCHED", AUTO_PRECHARGE=0)
+    if alert_latency is not None:
+        replay = env.regmap["REPLAY_CFG"].reset
+        limit = env.regmap.get_field("REPLAY_CFG", "ALERT_LIMIT", replay)
+        registers["REPLAY_CFG"] = env.regmap.pack("REPLAY_CFG", ALERT_LATENCY=alert_latency, ALERT_LIMIT=limit)
     await env.bring_up(registers=registers)
-    return env, BankWatch(env), ReadWatch(env), Rules(env.phy.dimm.timing)
+    return env, BankWatch(env), ReadWatch(env), Rules(env)
 
 
 async def idle_read(env, reads, port, address, idle=IDLE_CYCLES):
@@ -237,10 +258,24 @@ async def idle_read(env, reads, port, address, idle=IDLE_CYCLES):
     return reads.last(port)
 
 
-def check_close(env, watch, rules, bank, since, reads, waiting=1, until=None):
-    """Check that a bank closes after its last request, within the bound of the timing rules and its data.
+def idle_closes(watch, banks, since):
+    """The PREs that close banks left idle by a case, as a set of (bank, cycle)."""
+    found = set()
+    for bank in banks:
+        cycle, command = watch.close_after(bank, since)
+        if command is not None and command.kind == Cmd.PRE:
+            found.add((bank, cycle))
+    return found
 
-    The close must come before the cycle until, when given. Returns the cycle of the close, or None.
+
+def check_close(env, watch, rules, bank, since, reads, idle=(), until=None):
+    """Check that a bank closes after its last request, within the bounds of Closing idle rows.
+
+    A write leaves the queue at its acknowledgement, K + 1 cycles after its WR. A read leaves between the
+    return of its data and its first R beat, so the earliest PRE is judged against the timing rules
+    and the writes only. Row commands of the sub-channel from the earliest cycle on stretch the bound
+    by two cycles each, and the idle PREs of other banks by one cycle each. The close must come before
+    the cycle until, when given. Returns the cycle of the close, or None.
     """
     closed, command = watch.close_after(bank, since, until)
     if closed is None:
@@ -251,26 +286,43 @@ def check_close(env, watch, rules, bank, since, reads, waiting=1, until=None):
                              f"it after its {last_command.kind.name} at cycle {last_cycle}")
         return None
 
-    # Find what the close must wait for
+    # Find when the last request left and when the rules allow the PRE
     allowed = watch.close_allowed(bank, closed, rules)
-    freed = [read.first_beat for read in reads if read.first_beat is not None]
-    for cycle, seen in watch.commands(bank, since=since, until=closed - 1):
-        if seen.kind == Cmd.RD:
-            freed.append(cycle + rules.read_data)
-        elif seen.kind == Cmd.WR:
-            freed.append(cycle + rules.write_data)
-    freed = max(freed, default=allowed)
-    bound = max(allowed + 1, freed) + FREE_SLACK + waiting - 1
-    how = f"{command.kind.name}{' with ap' if command.ap else ''}"
-    env.log.info("%s closed by %s at cycle %d: rules allow cycle %d, data in by cycle %d, bound %d",
-                 bank, how, closed, allowed, freed, bound)
+    columns = watch.commands(bank, since=since, until=closed - 1, kinds=COLUMN_KINDS)
+    acknowledged = [cycle + rules.acknowledge + 1 for cycle, seen in columns if seen.kind == Cmd.WR]
+    returned = [cycle + rules.read_return for cycle, seen in columns if seen.kind == Cmd.RD]
+    beats = [read.first_beat for read in reads if read.first_beat is not None]
+    earliest = max([allowed + 1] + [cycle + LEAVE_TO_CLOSE for cycle in acknowledged])
+    first_start = max([earliest] + [cycle + LEAVE_TO_CLOSE for cycle in returned])
+    last_start = max([earliest] + [cycle + LEAVE_TO_CLOSE for cycle in beats])
+    if command.ap:
+        env.log.info("%s closed by %s with ap at cycle %d", bank, command.kind.name, closed)
+        return closed
 
-    if command.kind == Cmd.PRE and closed < allowed + 1:
-        env.scoreboard.error(f"{bank} takes its PRE at cycle {closed}, before cycle {allowed + 1}, one cycle "
-                             f"after the timing rules allow it")
+    # Bound the PRE from every cycle in which its earliest cycle can fall. A read can leave before its
+    # first R beat, and a row command between that earlier start and the beat's start still counts.
+    bound, start, busy_others, idle_others = None, None, 0, 0
+    for first in range(min(first_start, last_start), last_start + 1):
+        others = watch.row_commands_between(bank.subch, first, closed)
+        idle_count = sum(1 for cycle, seen in others if seen.kind == Cmd.PRE
+                         and (Bank(bank.subch, seen.rank, seen.bg, seen.bank), cycle) in idle)
+        busy_count = len(others) - idle_count
+        latest = first + SLOT_DELAY * busy_count + idle_count
+        if bound is None or latest > bound:
+            bound, start, busy_others, idle_others = latest, first, busy_count, idle_count
+    left = acknowledged + beats
+    how = command.kind.name
+    env.log.info("%s closed by %s at cycle %d: rules allow cycle %d, last request left by cycle %s, earliest %d, "
+                 "%d row commands and %d idle PREs from cycle %d, bound %d", bank, how, closed, allowed,
+                 max(left, default="-"), earliest, busy_others, idle_others, start, bound)
+
+    if command.kind == Cmd.PRE and closed < earliest:
+        env.scoreboard.error(f"{bank} takes its PRE at cycle {closed}, before cycle {earliest} (rules allow cycle "
+                             f"{allowed}, writes acknowledged at cycles {acknowledged})")
     if closed > bound:
         env.scoreboard.error(f"{bank} closed by {how} at cycle {closed}, expected by cycle {bound} (rules allow "
-                             f"cycle {allowed}, data in by cycle {freed})")
+                             f"cycle {allowed}, last request left by cycle {max(left, default=None)}, "
+                             f"{busy_others} row commands and {idle_others} idle PREs from cycle {start})")
     return closed
 
 
@@ -326,9 +378,10 @@ async def lone_read_then_row_miss(dut):
     second = await idle_read(env, reads, 2, located(env, bank, 0x0, 9), idle=0)
 
     # Check the closes and the second read
-    check_close(env, watch, rules, bank, first.accepted, [first], until=second.accepted)
+    idle = idle_closes(watch, [bank] + [other for other, _ in touched], first.accepted)
+    check_close(env, watch, rules, bank, first.accepted, [first], idle=idle, until=second.accepted)
     for other, read in touched:
-        check_close(env, watch, rules, other, read.accepted, [read])
+        check_close(env, watch, rules, other, read.accepted, [read], idle=idle)
     check_idle_read(env, watch, rules, bank, second, 0x0)
     await env.drain()
     env.finish()
@@ -379,10 +432,10 @@ async def twelve_banks_close_when_idle(dut):
             env.scoreboard.error(f"the two reads of {pair} were handshaken at cycles {edges}, expected one edge")
 
     # Check every bank closed within its bound
+    idle = idle_closes(watch, lone_reads + lone_writes + pairs, start)
     for bank in lone_reads + lone_writes + pairs:
         served = [read for _, address in addresses[bank] for read in reads.of(address)]
-        waiting = sum(1 for other in row if other.subch == bank.subch)
-        check_close(env, watch, rules, bank, start, served, waiting=waiting)
+        check_close(env, watch, rules, bank, start, served, idle=idle)
 
     # Read another row of each bank with the block idle
     env.log.info("idle reads of another row of each bank")
@@ -431,6 +484,224 @@ async def rows_stay_open_without_auto_precharge(dut):
     if watch.ap_commands:
         env.scoreboard.error(f"{watch.ap_commands} column commands carried ap with AUTO_PRECHARGE 0")
     await env.drain()
+    env.finish()
+
+
+def merge_pair(env, watch, bank, row, col, since):
+    """Check that the RD of a read-modify-write keeps its row for the WR, and return both cycles."""
+    where = f"{bank} row {row:#x} column {col}"
+    line = [(cycle, command) for cycle, command in watch.commands(bank, since=since, kinds=COLUMN_KINDS)
+            if command.col >> 4 == col]
+    kinds = " ".join(f"{command.kind.name}@{cycle}" for cycle, command in line)
+    if len(line) != 2 or [command.kind for _, command in line] != [Cmd.RD, Cmd.WR]:
+        env.scoreboard.error(f"partial write to {where}: column commands {kinds}, expected one RD and its WR")
+        return None, None
+    (read_cycle, read), (write_cycle, _) = line
+    between = watch.commands(bank, since=read_cycle, until=write_cycle - 1)
+    row_kinds = [f"{command.kind.name}@{cycle}" for cycle, command in between
+                 if command.kind not in COLUMN_KINDS]
+    env.log.info("partial write to %s: merge RD%s at cycle %d, WR at cycle %d, between them %s", where,
+                 " with ap" if read.ap else "", read_cycle, write_cycle, " ".join(row_kinds) or "no row command")
+    if read.ap:
+        env.scoreboard.error(f"partial write to {where}: its merge RD at cycle {read_cycle} carries ap, so its WR at "
+                             f"cycle {write_cycle} finds the row closed")
+    if row_kinds:
+        env.scoreboard.error(f"partial write to {where}: {' '.join(row_kinds)} between its merge RD at cycle "
+                             f"{read_cycle} and its WR at cycle {write_cycle}, expected none")
+    return read_cycle, write_cycle
+
+
+@cocotb.test()
+async def merge_read_keeps_row_of_its_write(dut):
+    """A partial write to a row that a lone read opened keeps the row from its merge RD to its WR."""
+    env, watch, reads, rules = await started(dut, "merge_read")
+    rng = random.Random(4601)
+    cases = [(Bank(0, 1, 5, 2), 0x31, 12, 40, 0, LINE // 2), (Bank(1, 0, 3, 1), 0x52, 7, 90, 24, 8)]
+
+    for bank, row, read_col, write_col, offset, size in cases:
+        # Open the row with a lone full-line read
+        await env.drain()
+        await env.cycles(IDLE_CYCLES)
+        since = env.now()
+        env.log.info("read of %s row %#x column %d, then %d bytes at offset %d of column %d", bank, row, read_col,
+                     size, offset, write_col)
+        event = env.masters[0].init_read(located(env, bank, row, read_col), LINE, arid=0)
+
+        # Write part of another line of the row
+        await env.cycles(MERGE_DELAY)
+        written = located(env, bank, row, write_col) + offset
+        await env.write(1, written, random_bytes(rng, size), awid=1)
+        await event.wait()
+        await env.drain()
+        await env.cycles(QUIET_CYCLES)
+
+        # Check the merge read and the close
+        read = reads.last(0)
+        env.log.info("read: AR at cycle %d, first R beat at cycle %d", read.accepted, read.first_beat)
+        acts = watch.commands(bank, since=since, kinds=(Cmd.ACT,))
+        if len(acts) != 1:
+            env.scoreboard.error(f"{bank}: activates {[cycle for cycle, _ in acts]} for a read and a partial write "
+                                 f"to row {row:#x}, expected one")
+        merge_pair(env, watch, bank, row, write_col, since)
+        check_close(env, watch, rules, bank, since, [read])
+
+    await env.wait_idle()
+    env.check_device_contents()
+    env.finish()
+
+
+@cocotb.test()
+async def lone_partial_write_opens_once(dut):
+    """A partial write alone to a closed bank takes one ACT, a merge RD without ap and its WR."""
+    env, watch, reads, rules = await started(dut, "lone_partial")
+    rng = random.Random(4701)
+    cases = [(Bank(0, 0, 6, 1), 0x44, 21, 32, LINE // 2), (Bank(1, 1, 1, 3), 0x45, 100, 8, 16)]
+
+    for bank, row, col, offset, size in cases:
+        await env.drain()
+        await env.cycles(IDLE_CYCLES)
+        since = env.now()
+        env.log.info("%d bytes at offset %d of %s row %#x column %d", size, offset, bank, row, col)
+        await env.write(2, located(env, bank, row, col) + offset, random_bytes(rng, size), awid=2)
+        await env.drain()
+        await env.cycles(QUIET_CYCLES)
+
+        # Check ACT, RD and WR in that order, with nothing closing the bank before the WR
+        commands = watch.commands(bank, since=since)
+        kinds = [command.kind for _, command in commands]
+        env.log.info("%s: commands %s", bank, " ".join(f"{command.kind.name}@{cycle}" for cycle, command in commands))
+        if kinds[:3] != [Cmd.ACT, Cmd.RD, Cmd.WR]:
+            env.scoreboard.error(f"lone partial write to {bank}: commands {[kind.name for kind in kinds]}, expected "
+                                 f"ACT, RD and WR first")
+        merge_pair(env, watch, bank, row, col, since)
+        check_close(env, watch, rules, bank, since, [])
+
+    await env.wait_idle()
+    env.check_device_contents()
+    env.finish()
+
+
+@cocotb.test()
+async def writes_close_after_acknowledgement(dut):
+    """With a short write recovery and the longest ALERT latency, an idle write's bank closes only after its
+    acknowledgement."""
+    env, watch, reads, rules = await started(dut, "acknowledged", extra=ACK_TIMING, alert_latency=ACK_LATENCY)
+    env.log.info("K %d cycles, write recovery allows a PRE %d cycles after the WR", rules.acknowledge,
+                 rules.wr_to_pre)
+    rng = random.Random(4801)
+    banks = [Bank(0, 0, 2, 0), Bank(1, 1, 7, 2), Bank(0, 1, 4, 3), Bank(1, 0, 6, 1)]
+
+    for index, bank in enumerate(banks):
+        await env.drain()
+        await env.cycles(IDLE_CYCLES)
+        since = env.now()
+        await env.write(index % NUM_PORTS, located(env, bank, 0x60 + index, 3 * index), random_bytes(rng, LINE),
+                        awid=index % NUM_PORTS)
+        await env.drain()
+        await env.cycles(QUIET_CYCLES)
+        env.log.info("lone write to %s from cycle %d: %s", bank, since,
+                     " ".join(f"{command.kind.name}@{cycle}" for cycle, command in watch.commands(bank, since=since)))
+        check_close(env, watch, rules, bank, since, [])
+
+    # Send two lone writes to one sub-channel close together, so that one close can delay the other
+    since = env.now()
+    pair = [Bank(0, 0, 3, 2), Bank(0, 1, 5, 0)]
+    for index, bank in enumerate(pair):
+        env.masters[index].init_write(located(env, bank, 0x70, 9), random_bytes(rng, LINE), awid=index)
+        await env.cycles(1)
+    await env.drain()
+    await env.cycles(QUIET_CYCLES)
+    idle = idle_closes(watch, pair, since)
+    for bank in pair:
+        check_close(env, watch, rules, bank, since, [], idle=idle)
+
+    await env.wait_idle()
+    env.check_device_contents()
+    env.finish()
+
+
+async def merge_port(env, port, rng, banks, count):
+    """Random reads and partial writes to two rows of the given banks, with idle stretches."""
+    master = env.masters[port]
+    window = Outstanding(4)
+    for _ in range(count):
+        await window.admit()
+        address = rng.choice(banks).address(rng.randrange(2), rng.randrange(16))
+        choice = rng.random()
+        if choice < 0.5:
+            event = master.init_read(address, LINE, arid=rng.randrange(4))
+        elif choice < 0.75:
+            half = LINE // 2
+            event = master.init_write(address + half * rng.randrange(2), random_bytes(rng, half),
+                                      awid=rng.randrange(4))
+        else:
+            offset = 8 * rng.randrange(8)
+            event = master.init_write(address + offset, random_bytes(rng, 8), awid=rng.randrange(4))
+        window.add(event)
+        if rng.random() < 0.4:
+            await env.cycles(rng.randrange(10, 60))
+    await window.finish()
+
+
+def check_merge_reads(env, watch, label):
+    """Judge the last RD of a line before each of its WRs, when every write is partial, and count them."""
+    merges = 0
+    for bank, history in watch.history.items():
+        row = None
+        pending = {}
+        for cycle, _, command in history:
+            if command.kind == Cmd.ACT:
+                row = command.row
+                continue
+            if command.kind not in COLUMN_KINDS:
+                continue
+            line = (row, command.col)
+            if command.kind == Cmd.RD:
+                pending[line] = (cycle, command)
+                continue
+            found = pending.pop(line, None)
+            if found is None:
+                continue
+            merges += 1
+            if found[1].ap:
+                env.scoreboard.error(f"{label}: RD with ap at cycle {found[0]} to {bank} row {row:#x} column "
+                                     f"{command.col >> 4}, followed by the WR of a partial write to that line at cycle "
+                                     f"{cycle}")
+    return merges
+
+
+@cocotb.test()
+@cocotb.parametrize(seed=[1, 2, 3])
+async def random_merge_reads_keep_their_row(dut, seed):
+    """Random reads and partial writes on few banks: no merge RD carries ap, and every bank closes once idle."""
+    env, watch, reads, rules = await started(dut, f"merge_{seed}")
+    rng = random.Random(4900 + seed)
+    banks = list(dict.fromkeys(Bank(rng.randrange(2), rng.randrange(2), rng.randrange(NUM_BG),
+                                    rng.randrange(NUM_BANK)) for _ in range(3)))
+    env.log.info("seed %d: banks %s", seed, ", ".join(str(bank) for bank in banks))
+
+    # Run rounds of traffic with quiet gaps
+    for round_index in range(4):
+        count = rng.randint(4, 12)
+        tasks = [cocotb.start_soon(merge_port(env, port, random.Random(rng.random()), banks, count))
+                 for port in range(NUM_PORTS)]
+        await Combine(*tasks)
+        await env.drain()
+        quiet_from = max(env.now(), watch.last_column + rules.wr_to_pre)
+        await env.cycles(quiet_from + QUIET_CYCLES - env.now())
+        env.log.info("round %d: %d requests per port, %d banks open %d cycles after cycle %d", round_index, count,
+                     len(watch.open), QUIET_CYCLES, quiet_from)
+        for bank, row in sorted(watch.open.items(), key=lambda item: str(item[0])):
+            env.scoreboard.error(f"seed {seed} round {round_index}: {bank} open at row {row:#x} {QUIET_CYCLES} "
+                                 f"cycles after cycle {quiet_from}")
+
+    # Check the merge reads and the device contents
+    merges = check_merge_reads(env, watch, f"seed {seed}")
+    env.log.info("seed %d: %d merge reads judged, %d column commands with ap", seed, merges, watch.ap_commands)
+    if not merges:
+        env.scoreboard.error(f"seed {seed}: no merge read found in the DFI stream")
+    await env.wait_idle()
+    env.check_device_contents()
     env.finish()
 
 
