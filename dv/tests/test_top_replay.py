@@ -381,6 +381,12 @@ async def alert_on_refresh_management(dut):
     await settle(env, rcd)
 
 
+def last_copy(rcd, seen):
+    """Whether a copy is the last one owed; two copies of both sub-channels can share its phase."""
+    return rcd.pointer == len(rcd.owed) and not any(other.copy and other.index > seen.index
+                                                    for other in seen.partners)
+
+
 @cocotb.test()
 async def second_alert_during_replay(dut):
     """A parity error on a replayed command: the first, a middle and the last copy, and a third ALERT."""
@@ -389,7 +395,7 @@ async def second_alert_during_replay(dut):
     rounds = (
         ("first copy", [on_command(copy=True)]),
         ("third copy", [on_command(copy=True, skip=2)]),
-        ("last owed copy", [on_command(copy=True, match=lambda seen: len(rcd.owed) == 1)]),
+        ("last owed copy", [on_command(copy=True, match=lambda seen: last_copy(rcd, seen))]),
         ("second copy, then a copy of the second replay", [on_command(copy=True, skip=1),
                                                            on_command(copy=True, skip=1)]),
     )
