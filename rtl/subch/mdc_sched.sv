@@ -144,6 +144,7 @@ module mdc_sched
   logic [RANK_W-1:0] idle_rank_q;
   logic [BG_W-1:0] idle_bg_q;
   logic [BANK_W-1:0] idle_bank_q;
+  logic idle_retry;
   logic idle_ok;
 
   // Command now issuing
@@ -348,8 +349,10 @@ module mdc_sched
 
   // Pick one idle bank to close
   // The bank rules were sampled a cycle ago, so the banks that the command now
-  // issuing closes, the line entering the queue now and the bank whose close can
-  // load now are taken out here.
+  // issuing closes, the line entering the queue now and the bank picked in the
+  // cycle before are taken out here. That bank is picked again when its load is
+  // dropped by the thaw or a maintenance command, which the registers tell early.
+  assign idle_retry = thaw_row_q || (maint_valid_q && maint_rank_hot_q[idle_rank_q]);
   assign new_admit_hot = queue.new_valid ? new_bank_hot : '0;
 
   always_comb begin
@@ -357,7 +360,7 @@ module mdc_sched
       idle_blocked[bank] = issued_all_bank_ranks[bank>>(BG_W+BANK_W)];
     end
     idle_candidates = rule_idle_q & queue.bank_is_open & ~new_admit_hot & ~idle_blocked
-        & ~col_banks & ~row_closing_banks & ~(idle_ok ? idle_bank_hot_q : '0);
+        & ~col_banks & ~row_closing_banks & ~(idle_retry ? '0 : idle_bank_hot_q);
     idle_lowest = idle_candidates & ~(idle_candidates - NUM_BANKS_TOTAL'(1));
     idle_id = '0;
     for (int bank = 0; bank < NUM_BANKS_TOTAL; bank++) begin
