@@ -7,12 +7,24 @@ import cocotb
 from cocotb.triggers import Combine
 
 from mdc_tb import mapping
-from mdc_tb.ddr5 import NUM_BANK, NUM_BG, PHASES, Cmd
+from mdc_tb.ddr5 import BURST_PHASES, NUM_BANK, NUM_BG, PHASES, Cmd
 from mdc_tb.env import NUM_PORTS, Env
 from mdc_tb.rcd import at_random, fit, on_command
 from mdc_tb.traffic import Outstanding, random_bytes
-from test_top_idle_close import FREE_SLACK, Bank, BankWatch, ReadWatch, Rules, cdiv
+from test_top_idle_close import Bank, BankWatch, ReadWatch, Rules, cdiv
 from test_top_replay import bring_up, check_registers, log_events, trace_errors, wait_replays
+
+# A request leaves the queue a few cycles after its data returns or its acknowledgement, and the
+# close is picked from readiness taken three cycles before it is shown, so allow this many cycles
+FREE_SLACK = 8
+
+
+class GapRules(Rules):
+    """The close rules, with the cycle from a RD to the end of its data."""
+
+    def __init__(self, env):
+        super().__init__(env)
+        self.read_data = cdiv(self.timing.CL + BURST_PHASES)
 
 LINE = 64
 LATENCY = 16
@@ -172,7 +184,7 @@ class Bench:
         self.env = env
         self.rcd = rcd
         self.settings = settings
-        self.rules = Rules(env.phy.dimm.timing)
+        self.rules = GapRules(env)
         self.watch = BankWatch(env)
         # Judge the banks by what reaches the device, so that discarded commands and their copies count once
         env.phy.command_listeners.remove(self.watch.on_command)
