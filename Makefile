@@ -185,7 +185,7 @@ pnr:
 	set -o pipefail; python3 pnr/summary.py $(BUILD)/pnr $(PNR_UNITS) | tee $(BUILD)/pnr/summary.txt
 
 # Give the sub-channel's detailed routing more than the default memory cap
-pnr-subch: export PNR_MEMORY_GB ?= 10
+pnr-subch: export PNR_MEMORY_GB ?= 16
 
 pnr-%:
 	pnr/prepare.sh $* $(BUILD)/pnr/$*
