@@ -47,28 +47,27 @@ The clock figure is the tool's estimate of the slow corner after layout.
    * - Measure
      - Result
    * - Clock
-     - met with 62 ps to spare (1,604 ps, 623 MHz)
+     - met with 57 ps to spare (1,609 ps, 622 MHz)
    * - Cells
-     - 936,810, of them 155,820 registers
+     - 947,661, of them 156,069 registers
    * - Area
-     - 158,042 um\ :sup:`2`
+     - 158,989 um\ :sup:`2`
    * - Latest path
-     - A region size of the register block's map
-       (``u_regs.u_map.region_size``) into a region end
-       (``u_regs.u_map.region_end``), 61.7 ps to spare
+     - The replay unit's replay register (``u_replay.u_ctrl.replay_q``) into
+       a bank hit flag of sub-channel A's queue
+       (``u_subch_a.u_txq.u_bank.hit_shared_q``), 56.8 ps to spare
    * - Run time
-     - 143 seconds on 8 threads, 3.2 GB of memory at most
+     - 392 seconds on 8 threads, 3.4 GB of memory at most, on a machine
+       shared with other runs
 
-The next latest paths are the data path's result error register into a write
-count of sub-channel B's queue (62.1 ps to spare), the replay unit's failed
-register into the decoder's syndrome register (64.1 ps), and sub-channel A's
-admitted line into a write count of its queue (70.9 ps). The APB address into
-the register block's held word has 104.2 ps. The failed register reaches the
-ports' R and B outputs through their response override with 564.4 ps to spare
-when timed with ideal clocks. Timed with ideal clocks and before any repair,
-the worst endpoints in ``synth_checks.txt`` are sub-channel A's read and write
-counts in the queue, most of them from its admitted line (263.8 ps late). The
-estimate repairs them.
+The next latest paths are the same register into other bank hit flags of that
+queue (59.5 ps to 62.6 ps to spare). At the block's ports, the reset
+synchronizer reaches the DFI bank group output (``dfi_cmd_bg``) with 94.6 ps
+to spare, the APB address reaches the register block's held word with
+106.6 ps, and the APB strobes reach ``pslverr`` with 115.6 ps. Timed with
+ideal clocks and before any repair, the worst endpoints in
+``synth_checks.txt`` are sub-channel B's bank hit flags in the queue, from the
+same replay register (556.7 ps late). The estimate repairs them.
 
 The estimate moves by tens of picoseconds with changes elsewhere in the
 design, also on paths whose own RTL is unchanged, so a small margin is thin.
@@ -171,10 +170,11 @@ Area
 
 ``make synth-units`` was not run on this tree. Its last run, on the tree at
 commit bf204b8, gave the cells and area below, and the layout table under
-Layout gives each unit's cells on this tree. The release's RTL differs from
-commit bf204b8 only in the scheduler's split into more modules, which
+Layout gives each unit's cells on the tree of its layout. The release's RTL
+differs from commit bf204b8 in the scheduler's split into more modules, which
 ``make equiv-sched`` and the proof described under Equivalence show to be the
-same logic. The cells column excludes the RAM and register-file macros, which
+same logic, and later trees change the queue, the scheduler, the ports and the
+data path, so the figures below are out of date for those units. The cells column excludes the RAM and register-file macros, which
 are counted apart. Logic that the tool moved across a unit's border is counted
 in the unit where it ended up, so the split between neighbours, such as the
 ports' write-data select and the admission arbiter, can shift from run to run.
@@ -511,20 +511,26 @@ Results
 
 Each layout below was run with ``make pnr-UNIT`` on two cores, mostly two
 layouts at a time, on a machine shared with simulations and proofs, so the run
-times are only a guide. The queue, the DFI data path, the AXI4 port and the
-sub-channel were laid out on this tree. The other layouts are of an earlier
-tree, before the queue's age count, the data path's forced completion and the
-port's response override last changed. None of those modules is part of them,
-so they were built from the same RTL as this tree. Every
-layout is on the port budgets above, except that a few ran on an earlier
-commit of the constraints. For each of
-these the difference is only an input split that is earlier in the present
-constraints, or the split of an input that its logic does not read, so their
-layouts stand for the present constraints. The scheduler and the refresh
-manager ran without the present splits of the initialization sequencer's
-register enable and write valid, and neither has those ports. The register
-block ran with the split of the power unit's stopped flag 50 ps earlier than
-the present one, and it registers that flag with 589 ps to spare.
+times are only a guide. The scheduler and the sub-channel were laid out on
+this tree, and the queue at commit 81a99df, since which neither its RTL nor
+the constraints have changed. The DFI data path and the AXI4 port were laid
+out on a tree before the scheduler and the queue closed idle rows, whose RTL
+of those two units is the same as this tree's. The other layouts are of an
+earlier tree, before the queue's age count, the data path's forced completion
+and the port's response override last changed. None of those modules, nor the
+scheduler or the queue, is part of them, so they were built from the same RTL
+as this tree. Every layout is on the port budgets above, except that the
+layouts not run on this tree ran on earlier commits of the constraints. For
+each of these the difference is only an input split that is earlier in the
+present constraints, an input that its logic does not read, or the class of
+ports that it does not have, so their layouts stand for the present
+constraints. The only change since the DFI data path and the AXI4 port
+were laid out is the class of the queue's valid flags (``queued``), which none
+of these layouts has. The refresh manager ran without the present splits of
+the initialization sequencer's register enable and write valid, and it has
+neither port. The register block ran with the split of the power unit's
+stopped flag 50 ps earlier than the present one, and it registers that flag
+with 589 ps to spare.
 
 The cells after synthesis are those of the layout's module synthesized alone
 against ``pnr/mdc_unit.sdc``. The cells after layout count every placed cell
@@ -560,27 +566,27 @@ the largest process of the flow.
      - 1:31
      - 434
    * - Transaction queue (``mdc_txq``)
-     - 104,959
-     - 137,369
-     - 16,051
-     - 42 %
-     - 15.1 / 31.8
-     - 63.1 / 6.2
+     - 105,759
+     - 149,372
+     - 17,083
+     - 44 %
+     - 16.2 / 30.8
+     - 64.6 / 9.6
      - 0
      - 0
-     - 6:45
-     - 2,308
+     - 20:42
+     - 2,302
    * - Scheduler (``mdc_sched``)
-     - 59,590
-     - 88,220
-     - 11,132
-     - 42 %
-     - -115.8 / 14.6
-     - -67.5 / 8.7
+     - 63,507
+     - 95,220
+     - 11,317
+     - 40 %
+     - -166.5 / 26.1
+     - -103.5 / 7.9
      - 0
      - 0
-     - 20:45
-     - 3,051
+     - 31:21
+     - 2,328
    * - Timing engine (``mdc_timing``)
      - 33,686
      - 35,679
@@ -736,20 +742,21 @@ the largest process of the flow.
      - 0:30
      - 383
    * - Sub-channel (``mdc_subch``)
-     - 281,864
-     - 346,128
-     - 46,428
-     - 40 %
-     - -158.2 / 26.3
-     - -84.4 / 2.7
+     - 284,671
+     - 357,553
+     - 47,642
+     - 41 %
+     - -305.8 / 55.6
+     - -157.8 / 6.9
      - 0
      - 0
-     - 19:12
-     - 5,134
+     - 42:53
+     - 5,319
 
 
 Every layout routes every net without a router violation and meets hold at
 both corners, and thirteen of the eighteen meet setup at both corners. The
+scheduler and the sub-channel miss setup also between registers. The
 misses of the replay unit, the register block and the error manager are on the
 chains that the budgets share out (see Port budgets):
 
@@ -761,60 +768,44 @@ chains that the budgets share out (see Port budgets):
 * The error manager misses by 7.3 ps, from the write strobe of the register
   interface to its refusal.
 
-The scheduler misses setup by 115.8 ps at the slow corner (a total of
--461 ps over 20 endpoints) and by 67.5 ps at the fast corner, with hold met.
-Every miss but one is at its command outputs:
+The scheduler misses setup by 166.5 ps at the slow corner (a total of
+-6,900 ps) and by 103.5 ps at the fast corner, with hold met. The failing
+endpoints were not listed one by one for this layout. Its two reported paths
+are these:
 
-* The ALERT input into the row valid (``issue.row_valid``) misses by 115.8 ps.
+* The ALERT input into the row valid (``issue.row_valid``) misses by 166.5 ps.
   The ALERT arrives at 230 ps and the row valid must leave by 220 ps, 40 ps
   of wire before its 260 ps split, so the scheduler's one gate and its port
   buffers cannot fit between them.
-* The freeze input into the column valid (``issue.col_valid``) misses by
-  78.8 ps.
-* Seventeen bits of the row command register miss by up to 38.7 ps at their
-  ports (``issue.row_cmd``), against the 200 ps split.
-* The queue's bank flags (``queue.bank_hot``, 680 ps) into the column
-  picker's class register (``u_col.class_q``) miss by 8.1 ps.
+* Between registers, the command now issuing (``row_all_bank_ranks_q``)
+  through the row slot's choice into the row command's bank mask
+  (``row_bank_mask_q``) misses by 30.3 ps, with about 420 ps of buffers on the
+  choice's fanout. The close of idle rows adds a source to that choice. On the
+  tree before it, the scheduler met between registers with 41.1 ps to spare.
 
-At the fast corner only the row valid (-67.5 ps) and the column valid
-(-14.9 ps) miss. Between registers the scheduler meets with 41.1 ps to spare.
+Loading the idle PRE's bank into a register of its own, beside the row bank
+mask, would take it out of that mask's choice. That was not tried.
 
-The sub-channel misses setup by 158.2 ps at the slow corner (a total of
--3,806 ps over 132 endpoints) and by 84.4 ps at the fast corner (2 endpoints),
-and meets hold at both corners (26.3 ps and 2.7 ps). The failing setup
-endpoints at the slow corner are these:
+The sub-channel misses setup by 305.8 ps at the slow corner (a total of
+-9,620 ps) and by 157.8 ps at the fast corner, and meets hold at both corners
+(55.6 ps and 6.9 ps, with the hold margin of 20 ps that ``pnr/config.mk``
+gives it). It ran on 3 cores under the address-space cap of 16 GB that the
+Makefile now gives it (``PNR_MEMORY_GB``), because a run under the former cap
+of 10 GB ended in detailed routing when an allocation failed. The failing endpoints were not
+listed one by one for this layout. Its two reported paths are these:
 
-* The replay unit's command gate (``replay.cmd_gate``, split at 190 ps) passes
-  the sub-channel's ALERT gate and the scheduler's gate to
-  ``sched_issue.row_valid`` and misses by 158.2 ps, and the freeze input
-  (``replay.freeze``, 220 ps) into ``sched_issue.col_valid`` by 79.7 ps.
-* 28 bits of the row command register miss by up to 145.6 ps at their ports,
-  behind eight buffers of fanout repair, 7 bits of the column command register
-  by up to 41.3 ps, and 2 bits of the column tag by up to 14.6 ps.
-* The admitted line, queue index and valid to the error manager
-  (``err.adm_line_addr``, ``err.adm_qidx``, ``err.adm_valid``) miss at 36
-  endpoints by up to 63.2 ps, through the hold buffers of their ports.
-* The data path's result tag register into the read return (``rdret.port``,
-  ``rdret.slot``) misses at 6 endpoints by up to 20.9 ps, also through hold
-  buffers.
-* Inside the sub-channel, the ports' ages into the admission arbiter's age
-  compare (``u_admit.older_q``) miss at 9 endpoints by up to 42.9 ps, the
-  column picker's class register through the queue's age order into the
-  column command, bank mask, tag and group registers at 11 endpoints by up to
-  39.5 ps, the queue's valid flags and age order into the starvation head's
-  claim and bank registers (``u_sched.u_head``) at 25 endpoints by up to
-  31.1 ps, and the row pick stage into the row bank mask and row command
-  registers at 5 endpoints by up to 8.8 ps.
-* The failed input (``replay.failed``) into the decoder's syndrome register
-  (``u_dfi.u_dec.syndrome2_q``) misses by 1.6 ps at one endpoint.
+* The replay unit's failed input (``replay.failed``, split at 190 ps) passes
+  the sub-channel's gates and the scheduler's valid gate to
+  ``sched_issue.row_valid`` and misses by 305.8 ps, about 300 ps of it in
+  five gates and their buffers.
+* Between registers, the scheduler's activate ranks of the command now issuing
+  (``u_sched.row_act_ranks_q``) through the row slot's choice back into the
+  same register miss by 81.5 ps, with about 250 ps of buffers on the choice's
+  fanout. The close of idle rows adds a source to that choice. On the tree
+  before it, the internal misses of this layout were 42.9 ps at most.
 
-At the fast corner only the row valid (-84.4 ps) and the column valid
-(-8.4 ps) miss, both from the freeze input. The internal misses move by tens of
-picoseconds from run to run with the synthesis. No failing path runs through
-the queue's age compare or the data path's forced completion. In this layout
-the worst path from the queue's age registers meets with 520.2 ps to spare at
-the slow corner, and the worst path from the data path's result valid register
-with 241.5 ps.
+The internal misses move by tens of picoseconds from run to run with the
+synthesis.
 
 Whole block
 ~~~~~~~~~~~
@@ -921,18 +912,21 @@ the row. Where a ``unique case`` of the RTL matches no item, the reference
 holds an unknown value, which the netlist may fill as it likes. The rows with
 "don't care" under unknowns were proved in this way.
 
-The rows of the queue, the DFI data path, the four ports, both sub-channel
-wrappers and the top level were run on this tree, two at a time, with the
-budget of 3,600 s. The queue's row took 46 s, the data path's 17 s, each
-port's 20 s or less, and the sub-channel and top rows 1 s or less. The other
-rows ran on an earlier tree, before the queue's age count, the data path's
-forced completion and the port's response override last changed. Their
-modules contain none of them, so their RTL is the same as on this tree. They
-were run two at a time with a budget of 5,400 s, and the power unit's and the refresh manager's rows again after the
-last change of their RTL. The mapper's row took 4,320 s and the scheduler's
-33 s, and every other row of the earlier tree ended within 20 s. The machine
-was shared with the layouts and with simulations, so the times are only a
-guide. Every row ended with a proof within its budget.
+The rows of the queue, the scheduler, both sub-channel wrappers and the top
+level were run on this tree, two at a time, with the budget of 3,600 s. The
+queue's row took 163 s, the scheduler's 85 s, and the sub-channel and
+top rows 3 s or less. The rows of the DFI data path and the four ports were
+run in the same way on a tree before the scheduler and the queue closed idle
+rows, whose RTL of those modules is the same as this tree's. The data path's
+row took 17 s and each port's 20 s or less. The other rows ran on an earlier
+tree, before the queue's age count, the data path's forced completion and the
+port's response override last changed. Their modules contain none of those,
+nor the scheduler or the queue, so their RTL is the same as on this tree. They
+were run two at a time with a budget of 5,400 s, and the power unit's and the
+refresh manager's rows again after the last change of their RTL. The mapper's
+row took 4,320 s, and every other row of the earlier tree ended within 20 s.
+The machine was shared with the layouts and with simulations, so the times are
+only a guide. Every row ended with a proof within its budget.
 
 .. list-table::
    :header-rows: 1
@@ -954,17 +948,17 @@ guide. Every row ended with a proof within its budget.
    * - txq
      - ``mdc_txq``
      -
-     - 102,635
+     - 101,276
      - don't care
      - proved
-     - 46
+     - 163
    * - sched
      - ``mdc_sched``
      -
-     - 64,963
+     - 69,712
      - none
      - proved
-     - 33
+     - 85
    * - reset_sync
      - ``mdc_reset_sync``
      -
@@ -1104,21 +1098,21 @@ guide. Every row ended with a proof within its budget.
      - 349
      - none
      - proved
-     - 1
+     - 3
    * - subch_b
      - ``mdc_subch``
      - ``SUBCH_INDEX=1``
      - 349
      - none
      - proved
-     - 1
+     - 2
    * - top
      - ``mdc_top``
      -
      - 67
      - none
      - proved
-     - 0
+     - 3
 
 ``make equiv-routed`` takes ``6_final.v`` of every layout that ``make pnr``
 lists in ``pnr/units.txt``, from ``build/pnr/UNIT``, with the RTL file list
@@ -1129,15 +1123,21 @@ the proof, and the stages of that synthesis only guide the search.
 The proofs below were run with ``make equiv-routed`` (which starts every proof
 from one cycle of the unit's synchronous reset, ``rst_n=0``) on the routed
 netlists of the layout table, on a machine shared with the layouts and
-simulations. The proofs of the queue, the DFI data path, the AXI4 port and
-the sub-channel were run on this tree, with the budget of 3,600 s. The others
-were run one at a time on an earlier tree, whose RTL of those units is the
-same as this tree's. The mapper's proof ended
-without a verdict after 5,392 s of its 5,400 s budget, with 37 compare points
-of its frame arithmetic undecided. The synthesis stages of a unit with RAM
-macros are given the macros' black boxes before the proof reads them, because
-a stage without them is left out as a guide, and the sub-channel's proof needs
-its stages.
+simulations. The queue's proof was run on the layout of commit 81a99df, whose
+RTL of the queue is the same as this tree's, with the budget of 3,600 s. The
+proofs of the DFI data path and the AXI4 port were run with the same budget on
+a tree before the scheduler and the queue closed idle rows, whose RTL of those
+units is the same as this tree's.
+
+The scheduler's and the sub-channel's proofs were run on this tree's
+layouts, the scheduler's in 123 s and the sub-channel's in 561 s.
+
+The other proofs were run one at a time on an earlier tree, whose RTL of those
+units is the same as this tree's. The mapper's proof ended without a verdict
+after 5,392 s of its 5,400 s budget, with 37 compare points of its frame
+arithmetic undecided. The synthesis stages of a unit with RAM macros are given
+the macros' black boxes before the proof reads them, because a stage without
+them is left out as a guide, and the sub-channel's proof needs its stages.
 
 Where the layout folder holds the netlist that its own synthesis made against
 the unit constraints, the proof synthesizes the unit again in the same way and
@@ -1157,19 +1157,19 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
      - Proof (s)
    * - subch
      - ``mdc_subch``
-     - 346,130
+     - 357,555
      - proved
-     - 223
+     - 561
    * - sched
      - ``mdc_sched``
-     - 88,220
+     - 95,220
      - proved
-     - 170
+     - 123
    * - txq
      - ``mdc_txq``
-     - 137,369
+     - 149,372
      - proved
-     - 87
+     - 276
    * - axi_port
      - ``mdc_axi_port``
      - 68,079
@@ -1287,7 +1287,7 @@ It also reports unknown bits of the data outputs (IDs, responses, ``rlast``,
 ``rdata``, ``prdata`` and ``dfi_wrdata``) without failing on them.
 
 The results below are from ``build/synth/mdc_top.v`` of ``make synth`` on
-this tree (936,810 cells).
+this tree (947,661 cells).
 
 .. list-table::
    :header-rows: 1
@@ -1296,10 +1296,10 @@ this tree (936,810 cells).
      - Run
      - Result
    * - ``make gates``
-     - ``test_top_basic`` on the RTL, then its trace of 11,131 rising edges on
-       the netlist
-     - The 10 tests pass on the RTL. 11,128 edges are compared with no
-       mismatch, and the 3 edges before the first reset are not compared
+     - ``test_top_basic`` on the RTL, then its trace of 11,185 rising
+       edges on the netlist
+     - The 10 tests pass on the RTL. Every edge but the 3 before the first
+       reset is compared, with no mismatch
    * - ``make gates-xreset``
      - 8 cycles of reset and 64 idle cycles on the netlist
      - After the first edge two control outputs and 1,780 data output bits are

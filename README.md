@@ -136,15 +136,15 @@ testbench.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports fetching 2D blocks from tiled frames, refresh and limiter on, 20,000 cycles | at least 85 % | 94.6 % (same-bank refresh: 96.6 %) | `make perf-tile` |
-| Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 75.5 %, 17.6 turnarounds per 1,000 cycles (same-bank refresh: 78.2 %) | `make perf-random` |
+| Data-bus utilization, four ports fetching 2D blocks from tiled frames, refresh and limiter on, 20,000 cycles | at least 85 % | 95.2 % (same-bank refresh: 96.8 %) | `make perf-tile` |
+| Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 77.1 %, 18.6 turnarounds per 1,000 cycles (same-bank refresh: 78.0 %) | `make perf-random` |
 | Idle read latency added, AR to first R beat, beyond the device's own read latency (tRCD + CL for a closed bank, CL for an open-row hit), closed bank / open-row hit | at most 20 cycles | 18 / 18 cycles (linear and tiled alike, and with every page behind a firewall window, `MDC_FIREWALL_WINDOW=1`); waking a rank adds 9 cycles from power-down and 187 from self-refresh | `make perf-latency` |
 | Traffic resumes after ALERT, falling edge of ALERT to the first replayed command | within 64 cycles | 4 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 30 cycles with CL 123 and CWL 16 | `make perf-alert` |
-| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 62 ps to spare (1,604 ps), 936,810 cells, the latest path inside the register block's region map | `make synth` |
-| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel), on unit port budgets split from one cycle per wire, route every net with no router violation and meet hold at both corners, and 13 meet setup at both corners. The scheduler misses setup by 115.8 ps (slow) and 67.5 ps (fast), the sub-channel by 158.2 ps and 84.4 ps, and the replay unit, the register block and the error manager by 19.1, 18.4 and 7.3 ps at the slow corner (see the known issues). The queue (15.1 ps of setup to spare), the DFI data path (36.5 ps), the AXI4 port (23.4 ps) and the sub-channel were laid out on this tree, and the other 14 layouts on an earlier tree whose RTL of those units is the same | `make pnr-UNIT` |
-| Equivalence of the routed layouts to the RTL | proved | missed: 17 of the 18 layouts proved equal to their RTL from one cycle of reset, guided by the stages of the layout's own synthesis. The sub-channel's (223 s), the queue's (87 s), the DFI data path's (15 s) and the AXI4 port's (20 s) ran on this tree, and the other 13 on an earlier tree whose RTL of those units is the same (the scheduler's in 170 s). The mapper's proof had no verdict within its 5,400 s budget (see the known issues) | `make equiv-routed` |
-| Equivalence of the synthesized units to the RTL | proved | all 25 rows proved equal to their RTL. The queue (46 s), the DFI data path (17 s), the four ports (20 s or less each), both sub-channel wrappers and the top level (1 s or less each) ran on this tree, and the other 16 rows on an earlier tree whose RTL of those modules is the same (the mapper's in 4,320 s, every other row within 33 s) | `make equiv` |
-| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on this tree's netlist (936,810 cells) with 0 mismatches in 11,128 edges, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
+| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 57 ps to spare (1,609 ps), 947,661 cells, the latest path from the replay unit's replay register into a bank hit flag of sub-channel A's queue | `make synth` |
+| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel), on unit port budgets split from one cycle per wire, route every net with no router violation and meet hold at both corners, and 13 meet setup at both corners. The replay unit, the register block and the error manager miss setup by 19.1, 18.4 and 7.3 ps at the slow corner (see the known issues). The scheduler misses setup by 166.5 ps (slow) and 103.5 ps (fast), and by 30.3 ps between registers at the slow corner. The sub-channel misses setup by 305.8 ps (slow) and 157.8 ps (fast), and by 81.5 ps between registers at the slow corner. The scheduler and the sub-channel were laid out on this tree, and the queue (16.2 ps of setup to spare) at commit 81a99df, since which neither its RTL nor the constraints have changed. The DFI data path (36.5 ps) and the AXI4 port (23.4 ps) were laid out on a tree before the scheduler and the queue closed idle rows, and the other 13 layouts on an earlier tree, both with the same RTL of those units | `make pnr-UNIT` |
+| Equivalence of the routed layouts to the RTL | proved | missed: 17 of the 18 layouts proved equal to their RTL from one cycle of reset, guided by the stages of the layout's own synthesis. The queue's (276 s) ran on its layout of commit 81a99df, whose RTL of the queue is this tree's, the DFI data path's (15 s) and the AXI4 port's (20 s) on a tree before the scheduler and the queue closed idle rows, and the other 12 on an earlier tree, both with the same RTL of those units. The scheduler's (123 s) and the sub-channel's (561 s) proved equal on this tree. The mapper's proof had no verdict within its 5,400 s budget (see the known issues) | `make equiv-routed` |
+| Equivalence of the synthesized units to the RTL | proved | all 25 rows proved equal to their RTL. The queue (163 s), the scheduler (85 s), both sub-channel wrappers and the top level (3 s or less each) ran on this tree, the DFI data path (17 s) and the four ports (20 s or less each) on a tree before the scheduler and the queue closed idle rows, and the other 15 rows on an earlier tree, both with the same RTL of those modules (the mapper's in 4,320 s, every other row within 20 s) | `make equiv` |
+| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on this tree's netlist (947,661 cells) with 0 mismatches in 11,185 edges, of which the 3 before the first reset are not compared, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
 | Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found (not run on this tree; its last run was on the release tree, whose protocols this tree does not change) | `make model` |
 | Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (5,110 of 5,119) and 99.3 % of branches (1,321 of 1,330), 69 of 69 cover points, in the CI run below | `make coverage` |
 | Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 99 rows in the CI run below, 94 killed, rows 25, 57, 92 and 103 proved equivalent (`make mutant-equiv-N`, each proved on this tree's RTL in under 2 minutes), and row 18 surviving under its waiver | `make mutants-check` |
@@ -157,30 +157,33 @@ Each line is a missed target, a failing test, an open finding or a check not
 run, with its reason.
 
 - Layout of the scheduler (`make pnr-sched`): it routes with no router
-  violation and meets hold at both corners, but misses setup by 115.8 ps at the
-  slow corner and 67.5 ps at the fast corner. The worst paths are at its
-  command outputs, where the splits leave the ALERT gate on `issue.row_valid`
-  10 ps less than nothing, and its paths between registers meet (see Results
-  under Layout in the Synthesis guide). The row pick has been restructured
-  twice, so the miss is listed with its figures. Its best, 78.3 ps (slow) and
-  2.8 ps (fast), was on the release tree under the port budgets before the
-  split. The queue's layout (`make pnr-txq`) reads the issue fields with
-  106.9 ps or more to spare at the slow corner, so the row command and valid splits could move
-  later, which would need the scheduler, replay, queue, timing, refresh, power
-  and probe laid out again. That was not tried.
+  violation and meets hold at both corners, but misses setup by 166.5 ps at the
+  slow corner (a total of -6,900 ps) and 103.5 ps at the fast corner. The worst
+  path is at its command outputs, where the splits leave the ALERT gate on
+  `issue.row_valid` 10 ps less than nothing. Between registers, the row slot's
+  choice into the row command's bank mask misses by 30.3 ps at the slow corner,
+  where the tree before the close of idle rows met with 41.1 ps to spare. The
+  idle PRE adds a source to that choice (see Results under Layout in the
+  Synthesis guide). The row pick has been restructured twice, so the miss is
+  listed with its figures. Its best, 78.3 ps (slow) and 2.8 ps (fast), was on
+  the release tree under the port budgets before the split. An earlier commit
+  of the close, whose idle pick masked its last bank with the whole load check,
+  did not route (35,998 router violations). Loading the idle PRE's bank into a
+  register of its own, and moving the row command and valid splits later, were
+  not tried.
 - Layout of the sub-channel (`make pnr-subch`): it routes with no router
   violation and meets hold at both corners, with the hold margin of 20 ps that
-  `pnr/config.mk` gives it, but misses setup by 158.2 ps at the slow corner
-  (132 endpoints) and 84.4 ps at the fast corner. The worst setup paths run from the replay unit's command gate and freeze
-  inputs through the scheduler's valid gate to `sched_issue.row_valid` and
-  `col_valid`, and from the row command register to its ports. Inside, the
-  admission's age compare, the column picker, the starvation head and the row
-  pick stage miss by up to 42.9 ps, and these internal misses move from run to
-  run with the synthesis. No failing path runs through the queue's age compare
-  or the data path's forced completion. The best figure of this layout,
-  85.7 ps at the slow corner in the column picker, was on the release tree
-  under the port budgets before the split. Registering the valid gate would
-  take the freeze and ALERT chain out of one cycle. That was not tried.
+  `pnr/config.mk` gives it, but misses setup by 305.8 ps at the slow corner (a
+  total of -9,620 ps) and 157.8 ps at the fast corner. The worst path runs from
+  the replay unit's failed input through the scheduler's valid gate to
+  `sched_issue.row_valid`. Between registers, the scheduler's row slot choice
+  into its activate ranks misses by 81.5 ps, where the tree before the close of
+  idle rows missed by 42.9 ps at most inside the sub-channel. The idle PRE adds
+  a source to that choice. The best figure of this layout, 85.7 ps at the slow
+  corner in the column picker, was on the release tree under the port budgets
+  before the split. Registering the valid gate would take the freeze and ALERT
+  chain out of one cycle, and a register of its own for the idle PRE's bank
+  would take it out of the row slot's choice. Neither was tried.
 - Layouts of the replay unit (-19.1 ps), the register block (-18.4 ps) and the
   error manager (-7.3 ps), at the slow corner only: each misses on a chain
   that crosses units and does not fit the cycle under any split (next item).
