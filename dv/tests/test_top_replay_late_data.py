@@ -86,8 +86,8 @@ async def mixed_port(env, port, rng, pool, faults, until):
     while env.now() < until:
         await window.admit()
 
-        # Use rank 1 in one stretch of every three, so that it powers down between them
-        lines = pool[1] if (env.now() // RANK_1_CYCLES) % 3 == 1 and rng.random() < 0.5 else pool[0]
+        # Use rank 1 in one stretch of every four, so that it can refresh and power down between them
+        lines = pool[1] if (env.now() // RANK_1_CYCLES) % 4 == 1 and rng.random() < 0.5 else pool[0]
         address = rng.choice(lines)
         identifier = rng.randrange(4)
         choice = rng.random()
