@@ -773,7 +773,10 @@ Tests
        ``LoweredLimit`` marks the cycles in which a rank owes the forced
        refreshes, and ``OldestBound`` and ``a_starved_issues`` leave a wait
        across them out of ``W``. In same-bank mode the test holds such waits
-       to ``W`` as well
+       to ``W`` as well. The coverage build shows only the top's ports, so
+       there ``LoweredLimit`` marks every cycle from the write that lowers the
+       limit, and the debts before the stop are not checked, while
+       ``a_starved_issues`` stays exact
    * - ``dv/tests/test_top_power.py``
      - Power-down and self-refresh under traffic that starts and stops, on one
        rank and both, with the counters compared afterwards; an idle rank

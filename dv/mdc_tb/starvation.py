@@ -320,17 +320,33 @@ class LoweredLimit:
     A rank is marked when POSTPONE_MAX falls while the rank is in self-refresh and one of its debts
     is at or above the new value, and stays marked until every debt of the rank is below it. A mark
     counts only while refresh is enabled and the rank is populated. The marks are read from the
-    refresh unit of each sub-channel, with the rule of the scheduler's progress checker.
+    refresh unit of each sub-channel, with the rule of the scheduler's progress checker. A build that
+    shows only the top's ports (the coverage build) hides the refresh units, and then both sub-channels
+    are marked from the write that lowers the limit to the end of the run.
     """
 
     def __init__(self, env):
         self.env = env
-        self.units = [getattr(env.dut, name).u_refresh for name in SUBCHANNELS]
+        try:
+            self.units = [getattr(env.dut, name).u_refresh for name in SUBCHANNELS]
+        except AttributeError:
+            self.units = None
+            env.log.info("refresh units not visible in this build: every wait from the write that lowers "
+                         "POSTPONE_MAX on is left out of W at the ports")
         self.limits = [None, None]
         self.marked = [[False] * NUM_RANKS for _ in SUBCHANNELS]
         self.spans = ([], [])
         self.open = [None, None]
-        self.task = cocotb.start_soon(self.run())
+        self.task = cocotb.start_soon(self.run()) if self.units is not None else None
+
+    def lowered(self, cycle):
+        """Note the write that lowers POSTPONE_MAX, which marks both sub-channels where no unit is visible."""
+        if self.units is None:
+            self.open = [cycle, cycle]
+
+    def seen(self):
+        """Whether any cycle was marked."""
+        return any(self.spans) or any(start is not None for start in self.open)
 
     def owing(self, unit, rank, limit):
         return any(unit.debt_q[rank][index].value.to_signed() >= limit for index in range(NUM_BANK))
