@@ -1108,10 +1108,10 @@ names cases that exist.
 Results
 ~~~~~~~
 
-The CI run (see CI time) ran all 99 rows with ``make mutants-check`` and
+The CI run (see CI time) ran all 105 rows with ``make mutants-check`` and
 passed. Every row was killed except row 18, which survives under its waiver,
-and rows 25, 57, 92 and 103, which are proved equivalent
-(``make mutant-equiv-N``, see ``dv/formal/README.rst``). The rows took 1,067 s
+and rows 25, 57, 92, 103 and 116, which are proved equivalent
+(``make mutant-equiv-N``, see ``dv/formal/README.rst``). The rows took 1,588 s
 of simulation.
 
 .. list-table::
@@ -1167,12 +1167,13 @@ CI time
 ~~~~~~~
 
 ``.ci/run`` ran from a clean clone with an empty home folder on the 8-core
-machine, on the RTL and tests of this tree, with 99 planted-fault rows. It took
-2,429 s (40 min 29 s) and ended with status 0, with every test, proof,
+machine, on the RTL and tests of this tree, with 105 planted-fault rows. It
+took 3,444 s (57 min 24 s) and ended with status 0, with every test, proof,
 coverage run and planted-fault row passed, on a machine with nothing else
-running. That is above the requirement of about 30 minutes. The simulations of
-``make test`` add up to 8,758 s, the coverage runs to 4,758 s and the
-planted-fault rows to 1,067 s. The coverage runs repeat every simulation of ``make test``, and
+running. That is above the requirement of about 30 minutes. The 108 coverage
+runs add up to 5,849 s and the planted-fault rows to 1,588 s. The sum of the
+simulations of ``make test`` was not taken for this run. The coverage runs
+repeat every simulation of ``make test``, and
 the scrub walk, the tiled and random targets and the top-level coverage build
 take the longest.
 
@@ -1326,10 +1327,10 @@ which every coverage run passed.
      - Covered
      - Share
    * - Lines
-     - 5,110 of 5,119
+     - 5,150 of 5,159
      - 99.8 %
    * - Branches
-     - 1,321 of 1,330
+     - 1,329 of 1,338
      - 99.3 %
    * - Cover properties
      - 69 of 69
