@@ -9,7 +9,7 @@ from mdc_tb.commands import REFRESH_KINDS, CommandLog, cycle_of
 from mdc_tb.ddr5 import NUM_BANK, Cmd
 from mdc_tb.env import Env
 from mdc_tb.scoreboard import COMPLETION_LIMIT
-from mdc_tb.starvation import SUBCHANNELS, LoweredLimit, OldestBound, starved_issue_bound
+from mdc_tb.starvation import LoweredLimit, OldestBound, starved_issue_bound
 from mdc_tb.traffic import Outstanding, random_bytes
 
 PAGE = 4096
@@ -86,17 +86,12 @@ class Bursts:
         return max(later) if later else (0, None)
 
 
-def rank_debts(env):
+def rank_debts(units):
     """Largest debt of each rank, read from the refresh unit of each sub-channel, or None where hidden."""
-    debts = {}
-    for subch, name in enumerate(SUBCHANNELS):
-        try:
-            unit = getattr(env.dut, name).u_refresh
-        except AttributeError:
-            return None
-        for rank in range(2):
-            debts[(subch, rank)] = max(unit.debt_q[rank][index].value.to_signed() for index in range(NUM_BANK))
-    return debts
+    if units is None:
+        return None
+    return {(subch, rank): max(unit.debt_q[rank][index].value.to_signed() for index in range(NUM_BANK))
+            for subch, unit in enumerate(units) for rank in range(2)}
 
 
 def report_refreshes(env, log, resumed):
@@ -138,7 +133,7 @@ async def lowered_after_load(dut, same_bank, seed):
 
     # Stop, lower the limit and resume, with the traffic going on throughout
     await env.stop_scheduling()
-    debts = rank_debts(env)
+    debts = rank_debts(marks.units)
     if debts is None:
         env.log.info("stopped at cycle %d; the debts are not visible in this build and are not checked", env.now())
     else:
