@@ -2505,6 +2505,9 @@ description.
   no effect (see Secure registers and Locks).
 * A write that sets ``CTRL.ENABLE`` while ``STATUS.DIV_BUSY`` is 1 is refused
   with ``PSLVERR``.
+* The block takes ``pwrite``, ``pwdata``, ``pstrb`` and ``pprot`` in the setup
+  phase, together with ``paddr``, because APB4 holds them stable through the
+  access phase.
 * Writes honour ``pstrb``, as APB4 requires. The Byte strobes section of the
   register reference gives the lanes that a write must strobe to change a
   field, and to make a trigger, a write-one-to-clear bit or a register whose

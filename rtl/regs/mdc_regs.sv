@@ -190,6 +190,10 @@ module mdc_regs
   logic static_q;
   logic secure_q;
   logic locked_q;
+  logic write_q;
+  logic [DATA_W-1:0] wdata_q;
+  logic [STRB_W-1:0] strobe_q;
+  logic nonsecure_q;
   logic stopping;
   logic [DATA_W-1:0] held_word;
   logic access;
@@ -368,17 +372,24 @@ module mdc_regs
 
   // Capture read data and decode during the setup phase
   // Registering here keeps the APB outputs off the address decode. Fields
-  // that software writes cannot change between setup and access.
+  // that software writes cannot change between setup and access. The write
+  // controls and data are taken here as well, because APB4 holds them through
+  // the access phase. This keeps the APB inputs off the path that runs through
+  // the refusals of the units to pslverr and the commits.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ready_q   <= 1'b0;
-      addr_q    <= '0;
-      mapped_q  <= 1'b0;
-      static_q  <= 1'b0;
-      secure_q  <= 1'b0;
-      locked_q  <= 1'b0;
-      selected  <= '0;
-      held_word <= '0;
+      ready_q     <= 1'b0;
+      addr_q      <= '0;
+      mapped_q    <= 1'b0;
+      static_q    <= 1'b0;
+      secure_q    <= 1'b0;
+      locked_q    <= 1'b0;
+      write_q     <= 1'b0;
+      wdata_q     <= '0;
+      strobe_q    <= '0;
+      nonsecure_q <= 1'b0;
+      selected    <= '0;
+      held_word   <= '0;
     end else begin
       ready_q <= 1'b1;
       if (psel && !(penable && ready_q)) begin
@@ -387,6 +398,10 @@ module mdc_regs
         static_q <= addr_static;
         secure_q <= addr_secure;
         locked_q <= addr_locked;
+        write_q <= pwrite;
+        wdata_q <= pwdata;
+        strobe_q <= pstrb;
+        nonsecure_q <= pprot[1];
         selected.ctrl <= sel_ctrl;
         selected.int_status <= sel_int_status;
         selected.int_enable <= sel_int_enable;
@@ -421,24 +436,24 @@ module mdc_regs
     pslverr = 1'b0;
     if (access) begin
       if (!mapped_q) pslverr = 1'b1;
-      if (pwrite && static_q && (ctrl_enable || stopping)) pslverr = 1'b1;
-      if (pwrite && selected.ctrl && enable_request && div_busy) pslverr = 1'b1;
+      if (write_q && static_q && (ctrl_enable || stopping)) pslverr = 1'b1;
+      if (write_q && selected.ctrl && enable_request && div_busy) pslverr = 1'b1;
       if ((selected.window & window_refuse) != '0) pslverr = 1'b1;
-      if (pwrite && secure_q && pprot[1]) pslverr = 1'b1;
-      if (pwrite && locked_q) pslverr = 1'b1;
+      if (write_q && secure_q && nonsecure_q) pslverr = 1'b1;
+      if (write_q && locked_q) pslverr = 1'b1;
     end
   end
 
   // Merge written bytes into the held word
   always_comb begin
     for (int b = 0; b < STRB_W; b++) begin
-      byte_mask[b*8+:8] = {8{pstrb[b]}};
+      byte_mask[b*8+:8] = {8{strobe_q[b]}};
     end
   end
 
   // Give the units the written ones apart from the merged word, because an
   // unstrobed lane of the merged word holds the read value, which can be 1
-  assign written_ones = pwdata & byte_mask;
+  assign written_ones = wdata_q & byte_mask;
   assign write_word = written_ones | (held_word & ~byte_mask);
   assign write_ctrl = write_word;
   assign write_geometry = write_word;
@@ -452,16 +467,16 @@ module mdc_regs
   assign write_raa_decrement = write_word;
   assign write_hammer_window = write_word;
   assign write_hammer_limit = write_word;
-  assign write_commit = access && pwrite && !pslverr;
+  assign write_commit = access && write_q && !pslverr;
 
   // Carry the access phase to the addressed window
   for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_window_access
     assign csr[w].access = access && selected.window[w];
     assign csr[w].commit = access && selected.window[w] && !pslverr;
-    assign csr[w].write = pwrite;
+    assign csr[w].write = write_q;
     assign csr[w].access_addr = addr_q;
     assign csr[w].wdata = write_word;
-    assign csr[w].strobe = pstrb;
+    assign csr[w].strobe = strobe_q;
     assign csr[w].written_ones = written_ones;
     assign csr[w].enabled = ctrl_enable;
   end
@@ -586,7 +601,7 @@ module mdc_regs
       .rdata     (map_rdata),
       .write     (map_write),
       .wdata     (write_word),
-      .strobe    (pstrb),
+      .strobe    (strobe_q),
       .two_ranks (two_ranks),
       .row_bits  (row_bits),
       .map_cfg   (map_cfg),
