@@ -210,8 +210,8 @@ module mdc_progress_formal
       .issue(issue),
       .queue(sched),
       .power(power),
-      .freeze(1'b0),
-      .alert(1'b0)
+      .freeze_next(1'b0),
+      .alert_next(1'b0)
   );
 
   mdc_timing u_timing (

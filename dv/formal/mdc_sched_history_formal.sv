@@ -11,8 +11,8 @@ module mdc_sched_history_formal
     input logic rst_n,
     input sched_cfg_t cfg,
     input timing_cyc_t tcyc,
-    input logic freeze,
-    input logic alert,
+    input logic freeze_next,
+    input logic alert_next,
 
     // Queue state
     input logic [QDEPTH-1:0] queued,
@@ -237,6 +237,20 @@ module mdc_sched_history_formal
   assign power_old.inject_cmd = inject_cmd;
   assign power_old.parking = parking;
 
+  // Give the earlier scheduler the freeze and ALERT gate that the present one copies
+  logic freeze;
+  logic alert;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freeze <= 1'b0;
+      alert  <= 1'b0;
+    end else begin
+      freeze <= freeze_next;
+      alert  <= alert_next;
+    end
+  end
+
   mdc_sched u_release (
       .clk(clk),
       .rst_n(rst_n),
@@ -247,8 +261,8 @@ module mdc_sched_history_formal
       .issue(issue),
       .queue(queue),
       .power(power),
-      .freeze(freeze),
-      .alert(alert)
+      .freeze_next(freeze_next),
+      .alert_next(alert_next)
   );
 
   mdc_sched_old u_earlier (

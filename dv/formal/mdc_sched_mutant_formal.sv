@@ -9,8 +9,8 @@ module mdc_sched_mutant_formal
     input logic rst_n,
     input sched_cfg_t cfg,
     input timing_cyc_t tcyc,
-    input logic freeze,
-    input logic alert
+    input logic freeze_next,
+    input logic alert_next
 );
 
   // Leave the queue, timing and refresh fields undriven
@@ -44,8 +44,8 @@ module mdc_sched_mutant_formal
       .issue(reference_issue),
       .queue(queue),
       .power(reference_power),
-      .freeze(freeze),
-      .alert(alert)
+      .freeze_next(freeze_next),
+      .alert_next(alert_next)
   );
 
   mdc_sched_mutant u_mutant (
@@ -58,8 +58,8 @@ module mdc_sched_mutant_formal
       .issue(mutant_issue),
       .queue(queue),
       .power(mutant_power),
-      .freeze(freeze),
-      .alert(alert)
+      .freeze_next(freeze_next),
+      .alert_next(alert_next)
   );
 
   // Start in reset
@@ -87,14 +87,13 @@ module mdc_sched_mutant_formal
   end
 
   // Keep the first cycle after reset quiet
-  // The queue, its admission arbiter and the replay unit leave reset with the scheduler, and
-  // the freeze flag resets low. The first AXI transfer completes at the second edge after
-  // reset, so the first line is written into the queue no earlier than the second cycle.
+  // The queue and its admission arbiter leave reset with the scheduler. The first AXI transfer
+  // completes at the second edge after reset, so the first line is written into the queue no
+  // earlier than the second cycle.
   always_comb begin
     if (since_reset_q == '0) begin
       assume ((queue.col_read | queue.col_write) == '0);
       assume (!queue.new_valid);
-      assume (!freeze);
     end
   end
 
@@ -107,6 +106,10 @@ module mdc_sched_mutant_formal
 
   always_comb begin
     if (check) begin
+      assert (u_mutant.freeze_q == u_reference.freeze_q);
+      assert (u_mutant.alert_q == u_reference.alert_q);
+      assert (u_mutant.col_shown_q == u_reference.col_shown_q);
+      assert (u_mutant.row_shown_q == u_reference.row_shown_q);
       assert (u_mutant.thaw_q == u_reference.thaw_q);
       assert (u_mutant.thaw_row_q == u_reference.thaw_row_q);
       assert (u_mutant.inject_held_q == u_reference.inject_held_q);

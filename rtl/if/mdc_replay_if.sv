@@ -6,6 +6,10 @@ interface mdc_replay_if;
   // Scheduler and timing engine hold
   logic freeze;
 
+  // Freeze and ALERT gate of the next cycle, for the scheduler's own copies
+  logic freeze_next;
+  logic alert_next;
+
   // Write acknowledgement to the transaction queue
   logic wr_ack_valid;
   logic [QIDX_W-1:0] wr_ack_qidx;
@@ -21,6 +25,8 @@ interface mdc_replay_if;
 
   modport replay(
       output freeze,
+      output freeze_next,
+      output alert_next,
       output wr_ack_valid,
       output wr_ack_qidx,
       output cmd_gate,
@@ -32,6 +38,8 @@ interface mdc_replay_if;
 
   modport subch(
       input freeze,
+      input freeze_next,
+      input alert_next,
       input wr_ack_valid,
       input wr_ack_qidx,
       input cmd_gate,

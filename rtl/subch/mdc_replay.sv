@@ -71,6 +71,8 @@ module mdc_replay
   dfi_cmd_t [NUM_SUBCH-1:0] out_row_cmd;
   logic cmd_gate;
   logic freeze;
+  logic freeze_next;
+  logic alert_next;
   logic failed;
   logic rollback_valid;
   logic [REPLAY_HISTORY_W-1:0] rollback_depth;
@@ -122,6 +124,8 @@ module mdc_replay
       .out_row_cmd    (out_row_cmd),
       .cmd_gate       (cmd_gate),
       .freeze         (freeze),
+      .freeze_next    (freeze_next),
+      .alert_next     (alert_next),
       .failed         (failed),
       .fail_set       (fail_set),
       .rollback_valid (rollback_valid),
@@ -177,6 +181,8 @@ module mdc_replay
 
   // Drive the engine controls
   assign ctrl_a.freeze = freeze;
+  assign ctrl_a.freeze_next = freeze_next;
+  assign ctrl_a.alert_next = alert_next;
   assign ctrl_a.wr_ack_valid = ack_valid[0];
   assign ctrl_a.wr_ack_qidx = ack_qidx[0];
   assign ctrl_a.cmd_gate = cmd_gate;
@@ -185,6 +191,8 @@ module mdc_replay
   assign ctrl_a.rollback_depth = rollback_depth;
   assign ctrl_a.started = rollback_valid;
   assign ctrl_b.freeze = freeze;
+  assign ctrl_b.freeze_next = freeze_next;
+  assign ctrl_b.alert_next = alert_next;
   assign ctrl_b.wr_ack_valid = ack_valid[1];
   assign ctrl_b.wr_ack_qidx = ack_qidx[1];
   assign ctrl_b.cmd_gate = cmd_gate;

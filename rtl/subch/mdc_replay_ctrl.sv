@@ -35,8 +35,10 @@ module mdc_replay_ctrl
     output dfi_cmd_t [NUM_SUBCH-1:0] out_row_cmd,
     output logic cmd_gate,
 
-    // Engine controls
+    // Engine controls, and the freeze and ALERT gate of the next cycle for local copies
     output logic freeze,
+    output logic freeze_next,
+    output logic alert_next,
     output logic failed,
     output logic fail_set,
     output logic rollback_valid,
@@ -114,7 +116,9 @@ module mdc_replay_ctrl
 
   // Replay state
   logic replay_q;
+  logic replay_next;
   logic failed_q;
+  logic failed_next;
   logic pending_q;
   logic [TAU_W-1:0] stream_q;
   logic [TAU_W-1:0] read_q;
@@ -354,6 +358,12 @@ module mdc_replay_ctrl
 
   assign take_copy = replay_q && !alert_q && gap_left_q == '0 && read_q != end_q;
 
+  // Find the freeze and the failed flag of the next cycle
+  // The scheduler keeps its own copies of the freeze and the ALERT gate, loaded from these, so
+  // that its command valids leave registers of its own.
+  assign replay_next = fail_now || start_now || (replay_q && (gap_left_q != '0 || read_q != end_q));
+  assign failed_next = fail_now || failed_q;
+
   // Step the replay
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -373,6 +383,8 @@ module mdc_replay_ctrl
       rollback_valid_q <= 1'b0;
       rollback_depth_q <= '0;
     end else begin
+      replay_q <= replay_next;
+      failed_q <= failed_next;
       rollback_valid_q <= 1'b0;
       if (!floor_lag[TAU_W-1] && floor_lag >= TAU_W'(RING_CYCLES)) begin
         floor_valid_q <= 1'b0;
@@ -380,8 +392,6 @@ module mdc_replay_ctrl
       if (fail_now || start_now) begin
         // A failed replay still runs its window through the data paths, hidden
         // from the DFI, so that every discarded request completes.
-        failed_q <= fail_now;
-        replay_q <= 1'b1;
         pending_q <= 1'b1;
         if (!replay_q) begin
           end_q <= stream_q + TAU_W'(1);
@@ -406,7 +416,6 @@ module mdc_replay_ctrl
           stream_q <= read_q;
           first_q <= 1'b0;
         end else begin
-          replay_q <= 1'b0;
           stream_q <= end_q;
           done_at_q <= end_q - TAU_W'(1) + ack_age_q;
         end
@@ -476,6 +485,8 @@ module mdc_replay_ctrl
 
   assign cmd_gate = alert_q || failed_q;
   assign freeze = replay_q;
+  assign freeze_next = replay_next;
+  assign alert_next = alert_any && !failed_next;
   assign failed = failed_q;
   assign fail_set = fail_now;
   assign rollback_valid = rollback_valid_q;

@@ -17,10 +17,10 @@ module mdc_sched
     mdc_qsched_if.sched queue,
     mdc_power_if.sched power,
 
-    // Held by the replay unit while it replays
-    input logic freeze,
-    // Raised in the cycle after an ALERT
-    input logic alert
+    // The replay unit's freeze and its ALERT gate (raised in the cycle after an ALERT), each a
+    // cycle ahead
+    input logic freeze_next,
+    input logic alert_next
 );
 
   localparam int NUM_GROUPS = NUM_RANKS * NUM_BG;
@@ -30,6 +30,10 @@ module mdc_sched
   logic [QDEPTH-1:0][NUM_GROUPS-1:0] group_hot;
   logic [QDEPTH-1:0][NUM_RANKS-1:0] rank_hot;
   logic [NUM_BANKS_TOTAL-1:0] new_bank_hot;
+
+  // Copies of the replay unit's freeze and ALERT gate
+  logic freeze_q;
+  logic alert_q;
 
   // Command register
   logic thaw_q;
@@ -47,6 +51,8 @@ module mdc_sched
   logic row_valid_q;
   logic row_inject_q;
   dfi_cmd_t row_cmd_q;
+  logic col_shown_q;
+  logic row_shown_q;
 
   // Decoded copies of the command register
   // The masks are loaded whole with the command and gated by its registered kind, so that the
@@ -525,16 +531,18 @@ module mdc_sched
       row_valid_d = 1'b1;
       row_from_pick = 1'b1;
       row_cmd_d.kind = row_pick_act ? CMD_ACT : CMD_PRE;
+      // Select only the bank number and row of the pick, and decode the masks from the number.
+      // Each pick bit then drives a few dozen gates rather than the entry's whole bank mask.
       for (int entry = 0; entry < QDEPTH; entry++) begin
         if (row_pick[entry]) begin
-          row_bank_hot_d = row_bank_hot_d | bank_hot[entry];
-          row_rank_hot_d = row_rank_hot_d | rank_hot[entry];
           row_cmd_d.rank = row_cmd_d.rank | queue.rank[entry];
           row_cmd_d.bg   = row_cmd_d.bg | queue.bg[entry];
           row_cmd_d.bank = row_cmd_d.bank | queue.bank[entry];
           row_cmd_d.row  = row_cmd_d.row | queue.row[entry];
         end
       end
+      row_bank_hot_d = NUM_BANKS_TOTAL'(1) << {row_cmd_d.rank, row_cmd_d.bg, row_cmd_d.bank};
+      row_rank_hot_d = NUM_RANKS'(1) << row_cmd_d.rank;
       if (!row_pick_act) begin
         row_cmd_d.row = '0;
       end
@@ -580,8 +588,8 @@ module mdc_sched
   // in the cycle after the thaw. A power command issued in the cycle after the
   // ALERT is withdrawn the same way rather than discarded and replayed, because
   // its copy would issue inside the freeze window.
-  assign inject_wait = freeze || thaw_q || alert;
-  assign withdraw = alert && row_valid_q && row_inject_q;
+  assign inject_wait = freeze_q || thaw_q || alert_q;
+  assign withdraw = alert_q && row_valid_q && row_inject_q;
   assign inject_now = (power.inject_valid || inject_held_q) && !inject_wait;
   assign inject_cmd_now = inject_held_q ? inject_held_cmd_q : power.inject_cmd;
   assign power.inject_held = inject_held_q || withdraw;
@@ -603,6 +611,19 @@ module mdc_sched
     end
   end
 
+  // Copy the freeze and the ALERT gate
+  // Both gate the command register and its valids, which the queue reads deep into its bank
+  // state, so they come from registers of this unit, loaded from the replay unit's next values.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freeze_q <= 1'b0;
+      alert_q  <= 1'b0;
+    end else begin
+      freeze_q <= freeze_next;
+      alert_q  <= alert_next;
+    end
+  end
+
   // Drop the picks of the first cycle after a freeze, and the queued row commands of the second
   // Stage one ran on frozen readiness during the freeze, and the counters
   // assume that picks take the pipeline's own cycles, so those picks could
@@ -613,7 +634,7 @@ module mdc_sched
       thaw_q <= 1'b0;
       thaw_row_q <= 1'b0;
     end else begin
-      thaw_q <= freeze;
+      thaw_q <= freeze_q;
       thaw_row_q <= thaw_q;
     end
   end
@@ -633,7 +654,7 @@ module mdc_sched
       row_cmd_q <= '0;
       last_group_q <= '0;
       col_rank_hot_q <= '0;
-    end else if (!freeze) begin
+    end else if (!freeze_q) begin
       col_valid_q <= col_issue;
       row_valid_q <= row_issue;
       row_inject_q <= row_take && inject_now;
@@ -668,7 +689,7 @@ module mdc_sched
       row_close_all_q <= 1'b0;
       row_picked_q <= 1'b0;
       row_pick_q <= '0;
-    end else if (!freeze) begin
+    end else if (!freeze_q) begin
       logic row_act;
       logic row_same_bank;
       logic row_all_bank;
@@ -697,11 +718,29 @@ module mdc_sched
 
   // Hold the next command while frozen and issue it after the freeze
   // Picks made during the freeze are dropped, and the masks above keep
-  // describing the held command, so stage one stays conservative.
-  assign issue.col_valid = col_valid_q && !freeze;
+  // describing the held command, so stage one stays conservative. The valids
+  // leave from registers of their own, loaded with the command register, its
+  // freeze and its withdrawal after an ALERT.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      col_shown_q <= 1'b0;
+      row_shown_q <= 1'b0;
+    end else begin
+      logic col_loaded;
+      logic row_loaded;
+      logic row_injected;
+      col_loaded = freeze_q ? col_valid_q : col_issue;
+      row_loaded = freeze_q ? row_valid_q : row_issue;
+      row_injected = freeze_q ? row_inject_q : row_take && inject_now;
+      col_shown_q <= col_loaded && !freeze_next;
+      row_shown_q <= row_loaded && !freeze_next && !(alert_next && row_injected);
+    end
+  end
+
+  assign issue.col_valid = col_shown_q;
   assign issue.col_cmd   = col_cmd_q;
   assign issue.col_tag   = col_tag_q;
-  assign issue.row_valid = row_valid_q && !freeze && !withdraw;
+  assign issue.row_valid = row_shown_q;
   assign issue.row_cmd   = row_cmd_q;
 
   // Switch between read and write batches

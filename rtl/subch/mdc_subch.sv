@@ -195,8 +195,8 @@ module mdc_subch
       .issue  (issue_if),
       .queue  (qsched_if),
       .power  (power_if),
-      .freeze (replay.freeze),
-      .alert  (replay_alert)
+      .freeze_next(replay.freeze_next),
+      .alert_next (replay.alert_next)
   );
 
   // Rank power states and mode-register writes

@@ -72,6 +72,14 @@ module mdc_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n) withdraw |-> !inject_offered)
   else $error("power command withdrawn while another arrived");
 
+  // Show exactly the loaded commands outside the freeze and the withdrawal
+  assert property (@(posedge clk) disable iff (!rst_n) col_valid == (col_loaded && !freeze))
+  else $error("column valid differs from the loaded command outside the freeze");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid == (row_loaded && !freeze && !withdraw))
+  else $error("row valid differs from the loaded command outside the freeze and withdrawal");
+
   // Check that the bank masks, kept whole and gated by kind, name the loaded command's bank
   assert property (@(posedge clk) disable iff (!rst_n)
       col_banks == (col_loaded ? NUM_BANKS_TOTAL'(1) << col_bank : '0))
@@ -273,7 +281,7 @@ bind mdc_sched mdc_sched_sva u_sched_sva (
     .rst_n(rst_n),
     .enable(cfg.enable),
     .parking(power.parking),
-    .freeze(freeze),
+    .freeze(freeze_q),
     .col_valid(issue.col_valid),
     .col_cmd(col_cmd_q),
     .col_tag(col_tag_q),

@@ -81,8 +81,9 @@ module tb_subch
     input logic replay_failed,
     input logic replay_rollback_valid,
 
-    // Scheduler and timing hold of a replay whose window holds no command
-    input logic replay_freeze,
+    // Scheduler and timing hold of a replay whose window holds no command, a cycle ahead as the
+    // replay unit gives it to the scheduler
+    input logic replay_freeze_next,
 
     // Power-down timer, shared by both ranks
     input logic [PD_IDLE_W-1:0] pd_idle,
@@ -119,7 +120,18 @@ module tb_subch
   assign dfi_issue.col_tag = sched_issue.col_tag;
   assign dfi_issue.row_valid = sched_issue.row_valid;
   assign dfi_issue.row_cmd = sched_issue.row_cmd;
-  assign replay.freeze = replay_freeze;
+  // Register the freeze as the replay unit does. The bench's failed replay raises the command
+  // gate and the failed flag together, so the scheduler's ALERT gate stays low.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replay.freeze <= 1'b0;
+    end else begin
+      replay.freeze <= replay_freeze_next;
+    end
+  end
+
+  assign replay.freeze_next = replay_freeze_next;
+  assign replay.alert_next = 1'b0;
   assign replay.wr_ack_valid = sched_issue.col_valid && sched_issue.col_cmd.kind == CMD_WR;
   assign replay.wr_ack_qidx = sched_issue.col_tag.qidx;
   assign replay.cmd_gate = replay_cmd_gate;

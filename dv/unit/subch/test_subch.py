@@ -247,7 +247,7 @@ class Bench:
         self.drive()
 
     def clear_replay(self):
-        self.dut.replay_freeze.value = 0
+        self.dut.replay_freeze_next.value = 0
         self.dut.replay_cmd_gate.value = 0
         self.dut.replay_failed.value = 0
         self.dut.replay_rollback_valid.value = 0
@@ -1318,10 +1318,10 @@ async def test_idle_close_yields_to_power_down(dut):
 
 async def freeze(bench, first, length):
     """Hold the scheduler and timing engine frozen from cycle first for length cycles."""
-    await wait_until(bench.dut, first - 1)
-    bench.dut.replay_freeze.value = 1
-    await wait_until(bench.dut, first + length - 1)
-    bench.dut.replay_freeze.value = 0
+    await wait_until(bench.dut, first - 2)
+    bench.dut.replay_freeze_next.value = 1
+    await wait_until(bench.dut, first + length - 2)
+    bench.dut.replay_freeze_next.value = 0
 
 
 @cocotb.test()
