@@ -85,8 +85,9 @@ SPLIT_test_top_random := refresh_under_load
 SPLIT_test_top_review := r5_reader_beside_urgent_streams nr2_skip_left_only_by_reset
 SPLIT_test_top_power := self_refresh_keeps_refresh_debt
 SPLIT_test_top_scrub_rate := scrub_rate_at_interval_zero_to_two
+SPLIT_test_top_alert_sweep := alert_swept_across_run_time_mrw alert_swept_across_power_down
 SPLIT_MODULES := test_top_refresh_sb test_top_scrub test_top_replay test_top_random test_top_review test_top_power \
-	test_top_scrub_rate
+	test_top_scrub_rate test_top_alert_sweep
 
 empty :=
 space := $(empty) $(empty)

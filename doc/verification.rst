@@ -820,6 +820,15 @@ Tests
        outside the freeze; ALERTs on activates to one
        bank group with the limiter at 3 activates in sub-windows of 4 cycles,
        ``L`` of 64, ``CL`` 123 and ``CWL`` 16
+   * - ``dv/tests/test_top_alert_sweep.py``
+     - A run without a fault, then one reset round per offset, places an
+       ALERT in each cycle from 9 before to 3 after a run-time MRW under
+       traffic and the PDE and PDX of a rank at ``PD_IDLE`` 16, and from 6
+       before to 5 after the first WR after a RD in a chained 4 KB read and
+       write of one port and row. Each round checks the data, the device's
+       timing rules, the replay rules, exactly one MRW or one PDE and PDX,
+       and that no power command or MRW shows in ``A + 1 + S`` to
+       ``A + 3 + S``
    * - ``dv/tests/test_top_freeze_power.py``
      - Bad parity on a PDX or SRX of sub-channel B while a read for a sleeping
        rank of sub-channel A follows 0 to 24 cycles later, on a sub-channel B
