@@ -11,7 +11,9 @@ module mdc_regs_sva
     input logic psel,
     input logic penable,
     input logic pwrite,
+    input logic [31:0] pwdata,
     input logic [3:0] pstrb,
+    input logic [2:0] pprot,
     input logic pready,
     input logic pslverr,
     input logic [31:0] prdata,
@@ -62,6 +64,13 @@ module mdc_regs_sva
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |=> !pready)
   else $error("pready high in reset");
+
+  // The block takes the write controls and data in the setup phase, so the requester must hold
+  // them through the access phase, as APB4 requires
+  a_setup_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && $past(psel && !penable) |-> $stable({paddr, pwrite, pwdata, pstrb, pprot}))
+  else $error("APB address, write, data, strobes or protection changed after the setup phase");
 
   a_no_wait_states :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && $past(rst_n) |-> pready)
@@ -163,7 +172,9 @@ bind mdc_regs mdc_regs_sva u_regs_sva (
     .psel(psel),
     .penable(penable),
     .pwrite(pwrite),
+    .pwdata(pwdata),
     .pstrb(pstrb),
+    .pprot(pprot),
     .pready(pready),
     .pslverr(pslverr),
     .prdata(prdata),
