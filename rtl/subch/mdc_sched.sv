@@ -477,15 +477,10 @@ module mdc_sched
     col_cmd_d = '0;
     col_tag_d = '0;
     tag_bits = '0;
-    col_bank_hot_d = '0;
-    col_group_hot_d = '0;
-    col_rank_hot_d = '0;
+    // Select the bank number of the pick and decode its masks, as the row slot does
     for (int entry = 0; entry < QDEPTH; entry++) begin
       if (col_pick[entry]) begin
         tag_bits = tag_bits | queue.tag_kind[entry];
-        col_bank_hot_d = col_bank_hot_d | bank_hot[entry];
-        col_group_hot_d = col_group_hot_d | group_hot[entry];
-        col_rank_hot_d = col_rank_hot_d | rank_hot[entry];
         col_cmd_d.rank = col_cmd_d.rank | queue.rank[entry];
         col_cmd_d.bg = col_cmd_d.bg | queue.bg[entry];
         col_cmd_d.bank = col_cmd_d.bank | queue.bank[entry];
@@ -499,6 +494,9 @@ module mdc_sched
         col_tag_d.retry = col_tag_d.retry | queue.retry[entry];
       end
     end
+    col_bank_hot_d = NUM_BANKS_TOTAL'(1) << {col_cmd_d.rank, col_cmd_d.bg, col_cmd_d.bank};
+    col_group_hot_d = NUM_GROUPS'(1) << {col_cmd_d.rank, col_cmd_d.bg};
+    col_rank_hot_d = NUM_RANKS'(1) << col_cmd_d.rank;
     tag_kind = tag_kind_e'(tag_bits);
     col_cmd_d.kind = tag_kind == TAG_WRITE ? CMD_WR : CMD_RD;
     col_cmd_d.ap = col_pick_auto_pre;
