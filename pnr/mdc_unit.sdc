@@ -117,13 +117,11 @@ if {[llength $reset_access] > 0} {
 }
 
 # Scheduler commands
-# The row valid passes the freeze and ALERT gates after the command register, and the queue
-# reads it and the row command deep into its bank state. The split leaves the replay register,
-# the scheduler gate and the queue the same shortfall, about 60 ps each in layout.
-set issue_receivers {sched_a sched_b}
-if {!$data_path} {
-  lappend issue_receivers issue
-}
+# The valids and the commands leave registers of the scheduler, and the queue reads them deep into
+# its bank state. Inside the sub-channel the queue, the timing engine, the refresh manager and the
+# power unit read them, and the sub-channel passes them to the replay unit. The queue's layout
+# reads each of them with more than 90 ps to spare, and the other readers with more.
+set issue_receivers [expr {$data_path ? {} : {issue}}]
 proc issue_fields {ports fields} {
   set patterns {}
   foreach port $ports {
@@ -133,29 +131,43 @@ proc issue_fields {ports fields} {
   }
   return $patterns
 }
-crossing 260 35 {issue.row_valid sched_issue.row_valid} [issue_fields $issue_receivers row_valid]
-crossing 200 40 {issue.row_cmd* sched_issue.row_cmd*} [issue_fields $issue_receivers row_cmd*]
-# The column valid adds the 56 ps freeze gate and feeds the queue's merge state.
-# The replay unit's layout takes about 100 ps to pass a column tag or command through its select.
-crossing 330 50 {issue.col_valid sched_issue.col_valid} [issue_fields $issue_receivers col_valid]
-crossing 320 40 {issue.col_cmd* sched_issue.col_cmd*} [issue_fields $issue_receivers col_cmd*]
-crossing 330 40 {issue.col_tag* sched_issue.col_tag*} [issue_fields $issue_receivers col_tag*]
+crossing 260 35 {issue.row_valid} [issue_fields $issue_receivers row_valid]
+crossing 250 40 {issue.row_cmd*} [issue_fields $issue_receivers row_cmd*]
+crossing 330 50 {issue.col_valid} [issue_fields $issue_receivers col_valid]
+crossing 320 40 {issue.col_cmd*} [issue_fields $issue_receivers col_cmd*]
+crossing 330 40 {issue.col_tag*} [issue_fields $issue_receivers col_tag*]
+
+# Scheduler commands from the sub-channel into the replay unit
+# The replay unit passes the row command through its select to the data path in about 150 ps, and
+# the data path drives the block's DFI command from it with more than 300 ps to spare, so the row
+# command crosses later than inside the sub-channel. The column command feeds the write indexes.
+crossing 310 35 {sched_issue.row_valid} {sched_?.row_valid}
+crossing 310 40 {sched_issue.row_cmd*} {sched_?.row_cmd*}
+crossing 330 50 {sched_issue.col_valid} {sched_?.col_valid}
+crossing 320 40 {sched_issue.col_cmd*} {sched_?.col_cmd*}
+crossing 330 40 {sched_issue.col_tag*} {sched_?.col_tag*}
 
 # Replay buffer output into the data path
-# The replay unit passes the scheduler's command through its select, 130 ps for the row valid,
-# and the data path drives the block's DFI command and its write indexes to the queue from it.
-set dfi_receivers {dfi_issue.*}
+# The replay unit passes the scheduler's command through its select, about 100 ps for the column
+# valid, and the data path drives the block's DFI command and its write indexes to the queue from
+# it. Only the block's DFI command follows the row command.
+set dfi_receivers {dfi_issue}
 if {$data_path} {
-  lappend dfi_receivers issue.*
+  lappend dfi_receivers issue
 }
-crossing 470 40 {dfi_a.* dfi_b.*} $dfi_receivers
+crossing 570 40 {dfi_?.row_*} [issue_fields $dfi_receivers row_*]
+crossing 470 40 {dfi_?.col_*} [issue_fields $dfi_receivers col_*]
 
 # Replay controls into the sub-channel
-# The freeze is registered in the replay unit and gates the scheduler's valids (see above).
+# The freeze is registered in the replay unit and holds the timing engine, the refresh manager and
+# the power unit.
 crossing 220 55 {ctrl_a.freeze ctrl_b.freeze} {freeze replay.freeze replay_freeze}
-crossing 190 45 {ctrl_?.cmd_gate ctrl_?.failed} {cmd_gate failed replay.cmd_gate replay.failed}
-# The scheduler's ALERT is the command gate less a failed replay, one gate of the sub-channel.
-constrain input 230 45 {alert}
+# The command gate and the failed flag hide the data path's DFI commands, which leave within the
+# block budget, and stop the power unit through one gate of the sub-channel.
+crossing 260 45 {ctrl_?.cmd_gate ctrl_?.failed} {cmd_gate failed replay.cmd_gate replay.failed}
+# The scheduler loads its own copies of the freeze and the ALERT gate from their next values,
+# which the replay unit forms from its registers in a few gates.
+crossing 700 40 {ctrl_?.freeze_next ctrl_?.alert_next} {freeze_next alert_next replay.freeze_next replay.alert_next}
 crossing 450 30 {ctrl_?.rollback_*} {rollback_* replay.rollback_*}
 crossing 870 45 {ctrl_?.started} {replay_start replay.started}
 # The acknowledged index and its age compare feed the queue's next-cycle merge state.
@@ -168,11 +180,11 @@ constrain input 620 35 {command_shown}
 
 # Queue state into the scheduler
 # Registered in the queue. The splits follow how early the scheduler reads each group in its
-# pickers, latest first.
-crossing 470 35 {sched.col_read* sched.col_write* sched.rmw_read*} \
+# pickers, latest first, and leave the queue's layout at least 15 ps on each group.
+crossing 450 35 {sched.col_read* sched.col_write* sched.rmw_read*} \
   {queue.col_read* queue.col_write* queue.rmw_read*}
-crossing 400 40 {sched.row_hit* sched.starved*} {queue.row_hit* queue.starved*}
-crossing 440 35 {sched.older* sched.bank_is_open*} {queue.older* queue.bank_is_open* bank_is_open*}
+crossing 360 40 {sched.row_hit* sched.starved*} {queue.row_hit* queue.starved*}
+crossing 390 35 {sched.older* sched.bank_is_open*} {queue.older* queue.bank_is_open* bank_is_open*}
 crossing 470 25 {sched.bank_read_hits* sched.bank_write_hits* sched.bank_force_* sched.write_ready_count*} \
   {queue.bank_read_hits* queue.bank_write_hits* queue.bank_force_* queue.write_ready_count*}
 crossing 580 25 {sched.hazard_clear* sched.bank_hit_shared* sched.rank_idle*} \
@@ -188,17 +200,19 @@ crossing 720 40 {sched.port* sched.slot* sched.tag_kind* sched.merge sched.merge
 crossing 680 25 {sched.read_waiting sched.*_pressing sched.merge_free_idx*} \
   {queue.read_waiting queue.*_pressing queue.merge_free_idx*}
 # The new-entry fields pass from the admitted line through the queue.
-crossing 670 30 {sched.new_*} {queue.new_*}
+crossing 600 30 {sched.new_*} {queue.new_*}
 # The queue looks the next-cycle merge state up from the data path's and the replay unit's write
 # indexes and the column tag, 640 ps after its inputs, and the scheduler registers it.
-crossing 1160 55 {sched.merge_free_next} {queue.merge_free_next}
+crossing 1135 55 {sched.merge_free_next} {queue.merge_free_next}
 
 # Timing engine, refresh manager and power unit into the scheduler
-crossing 440 30 {ok.*} [expr {$power_unit ? {} : {timing.*}}]
+# The timing engine's bits are registers that its layout delivers more than 100 ps before the
+# split, while the scheduler's row picker classes every entry from them.
+crossing 330 30 {ok.*} [expr {$power_unit ? {} : {timing.*}}]
 # The power unit reads the timing bits through the sub-channel's replay gate, one gate after the
 # later of the timing bits and the replay controls.
 if {$power_unit} {
-  constrain input 480 30 {timing.*}
+  constrain input 370 30 {timing.*}
 }
 crossing 430 25 {req.*} {refresh.*}
 crossing 420 40 {power.rank_hold* power.inject_valid power.inject_cmd*} \
@@ -211,7 +225,9 @@ crossing 1000 50 {power.inject_held} {power.inject_held}
 # Admission and the queue
 # The lines are registered in the admission arbiter, and the queue passes the admitted line
 # through to the write buffer and its new-entry fields.
-crossing 200 35 {queue.valid queue.line* queue.qidx* err.adm_*} {admit.valid admit.line* admit.qidx* err_?.adm_*}
+crossing 200 35 {queue.valid queue.line* queue.qidx*} {admit.valid admit.line* admit.qidx*}
+# The sub-channel passes the admitted line to the error manager, which only registers its address.
+crossing 600 35 {err.adm_*} {err_?.adm_*}
 crossing 400 35 {queue.wdata* queue.wmask*} {admit.wdata* admit.wmask*}
 # The grant is the end of the admission pick, about 300 ps after the lines.
 crossing 980 35 {queue.grant} {admit.grant}
@@ -316,21 +332,18 @@ constrain input 590 40 {ar_fire* r_fire* r_last*}
 constrain input 1370 30 {read_lines* write_lines*}
 
 # Register interface between the register block and the units it serves
-# The address, the access strobe and the write fields pass from the APB inputs through the
-# register block.
+# The address and the access strobe pass from the APB inputs through the register block.
 crossing 700 40 {csr\[*\].addr*} {csr.addr*}
 crossing 710 40 {csr\[*\].access} {csr.access}
-# The access address and the enable are registers. A unit's refusal compares the address, and the
-# initialization sequencer gates its write valid with the enable.
-crossing 410 40 {csr\[*\].access_addr* csr\[*\].enabled} {csr.access_addr* csr.enabled}
-# The write data into a unit's refusal and back out on pslverr does not fit the cycle within the
-# block budgets, and the split leaves the register block and the unit about 65 ps short each.
-crossing 775 40 {csr\[*\].write csr\[*\].wdata* csr\[*\].strobe* csr\[*\].written_ones*} \
-  {csr.write csr.wdata* csr.strobe* csr.written_ones*}
-# A unit refuses a write from its fields, and the register block turns the refusals into the
-# commit, so the crossings chain. The commit leaves a unit about 400 ps to its registers.
-crossing 955 25 {csr.refuse} {csr\[*\].refuse}
-crossing 1220 35 {csr\[*\].commit} {csr.commit}
+# The access address, the write fields and the enable are registers, taken in the setup phase. A
+# unit's refusal compares the address and the fields, and the initialization sequencer gates its
+# write valid with the enable.
+crossing 410 40 {csr\[*\].access_addr* csr\[*\].enabled csr\[*\].write csr\[*\].wdata* csr\[*\].strobe*
+  csr\[*\].written_ones*} {csr.access_addr* csr.enabled csr.write csr.wdata* csr.strobe* csr.written_ones*}
+# A unit refuses a write from its fields, and the register block turns the refusals into pslverr,
+# which leaves within the block budget, and into the commit, so the crossings chain.
+crossing 850 25 {csr.refuse} {csr\[*\].refuse}
+crossing 1120 35 {csr\[*\].commit} {csr.commit}
 crossing 1200 40 {csr.hit csr.hit_static csr.rdata*} {csr\[*\].hit csr\[*\].hit_static csr\[*\].rdata*}
 
 # Interrupts, idle and stop flags into the register block

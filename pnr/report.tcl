@@ -67,3 +67,11 @@ foreach net [$block getNets] {
 }
 puts $summary "unrouted $unrouted"
 close $summary
+
+# List the worst setup endpoints of each corner for the path review
+sta::redirect_file_begin $::env(REPORTS_DIR)/unit_paths.txt
+foreach corner $::env(CORNERS) {
+  puts "corner $corner"
+  report_checks -path_delay max -corner $corner -group_path_count 80 -endpoint_path_count 1 -format end
+}
+sta::redirect_file_end
