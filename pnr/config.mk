@@ -37,6 +37,9 @@ ifeq ($(MDC_UNIT),subch)
 export HOLD_SLACK_MARGIN ?= 20
 endif
 export HOLD_SLACK_MARGIN ?= 10
+# Repair setup 15 ps past zero, because detailed routing takes back some of the slack that the
+# repairs after the clock tree and the global routes leave, and hold repair keeps that margin too.
+export SETUP_SLACK_MARGIN ?= 15
 export POST_CTS_TCL = $(MDC_PNR_HOME)/hold.tcl
 export POST_FINAL_REPORT_TCL = $(MDC_PNR_HOME)/report.tcl
 
