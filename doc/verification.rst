@@ -129,7 +129,10 @@ strobes a lane of its field:
   and a committed write is never refused.
 
 ``PERF_CTRL`` and ``LOG_STATUS`` have no effect at a port, so the last rule is
-their check.
+their check. ``mdc_regs_sva`` asserts the APB4 rule that the register block
+relies on when it takes the write fields in the setup phase: ``paddr``,
+``pwrite``, ``pwdata``, ``pstrb`` and ``pprot`` hold from the setup phase
+through the access phase.
 
 ``mdc_sched_sva`` checks every command at each scheduler's issue port: the
 kinds, the run bit, column spacing, the two commands of one cycle against each
@@ -138,7 +141,10 @@ the issued commands, so an ACT to an open bank or a PRE or column command to a
 closed one fails, and it keeps the ACTs of one bank group at least four cycles
 apart, which the activation counters and limiters rely on. A column command
 must not share its cycle with a PREAB, REFAB or RFMAB of its rank, or with a
-PRESB, REFSB or RFMSB of its rank and bank index.
+PRESB, REFSB or RFMSB of its rank and bank index. The row and column valids,
+which leave registers of their own, must equal the loaded command register
+outside the freeze and outside the withdrawal of a power command after an
+ALERT.
 
 ``mdc_sched_starved_sva`` checks the row and bank rules of Starved requests
 from each queue entry's admission, the queue write of the line. An entry is
