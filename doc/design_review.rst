@@ -18,7 +18,11 @@ reviewer who had only the specification and a page on each pipeline worked
 cases through them and added RP-1 to RP-8, and the write data buffer's store
 for corrected lines was reviewed the same way (WB-1 and WB-2). The pickers'
 cancelled picks were reviewed the same way and added PK-1 to PK-6. The closing of
-idle rows was reviewed the same way and added AP-1 to AP-5. The table keeps
+idle rows was reviewed the same way and added AP-1 to AP-5. When the
+scheduler's valids and the register block's APB write fields were registered
+for the layouts, a reviewer worked cases through the changed RTL against the
+tree before it and added TC-1 to TC-7, none of which showed a difference at the
+ports. The table keeps
 every case, its severity, the fix and the test or run that covers it. Tests
 named ``test_*`` are in ``dv/tests``.
 
@@ -440,3 +444,38 @@ named ``test_*`` are in ``dv/tests``.
      - Specification wrong
      - Closing idle rows lists every command that closes a row with ``AUTO_PRECHARGE`` 0.
      - Document change, no test
+   * - TC-1
+     - An ALERT in the first armed cycle, in the last cycle of a replay, during a replay, and one that reaches ``ALERT_LIMIT``, with the scheduler's freeze and ALERT gate copied from the replay unit's next values.
+     - None
+     - None needed. ``freeze_next`` is the only next value of the replay register and ``alert_next`` is the ALERT gate of the next cycle, and every copy shares one synchronous reset, so the copies and the registered valids equal the former gated valids in every cycle.
+     - ``test_top_replay.second_alert_during_replay``, ``failed_replay_persistent_fault`` and ``model_consecutive_count_clears_at_acknowledgement``; ``dv/unit/replay`` ``test_alert_during_replay`` and ``test_failed_replay``; the valid assertions in ``mdc_sched_sva``. The first armed cycle is not covered.
+   * - TC-2
+     - A reset in mid-freeze.
+     - None
+     - None needed. The copies and both valid registers reset with the replay unit, so every valid is 0 from the first reset edge, as before.
+     - ``test_top_replay.reset_during_replay``; ``dv/unit/replay`` ``test_reset_during_replay``
+   * - TC-3
+     - A power command offered in cycle ``A + 1``, which is withdrawn, and one offered during the freeze.
+     - None
+     - None needed. The withdrawal and the hold read copies equal to the former inputs, and the row valid drops the withdrawn command in the same cycle.
+     - ``test_top_alert_sweep.alert_swept_across_run_time_mrw`` and ``alert_swept_across_power_down``
+   * - TC-4
+     - A freeze that starts while the command register holds a valid row and column command.
+     - None
+     - None needed. Both are hidden from the first frozen cycle and shown in the thaw cycle, as before.
+     - ``test_top_pick_review.pk3_alert_freeze_in_each_stage``; the valid assertions in ``mdc_sched_sva``
+   * - TC-5
+     - The row and column commands decode their masks from the picked bank number. The case is an empty or two-bit pick, or an entry whose queue masks differ from its fields.
+     - None
+     - None needed. The age matrix is a strict total order, so a valid pick is one-hot, and an empty pick is never loaded as a command. The queue writes an entry's fields and masks together at admission, and an entry never admitted holds no class bit.
+     - ``$onehot0(issued_pick)`` in ``mdc_sched_sva`` for the row pick, and the device model's rule checks. No check covers the column pick's one-hot state or the agreement of masks with fields.
+   * - TC-6
+     - APB back-to-back writes, a read followed by a write to the same address, and refused writes, with the write controls taken in the setup phase.
+     - None
+     - None needed. APB4 holds the controls from setup through access, so the captured values equal the pins of the access phase.
+     - ``test_top_regs.random_write_and_read_back`` and ``unmapped_and_unaligned_refused``, ``test_top_firewall_review.nonsecure_writes_to_secure_registers``, ``test_top_reg_events.retire_with_unused_lanes_does_nothing``; ``a_setup_held`` in ``mdc_regs_sva``
+   * - TC-7
+     - A write whose setup falls in the last reset cycle, so that its first access cycle is held for a wait state.
+     - None
+     - None needed. The controls are taken in the wait-state cycle, where APB4 still holds them, and the write completes in the next cycle, as before.
+     - Not covered
