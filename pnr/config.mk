@@ -33,7 +33,9 @@ export MACRO_PLACE_HALO = 2 2
 # Repair hold 10 ps past zero, because routed wires can take back a few picoseconds.
 # The sub-channel's detailed routing took back 10.9 ps at a data pin of its mask RAM,
 # so its margin is 20 ps.
-ifeq ($(MDC_UNIT),subch)
+# The register block passes the APB address to every unit's window on a wire and a buffer, and
+# with a 10 ps margin it ended 1.8 ps short of hold at the fast corner on such a feedthrough.
+ifneq ($(filter subch regs,$(MDC_UNIT)),)
 export HOLD_SLACK_MARGIN ?= 20
 endif
 export HOLD_SLACK_MARGIN ?= 10
