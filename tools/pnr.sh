@@ -17,6 +17,9 @@ here=$(dirname "$(realpath "$0")")
 mkdir -p "$out"
 start=$(date +%s)
 
+# Clear the results of an earlier run, so that a failed run leaves no figures or netlist behind
+rm -f "$out/summary.txt" "$out/6_final.v" "$out/6_final.def" "$out/flow.time"
+
 # Stop without the router, because the flow would fall back to openroad
 router=$(command -v laypnr || true)
 if [[ -z $router ]]; then
