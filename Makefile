@@ -177,13 +177,27 @@ synth:
 synth-units:
 	$(SYNTH_UNITS_CMD) mdc_top rtl/mdc.f syn/mdc_top.sdc $(BUILD)/synth_units
 
-# Place and route every unit and the sub-channel at the slow and fast corners, outside CI, two at a time.
+# Place and route every unit and the sub-channel at the slow and fast corners, outside CI, two at a time,
+# then prove each routed netlist equal to its RTL and run the gate-level checks on the netlist of
+# make synth. The verdict fails on any layout, proof or gate-level check that misses.
 # The whole block is laid out alone by make pnr-top.
 PNR_UNITS := $(shell awk '!/^\#/ && NF && $$1 != "top" {print $$1}' pnr/units.txt)
 
 pnr:
+	@mkdir -p $(BUILD)/pnr
 	-$(MAKE) -k -j2 $(addprefix pnr-,$(PNR_UNITS))
-	set -o pipefail; python3 pnr/summary.py $(BUILD)/pnr $(PNR_UNITS) | tee $(BUILD)/pnr/summary.txt
+	-$(MAKE) -k -j$(EQUIV_JOBS) $(addprefix equiv-routed-,$(PNR_UNITS))
+	@rm -f $(BUILD)/pnr/gates.txt; for check in gates gates-xreset; do \
+	  if $(MAKE) --no-print-directory $$check; then result=PASS; else result=FAIL; fi; \
+	  echo "$$check $$result" >> $(BUILD)/pnr/gates.txt; \
+	done
+	@status=0; set -o pipefail; \
+	python3 pnr/summary.py $(BUILD)/pnr $(PNR_UNITS) | tee $(BUILD)/pnr/summary.txt || status=1; \
+	$(MAKE) --no-print-directory equiv-routed-summary ROUTED_UNITS="$(PNR_UNITS)" || status=1; \
+	echo "pnr: gate-level checks of $(GATE_NETLIST)"; cat $(BUILD)/pnr/gates.txt; \
+	if grep -q FAIL $(BUILD)/pnr/gates.txt; then status=1; fi; \
+	echo "pnr: $$([ $$status -eq 0 ] && echo passed || echo failed)"; \
+	exit $$status
 
 # Give the sub-channel's detailed routing more than the default memory cap
 pnr-subch: export PNR_MEMORY_GB ?= 16
