@@ -14,6 +14,9 @@ module mdc_sched_progress_sva
     input timing_cyc_t tcyc,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic freeze,
+    input logic alert,
+    input logic sched_freeze,
+    input logic sched_alert,
     input logic [PD_IDLE_W-1:0] pd_idle,
     input logic [IDLE_COUNT_W-1:0] sr_idle,
     input logic adm_valid,
@@ -75,6 +78,14 @@ module mdc_sched_progress_sva
   logic catching_up;
   logic [QDEPTH-1:0] excused_q;
   logic [QDEPTH-1:0] excused;
+
+  // Check the scheduler's copies of the freeze and the ALERT gate
+  // The scheduler loads them from the replay unit's next values, and the waits below count by
+  // the replay unit's own freeze.
+  a_replay_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_freeze == freeze && sched_alert == alert)
+  else $error("scheduler's freeze or ALERT gate copy differs from the replay unit's");
 
   // Compute the bounds from the programmed registers
   assign bound = starved_issue_bound(cfg, tcyc);
@@ -236,6 +247,9 @@ bind mdc_subch mdc_sched_progress_sva u_sched_progress_sva (
     .cfg(sched_cfg),
     .tcyc(tcyc),
     .freeze(replay.freeze),
+    .alert(replay_alert),
+    .sched_freeze(u_sched.freeze_q),
+    .sched_alert(u_sched.alert_q),
     .pd_idle(pd_idle),
     .sr_idle(sr_idle),
     .adm_valid(qadmit_if.valid),

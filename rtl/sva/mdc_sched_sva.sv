@@ -26,8 +26,23 @@ module mdc_sched_sva
     input logic [NUM_BANKS_TOTAL-1:0] col_banks,
     input logic [NUM_BANKS_TOTAL-1:0] row_act_banks,
     input logic [NUM_BANKS_TOTAL-1:0] row_pre_banks,
-    input logic [QDEPTH-1:0] issued_pick
+    input logic [QDEPTH-1:0] issued_pick,
+
+    // Column and row picks, and the entry fields and masks that the decoded command masks rely on
+    input logic col_pick_valid,
+    input logic [QDEPTH-1:0] col_pick,
+    input logic row_pick_valid,
+    input logic [QDEPTH-1:0] row_pick,
+    input logic [QDEPTH-1:0] queued,
+    input logic [QDEPTH-1:0][RANK_W-1:0] entry_rank,
+    input logic [QDEPTH-1:0][BG_W-1:0] entry_bg,
+    input logic [QDEPTH-1:0][BANK_W-1:0] entry_bank,
+    input logic [QDEPTH-1:0][NUM_BANKS_TOTAL-1:0] entry_bank_hot,
+    input logic [QDEPTH-1:0][NUM_RANKS*NUM_BG-1:0] entry_group_hot,
+    input logic [QDEPTH-1:0][NUM_RANKS-1:0] entry_rank_hot
 );
+
+  localparam int NUM_GROUPS = NUM_RANKS * NUM_BG;
 
   logic [BANK_ID_W-1:0] col_bank;
   logic [BANK_ID_W-1:0] row_bank;
@@ -101,6 +116,31 @@ module mdc_sched_sva
   // The row picker leaves out at most the one entry whose command is loaded
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issued_pick))
   else $error("more than one entry marked as issuing");
+
+  // Check that a valid column pick names exactly one entry
+  a_col_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) col_pick_valid |-> $onehot(col_pick))
+  else $error("column pick %h does not name exactly one entry", $sampled(col_pick));
+
+  // Check that a valid row pick names exactly one entry
+  a_row_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) row_pick_valid |-> $onehot(row_pick))
+  else $error("row pick %h does not name exactly one entry", $sampled(row_pick));
+
+  // Check each queued entry's masks against its fields
+  // The pickers choose by the masks, while the command register decodes its masks from the
+  // fields of the pick.
+  for (genvar entry = 0; entry < QDEPTH; entry++) begin : g_entry_masks
+    logic [RANK_W+BG_W-1:0] group;
+    assign group = {entry_rank[entry], entry_bg[entry]};
+
+    a_entry_masks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queued[entry] |-> entry_bank_hot[entry] == NUM_BANKS_TOTAL'(1) << {group, entry_bank[entry]}
+        && entry_group_hot[entry] == NUM_GROUPS'(1) << group
+        && entry_rank_hot[entry] == NUM_RANKS'(1) << entry_rank[entry])
+    else $error("masks of entry %0d differ from its rank, bank group and bank", entry);
+  end
 
   // Keep the run bit and parking state of the cycle that loaded the command register
   // The register holds its command through a replay freeze, so that command is judged by the
@@ -295,5 +335,16 @@ bind mdc_sched mdc_sched_sva u_sched_sva (
     .col_banks(col_banks),
     .row_act_banks(row_act_banks),
     .row_pre_banks(row_pre_banks),
-    .issued_pick(issued_pick)
+    .issued_pick(issued_pick),
+    .col_pick_valid(col_pick_valid),
+    .col_pick(col_pick),
+    .row_pick_valid(row_pick_valid),
+    .row_pick(row_pick),
+    .queued(queue.queued),
+    .entry_rank(queue.rank),
+    .entry_bg(queue.bg),
+    .entry_bank(queue.bank),
+    .entry_bank_hot(queue.bank_hot),
+    .entry_group_hot(queue.group_hot),
+    .entry_rank_hot(queue.rank_hot)
 );
