@@ -34,8 +34,9 @@ high. While it is in reset:
 
 The first AXI transfer can complete at the second rising edge after the one
 that samples ``rst_n`` high, and the first APB transfer at the third. The
-register block takes the address of an access only in a cycle outside reset,
-so an APB access phase at the second edge is held for one wait state. AXI requests accepted before scheduling begins
+register block takes the address and the write controls of an access only in
+a cycle outside reset, so an APB access phase at the second edge is held for
+one wait state, and it takes them in that cycle instead. AXI requests accepted before scheduling begins
 are held (see Bring-up and initialization). Because the block has one clock
 domain, there is no partial reset.
 
@@ -144,8 +145,9 @@ Other ports
    * - ``pready``
      - out
      - 1
-     - High in every access phase (no wait states), except the first access
-       phase after reset (see Clock and reset)
+     - High in every access phase (no wait states), except an access phase
+       at the second edge after the one that samples ``rst_n`` high (see
+       Clock and reset)
    * - ``pslverr``
      - out
      - 1
@@ -2324,9 +2326,10 @@ The block acts on each falling edge of ``dfi_alert_n``, which is a phase on
 which it is low after a phase on which it was high. For phase 0 the phase before
 is phase 3 of the previous cycle, and in the first cycle after reset the phase
 before counts as high. Further low phases are ignored until the signal has been
-high again. Until the block shows its first DFI command after reset, it ignores
-``dfi_alert_n`` and does not count its edges in ``REPLAY_ALERTS``, because no
-command can be at fault. The block registers ``dfi_alert_n`` at its input, so it
+high again. The block ignores an edge in any cycle before the one in which it
+shows its first DFI command after reset, and does not count it in
+``REPLAY_ALERTS``, because no command can be at fault. It acts on an edge in
+any phase of that cycle and after it. The block registers ``dfi_alert_n`` at its input, so it
 sees an edge in the cycle after the edge's own cycle. In the rest of this
 section, ``A`` is that later cycle and ``pA`` is the edge's phase. The bad phase
 is tCK ``4(A - 1) + pA - L``, and ``cB`` is its cycle.

@@ -144,7 +144,15 @@ must not share its cycle with a PREAB, REFAB or RFMAB of its rank, or with a
 PRESB, REFSB or RFMSB of its rank and bank index. The row and column valids,
 which leave registers of their own, must equal the loaded command register
 outside the freeze and outside the withdrawal of a power command after an
-ALERT.
+ALERT. ``a_col_pick_onehot`` and ``a_row_pick_onehot`` assert that a valid column
+or row pick names exactly one queue entry. ``a_entry_masks`` asserts that the bank, bank-group and rank masks
+of every queued entry name its own rank, bank group and bank, because the
+pickers choose by the masks while the command register decodes its masks from
+the fields of the pick. The replay unit's registers are visible only in the
+sub-channel, so ``a_replay_copies`` in ``mdc_sched_progress_sva`` asserts there
+that in every cycle out of reset the scheduler's copies of the freeze and the
+ALERT gate equal the replay unit's freeze register and its command gate outside
+a failed replay.
 
 ``mdc_sched_starved_sva`` checks the row and bank rules of Starved requests
 from each queue entry's admission, the queue write of the line. An entry is
@@ -402,6 +410,20 @@ Tests
      - ``dfi_alert_n`` low only during reset, and low on phase 0 or 3 of the
        first cycle after reset, ignored before the first command and not
        counted in ``REPLAY_ALERTS``
+   * - ``dv/tests/test_top_reset_edges.py``
+     - APB writes held across the end of reset, with the setup phase on each
+       edge from two before the one that samples ``rst_n`` high to the first
+       edge outside reset (a full write, a partial write, and secure and
+       non-secure writes to ``T_RCD`` and ``RETIRE``). Each must complete at
+       the third edge after the one that samples ``rst_n`` high, with
+       ``PSLVERR`` only for the non-secure writes to the secure registers, and
+       read back as applied once with its strobes. A parity error on the first
+       command after reset (a list MRW, or the ACT of a held request) whose
+       ALERT falls on phase 3 of that command's own cycle is replayed, and the
+       list and the held traffic complete. An ALERT on phase 3 of the cycle
+       before the first command is ignored and not counted in
+       ``REPLAY_ALERTS``. ALERTs on the earlier phases of the first command's
+       cycle are not tested
    * - ``dv/tests/test_top_reg_events.py``
      - A ``RETIRE`` write that strobes only lanes 2 and 3, every kind of
        refused region setting raising ``INT_STATUS.CFG_ERR`` and ``irq``, the
