@@ -274,24 +274,54 @@ mutant-equiv-%:
 	sby $(MUTANT_EQUIV_WORK)
 
 # Release scheduler and reorder buffer against their RTL before the starvation head and
-# the spare R beat, outside CI, because a shallow clone may lack that commit
+# the spare R beat, the scheduler against its RTL before its registered valids, and the
+# register block against its RTL before it took the APB write controls in the setup phase,
+# outside CI, because a shallow clone may lack those commits
 HISTORY_BASE := c6a5a97
 HISTORY_FILES := rtl/if/mdc_qsched_if.sv rtl/subch/mdc_sched.sv rtl/subch/mdc_sched_col.sv \
 	rtl/subch/mdc_sched_row.sv rtl/port/mdc_port_rob.sv
-HISTORY_JOBS := mdc_sched_history mdc_port_rob_history
+HISTORY_JOBS := mdc_sched_history mdc_port_rob_history mdc_sched_valid_history
+
+# Every scheduler module of its own base, renamed with _old, for mdc_sched_valid_history
+VALID_BASE := cf3182b
+VALID_FILES := $(addprefix rtl/subch/,mdc_sched.sv mdc_sched_bank.sv mdc_sched_batch.sv \
+	mdc_sched_col.sv mdc_sched_head.sv mdc_sched_maint.sv mdc_sched_oldest.sv mdc_sched_row.sv)
+VALID_DIR = $(BUILD)/formal/history/$(VALID_BASE)
+
+# The register block of its own base, renamed with _old, for mdc_regs_history. Its tasks run
+# one after another.
+REGS_HISTORY_BASE := cf3182b
+REGS_HISTORY_FILES := rtl/regs/mdc_regs.sv
+REGS_HISTORY_JOBS := mdc_regs_history
+REGS_HISTORY_DIR = $(BUILD)/formal/history/$(REGS_HISTORY_BASE)
 
 .PHONY: formal-history
 formal-history:
-	@mkdir -p $(BUILD)/formal/history
+	@mkdir -p $(BUILD)/formal/history $(VALID_DIR)
 	@echo "formal: earlier RTL from $(HISTORY_BASE)"
 	set -o pipefail; for file in $(HISTORY_FILES); do \
 	  git show $(HISTORY_BASE):$$file \
 	    | sed 's/\<mdc_\(sched\|sched_col\|sched_row\|qsched_if\|port_rob\)\>/&_old/g' \
 	    > $(BUILD)/formal/history/$$(basename $$file .sv)_old.sv || exit 1; \
 	done
-	for job in $(HISTORY_JOBS); do \
+	@echo "formal: earlier scheduler from $(VALID_BASE)"
+	set -o pipefail; for file in $(VALID_FILES); do \
+	  git show $(VALID_BASE):$$file \
+	    | sed 's/\<mdc_sched\(_[a-z]*\)\?\>/&_old/g' \
+	    > $(VALID_DIR)/$$(basename $$file .sv)_old.sv || exit 1; \
+	done
+	@mkdir -p $(REGS_HISTORY_DIR)
+	@echo "formal: earlier register block from $(REGS_HISTORY_BASE)"
+	set -o pipefail; for file in $(REGS_HISTORY_FILES); do \
+	  git show $(REGS_HISTORY_BASE):$$file \
+	    | sed 's/\<mdc_regs\>/&_old/g' \
+	    > $(REGS_HISTORY_DIR)/$$(basename $$file .sv)_old.sv || exit 1; \
+	done
+	for job in $(HISTORY_JOBS) $(REGS_HISTORY_JOBS); do \
 	  echo "formal: $$job"; \
-	  sby -f --prefix $(BUILD)/formal/$$job dv/formal/$$job.sby || exit 1; \
+	  HISTORY_DIR=$(abspath $(BUILD)/formal/history) HISTORY_VALID_DIR=$(abspath $(VALID_DIR)) \
+	    HISTORY_REGS_DIR=$(abspath $(REGS_HISTORY_DIR)) \
+	    sby -f --sequential --prefix $(BUILD)/formal/$$job dv/formal/$$job.sby || exit 1; \
 	done
 
 # Protocol models, outside CI

@@ -448,7 +448,7 @@ named ``test_*`` are in ``dv/tests``.
      - An ALERT in the first armed cycle, in the last cycle of a replay, during a replay, and one that reaches ``ALERT_LIMIT``, with the scheduler's freeze and ALERT gate copied from the replay unit's next values.
      - None
      - None needed. ``freeze_next`` is the only next value of the replay register and ``alert_next`` is the ALERT gate of the next cycle, and every copy shares one synchronous reset, so the copies and the registered valids equal the former gated valids in every cycle.
-     - ``test_top_replay.second_alert_during_replay``, ``failed_replay_persistent_fault`` and ``model_consecutive_count_clears_at_acknowledgement``; ``dv/unit/replay`` ``test_alert_during_replay`` and ``test_failed_replay``; the valid assertions in ``mdc_sched_sva``. The first armed cycle is not covered.
+     - ``test_top_replay.second_alert_during_replay``, ``failed_replay_persistent_fault`` and ``model_consecutive_count_clears_at_acknowledgement``; ``dv/unit/replay`` ``test_alert_during_replay`` and ``test_failed_replay``; the valid assertions in ``mdc_sched_sva``; ``a_replay_copies`` in ``mdc_sched_progress_sva``; ``mdc_sched_valid_history`` of ``make formal-history``. ``test_top_reset_edges.alert_in_first_armed_cycle`` covers the first armed cycle, with a parity error on the first list MRW and on the first ACT of held traffic, and ``alert_in_cycle_before_first_command`` an ALERT in the cycle before it.
    * - TC-2
      - A reset in mid-freeze.
      - None
@@ -468,14 +468,14 @@ named ``test_*`` are in ``dv/tests``.
      - The row and column commands decode their masks from the picked bank number. The case is an empty or two-bit pick, or an entry whose queue masks differ from its fields.
      - None
      - None needed. The age matrix is a strict total order, so a valid pick is one-hot, and an empty pick is never loaded as a command. The queue writes an entry's fields and masks together at admission, and an entry never admitted holds no class bit.
-     - ``$onehot0(issued_pick)`` in ``mdc_sched_sva`` for the row pick, and the device model's rule checks. No check covers the column pick's one-hot state or the agreement of masks with fields.
+     - ``a_row_pick_onehot``, ``a_col_pick_onehot`` and ``a_entry_masks`` in ``mdc_sched_sva``, and the device model's rule checks. ``mdc_sched_valid_history`` of ``make formal-history`` proves the scheduler's outputs equal to those before the change, assuming that the masks agree with the fields and that the age order is total.
    * - TC-6
      - APB back-to-back writes, a read followed by a write to the same address, and refused writes, with the write controls taken in the setup phase.
      - None
      - None needed. APB4 holds the controls from setup through access, so the captured values equal the pins of the access phase.
-     - ``test_top_regs.random_write_and_read_back`` and ``unmapped_and_unaligned_refused``, ``test_top_firewall_review.nonsecure_writes_to_secure_registers``, ``test_top_reg_events.retire_with_unused_lanes_does_nothing``; ``a_setup_held`` in ``mdc_regs_sva``
+     - ``test_top_regs.random_write_and_read_back`` and ``unmapped_and_unaligned_refused``, ``test_top_firewall_review.nonsecure_writes_to_secure_registers``, ``test_top_reg_events.retire_with_unused_lanes_does_nothing``; ``a_setup_held`` in ``mdc_regs_sva``; ``mdc_regs_history`` of ``make formal-history``, which proves the APB outputs equal to those before the change under the APB4 rules, and the write fields to the unit windows equal in every access phase. Outside the access phase those fields now show the last transfer's controls, which no unit reads without ``access`` or ``commit``
    * - TC-7
      - A write whose setup falls in the last reset cycle, so that its first access cycle is held for a wait state.
      - None
      - None needed. The controls are taken in the wait-state cycle, where APB4 still holds them, and the write completes in the next cycle, as before.
-     - Not covered
+     - ``test_top_reset_edges.apb_write_across_reset_release``, with the setup phase on each edge from two before the one that samples ``rst_n`` high to the first edge outside reset

@@ -36,5 +36,5 @@ rtl/port/mdc_port_fifo.sv
 rtl/port/mdc_port_fifo_head.sv
 rtl/common/mdc_ram_1p.sv
 rtl/port/mdc_port_rob.sv
-build/formal/history/mdc_port_rob_old.sv
+${HISTORY_DIR}/mdc_port_rob_old.sv
 dv/formal/mdc_port_rob_history_formal.sv

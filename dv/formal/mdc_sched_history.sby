@@ -39,8 +39,8 @@ rtl/subch/mdc_sched_head.sv
 rtl/subch/mdc_sched_maint.sv
 rtl/subch/mdc_sched_batch.sv
 rtl/subch/mdc_sched.sv
-build/formal/history/mdc_qsched_if_old.sv
-build/formal/history/mdc_sched_col_old.sv
-build/formal/history/mdc_sched_row_old.sv
-build/formal/history/mdc_sched_old.sv
+${HISTORY_DIR}/mdc_qsched_if_old.sv
+${HISTORY_DIR}/mdc_sched_col_old.sv
+${HISTORY_DIR}/mdc_sched_row_old.sv
+${HISTORY_DIR}/mdc_sched_old.sv
 dv/formal/mdc_sched_history_formal.sv
