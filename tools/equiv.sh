@@ -88,9 +88,11 @@ if [[ -n $netlist ]]; then
   cells="$(grep -cE '^\s*(\S+_ASAP7_75t_R|fakeram7_\S+) ' "$out/in/net.v") cells"
 fi
 
-# Add the stages of the layout's own synthesis to the hints. The router starts from a netlist made
-# against the unit constraints, not from the one above, and the queue's routed proof had no verdict
-# without them. They are used only where this run makes that netlist again exactly.
+# Guide the proof by the stages of the layout's own synthesis instead. The router starts from a
+# netlist made against the unit constraints, not from the one above, and the queue's routed proof had
+# no verdict without them. They are used only where this run makes that netlist again exactly.
+# eqcheck 0.14.0 takes one hints.lec for each middle netlist name, and both folders name the same
+# ones, so with both it refused the second file and used no hint file at all, but only the ladder.
 hints="'in/stages'"
 layout_netlist=
 if [[ -n $netlist ]]; then
@@ -105,8 +107,8 @@ if [[ -f $layout_netlist ]]; then
     --same-polarity "${params[@]}" "${by_params[@]}" --stages "$out/in/layout_stages" -o "$out/layout.v" \
     "${sources[@]}" > "$out/layout_synth.log" 2>&1 || true
   if [[ -s $out/layout.v ]] && cmp -s "$out/layout.v" "$layout_netlist"; then
-    echo "equiv: guided by the stages of the layout's synthesis too"
-    hints="'in/layout_stages', $hints"
+    echo "equiv: guided by the stages of the layout's synthesis"
+    hints="'in/layout_stages'"
   else
     echo "equiv: the layout's synthesis was not made again exactly, so its stages are left out"
     rm -rf "$out/in/layout_stages"
@@ -174,6 +176,8 @@ seconds=$(( $(date +%s) - start ))
 verdict=$(grep -m1 -o 'Verdict: .*' "$out/run.log" "$out/eqcheck.log" 2>/dev/null | head -n 1 | cut -d: -f2- || true)
 echo "equiv: exit $status after ${seconds} s:${verdict:- no verdict}"
 grep -m1 'ladder left out' "$out/run.log" | cut -c1-160 | sed 's/^/equiv: stages not read: /' || true
+python3 -c 'import json, sys; print(json.load(open(sys.argv[1])).get("hints", ""))' "$out/report.json" 2>/dev/null \
+  | cut -c1-200 | sed -n 's/^./equiv: hints: &/p' || true
 if [[ $status -ne 0 ]]; then
   tail -n 20 "$out/run.log"
   fail "exit $status after ${seconds} s"
