@@ -27,7 +27,9 @@ Running synthesis
        borders, and the table of cells and area per unit in
        ``build/synth_units/area.txt``
 
-Each run takes several minutes on a shared machine. You can set
+``make synth`` fails when the estimate misses the 1,666 ps clock, and also
+when the log holds no clock figure. ``make synth-units`` only reports. Each
+run takes several minutes on a shared machine. You can set
 ``SYNTH_THREADS`` to limit the threads it uses. The run time and peak memory
 are written to ``time.txt`` beside the netlist.
 
@@ -47,27 +49,26 @@ The clock figure is the tool's estimate of the slow corner after layout.
    * - Measure
      - Result
    * - Clock
-     - met with 57 ps to spare (1,609 ps, 622 MHz)
+     - met with 71 ps to spare (1,595 ps, 627 MHz)
    * - Cells
-     - 947,661, of them 156,069 registers
+     - 923,993, of them 156,113 registers
    * - Area
-     - 158,989 um\ :sup:`2`
+     - 156,552 um\ :sup:`2`
    * - Latest path
-     - The replay unit's replay register (``u_replay.u_ctrl.replay_q``) into
-       a bank hit flag of sub-channel A's queue
-       (``u_subch_a.u_txq.u_bank.hit_shared_q``), 56.8 ps to spare
+     - The row command register of sub-channel A's scheduler
+       (``u_subch_a.u_sched.row_cmd_q``) into a bank hit flag of that
+       sub-channel's queue (``u_subch_a.u_txq.u_bank.hit_shared_q``), 70.8 ps
+       to spare
    * - Run time
-     - 392 seconds on 8 threads, 3.4 GB of memory at most, on a machine
-       shared with other runs
+     - 141 seconds on 3 threads (``SYNTH_THREADS=3``), 3.0 GB of memory at
+       most, on a machine shared with layouts and simulations
 
-The next latest paths are the same register into other bank hit flags of that
-queue (59.5 ps to 62.6 ps to spare). At the block's ports, the reset
-synchronizer reaches the DFI bank group output (``dfi_cmd_bg``) with 94.6 ps
-to spare, the APB address reaches the register block's held word with
-106.6 ps, and the APB strobes reach ``pslverr`` with 115.6 ps. Timed with
+The next latest paths are the APB address into the register block's held word
+(73.7 ps to spare), a stage of the mapper's frame arithmetic (76.5 ps) and the
+same row command register into other bank hit flags (78.3 ps). Timed with
 ideal clocks and before any repair, the worst endpoints in
-``synth_checks.txt`` are sub-channel B's bank hit flags in the queue, from the
-same replay register (556.7 ps late). The estimate repairs them.
+``synth_checks.txt`` are sub-channel A's bank hit flags in the queue, from the
+same register (312.8 ps late). The estimate repairs them.
 
 The estimate moves by tens of picoseconds with changes elsewhere in the
 design, also on paths whose own RTL is unchanged, so a small margin is thin.
@@ -349,11 +350,16 @@ fast corner (BC, 0.77 V, 25 C). The tools are listed in ``tools/README.rst``.
 Every layout uses the same settings, ``pnr/config.mk``, and the same
 constraints, ``pnr/mdc_unit.sdc``. Two settings differ by unit. The
 scheduler's utilization is 30 % instead of 35 %, which gives the router room
-around its 8,857 pins. The sub-channel repairs hold to 20 ps past zero instead
-of 10 ps, because its detailed routing took back 10.9 ps at a data pin of its
-mask register file. A layout passes when every net is routed,
-the router reports no violation, and no setup or hold slack is negative at
-either corner.
+around its 8,857 pins. The sub-channel and the register block repair hold to
+20 ps past zero instead of 10 ps. The sub-channel's detailed routing took back
+10.9 ps at a data pin of its mask register file, and the register block ended
+1.8 ps short of hold at the fast corner on a feedthrough of the APB address to
+a unit's window. Every layout repairs setup to 15 ps past zero, and its hold
+repair keeps that setup slack, because detailed routing takes back a few
+picoseconds of what the earlier repairs leave. A layout passes when every net
+is routed, the router reports no violation, no setup or hold slack is
+negative at either corner, and its routed netlist is proved equal to its RTL
+(see Equivalence under Gate level).
 
 Port budgets
 ~~~~~~~~~~~~
@@ -425,26 +431,29 @@ these figures are an upper bound on what its logic needs, and a
 layout on the new budget can do better. Each class states the reason for its
 split in the SDC.
 
-Some chains do not fit the cycle on these figures, and their shortfall is
-shared by the units along them. The layouts did better than these figures for
-the queue and the counters, which meet (see Results):
+The splits were then moved where both layouts of a crossing showed room, and
+each class states in the SDC which figures placed it. A split moves only
+between the two sides of its wire, so the two budgets of a crossing still add
+up to the cycle. Three chains that crossed several units within one cycle were
+taken apart in the RTL:
 
-* The replay unit's freeze and command gate registers drive the scheduler's
-  freeze and ALERT gates on the command valids, and the queue reads the row
-  and column valids and the commands deep into its bank state. On the
-  synthesis figures the chain misses by about 175 ps, so the splits of the
-  freeze (220 ps), the ALERT (230 ps) and the row valid (260 ps) leave the
-  replay unit, the scheduler and the queue about 60 ps short each on those
-  figures.
-* The line counters of the performance unit take the admission grant through
-  one gate of the top (split 1,370 ps), and their logic takes about 860 ps.
-* The register interface passes the APB write data through the register
-  block into a unit's refusal, and the register block returns the refusal on
-  ``pslverr`` within the block budget. This misses by about 200 ps, so the
-  write fields (775 ps) and the refusal (955 ps) leave the register block's
-  input side, the unit and the register block's output side about 65 ps short
-  each. The commit that the register block forms from the refusals (1,220 ps)
-  leaves a unit about 400 ps to its registers.
+* The scheduler's command valids leave registers of the scheduler. The replay
+  unit gives the next values of its freeze and ALERT gate, and the scheduler
+  loads its own copies and its valid registers from them, so the replay
+  unit's registers no longer reach the queue's bank state through the
+  scheduler's gates in one cycle.
+* The register block takes ``pwrite``, ``pwdata``, ``pstrb`` and ``pprot`` in
+  the setup phase, with the address. A unit's refusal then starts from
+  registers, and only the refusal and the register block's OR reach
+  ``pslverr`` and the commits in the access phase.
+* The scheduler's commands from the sub-channel into the replay unit have a
+  class of their own, later than inside the sub-channel, because the replay
+  unit passes the row command to the data path, which drives only the block's
+  DFI command from it. The row fields of the replay unit's output therefore
+  cross later than its column fields, which feed the write indexes.
+
+The line counters of the performance unit take the admission grant through
+one gate of the top (split 1,370 ps), and their logic takes about 860 ps.
 
 The block's ``fw_default`` input, which sets the reset value of the default
 access bits, is not timed, because you must tie it off or hold it stable
@@ -470,13 +479,18 @@ Running the layout
 ~~~~~~~~~~~~~~~~~~
 
 ``make pnr`` runs the layouts listed in ``pnr/units.txt``, longest first,
-two at a time on two cores each, and then prints a table of
-the figures with a verdict per layout. It fails when a layout misses or does
-not finish. You can run one layout with ``make pnr-UNIT`` (for example
+two at a time on two cores each. It then proves every routed netlist equal to
+its RTL (``make equiv-routed``), runs ``make gates`` and ``make gates-xreset``
+on the netlist of ``make synth``, and prints the table of layout figures with a
+verdict per layout, the proof results and the two gate-level results. It fails
+when a layout misses or does not finish, when a proof ends without a pass, or
+when a gate-level check fails, so you must run ``make synth`` first. On this
+tree the 18 layouts took 35 minutes on an 8-core machine shared with
+simulations. You can run one layout with ``make pnr-UNIT`` (for example
 ``make pnr-admit``), and the whole block with ``make pnr-top``. ``PNR_CORES``
 sets the cores of one layout, and ``PNR_MEMORY_GB`` caps the memory of each of
 its processes (6 GB by default, so a layout that outgrows the machine fails
-alone). The Makefile gives the sub-channel 10 GB unless you set it. Each layout
+alone). The Makefile gives the sub-channel 16 GB unless you set it. Each layout
 leaves its results in ``build/pnr/UNIT``:
 
 .. list-table::
@@ -509,28 +523,10 @@ glue of ``mdc_top`` and the reset synchronizer are not laid out on their own.
 Results
 ~~~~~~~
 
-Each layout below was run with ``make pnr-UNIT`` on two cores, mostly two
-layouts at a time, on a machine shared with simulations and proofs, so the run
-times are only a guide. The scheduler and the sub-channel were laid out on
-this tree, and the queue at commit 81a99df, since which neither its RTL nor
-the constraints have changed. The DFI data path and the AXI4 port were laid
-out on a tree before the scheduler and the queue closed idle rows, whose RTL
-of those two units is the same as this tree's. The other layouts are of an
-earlier tree, before the queue's age count, the data path's forced completion
-and the port's response override last changed. None of those modules, nor the
-scheduler or the queue, is part of them, so they were built from the same RTL
-as this tree. Every layout is on the port budgets above, except that the
-layouts not run on this tree ran on earlier commits of the constraints. For
-each of these the difference is only an input split that is earlier in the
-present constraints, an input that its logic does not read, or the class of
-ports that it does not have, so their layouts stand for the present
-constraints. The only change since the DFI data path and the AXI4 port
-were laid out is the class of the queue's valid flags (``queued``), which none
-of these layouts has. The refresh manager ran without the present splits of
-the initialization sequencer's register enable and write valid, and it has
-neither port. The register block ran with the split of the power unit's
-stopped flag 50 ps earlier than the present one, and it registers that flag
-with 589 ps to spare.
+Each layout below was run by one ``make pnr`` on this tree's RTL and
+constraints (commit 327d188, since which only checkers, scripts and documents
+have changed), two at a time on two cores each, on a machine shared with
+simulations and proofs, so the run times are only a guide.
 
 The cells after synthesis are those of the layout's module synthesized alone
 against ``pnr/mdc_unit.sdc``. The cells after layout count every placed cell
@@ -556,69 +552,69 @@ the largest process of the flow.
      - Peak memory (MB)
    * - Address mapper (``mdc_addr_map``)
      - 9,233
-     - 12,631
+     - 12,632
      - 1,629
      - 42 %
-     - 63.9 / 30.8
-     - 150.3 / 8.5
+     - 64.2 / 30.8
+     - 150.4 / 8.3
      - 0
      - 0
-     - 1:31
+     - 0:38
      - 434
    * - Transaction queue (``mdc_txq``)
-     - 105,759
-     - 149,372
-     - 17,083
-     - 44 %
-     - 16.2 / 30.8
-     - 64.6 / 9.6
+     - 106,352
+     - 139,394
+     - 16,101
+     - 42 %
+     - 17.3 / 31.7
+     - 65.0 / 4.0
      - 0
      - 0
-     - 20:42
-     - 2,302
+     - 5:23
+     - 2,279
    * - Scheduler (``mdc_sched``)
-     - 63,507
-     - 95,220
-     - 11,317
-     - 40 %
-     - -166.5 / 26.1
-     - -103.5 / 7.9
-     - 0
-     - 0
-     - 31:21
-     - 2,328
-   * - Timing engine (``mdc_timing``)
-     - 33,686
-     - 35,679
-     - 4,334
-     - 37 %
-     - 256.3 / 41.5
-     - 330.5 / 10.6
-     - 0
-     - 0
-     - 3:11
-     - 651
-   * - Refresh and row-hammer manager (``mdc_refresh``)
-     - 23,487
-     - 26,300
-     - 3,406
+     - 59,017
+     - 83,815
+     - 9,816
      - 38 %
-     - 249.5 / 33.9
-     - 323.4 / 9.6
+     - 9.1 / 28.9
+     - 106.7 / 9.8
+     - 0
+     - 0
+     - 7:06
+     - 2,078
+   * - Timing engine (``mdc_timing``)
+     - 33,346
+     - 35,688
+     - 4,348
+     - 37 %
+     - 146.0 / 42.0
+     - 221.0 / 10.4
      - 0
      - 0
      - 0:58
-     - 532
+     - 655
+   * - Refresh and row-hammer manager (``mdc_refresh``)
+     - 23,739
+     - 26,448
+     - 3,425
+     - 38 %
+     - 242.1 / 35.6
+     - 319.0 / 9.4
+     - 0
+     - 0
+     - 1:07
+     - 547
    * - Admission arbiter (``mdc_admit``)
      - 3,930
-     - 8,781
+     - 8,782
      - 930
      - 59 %
-     - 0.2 / 25.3
-     - 29.5 / 10.4
+     - 0.8 / 25.0
+     - 29.9 / 10.2
      - 0
      - 0
-     - 1:23
+     - 0:40
      - 417
    * - Write data buffer (``mdc_wdb``)
      - 23,211
@@ -629,183 +625,158 @@ the largest process of the flow.
      - 151.9 / 9.3
      - 0
      - 0
-     - 2:45
-     - 648
+     - 1:01
+     - 656
    * - AXI4 port front end (``mdc_axi_port``)
      - 54,084
-     - 68,079
-     - 15,026
+     - 67,953
+     - 15,000
      - 38 %
-     - 23.4 / 18.8
-     - 76.8 / 8.9
+     - 20.4 / 18.1
+     - 76.1 / 8.9
      - 0
      - 0
-     - 3:25
-     - 1,195
+     - 2:32
+     - 1,189
    * - DFI data path (``mdc_dfi_subch``)
-     - 28,053
-     - 36,339
-     - 4,720
+     - 28,125
+     - 37,047
+     - 4,776
      - 41 %
-     - 36.5 / 27.1
-     - 92.4 / 6.7
+     - 27.0 / 18.0
+     - 85.2 / 7.9
      - 0
      - 0
-     - 2:34
-     - 653
+     - 1:00
+     - 667
    * - Command replay (``mdc_replay``)
-     - 18,498
-     - 24,334
-     - 3,186
-     - 41 %
-     - -19.1 / 33.2
-     - 50.4 / 8.7
+     - 18,383
+     - 24,463
+     - 3,230
+     - 42 %
+     - 9.0 / 34.6
+     - 53.2 / 1.7
      - 0
      - 0
-     - 3:29
-     - 493
+     - 1:07
+     - 499
    * - Register block (``mdc_regs``)
-     - 22,564
-     - 30,892
-     - 3,946
-     - 43 %
-     - -18.4 / 24.7
-     - 47.8 / 6.5
+     - 22,392
+     - 33,401
+     - 4,153
+     - 45 %
+     - 6.5 / 16.2
+     - 57.8 / 2.7
      - 0
      - 0
-     - 5:07
-     - 660
+     - 1:59
+     - 679
    * - Error manager (``mdc_err_mgr``)
-     - 26,457
-     - 32,200
-     - 4,384
-     - 40 %
-     - -7.3 / 21.3
-     - 66.2 / 9.2
+     - 26,262
+     - 31,692
+     - 4,322
+     - 39 %
+     - 8.2 / 20.7
+     - 54.6 / 8.9
      - 0
      - 0
-     - 4:41
-     - 604
+     - 1:20
+     - 618
    * - Counters (``mdc_perf``)
-     - 33,679
-     - 40,516
-     - 5,683
+     - 34,195
+     - 40,664
+     - 5,663
      - 40 %
-     - 0.9 / 30.9
-     - 127.2 / 9.3
+     - 7.2 / 36.7
+     - 129.7 / 8.7
      - 0
      - 0
-     - 5:30
-     - 685
+     - 1:46
+     - 690
    * - Counter probes (``mdc_perf_probe``)
-     - 442
-     - 544
-     - 66
-     - 41 %
-     - 210.1 / 30.1
-     - 273.1 / 9.8
+     - 455
+     - 539
+     - 65
+     - 40 %
+     - 206.2 / 22.0
+     - 270.7 / 9.9
      - 0
      - 0
-     - 1:01
+     - 0:25
      - 380
    * - Scrubber (``mdc_scrub``)
      - 1,143
-     - 1,280
+     - 1,281
      - 101
      - 33 %
-     - 18.9 / 44.8
-     - 64.0 / 9.8
+     - 26.8 / 44.0
+     - 67.7 / 9.8
      - 0
      - 0
-     - 0:54
+     - 0:28
      - 382
    * - Initialization sequencer (``mdc_init_seq``)
-     - 9,547
-     - 11,641
-     - 1,577
+     - 9,384
+     - 11,411
+     - 1,554
      - 40 %
-     - 3.0 / 38.5
-     - 68.6 / 9.0
+     - 16.7 / 33.6
+     - 56.3 / 9.3
      - 0
      - 0
-     - 1:45
-     - 436
+     - 1:00
+     - 434
    * - Power unit (``mdc_power``)
-     - 732
-     - 1,159
+     - 735
+     - 1,163
      - 122
      - 48 %
-     - 12.5 / 33.0
-     - 51.0 / 10.2
+     - 12.2 / 32.3
+     - 50.8 / 9.2
      - 0
      - 0
-     - 0:30
-     - 383
+     - 0:29
+     - 382
    * - Sub-channel (``mdc_subch``)
-     - 284,671
-     - 357,553
-     - 47,642
-     - 41 %
-     - -305.8 / 55.6
-     - -157.8 / 6.9
+     - 280,959
+     - 347,313
+     - 45,968
+     - 40 %
+     - 0.9 / 42.2
+     - 127.2 / 15.4
      - 0
      - 0
-     - 42:53
-     - 5,319
+     - 18:33
+     - 5,286
 
 
-Every layout routes every net without a router violation and meets hold at
-both corners, and thirteen of the eighteen meet setup at both corners. The
-scheduler and the sub-channel miss setup also between registers. The
-misses of the replay unit, the register block and the error manager are on the
-chains that the budgets share out (see Port budgets):
+Every layout routes every net without a router violation and meets setup and
+hold at both corners. The margins are thin in places. The sub-channel meets
+setup at the slow corner with 0.9 ps to spare and the admission arbiter with
+0.8 ps, and the replay unit meets hold at the fast corner with 1.7 ps. Each
+layout lists its 80 worst setup endpoints per corner in ``unit_paths.txt``
+under ``flow/reports``.
 
-* The replay unit misses setup at the slow corner by 19.1 ps, from its failed
-  and ALERT registers to ``ctrl_a.failed``, ``ctrl_b.failed`` and the command
-  gates. These feed the scheduler's ALERT gate on the row valid.
-* The register block misses by 18.4 ps, from a unit's refusal to
-  ``pslverr``.
-* The error manager misses by 7.3 ps, from the write strobe of the register
-  interface to its refusal.
+The scheduler and the sub-channel missed setup by up to 305.8 ps on the
+release tree. Three changes of the RTL closed them, and the port budgets were
+moved with them (see Port budgets):
 
-The scheduler misses setup by 166.5 ps at the slow corner (a total of
--6,900 ps) and by 103.5 ps at the fast corner, with hold met. The failing
-endpoints were not listed one by one for this layout. Its two reported paths
-are these:
+* The scheduler loads its own copies of the replay unit's freeze and ALERT
+  gate from their next values, and drives its row and column valids from
+  registers of their own, so the chain from the replay unit's registers
+  through the scheduler's gates into the queue's bank state is gone.
+* The row and column commands decode their bank and rank masks from the
+  picked entry's bank number, so that each pick bit drives a few dozen gates
+  instead of the entry's whole mask.
+* The register block takes the APB write controls and data in the setup
+  phase, so a unit's refusal starts from registers.
 
-* The ALERT input into the row valid (``issue.row_valid``) misses by 166.5 ps.
-  The ALERT arrives at 230 ps and the row valid must leave by 220 ps, 40 ps
-  of wire before its 260 ps split, so the scheduler's one gate and its port
-  buffers cannot fit between them.
-* Between registers, the command now issuing (``row_all_bank_ranks_q``)
-  through the row slot's choice into the row command's bank mask
-  (``row_bank_mask_q``) misses by 30.3 ps, with about 420 ps of buffers on the
-  choice's fanout. The close of idle rows adds a source to that choice. On the
-  tree before it, the scheduler met between registers with 41.1 ps to spare.
-
-Loading the idle PRE's bank into a register of its own, beside the row bank
-mask, would take it out of that mask's choice. That was not tried.
-
-The sub-channel misses setup by 305.8 ps at the slow corner (a total of
--9,620 ps) and by 157.8 ps at the fast corner, and meets hold at both corners
-(55.6 ps and 6.9 ps, with the hold margin of 20 ps that ``pnr/config.mk``
-gives it). It ran on 3 cores under the address-space cap of 16 GB that the
-Makefile now gives it (``PNR_MEMORY_GB``), because a run under the former cap
-of 10 GB ended in detailed routing when an allocation failed. The failing endpoints were not
-listed one by one for this layout. Its two reported paths are these:
-
-* The replay unit's failed input (``replay.failed``, split at 190 ps) passes
-  the sub-channel's gates and the scheduler's valid gate to
-  ``sched_issue.row_valid`` and misses by 305.8 ps, about 300 ps of it in
-  five gates and their buffers.
-* Between registers, the scheduler's activate ranks of the command now issuing
-  (``u_sched.row_act_ranks_q``) through the row slot's choice back into the
-  same register miss by 81.5 ps, with about 250 ps of buffers on the choice's
-  fanout. The close of idle rows adds a source to that choice. On the tree
-  before it, the internal misses of this layout were 42.9 ps at most.
-
-The internal misses move by tens of picoseconds from run to run with the
-synthesis.
+These changes keep the behaviour at the ports. ``make formal-history`` proves
+the scheduler's outputs equal to those of the tree before them, given the
+queue's rules, and the register block's APB outputs equal under the APB4
+rules, with the write fields to the unit windows equal in every access phase
+(see ``dv/formal/README.rst``). Design review rows TC-1 to TC-7 work the cases
+through them.
 
 Whole block
 ~~~~~~~~~~~
@@ -912,12 +883,15 @@ the row. Where a ``unique case`` of the RTL matches no item, the reference
 holds an unknown value, which the netlist may fill as it likes. The rows with
 "don't care" under unknowns were proved in this way.
 
-The rows of the queue, the scheduler, both sub-channel wrappers and the top
-level were run on this tree, two at a time, with the budget of 3,600 s. The
-queue's row took 163 s, the scheduler's 85 s, and the sub-channel and
-top rows 3 s or less. The rows of the DFI data path and the four ports were
-run in the same way on a tree before the scheduler and the queue closed idle
-rows, whose RTL of those modules is the same as this tree's. The data path's
+The rows of the scheduler, the replay unit, the register block, both
+sub-channel wrappers and the top level were run on this tree, two at a time,
+with the budget of 3,600 s. The scheduler's row took 13 s, the register
+block's 5 s, the replay unit's 3 s, and the sub-channel and top rows 1 s or
+less each. The queue's row (163 s) was run in the same way on a tree before the
+scheduler and the replay unit took their freeze from registers of their own,
+and the rows of the DFI data path and the four ports on a tree before the
+scheduler and the queue closed idle rows. The RTL of those modules is the
+same as this tree's. The data path's
 row took 17 s and each port's 20 s or less. The other rows ran on an earlier
 tree, before the queue's age count, the data path's forced completion and the
 port's response override last changed. Their modules contain none of those,
@@ -955,10 +929,10 @@ only a guide. Every row ended with a proof within its budget.
    * - sched
      - ``mdc_sched``
      -
-     - 69,712
+     - 60,911
      - none
      - proved
-     - 85
+     - 13
    * - reset_sync
      - ``mdc_reset_sync``
      -
@@ -969,10 +943,10 @@ only a guide. Every row ended with a proof within its budget.
    * - regs
      - ``mdc_regs``
      -
-     - 22,233
+     - 22,422
      - don't care
      - proved
-     - 8
+     - 5
    * - err_mgr
      - ``mdc_err_mgr``
      -
@@ -997,10 +971,10 @@ only a guide. Every row ended with a proof within its budget.
    * - replay
      - ``mdc_replay``
      -
-     - 18,276
+     - 18,299
      - don't care
      - proved
-     - 5
+     - 3
    * - admit
      - ``mdc_admit``
      -
@@ -1095,24 +1069,24 @@ only a guide. Every row ended with a proof within its budget.
    * - subch_a
      - ``mdc_subch``
      - ``SUBCH_INDEX=0``
-     - 349
+     - 348
      - none
      - proved
-     - 3
+     - 0
    * - subch_b
      - ``mdc_subch``
      - ``SUBCH_INDEX=1``
-     - 349
+     - 348
      - none
      - proved
-     - 2
+     - 0
    * - top
      - ``mdc_top``
      -
-     - 67
+     - 68
      - none
      - proved
-     - 3
+     - 1
 
 ``make equiv-routed`` takes ``6_final.v`` of every layout that ``make pnr``
 lists in ``pnr/units.txt``, from ``build/pnr/UNIT``, with the RTL file list
@@ -1122,22 +1096,19 @@ the proof, and the stages of that synthesis only guide the search.
 
 The proofs below were run with ``make equiv-routed`` (which starts every proof
 from one cycle of the unit's synchronous reset, ``rst_n=0``) on the routed
-netlists of the layout table, on a machine shared with the layouts and
-simulations. The queue's proof was run on the layout of commit 81a99df, whose
-RTL of the queue is the same as this tree's, with the budget of 3,600 s. The
-proofs of the DFI data path and the AXI4 port were run with the same budget on
-a tree before the scheduler and the queue closed idle rows, whose RTL of those
-units is the same as this tree's.
+netlists of the layout table, two at a time with the budget of 3,600 s, on a
+machine shared with simulations. The synthesis stages of a unit with RAM
+macros are given the macros' black boxes before the proof reads them, because
+a stage without them is left out as a guide, and the sub-channel's proof
+needs its stages.
 
-The scheduler's and the sub-channel's proofs were run on this tree's
-layouts, the scheduler's in 123 s and the sub-channel's in 561 s.
-
-The other proofs were run one at a time on an earlier tree, whose RTL of those
-units is the same as this tree's. The mapper's proof ended without a verdict
-after 5,392 s of its 5,400 s budget, with 37 compare points of its frame
-arithmetic undecided. The synthesis stages of a unit with RAM macros are given
-the macros' black boxes before the proof reads them, because a stage without
-them is left out as a guide, and the sub-channel's proof needs its stages.
+The mapper's proof took 2,873 s. It had no verdict within its 5,400 s budget
+while the proof was given the stages of both its own synthesis and the
+layout's, because the checker then used only the ladder of stages and no hint
+file (see ``tools/README.rst``), so every proof now takes the layout's stages
+alone where its synthesis is made again exactly. The mapper's proof ran on a
+layout made separately from the table's, whose routed netlist is the same
+byte for byte.
 
 Where the layout folder holds the netlist that its own synthesis made against
 the unit constraints, the proof synthesizes the unit again in the same way and
@@ -1157,97 +1128,96 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
      - Proof (s)
    * - subch
      - ``mdc_subch``
-     - 357,555
+     - 347,315
      - proved
-     - 561
+     - 146
    * - sched
      - ``mdc_sched``
-     - 95,220
-     - proved
-     - 123
-   * - txq
-     - ``mdc_txq``
-     - 149,372
-     - proved
-     - 276
-   * - axi_port
-     - ``mdc_axi_port``
-     - 68,079
-     - proved
-     - 20
-   * - perf
-     - ``mdc_perf``
-     - 40,516
-     - proved
-     - 22
-   * - dfi_subch
-     - ``mdc_dfi_subch``
-     - 36,339
-     - proved
-     - 15
-   * - timing
-     - ``mdc_timing``
-     - 35,679
-     - proved
-     - 19
-   * - err_mgr
-     - ``mdc_err_mgr``
-     - 32,200
+     - 83,815
      - proved
      - 21
+   * - txq
+     - ``mdc_txq``
+     - 139,394
+     - proved
+     - 42
+   * - axi_port
+     - ``mdc_axi_port``
+     - 67,957
+     - proved
+     - 12
+   * - perf
+     - ``mdc_perf``
+     - 40,664
+     - proved
+     - 6
+   * - dfi_subch
+     - ``mdc_dfi_subch``
+     - 37,047
+     - proved
+     - 13
+   * - timing
+     - ``mdc_timing``
+     - 35,688
+     - proved
+     - 6
+   * - err_mgr
+     - ``mdc_err_mgr``
+     - 31,692
+     - proved
+     - 5
    * - wdb
      - ``mdc_wdb``
      - 33,250
      - proved
-     - 9
+     - 3
    * - replay
      - ``mdc_replay``
-     - 24,334
+     - 24,463
      - proved
-     - 12
+     - 3
    * - refresh
      - ``mdc_refresh``
-     - 26,300
+     - 26,448
      - proved
-     - 7
+     - 5
    * - init_seq
      - ``mdc_init_seq``
-     - 11,641
+     - 11,411
      - proved
-     - 13
+     - 2
    * - regs
      - ``mdc_regs``
-     - 30,892
+     - 33,401
      - proved
-     - 27
+     - 6
    * - power
      - ``mdc_power``
-     - 1,159
+     - 1,163
      - proved
      - 1
    * - scrub
      - ``mdc_scrub``
-     - 1,280
+     - 1,281
      - proved
-     - 2
+     - 1
    * - perf_probe
      - ``mdc_perf_probe``
-     - 544
+     - 539
      - proved
-     - 2
+     - 1
    * - admit
      - ``mdc_admit``
-     - 8,781
+     - 8,782
      - proved
-     - 4
+     - 1
    * - addr_map
      - ``mdc_addr_map``
-     - 12,631
-     - no verdict
-     - 5,392
+     - 12,632
+     - proved
+     - 2873
 
-Every layout on the present port budgets but the mapper's is proved equal to
-the present RTL.
+Every layout of the table is proved equal to this tree's RTL.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
@@ -1326,7 +1296,6 @@ These checks were not run or do not cover the following:
   proofs take the RTL through a synthesis of each unit with the same cells and
   options, and the glue between units is proved with the units as black boxes.
 * The block was not laid out whole to the end, so there is no routed netlist
-  of the top level. The routed netlists that were not proved are listed under
-  Equivalence.
+  of the top level.
 * The start from X is checked on an idle block. No request is driven before
   the check ends.

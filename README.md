@@ -8,11 +8,13 @@ clock, and ends at a DFI-style per-phase command and data interface.
 
 Release 1.1. The `ID` and `VERSION` registers at the top of the
 register space read the block identifier (0x4D444D43, "MDMC") and the version
-1.1. The release holds every feature below, the per-port firewalls included,
-but it has not passed its sign-off. Five of its eighteen layouts miss setup,
-and one known issue is a stall at refresh intervals close to the refresh
-time, below the interval that the specification asks for its completion and
-issue bounds. The measured results and the known issues follow further down.
+1.1. The release holds every feature below, the per-port firewalls included.
+The full synthesis meets the clock, and the eighteen unit layouts meet timing
+at both corners, each proved equal to its RTL (`make synth`, then
+`make pnr`). One known issue is a stall at
+refresh intervals close to the refresh time, below the interval that the
+specification asks for its completion and issue bounds. The measured results
+and the known issues follow further down.
 
 ```
   s0..s3 AXI4 ──► mdc_axi_port ──► mdc_addr_map ──► staging ─┐
@@ -109,20 +111,24 @@ one top-level test with the same properties bound in, and `make mutants-check`
 runs every planted-fault row against the test cases named in its row.
 
 Outside CI, `make model` runs the protocol models, `make synth` the full-size
-synthesis and `make synth-units` the area per unit. `make pnr` places and
-routes every unit at its shipped size at both ASAP7 corners, and the
-sub-channel whole, from one config and one SDC (see the layout section of
-`doc/synthesis.rst`). `make equiv` and `make equiv-routed` prove the
-synthesized and routed netlists equal to the RTL, `make gates` replays the
-port trace of the basic test on the full synthesized netlist, and
-`make gates-xreset` starts that netlist from unknown values (see the
-gate-level section). `make mutant-equiv-25`, `make mutant-equiv-57`,
-`make mutant-equiv-92`, `make mutant-equiv-103` and `make mutant-equiv-116`
-prove the planted faults that no test can see
+synthesis, which fails when its estimate misses the clock, and
+`make synth-units` the area per unit. The design is over 40,000 cells, so it
+is laid out unit by unit. `make pnr` places and routes every unit at its
+shipped size at both ASAP7 corners, and the sub-channel whole, from one config
+and one SDC (see the layout section of `doc/synthesis.rst`). It then proves
+every routed netlist equal to its RTL (`make equiv-routed`) and runs
+`make gates`, which replays the port trace of the basic test on the netlist of
+`make synth`, and `make gates-xreset`, which starts that netlist from unknown
+values, so you must run `make synth` first. It fails when any layout, proof or
+gate-level check misses. `make equiv` proves each synthesized unit equal to
+its RTL (see the gate-level section). `make mutant-equiv-25`,
+`make mutant-equiv-57`, `make mutant-equiv-92`, `make mutant-equiv-103` and
+`make mutant-equiv-116` prove the planted faults that no test can see
 equivalent under the usage rules of the write data buffer and the scheduler,
-and
-`make formal-history` compares the scheduler and the port's reorder buffer
-with their RTL before the starvation head and the spare R beat. The
+and `make formal-history` compares the scheduler and the port's reorder
+buffer with their RTL before the starvation head and the spare R beat, the
+scheduler with its RTL before its registered valids, and the register block
+with its RTL before it took the APB write controls in the setup phase. The
 tools behind these targets, and their versions, are listed in
 `tools/README.rst`. Verification is described in `doc/verification.rst`.
 
@@ -140,11 +146,11 @@ testbench.
 | Data-bus utilization, random 64-byte reads and writes 2:1, 20,000 cycles | at least 65 % | 77.1 %, 18.6 turnarounds per 1,000 cycles (same-bank refresh: 78.0 %) | `make perf-random` |
 | Idle read latency added, AR to first R beat, beyond the device's own read latency (tRCD + CL for a closed bank, CL for an open-row hit), closed bank / open-row hit | at most 20 cycles | 18 / 18 cycles (linear and tiled alike, and with every page behind a firewall window, `MDC_FIREWALL_WINDOW=1`); waking a rank adds 9 cycles from power-down and 187 from self-refresh | `make perf-latency` |
 | Traffic resumes after ALERT, falling edge of ALERT to the first replayed command | within 64 cycles | 4 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 30 cycles with CL 123 and CWL 16 | `make perf-alert` |
-| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 57 ps to spare (1,609 ps), 947,661 cells, the latest path from the replay unit's replay register into a bank hit flag of sub-channel A's queue | `make synth` |
-| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | missed: all 18 layouts (17 units and the sub-channel), on unit port budgets split from one cycle per wire, route every net with no router violation and meet hold at both corners, and 13 meet setup at both corners. The replay unit, the register block and the error manager miss setup by 19.1, 18.4 and 7.3 ps at the slow corner (see the known issues). The scheduler misses setup by 166.5 ps (slow) and 103.5 ps (fast), and by 30.3 ps between registers at the slow corner. The sub-channel misses setup by 305.8 ps (slow) and 157.8 ps (fast), and by 81.5 ps between registers at the slow corner. The scheduler and the sub-channel were laid out on this tree, and the queue (16.2 ps of setup to spare) at commit 81a99df, since which neither its RTL nor the constraints have changed. The DFI data path (36.5 ps) and the AXI4 port (23.4 ps) were laid out on a tree before the scheduler and the queue closed idle rows, and the other 13 layouts on an earlier tree, both with the same RTL of those units | `make pnr-UNIT` |
-| Equivalence of the routed layouts to the RTL | proved | missed: 17 of the 18 layouts proved equal to their RTL from one cycle of reset, guided by the stages of the layout's own synthesis. The queue's (276 s) ran on its layout of commit 81a99df, whose RTL of the queue is this tree's, the DFI data path's (15 s) and the AXI4 port's (20 s) on a tree before the scheduler and the queue closed idle rows, and the other 12 on an earlier tree, both with the same RTL of those units. The scheduler's (123 s) and the sub-channel's (561 s) proved equal on this tree. The mapper's proof had no verdict within its 5,400 s budget (see the known issues) | `make equiv-routed` |
-| Equivalence of the synthesized units to the RTL | proved | all 25 rows proved equal to their RTL. The queue (163 s), the scheduler (85 s), both sub-channel wrappers and the top level (3 s or less each) ran on this tree, the DFI data path (17 s) and the four ports (20 s or less each) on a tree before the scheduler and the queue closed idle rows, and the other 15 rows on an earlier tree, both with the same RTL of those modules (the mapper's in 4,320 s, every other row within 20 s) | `make equiv` |
-| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on this tree's netlist (947,661 cells) with 0 mismatches in 11,185 edges, of which the 3 before the first reset are not compared, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset` |
+| Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 71 ps to spare (1,595 ps), 923,993 cells, the latest path from sub-channel A's row command register into a bank hit flag of its queue | `make synth` |
+| Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met: all 18 layouts (17 units and the sub-channel), on unit port budgets split from one cycle per wire, route every net with no router violation and meet setup and hold at both corners, all on this tree's RTL. The thinnest margins are 0.9 ps of setup in the sub-channel and 0.8 ps in the admission arbiter at the slow corner, and 1.7 ps of hold in the replay unit at the fast corner | `make pnr` |
+| Equivalence of the routed layouts to the RTL | proved | all 18 layouts of the row above proved equal to this tree's RTL from one cycle of reset, guided by the stages of the layout's own synthesis, the sub-channel's in 146 s, the mapper's in 2,873 s and every other within 42 s | `make equiv-routed`, within `make pnr` |
+| Equivalence of the synthesized units to the RTL | proved | all 25 rows proved equal to their RTL. The scheduler (13 s), the register block (5 s), the replay unit (3 s), both sub-channel wrappers and the top level (1 s or less each) ran on this tree, the queue (163 s) on a tree before the scheduler took its freeze from its own registers, the DFI data path (17 s) and the four ports (20 s or less each) on a tree before the scheduler and the queue closed idle rows, and the other 12 rows on an earlier tree, all with the same RTL of those modules (the mapper's in 4,320 s, every other row within 20 s) | `make equiv` |
+| Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on this tree's netlist (923,993 cells) with 0 mismatches in 11,185 edges, of which the 3 before the first reset are not compared, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset`, within `make pnr` |
 | Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found (not run on this tree; its last run was on the release tree, whose protocols this tree does not change) | `make model` |
 | Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (5,150 of 5,159) and 99.3 % of branches (1,329 of 1,338), 69 of 69 cover points, in the CI run below | `make coverage` |
 | Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 105 rows in the CI run below, 99 killed, rows 25, 57, 92, 103 and 116 proved equivalent (`make mutant-equiv-N`, rows 25, 103 and 116 proved on this tree's RTL in under 2 minutes each, rows 57 and 92 on an earlier tree with the same write data buffer), and row 18 surviving under its waiver | `make mutants-check` |
@@ -156,44 +162,22 @@ testbench.
 Each line is a missed target, a failing test, an open finding or a check not
 run, with its reason.
 
-- Layout of the scheduler (`make pnr-sched`): it routes with no router
-  violation and meets hold at both corners, but misses setup by 166.5 ps at the
-  slow corner (a total of -6,900 ps) and 103.5 ps at the fast corner. The worst
-  path is at its command outputs, where the splits leave the ALERT gate on
-  `issue.row_valid` 10 ps less than nothing. Between registers, the row slot's
-  choice into the row command's bank mask misses by 30.3 ps at the slow corner,
-  where the tree before the close of idle rows met with 41.1 ps to spare. The
-  idle PRE adds a source to that choice (see Results under Layout in the
-  Synthesis guide). The row pick has been restructured twice, so the miss is
-  listed with its figures. Its best, 78.3 ps (slow) and 2.8 ps (fast), was on
-  the release tree under the port budgets before the split. An earlier commit
-  of the close, whose idle pick masked its last bank with the whole load check,
-  did not route (35,998 router violations). Loading the idle PRE's bank into a
-  register of its own, and moving the row command and valid splits later, were
-  not tried.
-- Layout of the sub-channel (`make pnr-subch`): it routes with no router
-  violation and meets hold at both corners, with the hold margin of 20 ps that
-  `pnr/config.mk` gives it, but misses setup by 305.8 ps at the slow corner (a
-  total of -9,620 ps) and 157.8 ps at the fast corner. The worst path runs from
-  the replay unit's failed input through the scheduler's valid gate to
-  `sched_issue.row_valid`. Between registers, the scheduler's row slot choice
-  into its activate ranks misses by 81.5 ps, where the tree before the close of
-  idle rows missed by 42.9 ps at most inside the sub-channel. The idle PRE adds
-  a source to that choice. The best figure of this layout, 85.7 ps at the slow
-  corner in the column picker, was on the release tree under the port budgets
-  before the split. Registering the valid gate would take the freeze and ALERT
-  chain out of one cycle, and a register of its own for the idle PRE's bank
-  would take it out of the row slot's choice. Neither was tried.
-- Layouts of the replay unit (-19.1 ps), the register block (-18.4 ps) and the
-  error manager (-7.3 ps), at the slow corner only: each misses on a chain
-  that crosses units and does not fit the cycle under any split (next item).
-  Each routes with no router violation and meets hold at both corners.
-- Two chains that cross units do not fit one cycle under the split budgets.
-  The replay unit's freeze and ALERT registers drive the scheduler's valid gate
-  into the queue's bank state, and the APB write data passes through the
-  register block into a unit's refusal and back out on `pslverr`. Port budgets
-  in the Synthesis guide gives their shortfall and how the layouts share it.
-  They need an RTL change, which was not made.
+- The relation between the replay unit's next values (`freeze_next`,
+  `alert_next`) and its own freeze register and ALERT gate, which the proof of
+  the scheduler's registered valids (`make formal-history`) takes as given, is
+  checked only in simulation (`a_replay_copies`), and the unit bench of the
+  sub-channel holds the ALERT gate at 0, so the ALERT half of that check runs
+  only in the top-level tests.
+- Layout margins are thin: the sub-channel meets setup at the slow corner
+  with 0.9 ps to spare, the admission arbiter with 0.8 ps, and the replay unit
+  meets hold at the fast corner with 1.7 ps (`make pnr`). A change of RTL
+  elsewhere in a unit can move these by tens of picoseconds, so every layout
+  must be run again after any RTL change.
+- `make mutants-check` with `MUTANT_IDS` limited to some rows still fails,
+  because its last step checks every row of `MUTANT_TESTS`. Its work folder
+  is `build/mutants` whatever `BUILD` says (`MUTANT_WORK` sets it), and its
+  copy of the tree leaves out only a folder named `build`, so other build
+  folders in the checkout are copied into every planted-fault copy.
 - The kit's fast-corner library has no timing from input A to output Y of
   four XOR and XNOR cells, and the router's timer leaves those arcs out at the
   fast corner. Its logs of the sub-channel's and the port's layouts say so,
@@ -205,20 +189,13 @@ run, with its reason.
   40 ps wire allowance, and the real wire delays and clock skew between units,
   for which the 40 ps allowance and the reference clock pin are assumptions.
   The assembled block has not been timed with the units' parasitics (see Port
-  budgets in the Synthesis guide). Some unit layouts ran on an earlier commit
-  of the constraints, as Results under Layout in the Synthesis guide gives.
+  budgets in the Synthesis guide).
 - The whole block as one layout (`make pnr-top`) was not run on this tree. Its
   last run, on a tree before the read-latency, scheduler and register changes
   of the release, was stopped in global routing after 3 hours 7 minutes (peak
   11.2 GB), with -333 ps of setup slack after clock tree synthesis and an
   overflow of 920 tracks. It has had two attempts, so the unit and sub-channel
   layouts are the sign-off.
-- Equivalence of the mapper's routed layout (`make equiv-routed-addr_map`):
-  the proof ended without a verdict after 5,392 s of its 5,400 s budget, with
-  37 compare points of the frame arithmetic (`s3_frame_y_low` and the bits fed
-  by the sum of the reciprocal products) undecided. The mapper's RTL is proved
-  equal to its own synthesis (`make equiv`, 4,320 s), and every other layout
-  is proved equal to its RTL. A longer budget was not tried.
 - Starvation bounds: the issue bound of a starved entry allows one limiter
   window of 9 sub-windows for the first activate and for each of four refresh
   events, an allowance that only the top-level runs show to hold. A stream of
