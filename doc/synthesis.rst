@@ -1102,13 +1102,13 @@ macros are given the macros' black boxes before the proof reads them, because
 a stage without them is left out as a guide, and the sub-channel's proof
 needs its stages.
 
-The mapper's proof took 2,873 s. It had no verdict within its 5,400 s budget
+The mapper's proof took 2,834 s. It had no verdict within its 5,400 s budget
 while the proof was given the stages of both its own synthesis and the
 layout's, because the checker then used only the ladder of stages and no hint
 file (see ``tools/README.rst``), so every proof now takes the layout's stages
-alone where its synthesis is made again exactly. The mapper's proof ran on a
-layout made separately from the table's, whose routed netlist is the same
-byte for byte.
+alone where its synthesis is made again exactly. The figures below are of one
+``make pnr`` from a clean clone of this tree, after ``make synth``, which
+passed with the layouts, the proofs and both gate-level checks.
 
 Where the layout folder holds the netlist that its own synthesis made against
 the unit constraints, the proof synthesizes the unit again in the same way and
@@ -1130,7 +1130,7 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
      - ``mdc_subch``
      - 347,315
      - proved
-     - 146
+     - 149
    * - sched
      - ``mdc_sched``
      - 83,815
@@ -1140,7 +1140,7 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
      - ``mdc_txq``
      - 139,394
      - proved
-     - 42
+     - 43
    * - axi_port
      - ``mdc_axi_port``
      - 67,957
@@ -1195,17 +1195,17 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
      - ``mdc_power``
      - 1,163
      - proved
-     - 1
+     - 0
    * - scrub
      - ``mdc_scrub``
      - 1,281
      - proved
-     - 1
+     - 0
    * - perf_probe
      - ``mdc_perf_probe``
      - 539
      - proved
-     - 1
+     - 0
    * - admit
      - ``mdc_admit``
      - 8,782
@@ -1215,7 +1215,7 @@ a verdict within a budget of 3,000 s and again in a run stopped after about
      - ``mdc_addr_map``
      - 12,632
      - proved
-     - 2873
+     - 2834
 
 Every layout of the table is proved equal to this tree's RTL.
 
