@@ -93,7 +93,7 @@ fi
 # no verdict without them. They are used only where this run makes that netlist again exactly.
 # eqcheck 0.14.0 takes one hints.lec for each middle netlist name, and both folders name the same
 # ones, so with both it refused the second file and used no hint file at all, but only the ladder.
-hints="'in/stages'"
+stage_dir=in/stages
 layout_netlist=
 if [[ -n $netlist ]]; then
   layout_netlist=$(dirname "$netlist")/synth/$top.v
@@ -108,7 +108,7 @@ if [[ -f $layout_netlist ]]; then
     "${sources[@]}" > "$out/layout_synth.log" 2>&1 || true
   if [[ -s $out/layout.v ]] && cmp -s "$out/layout.v" "$layout_netlist"; then
     echo "equiv: guided by the stages of the layout's synthesis"
-    hints="'in/layout_stages'"
+    stage_dir=in/layout_stages
   else
     echo "equiv: the layout's synthesis was not made again exactly, so its stages are left out"
     rm -rf "$out/in/layout_stages"
@@ -134,11 +134,9 @@ done
 
 # Give the stages the black boxes of the reference
 # The checker reads each stage alone and leaves out a stage that instantiates a box it cannot find,
-# so without this every unit with a RAM macro was proved with no stages at all.
-stages=("$out"/in/stages/*.v)
-if [[ -d $out/in/layout_stages ]]; then
-  stages+=("$out"/in/layout_stages/*.v)
-fi
+# so without this every unit with a RAM macro was proved with no stages at all. Only the stages
+# that guide the proof are given them, because the sub-channel's are over 400 MiB packed.
+stages=("$out/$stage_dir"/*.v)
 python3 "$here/stage_boxes.py" "$out/in/ref.v.boxes" "${stages[@]}" || fail "black boxes not added to the stages"
 
 # Write the job
@@ -158,7 +156,7 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
-hints: [$hints]
+hints: ['$stage_dir']
 $reset_yaml
 threads: $threads
 budget_wall_s: $wall
