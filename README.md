@@ -148,14 +148,14 @@ testbench.
 | Traffic resumes after ALERT, falling edge of ALERT to the first replayed command | within 64 cycles | 4 cycles at DDR5-4800 for L of 1, 16 and 64 tCK; 30 cycles with CL 123 and CWL 16 | `make perf-alert` |
 | Clock at the ASAP7 slow corner, synthesis estimate of the full design | 600 MHz (1,666 ps) | met with 71 ps to spare (1,595 ps), 923,993 cells, the latest path from sub-channel A's row command register into a bank hit flag of its queue | `make synth` |
 | Place and route at full size, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met: all 18 layouts (17 units and the sub-channel), on unit port budgets split from one cycle per wire, route every net with no router violation and meet setup and hold at both corners, all on this tree's RTL. The thinnest margins are 0.9 ps of setup in the sub-channel and 0.8 ps in the admission arbiter at the slow corner, and 1.7 ps of hold in the replay unit at the fast corner | `make pnr` |
-| Equivalence of the routed layouts to the RTL | proved | all 18 layouts of the row above proved equal to this tree's RTL from one cycle of reset, guided by the stages of the layout's own synthesis, the sub-channel's in 149 s, the mapper's in 2,834 s and every other within 43 s, in one `make pnr` from a clean clone after `make synth`, which passed | `make equiv-routed`, within `make pnr` |
+| Equivalence of the routed layouts to the RTL | proved | all 18 layouts of the row above proved equal to this tree's RTL from one cycle of reset, guided by the stages of the layout's own synthesis, the sub-channel's in 149 s, the mapper's in 2,834 s and every other within 43 s, in one `make pnr` from a clean clone after `make synth`, which passed. The proof script then stopped boxing the stages that do not guide a proof, and the proofs of the sub-channel, the write data buffer, the scheduler, the queue and the port were run again with it and passed; the other 13 were not | `make equiv-routed`, within `make pnr` |
 | Equivalence of the synthesized units to the RTL | proved | all 25 rows proved equal to their RTL. The scheduler (13 s), the register block (5 s), the replay unit (3 s), both sub-channel wrappers and the top level (1 s or less each) ran on this tree, the queue (163 s) on a tree before the scheduler took its freeze from its own registers, the DFI data path (17 s) and the four ports (20 s or less each) on a tree before the scheduler and the queue closed idle rows, and the other 12 rows on an earlier tree, all with the same RTL of those modules (the mapper's in 4,320 s, every other row within 20 s) | `make equiv` |
 | Full synthesized netlist | passes one top-level test and leaves reset with every control output known | port trace of `test_top_basic` replayed on this tree's netlist (923,993 cells) with 0 mismatches in 11,185 edges, of which the 3 before the first reset are not compared, and every control output known in the last 4 cycles of reset and the 64 after it, from X | `make gates`, `make gates-xreset`, within `make pnr` |
 | Protocol models of the ALERT replay and the queue entry life cycle | no error, no deadlock | replay: 185,327 states in 34 s; queue: 127,722 states in 87 s; no error found (not run on this tree; its last run was on the release tree, whose protocols this tree does not change) | `make model` |
 | Line and branch coverage of `rtl/mdc.f`, with every cover point of the bound checkers hit | at least 90 % each, every cover point hit | 99.8 % of lines (5,174 of 5,183) and 99.3 % of branches (1,339 of 1,348), 69 of 69 cover points, in the CI run below | `make coverage` |
 | Planted faults, each applied to a copy of the tree and run against the cases named in its row | every row killed or proved equivalent, at most two waived | 105 rows in the CI run below, 99 killed, rows 25, 57, 92, 103 and 116 proved equivalent (`make mutant-equiv-N`, rows 25, 103 and 116 proved on this tree's RTL in under 2 minutes each, rows 57 and 92 on an earlier tree with the same write data buffer), and row 18 surviving under its waiver | `make mutants-check` |
 | Formal proofs at small sizes, and the same properties in the simulator | every proof passes, each bounded proof with its depth | 29 tasks of 9 proof jobs pass (their depths are in `dv/formal/README.rst`), and `test_top_basic` passes with the properties bound in, in the CI run below | `make formal` |
-| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | missed: 1,941 s (32.4 minutes), status 0, on this tree's code, on a machine shared with a `make pnr` run (the commits after that run change only documents) | `.ci/run` |
+| CI, the test command above from a clean clone with an empty HOME, on 8 cores | about 30 minutes | missed: 1,941 s (32.4 minutes), status 0, on this tree's code, on a machine shared with a `make pnr` run (the commits after that run change only documents and the equivalence script, which CI does not run) | `.ci/run` |
 
 ## Known issues
 
